@@ -1,0 +1,65 @@
+`ifndef ARX_DEFS_VH
+`define ARX_DEFS_VH
+
+// word geometry
+`define ARX_SLICES 36
+`define ARX_LEVELS 4
+`define ARX_TAPS 16
+`define ARX_PRE_TAPS 4
+`define ARX_MAIN_TAP 4
+
+// datapath formats
+`define ARX_SAMPLE_W 8
+`define ARX_COEF_W 10
+`define ARX_COEF_FRAC 8
+`define ARX_Y_W 10
+`define ARX_LEVEL_W 10
+`define ARX_RHO_W 8
+`define ARX_RHO_FRAC 7
+`define ARX_ERR_W 8
+`define ARX_SYM_W 2
+`define ARX_REL_W 2
+`define ARX_CODE_W 6
+`define ARX_TRIM_W 6
+
+// ingress corrections, offset LSB 1/4 and gain LSB 1/512
+`define ARX_OFFSET_W 10
+`define ARX_OFFSET_FRAC 2
+`define ARX_GAIN_W 10
+`define ARX_GAIN_FRAC 9
+
+// per-word statistics
+`define ARX_COUNT_W 9
+`define ARX_ERRSUM_W 16
+`define ARX_TED_W 18
+`define ARX_SLICE_TED_W 13
+
+// clock loop configuration
+`define ARX_SHIFT_W 5
+`define ARX_FREQ_W 28
+`define ARX_LOOP_FRAC 24
+
+// sequencer configuration
+`define ARX_STATE_W 3
+`define ARX_TIMER_W 16
+`define ARX_EVENT_W 16
+
+// sequencer stages
+`define ARX_ST_SIGDET 3'd0
+`define ARX_ST_CAL 3'd1
+`define ARX_ST_FACQ 3'd2
+`define ARX_ST_PLOCK 3'd3
+`define ARX_ST_ADAPT 3'd4
+`define ARX_ST_DET 3'd5
+`define ARX_ST_VALID 3'd6
+
+// reset values
+`define ARX_COEF_MAIN_RST 10'sd256
+`define ARX_LEVEL0_RST -10'sd96
+`define ARX_LEVEL1_RST -10'sd32
+`define ARX_LEVEL2_RST 10'sd32
+`define ARX_LEVEL3_RST 10'sd96
+`define ARX_RHO_RST 8'sd0
+`define ARX_GAIN_RST 10'd512
+
+`endif
