@@ -115,8 +115,10 @@ for all four values of p in every lane and resolves the chain with a parallel pr
 seeded with the last decision of the previous word.
 
 Per word, the slicer also counts transitions, the number of lanes n with d[n] different from d[n-1]
-(lane 0 compared with the previous word), and the error sum, the sum of abs(e) over the word. The
-slicer has two register stages.
+(lane 0 compared with the previous word), and the error sum, the sum of abs(e) over the word.
+Decisions, errors, the valid flag and the expected-value table come out of the second register stage.
+The transition count and the error sum come one stage later, so in any cycle they describe the word
+that was on ``m_dec`` in the cycle before.
 
 Decoder
 -------
