@@ -3,28 +3,290 @@
 module arx_top #(
     parameter integer LANES = 144
 ) (
-    input  wire                                  rx_clk,
-    input  wire                                  rx_rst_n,
-    input  wire                                  pclk,
-    input  wire                                  presetn,
-    input  wire [     LANES*`ARX_SAMPLE_W-1:0]    s_adc_data,
-    input  wire                                  sig_det,
-    input  wire                                  s_apb_psel,
-    input  wire                                  s_apb_penable,
-    input  wire                                  s_apb_pwrite,
-    input  wire [                        11:0]    s_apb_paddr,
-    input  wire [                        31:0]    s_apb_pwdata,
-    input  wire [                         3:0]    s_apb_pstrb,
-    input  wire [                         2:0]    s_apb_pprot,
-    output wire [                        31:0]    s_apb_prdata,
-    output wire                                  s_apb_pready,
-    output wire                                  s_apb_pslverr,
-    output wire [              `ARX_CODE_W-1:0]    m_pi_code,
-    output wire [`ARX_SLICES*`ARX_TRIM_W-1:0]      m_skew_trim,
-    output wire [        LANES*`ARX_SYM_W-1:0]    m_rx_data,
-    output wire [        LANES*`ARX_REL_W-1:0]    m_rx_rel,
-    output wire                                  m_rx_valid,
-    output wire                                  irq
+    input  wire                               rx_clk,
+    input  wire                               rx_rst_n,
+    input  wire                               pclk,
+    input  wire                               presetn,
+    input  wire [    LANES*`ARX_SAMPLE_W-1:0] s_adc_data,
+    input  wire                               sig_det,
+    input  wire                               s_apb_psel,
+    input  wire                               s_apb_penable,
+    input  wire                               s_apb_pwrite,
+    input  wire [                       11:0] s_apb_paddr,
+    input  wire [                       31:0] s_apb_pwdata,
+    input  wire [                        3:0] s_apb_pstrb,
+    input  wire [                        2:0] s_apb_pprot,
+    output wire [                       31:0] s_apb_prdata,
+    output wire                               s_apb_pready,
+    output wire                               s_apb_pslverr,
+    output wire [            `ARX_CODE_W-1:0] m_pi_code,
+    output wire [`ARX_SLICES*`ARX_TRIM_W-1:0] m_skew_trim,
+    output wire [       LANES*`ARX_SYM_W-1:0] m_rx_data,
+    output wire [       LANES*`ARX_REL_W-1:0] m_rx_rel,
+    output wire                               m_rx_valid,
+    output wire                               irq
 );
+
+  localparam integer SAMPLE_BITS = LANES * `ARX_SAMPLE_W;
+  localparam integer Y_BITS = LANES * `ARX_Y_W;
+  localparam integer SYM_BITS = LANES * `ARX_SYM_W;
+  localparam integer ERR_BITS = LANES * `ARX_ERR_W;
+
+  // resets and synchronizers
+  wire rx_rst_sync_n;
+  wire p_rst_sync_n;
+  wire sig_det_sync;
+
+  arx_reset_sync u_rx_reset_sync (
+      .clk      (rx_clk),
+      .rst_in_n (rx_rst_n),
+      .rst_out_n(rx_rst_sync_n)
+  );
+
+  arx_reset_sync u_p_reset_sync (
+      .clk      (pclk),
+      .rst_in_n (presetn),
+      .rst_out_n(p_rst_sync_n)
+  );
+
+  arx_sync #(
+      .WIDTH(1)
+  ) u_sig_det_sync (
+      .clk(rx_clk),
+      .d  (sig_det),
+      .q  (sig_det_sync)
+  );
+
+  // settings at their reset values until the register file and adaptation exist
+  wire [`ARX_SLICES*`ARX_OFFSET_W-1:0] ingress_offset;
+  wire [`ARX_SLICES*`ARX_GAIN_W-1:0] ingress_gain;
+  wire [`ARX_TAPS*`ARX_COEF_W-1:0] coef_shadow;
+  wire coef_commit;
+  wire [`ARX_LEVELS*`ARX_LEVEL_W-1:0] level;
+  wire [`ARX_RHO_W-1:0] rho;
+  wire cfg_precode;
+  wire cfg_bit_swap;
+
+  assign ingress_offset = {`ARX_SLICES * `ARX_OFFSET_W{1'b0}};
+  assign ingress_gain = {`ARX_SLICES{`ARX_GAIN_RST}};
+  assign coef_shadow = {
+    {(`ARX_TAPS - `ARX_MAIN_TAP - 1) * `ARX_COEF_W{1'b0}},
+    `ARX_COEF_MAIN_RST,
+    {`ARX_MAIN_TAP * `ARX_COEF_W{1'b0}}
+  };
+  assign coef_commit = 1'b0;
+  assign level = {`ARX_LEVEL3_RST, `ARX_LEVEL2_RST, `ARX_LEVEL1_RST, `ARX_LEVEL0_RST};
+  assign rho = `ARX_RHO_RST;
+  assign cfg_precode = 1'b0;
+  assign cfg_bit_swap = 1'b0;
+
+  // sequencer
+  wire [`ARX_STATE_W-1:0] seq_state;
+  wire seq_en_cal;
+  wire seq_en_cdr;
+  wire seq_cdr_track;
+  wire seq_en_adapt;
+  wire seq_en_det;
+  wire seq_hold;
+  wire seq_restart;
+  wire seq_link_up;
+  wire seq_lock_loss;
+  wire [`ARX_EVENT_W-1:0] seq_timeout_count;
+  wire [`ARX_EVENT_W-1:0] seq_relock_count;
+  wire cdr_freq_lock;
+  wire [`ARX_ERRSUM_W-1:0] slicer_err_sum;
+
+  arx_seq u_seq (
+      .clk              (rx_clk),
+      .rst_n            (rx_rst_sync_n),
+      .sig_det          (sig_det_sync),
+      .cal_done         (1'b1),
+      .freq_lock        (cdr_freq_lock),
+      .err_sum          (slicer_err_sum),
+      .cfg_sigdet_min   (`ARX_SEQ_SIGDET_MIN_RST),
+      .cfg_cal_min      (`ARX_SEQ_CAL_MIN_RST),
+      .cfg_adapt_min    (`ARX_SEQ_ADAPT_MIN_RST),
+      .cfg_det_min      (`ARX_SEQ_DET_MIN_RST),
+      .cfg_timeout_cal  (`ARX_SEQ_TIMEOUT_CAL_RST),
+      .cfg_timeout_facq (`ARX_SEQ_TIMEOUT_FACQ_RST),
+      .cfg_timeout_plock(`ARX_SEQ_TIMEOUT_PLOCK_RST),
+      .cfg_timeout_adapt(`ARX_SEQ_TIMEOUT_ADAPT_RST),
+      .cfg_timeout_det  (`ARX_SEQ_TIMEOUT_DET_RST),
+      .cfg_lock_win     (`ARX_SEQ_LOCK_WIN_RST),
+      .cfg_lock_thr     (`ARX_SEQ_LOCK_THR_RST),
+      .cfg_unlock_thr   (`ARX_SEQ_UNLOCK_THR_RST),
+      .m_state          (seq_state),
+      .en_cal           (seq_en_cal),
+      .en_cdr           (seq_en_cdr),
+      .cdr_track        (seq_cdr_track),
+      .en_adapt         (seq_en_adapt),
+      .en_det           (seq_en_det),
+      .hold             (seq_hold),
+      .restart          (seq_restart),
+      .link_up          (seq_link_up),
+      .lock_loss        (seq_lock_loss),
+      .timeout_count    (seq_timeout_count),
+      .relock_count     (seq_relock_count)
+  );
+
+  // the first valid word needs a valid predecessor, because its first lanes reach back into it
+  reg  link_up_d1_reg;
+  wire pipe_valid;
+
+  always @(posedge rx_clk) begin
+    if (!rx_rst_sync_n) begin
+      link_up_d1_reg <= 1'b0;
+    end else begin
+      link_up_d1_reg <= seq_link_up;
+    end
+  end
+
+  assign pipe_valid = seq_link_up & link_up_d1_reg;
+
+  // ingress
+  wire [SAMPLE_BITS-1:0] ingress_data;
+  wire ingress_valid;
+  wire [LANES-1:0] ingress_sat;
+  wire [`ARX_COUNT_W-1:0] ingress_sat_count;
+
+  arx_ingress #(
+      .LANES(LANES)
+  ) u_ingress (
+      .clk        (rx_clk),
+      .rst_n      (rx_rst_sync_n),
+      .s_data     (s_adc_data),
+      .s_valid    (pipe_valid),
+      .offset     (ingress_offset),
+      .gain       (ingress_gain),
+      .m_data     (ingress_data),
+      .m_valid    (ingress_valid),
+      .m_sat      (ingress_sat),
+      .m_sat_count(ingress_sat_count)
+  );
+
+  // equalizer
+  wire [Y_BITS-1:0] ffe_y;
+  wire ffe_valid;
+  wire [`ARX_TAPS*`ARX_COEF_W-1:0] coef_active;
+
+  arx_ffe #(
+      .LANES(LANES)
+  ) u_ffe (
+      .clk        (rx_clk),
+      .rst_n      (rx_rst_sync_n),
+      .s_data     (ingress_data),
+      .s_valid    (ingress_valid),
+      .coef_shadow(coef_shadow),
+      .coef_commit(coef_commit),
+      .coef_active(coef_active),
+      .m_data     (ffe_y),
+      .m_valid    (ffe_valid)
+  );
+
+  // slicer
+  wire [`ARX_LEVELS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] slicer_expected;
+  wire [SYM_BITS-1:0] slicer_dec;
+  wire [ERR_BITS-1:0] slicer_err;
+  wire slicer_valid;
+  wire [`ARX_COUNT_W-1:0] slicer_trans;
+
+  arx_slicer #(
+      .LANES(LANES)
+  ) u_slicer (
+      .clk       (rx_clk),
+      .rst_n     (rx_rst_sync_n),
+      .s_data    (ffe_y),
+      .s_valid   (ffe_valid),
+      .level     (level),
+      .rho       (rho),
+      .m_expected(slicer_expected),
+      .m_dec     (slicer_dec),
+      .m_err     (slicer_err),
+      .m_valid   (slicer_valid),
+      .m_trans   (slicer_trans),
+      .m_err_sum (slicer_err_sum)
+  );
+
+  // clock recovery
+  wire [`ARX_SLICES*`ARX_SLICE_TED_W-1:0] cdr_slice_ted;
+  wire [`ARX_TED_W-1:0] cdr_ted;
+  wire [`ARX_FREQ_W-1:0] cdr_freq;
+
+  arx_cdr #(
+      .LANES(LANES)
+  ) u_cdr (
+      .clk          (rx_clk),
+      .rst_n        (rx_rst_sync_n),
+      .s_dec        (slicer_dec),
+      .s_err        (slicer_err),
+      .s_trans      (slicer_trans),
+      .enable       (seq_en_cdr & ~seq_hold),
+      .track        (seq_cdr_track),
+      .restart      (seq_restart),
+      .cfg_kp_acq   (`ARX_CDR_KP_ACQ_RST),
+      .cfg_ki_acq   (`ARX_CDR_KI_ACQ_RST),
+      .cfg_kp_trk   (`ARX_CDR_KP_TRK_RST),
+      .cfg_ki_trk   (`ARX_CDR_KI_TRK_RST),
+      .cfg_min_trans(`ARX_CDR_MIN_TRANS_RST),
+      .cfg_flock_win(`ARX_CDR_FLOCK_WIN_RST),
+      .cfg_flock_thr(`ARX_CDR_FLOCK_THR_RST),
+      .m_pi_code    (m_pi_code),
+      .m_slice_ted  (cdr_slice_ted),
+      .m_ted        (cdr_ted),
+      .m_freq       (cdr_freq),
+      .m_freq_lock  (cdr_freq_lock)
+  );
+
+  // decoder
+  arx_decode #(
+      .LANES(LANES)
+  ) u_decode (
+      .clk         (rx_clk),
+      .rst_n       (rx_rst_sync_n),
+      .s_dec       (slicer_dec),
+      .s_rel       ({SYM_BITS{1'b0}}),
+      .s_valid     (slicer_valid),
+      .link_up     (seq_link_up),
+      .cfg_precode (cfg_precode),
+      .cfg_bit_swap(cfg_bit_swap),
+      .m_data      (m_rx_data),
+      .m_rel       (m_rx_rel),
+      .m_valid     (m_rx_valid)
+  );
+
+  // outputs of units not built yet
+  assign m_skew_trim = {`ARX_SLICES * `ARX_TRIM_W{1'b0}};
+  assign irq = 1'b0;
+
+  // every access is refused until the register file exists, and none is taken during reset
+  assign s_apb_pready = p_rst_sync_n;
+  assign s_apb_pslverr = 1'b1;
+  assign s_apb_prdata = 32'd0;
+
+  // nets kept for the units that will consume them
+  wire unused_ok;
+
+  assign unused_ok = &{1'b0,
+                       s_apb_psel,
+                       s_apb_penable,
+                       s_apb_pwrite,
+                       s_apb_paddr,
+                       s_apb_pwdata,
+                       s_apb_pstrb,
+                       s_apb_pprot,
+                       seq_en_cal,
+                       seq_en_adapt,
+                       seq_en_det,
+                       seq_lock_loss,
+                       seq_timeout_count,
+                       seq_relock_count,
+                       ingress_sat,
+                       ingress_sat_count,
+                       coef_active,
+                       slicer_expected,
+                       cdr_slice_ted,
+                       cdr_ted,
+                       cdr_freq,
+                       seq_state};
 
 endmodule
