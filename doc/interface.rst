@@ -222,3 +222,26 @@ rises. The reset input must be held low for at least four cycles of its clock.
        unchanged, and the link keeps running with the settings it has.
 
 A soft relock through the sequencer keeps the phase code and moves it only within the slew limit.
+
+Rules for the units still to be built
+-------------------------------------
+
+The following rules bind the units that are not built yet. They are stated here so that the testbench
+and the model can be written ahead of the units.
+
+Settings that act on one word together must reach it together. When a commit changes the equalizer
+taps and the level targets or rho in the same set, the first word equalized with the new taps is also
+the first word sliced and detected with the new targets. The detector carries a one-bit table version
+with every word and keeps the old and new expected-value tables until the words of the old version
+have left it. A further change of targets or rho is not accepted until then.
+
+Interleave calibration accumulates its offset, gain and skew estimates over windows. A window in which
+any level is used by fewer symbols than a programmed count, or in which the saturation count exceeds
+a programmed limit, is discarded and leaves every correction and trim unchanged. A long single-level
+run therefore never moves the corrections.
+
+A reset of one clock domain alone never changes the settings in force in the other domain. A pclk
+reset is sent to the rx_clk domain as a link-down request. The rx_clk end stops taking sets, aligns
+its last-seen toggles and acknowledges, and only then do the pclk shadow registers and outgoing
+toggles return to their reset values. A request in flight when either end resets completes with
+PSLVERR.

@@ -1,0 +1,135 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the requirements and the plan, and
+a second reading of the plan against the requirements followed. Each row gives the failing case, its
+severity, the fix or the reason for none, and the test or run that covers it. The last column says
+whether that test or run has been done on the design as it stands.
+
+.. list-table:: Findings
+   :header-rows: 1
+   :widths: 5 30 7 28 18 12
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+     - status
+   * - R1
+     - At 15 cycles of loop delay the jitter tone (0.2 UIpp at 1/20,000 of the symbol rate, 0.045 rad
+       per cycle in the large build) passes the clock loop with error transfer near 1.0, leaving
+       about 0.1 UI of sampling error.
+     - high
+     - The timing path is pipelined to nine cycles including the interpolator model. The float model
+       measures the jitter SER ratio against loop delay before the loop is tuned.
+     - ``make jitter-study``; ``arx_sim --sj 0.2,20000 --ppm 150`` against the jitter-free run
+     - STATUS_R1
+   * - R2
+     - A four-way ACS step with its branch metric computed in the same stage does not fit two steps in
+       2.71 ns.
+     - high
+     - Branch metrics registered one stage ahead, 8-bit branch metrics, six parallel compares per
+       state, or the two-step look-ahead form.
+     - synthesis of one decoder stage at the slow corner, then ``make synth``
+     - not run, the detector is not built
+   * - R3
+     - The path-metric width rule was one bit short: two candidates can differ by twice the largest
+       branch metric, so a difference of 25,345 wraps and the worse path survives while the spread
+       assertion passes.
+     - high
+     - Width chosen so that twice the largest branch metric is below half the modulo range, and every
+       compare is asserted.
+     - directed saturation burst with rho at its cap, assertions on in every test
+     - not run, the detector is not built
+   * - R4
+     - Sliding-block decisions stop matching full-length Viterbi above rho of about 0.78.
+     - high
+     - rho is clamped to a programmed maximum (reset 0.75) in the RTL and the float model.
+     - invariant run on the strong-postcursor channel with rho at its cap
+     - not run, the detector and adaptation are not built
+   * - R5
+     - rho and the FFE tap c(+1) follow almost the same sign statistic, so their split follows the
+       presets.
+     - high
+     - c(+1) is held in a programmed window like c(-1), so rho owns the first postcursor.
+     - postcursor channel from rho preset 0, flat channel from preset 0.25
+     - not run, adaptation is not built
+   * - R6
+     - The classic Mueller-Muller product mixes slices s and s-1, so a skew alternating between even
+       and odd slices is never trimmed.
+     - high
+     - The product e[n](d[n-1] - d[n+1]) is credited to the slice of its error.
+     - STATUS_R6_TEST
+     - STATUS_R6
+   * - R7
+     - With independent one-code steps the mean skew trim random-walks to the rails, and offsets and
+       gains measured against the all-slice mean drift the same way.
+     - medium
+     - Trims are re-centred when their mean reaches one code, offset is referenced to zero and gain to
+       a programmed mean magnitude.
+     - long background-calibration run with trim mean and extremes checked
+     - not run, calibration is not built
+   * - R8
+     - Toggle handshakes break on a reset of one end alone (a pclk reset after an odd number of commits
+       commits reset values, an rx_clk reset takes a resting toggle for a request).
+     - high
+     - Each end reloads its last-seen register from the synchronized toggle of the other end,
+       synchronizer flops are not reset, requests in flight complete with PSLVERR, and a sticky bit
+       reports an rx_clk-domain reset. See also S4.
+     - reset of each domain alone after odd and even commits, during a commit, and an access in the
+       first cycle after each reset
+     - not run, the register file is not built
+   * - R9
+     - The detector and equalizer are far larger than first estimated, and a reduced size with 36
+       lanes still cannot be routed in an hour.
+     - high
+     - Area table corrected, repeated modules synthesized once, arx_ffe and arx_mlse take reduced-size
+       parameters for layout.
+     - ``make synth`` on the large build, ``make pnr`` on the small build unit by unit
+     - STATUS_R9
+   * - R10
+     - An rx_clk reset alone returns the phase code to its reset value, a step of up to 32 codes.
+     - medium
+     - Accepted and specified in the interface specification (Resets). A soft relock keeps the code.
+     - rx_clk reset in mid-traffic with relock, code known after reset
+     - STATUS_R10
+   * - S1
+     - The plan's theoretical PAM4 SER, 1.5 erfc(sqrt(SNR/10)), is twice the true value. A receiver
+       needing 18.80 dB at SER 2e-4 is 0.57 dB from the true curve but only 0.17 dB from the plan's.
+     - high
+     - Theory is 0.75 erfc(sqrt(SNR/10)) in the float model and the testbench, checked against a
+       Monte Carlo count of ideal PAM4 decisions.
+     - ``python3 model/arx_float.py --check-theory``
+     - STATUS_S1
+   * - S2
+     - Offset and gain calibration running through a long single-level run drives every slice mean
+       toward the repeated level, moving the offsets by more than half a level spacing.
+     - high
+     - Calibration estimates are accumulated per window and a window is discarded when a level is
+       under-represented or saturation is excessive. The same rule applies to skew.
+     - single-level run of 1,000 cycles followed by data, with calibration on
+     - not run, calibration is not built
+   * - S3
+     - Neither the equalized timing path nor the short ingress-output detector reaches the five cycles
+       of delay that the jitter target needs.
+     - high
+     - STATUS_S3_FIX
+     - ``make jitter-study``
+     - STATUS_S3
+   * - S4
+     - A pclk reset alone resets the outgoing request toggle, so after an odd number of commits the
+       rx_clk end sees a change and loads the shadow set at its defaults.
+     - high
+     - A reset is sent across as an acknowledged link-down request, and shadow data and outgoing
+       toggles clear only after the other end has realigned.
+     - pclk reset alone after odd and even commits
+     - not run, the register file is not built
+   * - S5
+     - A force that changes taps and level targets together reaches decoder windows already in flight,
+       so old samples are detected against the new table.
+     - high
+     - The target and rho change is aligned with the first word equalized by the new taps, and the
+       detector carries a table version with each word and keeps both tables until the old words drain.
+     - forced change of taps and targets together with adaptation frozen, compared with the model
+     - not run, forces and the detector are not built
