@@ -177,7 +177,7 @@ While ``m_rx_valid`` is low, ``m_rx_data`` and ``m_rx_rel`` carry no meaning.
 Latency
 -------
 
-.. list-table:: Latency through the datapath, rx_clk cycles
+.. list-table:: Latency through the datapath
    :header-rows: 1
 
    * - from
@@ -187,14 +187,20 @@ Latency
      - equalizer output word in its register after edge k + 3
      - 3
    * - equalizer output word
-     - slicer decisions and errors in their register
+     - tentative decisions and errors in their register
      - 2
-   * - slicer decisions
+   * - equalizer output word
+     - corrected word in its register
+     - 8
+   * - corrected word
+     - final decisions in their register
+     - 2
+   * - final decisions
      - ``m_rx_data`` after decoding
      - 1
    * - ``s_adc_data`` sampled at edge k
-     - ``m_rx_data`` after edge k + 6
-     - 6
+     - ``m_rx_data`` after edge k + 14
+     - 14
 
 The sequence detector will add its own latency when it is built.
 

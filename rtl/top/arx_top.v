@@ -31,6 +31,7 @@ module arx_top #(
   localparam integer Y_BITS = LANES * `ARX_Y_W;
   localparam integer SYM_BITS = LANES * `ARX_SYM_W;
   localparam integer ERR_BITS = LANES * `ARX_ERR_W;
+  localparam integer RETIME_GAIN_RST = (133 * 144 + LANES / 2) / LANES;
 
   // resets and synchronizers
   wire rx_rst_sync_n;
@@ -66,6 +67,9 @@ module arx_top #(
   wire [`ARX_RHO_W-1:0] rho;
   wire cfg_precode;
   wire cfg_bit_swap;
+  wire cfg_retime_enable;
+  wire [`ARX_RETIME_GAIN_W-1:0] cfg_retime_gain;
+  wire [`ARX_SHIFT_W-1:0] cfg_retime_shift;
 
   assign ingress_offset = {`ARX_SLICES * `ARX_OFFSET_W{1'b0}};
   assign ingress_gain = {`ARX_SLICES{`ARX_GAIN_RST}};
@@ -79,6 +83,9 @@ module arx_top #(
   assign rho = `ARX_RHO_RST;
   assign cfg_precode = 1'b0;
   assign cfg_bit_swap = 1'b0;
+  assign cfg_retime_enable = 1'b1;
+  assign cfg_retime_gain = RETIME_GAIN_RST[`ARX_RETIME_GAIN_W-1:0];
+  assign cfg_retime_shift = `ARX_RETIME_SHIFT_RST;
 
   // sequencer
   wire [`ARX_STATE_W-1:0] seq_state;
@@ -237,15 +244,59 @@ module arx_top #(
       .m_freq_lock  (cdr_freq_lock)
   );
 
+  // timing correction and final decisions
+  wire [Y_BITS-1:0] retime_y;
+  wire retime_valid;
+  wire [`ARX_LEVELS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] final_expected;
+  wire [SYM_BITS-1:0] final_dec;
+  wire [ERR_BITS-1:0] final_err;
+  wire final_valid;
+  wire [`ARX_COUNT_W-1:0] final_trans;
+  wire [`ARX_ERRSUM_W-1:0] final_err_sum;
+
+  arx_retime #(
+      .LANES(LANES)
+  ) u_retime (
+      .clk      (rx_clk),
+      .rst_n    (rx_rst_sync_n),
+      .s_data   (ffe_y),
+      .s_valid  (ffe_valid),
+      .s_dec    (slicer_dec),
+      .s_ted    (cdr_ted),
+      .level    (level),
+      .enable   (cfg_retime_enable),
+      .cfg_gain (cfg_retime_gain),
+      .cfg_shift(cfg_retime_shift),
+      .m_data   (retime_y),
+      .m_valid  (retime_valid)
+  );
+
+  arx_slicer #(
+      .LANES(LANES)
+  ) u_slicer_final (
+      .clk       (rx_clk),
+      .rst_n     (rx_rst_sync_n),
+      .s_data    (retime_y),
+      .s_valid   (retime_valid),
+      .level     (level),
+      .rho       (rho),
+      .m_expected(final_expected),
+      .m_dec     (final_dec),
+      .m_err     (final_err),
+      .m_valid   (final_valid),
+      .m_trans   (final_trans),
+      .m_err_sum (final_err_sum)
+  );
+
   // decoder
   arx_decode #(
       .LANES(LANES)
   ) u_decode (
       .clk         (rx_clk),
       .rst_n       (rx_rst_sync_n),
-      .s_dec       (slicer_dec),
+      .s_dec       (final_dec),
       .s_rel       ({SYM_BITS{1'b0}}),
-      .s_valid     (slicer_valid),
+      .s_valid     (final_valid),
       .link_up     (seq_link_up),
       .cfg_precode (cfg_precode),
       .cfg_bit_swap(cfg_bit_swap),
@@ -287,6 +338,11 @@ module arx_top #(
                        cdr_slice_ted,
                        cdr_ted,
                        cdr_freq,
+                       slicer_valid,
+                       final_expected,
+                       final_err,
+                       final_trans,
+                       final_err_sum,
                        seq_state};
 
 endmodule

@@ -1,0 +1,199 @@
+`include "arx_defs.vh"
+
+module arx_retime_sva #(
+    parameter int LANES = 144,
+    parameter int ESTIMATE_W = 16,
+    parameter int CORR_W = 8
+) (
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic [                LANES*`ARX_Y_W-1:0] s_data,
+    input logic                                      s_valid,
+    input logic [              LANES*`ARX_SYM_W-1:0] s_dec,
+    input logic [                    `ARX_TED_W-1:0] s_ted,
+    input logic [      `ARX_LEVELS*`ARX_LEVEL_W-1:0] level,
+    input logic                                      enable,
+    input logic [            `ARX_RETIME_GAIN_W-1:0] cfg_gain,
+    input logic [                  `ARX_SHIFT_W-1:0] cfg_shift,
+    input logic [                LANES*`ARX_Y_W-1:0] m_data,
+    input logic                                      m_valid,
+    input logic [                    ESTIMATE_W-1:0] estimate_reg,
+    input logic [`ARX_LEVELS*`ARX_LEVELS*CORR_W-1:0] correction_reg
+);
+
+  localparam int Y_W = `ARX_Y_W;
+  localparam int SYM_W = `ARX_SYM_W;
+  localparam int TED_W = `ARX_TED_W;
+  localparam int LEVELS = `ARX_LEVELS;
+  localparam int LEVEL_W = `ARX_LEVEL_W;
+  localparam int TABLE_W = LEVELS * LEVELS * CORR_W;
+  localparam int WORD_W = LANES * Y_W;
+  localparam int DEC_WORD_W = LANES * SYM_W;
+  localparam int LATENCY = 8;
+  localparam int SETTING_AGE = 4;
+  localparam int LAST = LANES - 1;
+
+  function automatic longint clamp(input longint value, input int width);
+    longint high;
+    high  = (64'sd1 <<< (width - 1)) - 1;
+    clamp = value > high ? high : (value < -high - 1 ? -high - 1 : value);
+  endfunction
+
+  function automatic int target(input logic [LEVELS*LEVEL_W-1:0] levels, input int index);
+    target = int'($signed(levels[index*LEVEL_W+:LEVEL_W]));
+  endfunction
+
+  // history, element k holds the value sampled k + 1 edges ago
+  logic [LATENCY-1:0] rst_history_reg;
+  logic [LATENCY-1:0] valid_history_reg;
+  logic [SETTING_AGE-1:0] enable_history_reg;
+  logic [WORD_W-1:0] data_history_reg[LATENCY];
+  logic [DEC_WORD_W-1:0] dec_history_reg[LATENCY-1];
+  logic [TED_W-1:0] ted_history_reg[SETTING_AGE];
+  logic [`ARX_RETIME_GAIN_W-1:0] gain_history_reg[2];
+  logic [`ARX_SHIFT_W-1:0] shift_history_reg[2];
+  logic [LEVELS*LEVEL_W-1:0] level_history_reg[3];
+  logic [ESTIMATE_W-1:0] estimate_past_reg;
+  logic [TABLE_W-1:0] correction_past_reg;
+
+  always_ff @(posedge clk) begin
+    rst_history_reg <= {rst_history_reg[LATENCY-2:0], rst_n};
+    valid_history_reg <= {valid_history_reg[LATENCY-2:0], s_valid};
+    enable_history_reg <= {enable_history_reg[SETTING_AGE-2:0], enable};
+    data_history_reg <= {s_data, data_history_reg[0:LATENCY-2]};
+    dec_history_reg <= {s_dec, dec_history_reg[0:LATENCY-3]};
+    ted_history_reg <= {s_ted, ted_history_reg[0:SETTING_AGE-2]};
+    gain_history_reg <= {cfg_gain, gain_history_reg[0]};
+    shift_history_reg <= {cfg_shift, shift_history_reg[0]};
+    level_history_reg <= {level, level_history_reg[0:1]};
+    estimate_past_reg <= estimate_reg;
+    correction_past_reg <= correction_reg;
+  end
+
+  // every history is filled once reset has been high for a whole latency
+  logic armed;
+  logic valid_expected;
+
+  assign armed = rst_n & (&rst_history_reg);
+  assign valid_expected = (&rst_history_reg) & valid_history_reg[LATENCY-1];
+
+  // stage checks against the port timing, word w sampled at edge f
+  logic estimate_ok;
+  logic table_ok;
+  logic data_ok;
+
+  always_comb begin
+    longint sum;
+    longint estimate;
+    longint scaled;
+    int correction;
+    int previous;
+    int following;
+    int y;
+    int expected;
+
+    // t(w) at edge f + 6, from TED at f + 2 .. f + 4 and settings at f + 4
+    sum = longint'($signed(ted_history_reg[3])) + longint'($signed(ted_history_reg[2])) +
+        longint'($signed(ted_history_reg[1]));
+    estimate = clamp((sum * longint'(gain_history_reg[1])) >>> shift_history_reg[1], ESTIMATE_W);
+    estimate_ok = longint'($signed(estimate_reg)) == estimate;
+
+    // table of word w at edge f + 7, targets sampled at f + 4
+    table_ok = 1'b1;
+    for (int i = 0; i < LEVELS; i++) begin
+      for (int j = 0; j < LEVELS; j++) begin
+        scaled = longint'($signed(estimate_past_reg)) *
+            (longint'(target(level_history_reg[2], j)) - longint'(target(level_history_reg[2], i)));
+        correction = int'($signed(correction_reg[(i*LEVELS+j)*CORR_W+:CORR_W]));
+        if (longint'(correction) != clamp(scaled >>> 8, CORR_W)) table_ok = 1'b0;
+      end
+    end
+
+    // output word w at edge f + 8
+    data_ok = 1'b1;
+    for (int n = 0; n < LANES; n++) begin
+      previous = n == 0 ? int'(dec_history_reg[6][LAST*SYM_W+:SYM_W]) :
+          int'(dec_history_reg[5][(n-1)*SYM_W+:SYM_W]);
+      following = n == LAST ? int'(dec_history_reg[4][SYM_W-1:0]) :
+          int'(dec_history_reg[5][(n+1)*SYM_W+:SYM_W]);
+      y = int'($signed(data_history_reg[LATENCY-1][n*Y_W+:Y_W]));
+      correction = int'($signed(correction_past_reg[(previous*LEVELS+following)*CORR_W+:CORR_W]));
+      expected = enable_history_reg[SETTING_AGE-1] ?
+          int'(clamp(longint'(y) + longint'(correction), Y_W)) : y;
+      if (int'($signed(m_data[n*Y_W+:Y_W])) != expected) data_ok = 1'b0;
+    end
+  end
+
+`ifdef FORMAL
+  // the solver starts from arbitrary state, so every check waits for a full history
+  logic [LATENCY-1:0] formal_age_reg;
+  logic settled;
+  logic bypass_ok;
+
+  initial formal_age_reg = '0;
+
+  always @(posedge clk) begin
+    formal_age_reg <= {formal_age_reg[LATENCY-2:0], 1'b1};
+  end
+
+  assign settled   = formal_age_reg[LATENCY-1];
+  assign bypass_ok = enable_history_reg[SETTING_AGE-1] || m_data == data_history_reg[LATENCY-1];
+
+  f_valid_latency :
+  assert property (@(posedge clk) !settled || !rst_n || (m_valid == valid_expected));
+  f_valid_reset :
+  assert property (@(posedge clk) !formal_age_reg[0] || rst_history_reg[0] || !m_valid);
+  f_bypass :
+  assert property (@(posedge clk) !settled || !armed || bypass_ok);
+  f_estimate :
+  assert property (@(posedge clk) !settled || !armed || estimate_ok);
+  f_table :
+  assert property (@(posedge clk) !settled || !armed || table_ok);
+  f_data :
+  assert property (@(posedge clk) !settled || !armed || data_ok);
+`else
+  a_valid_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid == valid_expected);
+
+  a_valid_reset :
+  assert property (@(posedge clk) !rst_n |=> !m_valid);
+
+  a_bypass :
+  assert property (@(posedge clk) disable iff (!armed) !$past(
+      enable, SETTING_AGE
+  ) |-> m_data == $past(
+      s_data, LATENCY
+  ));
+
+  a_estimate :
+  assert property (@(posedge clk) disable iff (!armed) estimate_ok);
+
+  a_table :
+  assert property (@(posedge clk) disable iff (!armed) table_ok);
+
+  a_data :
+  assert property (@(posedge clk) disable iff (!armed) data_ok);
+`endif
+
+endmodule
+
+bind arx_retime arx_retime_sva #(
+    .LANES     (LANES),
+    .ESTIMATE_W(ESTIMATE_W),
+    .CORR_W    (CORR_W)
+) u_arx_retime_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_data        (s_data),
+    .s_valid       (s_valid),
+    .s_dec         (s_dec),
+    .s_ted         (s_ted),
+    .level         (level),
+    .enable        (enable),
+    .cfg_gain      (cfg_gain),
+    .cfg_shift     (cfg_shift),
+    .m_data        (m_data),
+    .m_valid       (m_valid),
+    .estimate_reg  (estimate_reg),
+    .correction_reg(correction_reg)
+);
