@@ -3,26 +3,205 @@
 module arx_cdr #(
     parameter integer LANES = 144
 ) (
-    input  wire                                         clk,
-    input  wire                                         rst_n,
-    input  wire [            LANES*`ARX_SYM_W-1:0]        s_dec,
-    input  wire [            LANES*`ARX_ERR_W-1:0]        s_err,
-    input  wire [               `ARX_COUNT_W-1:0]        s_trans,
-    input  wire                                         enable,
-    input  wire                                         track,
-    input  wire                                         restart,
-    input  wire [                `ARX_SHIFT_W-1:0]        cfg_kp_acq,
-    input  wire [                `ARX_SHIFT_W-1:0]        cfg_ki_acq,
-    input  wire [                `ARX_SHIFT_W-1:0]        cfg_kp_trk,
-    input  wire [                `ARX_SHIFT_W-1:0]        cfg_ki_trk,
-    input  wire [               `ARX_COUNT_W-1:0]        cfg_min_trans,
-    input  wire [                             3:0]        cfg_flock_win,
-    input  wire [                `ARX_TIMER_W-1:0]        cfg_flock_thr,
-    output wire [                 `ARX_CODE_W-1:0]        m_pi_code,
-    output wire [`ARX_SLICES*`ARX_SLICE_TED_W-1:0]        m_slice_ted,
-    output wire [                  `ARX_TED_W-1:0]        m_ted,
-    output wire [                 `ARX_FREQ_W-1:0]        m_freq,
-    output wire                                         m_freq_lock
+    input  wire                                    clk,
+    input  wire                                    rst_n,
+    input  wire [            LANES*`ARX_SYM_W-1:0] s_dec,
+    input  wire [            LANES*`ARX_ERR_W-1:0] s_err,
+    input  wire [                `ARX_COUNT_W-1:0] s_trans,
+    input  wire                                    enable,
+    input  wire                                    track,
+    input  wire                                    restart,
+    input  wire [                `ARX_SHIFT_W-1:0] cfg_kp_acq,
+    input  wire [                `ARX_SHIFT_W-1:0] cfg_ki_acq,
+    input  wire [                `ARX_SHIFT_W-1:0] cfg_kp_trk,
+    input  wire [                `ARX_SHIFT_W-1:0] cfg_ki_trk,
+    input  wire [                `ARX_COUNT_W-1:0] cfg_min_trans,
+    input  wire [                             3:0] cfg_flock_win,
+    input  wire [                `ARX_TIMER_W-1:0] cfg_flock_thr,
+    output wire [                 `ARX_CODE_W-1:0] m_pi_code,
+    output wire [`ARX_SLICES*`ARX_SLICE_TED_W-1:0] m_slice_ted,
+    output wire [                  `ARX_TED_W-1:0] m_ted,
+    output wire [                 `ARX_FREQ_W-1:0] m_freq,
+    output wire                                    m_freq_lock
 );
+
+  localparam integer TED_W = `ARX_TED_W;
+  localparam integer CODE_W = `ARX_CODE_W;
+  localparam integer FREQ_W = `ARX_FREQ_W;
+  localparam integer FRAC = `ARX_LOOP_FRAC;
+  localparam integer TIMER_W = `ARX_TIMER_W;
+  localparam integer PHASE_INT_W = 8;
+  localparam integer PHASE_W = FRAC + PHASE_INT_W;
+  localparam integer SHIFTED_W = TED_W + FRAC;
+  localparam integer ACC_W = PHASE_W + 2;
+  localparam integer ACC_INT_W = ACC_W - FRAC;
+  localparam integer STEP_W = 4;
+  localparam signed [ACC_INT_W-1:0] STEP_UP = 4;
+  localparam signed [ACC_INT_W-1:0] STEP_DOWN = -4;
+  localparam integer FLOCK_BASE = 4;
+  localparam integer FLOCK_TIMER_W = 15 + FLOCK_BASE;
+  localparam integer FLOCK_UNIT = 12;
+  localparam integer FLOCK_SUM_W = FREQ_W + FLOCK_TIMER_W;
+  localparam integer DELTA_W = FREQ_W + 1;
+
+  wire signed [        TED_W-1:0] ted;
+
+  reg         [       CODE_W-1:0] code_reg;
+  reg         [       CODE_W-1:0] code_next;
+  reg signed  [      PHASE_W-1:0] residual_reg;
+  reg signed  [      PHASE_W-1:0] residual_next;
+  reg signed  [       FREQ_W-1:0] freq_reg;
+  reg signed  [       FREQ_W-1:0] freq_next;
+
+  reg         [FLOCK_TIMER_W-1:0] flock_timer_reg;
+  reg signed  [  FLOCK_SUM_W-1:0] flock_acc_reg;
+  reg signed  [  FLOCK_SUM_W-1:0] flock_total_reg;
+  reg signed  [       FREQ_W-1:0] flock_previous_reg;
+  reg signed  [      DELTA_W-1:0] flock_delta_reg;
+  reg                             flock_total_ready_reg;
+  reg                             flock_delta_ready_reg;
+  reg                             flock_quiet_reg;
+  reg                             flock_lock_reg;
+
+  // detector
+  arx_cdr_ted #(
+      .LANES(LANES)
+  ) u_ted (
+      .clk        (clk),
+      .s_dec      (s_dec),
+      .s_err      (s_err),
+      .m_slice_ted(m_slice_ted),
+      .m_ted      (m_ted)
+  );
+
+  assign ted = m_ted;
+
+  // gains and update qualifier
+  wire update = s_trans >= cfg_min_trans;
+  wire [`ARX_SHIFT_W-1:0] kp = track ? cfg_kp_trk : cfg_kp_acq;
+  wire [`ARX_SHIFT_W-1:0] ki = track ? cfg_ki_trk : cfg_ki_acq;
+
+  wire signed [SHIFTED_W-1:0] ted_scaled = {ted, {FRAC{1'b0}}};
+  wire signed [SHIFTED_W-1:0] prop_shifted = ted_scaled >>> kp;
+  wire signed [SHIFTED_W-1:0] integral_shifted = ted_scaled >>> ki;
+
+  // proportional term limited to the accumulator range
+  wire prop_fits = (&prop_shifted[SHIFTED_W-1:PHASE_W-1]) | ~(|prop_shifted[SHIFTED_W-1:PHASE_W-1]);
+  wire signed [       PHASE_W-1:0] prop_limited =
+      prop_fits ? prop_shifted[PHASE_W-1:0]
+                : {prop_shifted[SHIFTED_W-1], {(PHASE_W - 1) {~prop_shifted[SHIFTED_W-1]}}};
+  wire signed [PHASE_W-1:0] prop = update ? prop_limited : {PHASE_W{1'b0}};
+
+  // frequency accumulator, saturating
+  wire signed [SHIFTED_W:0] freq_sum = $signed(
+      {{(SHIFTED_W + 1 - FREQ_W) {freq_reg[FREQ_W-1]}}, freq_reg}
+  ) + (update ? $signed(
+      {integral_shifted[SHIFTED_W-1], integral_shifted}
+  ) : $signed(
+      {(SHIFTED_W + 1) {1'b0}}
+  ));
+  wire freq_fits = (&freq_sum[SHIFTED_W:FREQ_W-1]) | ~(|freq_sum[SHIFTED_W:FREQ_W-1]);
+  wire signed [        FREQ_W-1:0] freq_limited =
+      freq_fits ? freq_sum[FREQ_W-1:0]
+                : {freq_sum[SHIFTED_W], {(FREQ_W - 1) {~freq_sum[SHIFTED_W]}}};
+
+  // phase accumulator and slew clamp
+  wire signed [ACC_W-1:0] acc = $signed(
+      {{2{residual_reg[PHASE_W-1]}}, residual_reg}
+  ) + $signed(
+      {{2{prop[PHASE_W-1]}}, prop}
+  ) + $signed(
+      {{(ACC_W - FREQ_W) {freq_reg[FREQ_W-1]}}, freq_reg}
+  );
+  wire signed [ACC_INT_W-1:0] acc_int = acc[ACC_W-1:FRAC];
+  wire above = acc_int > STEP_UP;
+  wire below = acc_int < STEP_DOWN;
+  wire signed [        STEP_W-1:0] step =
+      above ? STEP_UP[STEP_W-1:0] : (below ? STEP_DOWN[STEP_W-1:0] : acc_int[STEP_W-1:0]);
+  wire signed [ACC_INT_W-1:0] left = acc_int - $signed(
+      {{(ACC_INT_W - STEP_W) {step[STEP_W-1]}}, step}
+  );
+  wire left_fits = (&left[ACC_INT_W-1:PHASE_INT_W-1]) | ~(|left[ACC_INT_W-1:PHASE_INT_W-1]);
+
+  always @(*) begin
+    if (left_fits) begin
+      residual_next = {left[PHASE_INT_W-1:0], acc[FRAC-1:0]};
+    end else begin
+      residual_next = {left[ACC_INT_W-1], {(PHASE_W - 1) {~left[ACC_INT_W-1]}}};
+    end
+    code_next = code_reg + {{(CODE_W - STEP_W) {step[STEP_W-1]}}, step};
+    freq_next = freq_limited;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      code_reg     <= {CODE_W{1'b0}};
+      residual_reg <= {PHASE_W{1'b0}};
+      freq_reg     <= {FREQ_W{1'b0}};
+    end else if (restart) begin
+      residual_reg <= {PHASE_W{1'b0}};
+      freq_reg     <= {FREQ_W{1'b0}};
+    end else if (enable) begin
+      code_reg     <= code_next;
+      residual_reg <= residual_next;
+      freq_reg     <= freq_next;
+    end
+  end
+
+  // frequency lock detector on window means
+  wire [5:0] flock_exponent = {2'b0, cfg_flock_win} + FLOCK_BASE[5:0];
+  wire [FLOCK_TIMER_W-1:0] flock_mask =
+      ({{(FLOCK_TIMER_W - 1) {1'b0}}, 1'b1} << flock_exponent) -
+      {{(FLOCK_TIMER_W - 1) {1'b0}}, 1'b1};
+  wire flock_end = (flock_timer_reg & flock_mask) == flock_mask;
+  wire signed [FLOCK_SUM_W-1:0] flock_sum =
+      flock_acc_reg + {{(FLOCK_SUM_W - FREQ_W) {freq_reg[FREQ_W-1]}}, freq_reg};
+  wire signed [FREQ_W-1:0] flock_mean = flock_total_reg[flock_exponent+:FREQ_W];
+  wire [DELTA_W-1:0] flock_magnitude =
+      flock_delta_reg[DELTA_W-1] ? -flock_delta_reg : flock_delta_reg;
+  wire [DELTA_W-1:0] flock_limit = {
+    {(DELTA_W - TIMER_W - FLOCK_UNIT) {1'b0}}, cfg_flock_thr, {FLOCK_UNIT{1'b0}}
+  };
+  wire flock_quiet = flock_magnitude < flock_limit;
+
+  always @(posedge clk) begin
+    if (enable && flock_end) begin
+      flock_total_reg <= flock_sum;
+    end
+    if (flock_total_ready_reg) begin
+      flock_delta_reg <= $signed({flock_mean[FREQ_W-1], flock_mean}) -
+          $signed({flock_previous_reg[FREQ_W-1], flock_previous_reg});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || restart) begin
+      flock_timer_reg       <= {FLOCK_TIMER_W{1'b0}};
+      flock_acc_reg         <= {FLOCK_SUM_W{1'b0}};
+      flock_previous_reg    <= {FREQ_W{1'b0}};
+      flock_total_ready_reg <= 1'b0;
+      flock_delta_ready_reg <= 1'b0;
+      flock_quiet_reg       <= 1'b0;
+      flock_lock_reg        <= 1'b0;
+    end else begin
+      flock_total_ready_reg <= enable && flock_end;
+      flock_delta_ready_reg <= flock_total_ready_reg;
+      if (enable) begin
+        flock_timer_reg <= flock_end ? {FLOCK_TIMER_W{1'b0}} : flock_timer_reg + 1'b1;
+        flock_acc_reg   <= flock_end ? {FLOCK_SUM_W{1'b0}} : flock_sum;
+      end
+      if (flock_total_ready_reg) begin
+        flock_previous_reg <= flock_mean;
+      end
+      if (flock_delta_ready_reg) begin
+        flock_quiet_reg <= flock_quiet;
+        flock_lock_reg  <= flock_quiet && flock_quiet_reg;
+      end
+    end
+  end
+
+  assign m_pi_code = code_reg;
+  assign m_freq = freq_reg;
+  assign m_freq_lock = flock_lock_reg;
 
 endmodule

@@ -1,36 +1,218 @@
 `include "arx_defs.vh"
 
-module arx_seq (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire                      sig_det,
-    input  wire                      cal_done,
-    input  wire                      freq_lock,
-    input  wire [`ARX_ERRSUM_W-1:0]   err_sum,
-    input  wire [`ARX_TIMER_W-1:0]    cfg_sigdet_min,
-    input  wire [`ARX_TIMER_W-1:0]    cfg_cal_min,
-    input  wire [`ARX_TIMER_W-1:0]    cfg_adapt_min,
-    input  wire [`ARX_TIMER_W-1:0]    cfg_det_min,
-    input  wire [`ARX_TIMER_W-1:0]    cfg_timeout_cal,
-    input  wire [`ARX_TIMER_W-1:0]    cfg_timeout_facq,
-    input  wire [`ARX_TIMER_W-1:0]    cfg_timeout_plock,
-    input  wire [`ARX_TIMER_W-1:0]    cfg_timeout_adapt,
-    input  wire [`ARX_TIMER_W-1:0]    cfg_timeout_det,
-    input  wire [                3:0] cfg_lock_win,
-    input  wire [`ARX_ERRSUM_W-1:0]   cfg_lock_thr,
-    input  wire [`ARX_ERRSUM_W-1:0]   cfg_unlock_thr,
-    output wire [  `ARX_STATE_W-1:0]   m_state,
-    output wire                      en_cal,
-    output wire                      en_cdr,
-    output wire                      cdr_track,
-    output wire                      en_adapt,
-    output wire                      en_det,
-    output wire                      hold,
-    output wire                      restart,
-    output wire                      link_up,
-    output wire                      lock_loss,
-    output wire [  `ARX_EVENT_W-1:0]   timeout_count,
-    output wire [  `ARX_EVENT_W-1:0]   relock_count
+module arx_seq #(
+    parameter integer LANES = 144
+) (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     sig_det,
+    input  wire                     cal_done,
+    input  wire                     freq_lock,
+    input  wire [`ARX_ERRSUM_W-1:0] err_sum,
+    input  wire [ `ARX_TIMER_W-1:0] cfg_sigdet_min,
+    input  wire [ `ARX_TIMER_W-1:0] cfg_cal_min,
+    input  wire [ `ARX_TIMER_W-1:0] cfg_adapt_min,
+    input  wire [ `ARX_TIMER_W-1:0] cfg_det_min,
+    input  wire [ `ARX_TIMER_W-1:0] cfg_timeout_cal,
+    input  wire [ `ARX_TIMER_W-1:0] cfg_timeout_facq,
+    input  wire [ `ARX_TIMER_W-1:0] cfg_timeout_plock,
+    input  wire [ `ARX_TIMER_W-1:0] cfg_timeout_adapt,
+    input  wire [ `ARX_TIMER_W-1:0] cfg_timeout_det,
+    input  wire [              3:0] cfg_lock_win,
+    input  wire [`ARX_ERRSUM_W-1:0] cfg_lock_thr,
+    input  wire [`ARX_ERRSUM_W-1:0] cfg_unlock_thr,
+    output wire [ `ARX_STATE_W-1:0] m_state,
+    output wire                     en_cal,
+    output wire                     en_cdr,
+    output wire                     cdr_track,
+    output wire                     en_adapt,
+    output wire                     en_det,
+    output wire                     hold,
+    output wire                     restart,
+    output wire                     link_up,
+    output wire                     lock_loss,
+    output wire [ `ARX_EVENT_W-1:0] timeout_count,
+    output wire [ `ARX_EVENT_W-1:0] relock_count
 );
+
+  localparam integer STATE_W = `ARX_STATE_W;
+  localparam integer TIMER_W = `ARX_TIMER_W;
+  localparam integer EVENT_W = `ARX_EVENT_W;
+  localparam integer ERRSUM_W = `ARX_ERRSUM_W;
+  localparam integer WINDOW_W = 15;
+  localparam integer WINDOW_SUM_W = ERRSUM_W + WINDOW_W;
+  localparam integer MEAN_FRAC = 4;
+  localparam integer SCALED_W = WINDOW_SUM_W + MEAN_FRAC;
+  localparam integer LANES_W = 10;
+
+  reg  [     STATE_W-1:0] state_reg;
+  reg  [     STATE_W-1:0] state_next;
+  reg  [     TIMER_W-1:0] timer_reg;
+  reg  [     TIMER_W-1:0] timer_next;
+  reg                     hold_reg;
+  reg                     restart_reg;
+  reg                     lock_loss_reg;
+  reg  [     EVENT_W-1:0] timeout_count_reg;
+  reg  [     EVENT_W-1:0] relock_count_reg;
+
+  reg  [    WINDOW_W-1:0] window_timer_reg;
+  reg  [WINDOW_SUM_W-1:0] window_acc_reg;
+  reg  [WINDOW_SUM_W-1:0] window_sum_reg;
+  reg                     window_ready_reg;
+  reg                     result_ready_reg;
+  reg                     below_lock_reg;
+  reg                     above_unlock_reg;
+
+  reg                     done;
+  reg                     timed;
+  reg  [     TIMER_W-1:0] timeout_limit;
+
+  // stage timer, counting the current cycle
+  wire [       TIMER_W:0] elapsed = {1'b0, timer_reg} + 1'b1;
+
+  wire                    lock_found = result_ready_reg && below_lock_reg;
+  wire                    lock_lost = result_ready_reg && above_unlock_reg;
+
+  always @(*) begin
+    done = 1'b0;
+    timed = 1'b1;
+    timeout_limit = cfg_timeout_cal;
+    case (state_reg)
+      `ARX_ST_SIGDET: begin
+        done  = sig_det && elapsed >= {1'b0, cfg_sigdet_min};
+        timed = 1'b0;
+      end
+      `ARX_ST_CAL: begin
+        done = cal_done && elapsed >= {1'b0, cfg_cal_min};
+        timeout_limit = cfg_timeout_cal;
+      end
+      `ARX_ST_FACQ: begin
+        done = freq_lock;
+        timeout_limit = cfg_timeout_facq;
+      end
+      `ARX_ST_PLOCK: begin
+        done = lock_found;
+        timeout_limit = cfg_timeout_plock;
+      end
+      `ARX_ST_ADAPT: begin
+        done = elapsed >= {1'b0, cfg_adapt_min};
+        timeout_limit = cfg_timeout_adapt;
+      end
+      `ARX_ST_DET: begin
+        done = elapsed >= {1'b0, cfg_det_min};
+        timeout_limit = cfg_timeout_det;
+      end
+      default: begin
+        timed = 1'b0;
+      end
+    endcase
+  end
+
+  // stage events, signal loss first
+  wire signal_loss = !sig_det && state_reg != `ARX_ST_SIGDET;
+  wire expired = timed && !done && elapsed >= {1'b0, timeout_limit};
+  wire unlock = state_reg == `ARX_ST_VALID && lock_lost;
+  wire timeout_event = !signal_loss && expired;
+  wire unlock_event = !signal_loss && unlock;
+  wire stage_change = signal_loss || done || expired || unlock;
+  wire state_known = state_reg <= `ARX_ST_VALID;
+
+  always @(*) begin
+    state_next = state_reg;
+    if (!state_known || signal_loss) begin
+      state_next = `ARX_ST_SIGDET;
+    end else if (done) begin
+      state_next = state_reg + 1'b1;
+    end else if (expired) begin
+      state_next = `ARX_ST_CAL;
+    end else if (unlock) begin
+      state_next = `ARX_ST_FACQ;
+    end
+
+    if (stage_change || (state_reg == `ARX_ST_SIGDET && !sig_det)) begin
+      timer_next = {TIMER_W{1'b0}};
+    end else if (&timer_reg) begin
+      timer_next = timer_reg;
+    end else begin
+      timer_next = elapsed[TIMER_W-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg         <= `ARX_ST_SIGDET;
+      timer_reg         <= {TIMER_W{1'b0}};
+      hold_reg          <= 1'b1;
+      restart_reg       <= 1'b0;
+      lock_loss_reg     <= 1'b0;
+      timeout_count_reg <= {EVENT_W{1'b0}};
+      relock_count_reg  <= {EVENT_W{1'b0}};
+    end else begin
+      state_reg     <= state_next;
+      timer_reg     <= timer_next;
+      hold_reg      <= !sig_det;
+      restart_reg   <= timeout_event;
+      lock_loss_reg <= unlock_event;
+      if (timeout_event && !(&timeout_count_reg)) begin
+        timeout_count_reg <= timeout_count_reg + 1'b1;
+      end
+      if (unlock_event && !(&relock_count_reg)) begin
+        relock_count_reg <= relock_count_reg + 1'b1;
+      end
+    end
+  end
+
+  // lock monitor windows, restarted on every stage change
+  wire [WINDOW_W-1:0] window_mask =
+      ({{(WINDOW_W - 1) {1'b0}}, 1'b1} << cfg_lock_win) - {{(WINDOW_W - 1) {1'b0}}, 1'b1};
+  wire window_end = (window_timer_reg & window_mask) == window_mask;
+  wire [WINDOW_SUM_W-1:0] window_total =
+      window_acc_reg + {{(WINDOW_SUM_W - ERRSUM_W) {1'b0}}, err_sum};
+
+  // mean per lane in 1/16 LSB, compared without a divide
+  wire [SCALED_W-1:0] window_scaled = {window_sum_reg, {MEAN_FRAC{1'b0}}} >> cfg_lock_win;
+  wire [SCALED_W-1:0] lanes_constant = {{(SCALED_W - LANES_W) {1'b0}}, LANES[LANES_W-1:0]};
+  wire [SCALED_W-1:0] lock_limit = {{(SCALED_W - ERRSUM_W) {1'b0}}, cfg_lock_thr} * lanes_constant;
+  wire [SCALED_W-1:0] unlock_limit =
+      {{(SCALED_W - ERRSUM_W) {1'b0}}, cfg_unlock_thr} * lanes_constant;
+
+  always @(posedge clk) begin
+    if (window_end) begin
+      window_sum_reg <= window_total;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || stage_change) begin
+      window_timer_reg <= {WINDOW_W{1'b0}};
+      window_acc_reg   <= {WINDOW_SUM_W{1'b0}};
+      window_ready_reg <= 1'b0;
+      result_ready_reg <= 1'b0;
+      below_lock_reg   <= 1'b0;
+      above_unlock_reg <= 1'b0;
+    end else begin
+      window_timer_reg <= window_end ? {WINDOW_W{1'b0}} : window_timer_reg + 1'b1;
+      window_acc_reg   <= window_end ? {WINDOW_SUM_W{1'b0}} : window_total;
+      window_ready_reg <= window_end;
+      result_ready_reg <= window_ready_reg;
+      if (window_ready_reg) begin
+        below_lock_reg   <= window_scaled < lock_limit;
+        above_unlock_reg <= window_scaled >= unlock_limit;
+      end
+    end
+  end
+
+  assign m_state = state_reg;
+  assign en_cal = state_reg >= `ARX_ST_CAL;
+  assign en_cdr = state_reg >= `ARX_ST_FACQ;
+  assign cdr_track = state_reg >= `ARX_ST_PLOCK;
+  assign en_adapt = state_reg >= `ARX_ST_ADAPT;
+  assign en_det = state_reg >= `ARX_ST_DET;
+  assign hold = hold_reg;
+  assign restart = restart_reg;
+  assign link_up = state_reg == `ARX_ST_VALID;
+  assign lock_loss = lock_loss_reg;
+  assign timeout_count = timeout_count_reg;
+  assign relock_count = relock_count_reg;
 
 endmodule

@@ -103,7 +103,9 @@ module arx_top #(
   wire cdr_freq_lock;
   wire [`ARX_ERRSUM_W-1:0] slicer_err_sum;
 
-  arx_seq u_seq (
+  arx_seq #(
+      .LANES(LANES)
+  ) u_seq (
       .clk              (rx_clk),
       .rst_n            (rx_rst_sync_n),
       .sig_det          (sig_det_sync),

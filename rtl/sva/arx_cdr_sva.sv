@@ -1,0 +1,89 @@
+`include "arx_defs.vh"
+
+module arx_cdr_sva (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   enable,
+    input logic                   restart,
+    input logic [`ARX_CODE_W-1:0] code,
+    input logic [`ARX_FREQ_W-1:0] freq,
+    input logic                   freq_lock
+);
+
+  // history kept by the checker so that the formal forms need no $past
+  // the two flags start cleared at time zero because they describe the checker, not the design
+  /* verilator lint_off PROCASSINIT */
+  logic                   started_reg = 1'b0;
+  logic                   reset_seen_reg = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic                   prev_rst_n_reg;
+  logic                   prev_enable_reg;
+  logic                   prev_restart_reg;
+  logic [`ARX_CODE_W-1:0] prev_code_reg;
+  logic [`ARX_FREQ_W-1:0] prev_freq_reg;
+
+  always_ff @(posedge clk) begin
+    started_reg      <= 1'b1;
+    prev_rst_n_reg   <= rst_n;
+    prev_enable_reg  <= enable;
+    prev_restart_reg <= restart;
+    prev_code_reg    <= code;
+    prev_freq_reg    <= freq;
+    if (!rst_n) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  // signed step of the wrapping code
+  logic [`ARX_CODE_W-1:0] step;
+  logic                   step_ok;
+  logic                   checked;
+
+  assign step = code - prev_code_reg;
+  assign step_ok = step <= 6'd4 || step >= 6'd60;
+  assign checked = reset_seen_reg && prev_rst_n_reg;
+
+`ifdef FORMAL
+  // one-expression forms for the proof tools
+  assert property (@(posedge clk) !checked || step_ok);
+  assert property (@(posedge clk) !checked || prev_enable_reg || code == prev_code_reg);
+  assert property (@(posedge clk)
+      !checked || prev_enable_reg || prev_restart_reg || freq == prev_freq_reg);
+  assert property (@(posedge clk)
+      !checked || !prev_restart_reg || (freq == '0 && !freq_lock && code == prev_code_reg));
+  assert property (@(posedge clk)
+      !started_reg || prev_rst_n_reg || (code == '0 && freq == '0 && !freq_lock));
+`else
+  // concurrent forms
+  slew_limit :
+  assert property (@(posedge clk) checked |-> step_ok);
+
+  hold_code :
+  assert property (@(posedge clk) checked && !prev_enable_reg |-> code == prev_code_reg);
+
+  hold_freq :
+  assert property (@(posedge clk)
+      checked && !prev_enable_reg && !prev_restart_reg |-> freq == prev_freq_reg);
+
+  restart_clears :
+  assert property (@(posedge clk)
+      checked && prev_restart_reg |-> freq == '0 && !freq_lock && code == prev_code_reg);
+
+  reset_values :
+  assert property (@(posedge clk) started_reg && !prev_rst_n_reg |-> code == '0 && freq == '0 && !freq_lock);
+
+  code_known :
+  assert property (@(posedge clk) reset_seen_reg |-> !$isunknown(code) && !$isunknown(freq_lock));
+`endif
+
+endmodule
+
+bind arx_cdr arx_cdr_sva u_arx_cdr_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .enable   (enable),
+    .restart  (restart),
+    .code     (code_reg),
+    .freq     (freq_reg),
+    .freq_lock(flock_lock_reg)
+);

@@ -1,0 +1,192 @@
+`include "arx_defs.vh"
+
+module arx_seq_sva (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    sig_det,
+    input logic [`ARX_STATE_W-1:0] state,
+    input logic                    en_cal,
+    input logic                    en_cdr,
+    input logic                    cdr_track,
+    input logic                    en_adapt,
+    input logic                    en_det,
+    input logic                    hold,
+    input logic                    restart,
+    input logic                    link_up,
+    input logic                    lock_loss,
+    input logic [`ARX_TIMER_W-1:0] cfg_timeout_cal,
+    input logic [`ARX_TIMER_W-1:0] cfg_timeout_facq,
+    input logic [`ARX_TIMER_W-1:0] cfg_timeout_plock,
+    input logic [`ARX_TIMER_W-1:0] cfg_timeout_adapt,
+    input logic [`ARX_TIMER_W-1:0] cfg_timeout_det,
+    input logic [`ARX_EVENT_W-1:0] timeout_count,
+    input logic [`ARX_EVENT_W-1:0] relock_count
+);
+
+  localparam int TIMER_W = `ARX_TIMER_W;
+
+  // history kept by the checker so that the formal forms need no $past
+  // the two flags start cleared at time zero because they describe the checker, not the design
+  /* verilator lint_off PROCASSINIT */
+  logic                    started_reg = 1'b0;
+  logic                    reset_seen_reg = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic                    prev_rst_n_reg;
+  logic                    prev_sig_det_reg;
+  logic [`ARX_STATE_W-1:0] prev_state_reg;
+  logic [`ARX_EVENT_W-1:0] prev_timeout_count_reg;
+  logic [`ARX_EVENT_W-1:0] prev_relock_count_reg;
+  logic [   5*TIMER_W-1:0] prev_timeouts_reg;
+  logic [       TIMER_W:0] stay_reg;
+  logic                    changed_reg;
+
+  logic [   5*TIMER_W-1:0] timeouts;
+  logic                    checked;
+  logic                    entry;
+  logic [       TIMER_W:0] stay;
+  logic                    changed;
+  logic                    timed;
+  logic [     TIMER_W-1:0] timeout;
+
+  assign timeouts = {
+    cfg_timeout_det, cfg_timeout_adapt, cfg_timeout_plock, cfg_timeout_facq, cfg_timeout_cal
+  };
+  assign checked = reset_seen_reg && prev_rst_n_reg;
+
+  // cycles since the current stage was entered, a timeout re-entering calibration included
+  assign entry = state != prev_state_reg || restart;
+  assign stay = entry ? '0 : (&stay_reg ? stay_reg : stay_reg + 1'b1);
+  assign changed = !entry && (changed_reg || timeouts != prev_timeouts_reg);
+
+  always_comb begin
+    timed   = 1'b1;
+    timeout = cfg_timeout_cal;
+    case (state)
+      `ARX_ST_CAL:   timeout = cfg_timeout_cal;
+      `ARX_ST_FACQ:  timeout = cfg_timeout_facq;
+      `ARX_ST_PLOCK: timeout = cfg_timeout_plock;
+      `ARX_ST_ADAPT: timeout = cfg_timeout_adapt;
+      `ARX_ST_DET:   timeout = cfg_timeout_det;
+      default:       timed = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    started_reg            <= 1'b1;
+    prev_rst_n_reg         <= rst_n;
+    prev_sig_det_reg       <= sig_det;
+    prev_state_reg         <= state;
+    prev_timeout_count_reg <= timeout_count;
+    prev_relock_count_reg  <= relock_count;
+    prev_timeouts_reg      <= timeouts;
+    stay_reg               <= stay;
+    changed_reg            <= changed;
+    if (!rst_n) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  // legal stage moves
+  logic forward;
+  logic back_to_cal;
+  logic back_to_facq;
+  logic back_to_sigdet;
+  logic move_ok;
+  logic enables_ok;
+  logic progress_ok;
+  logic timeout_counted;
+  logic relock_counted;
+
+  assign forward = prev_state_reg < `ARX_ST_VALID && state == prev_state_reg + 1'b1;
+  assign back_to_cal = restart && state == `ARX_ST_CAL && prev_state_reg >= `ARX_ST_CAL &&
+      prev_state_reg <= `ARX_ST_DET;
+  assign back_to_facq = lock_loss && state == `ARX_ST_FACQ && prev_state_reg == `ARX_ST_VALID;
+  assign back_to_sigdet = !prev_sig_det_reg && state == `ARX_ST_SIGDET;
+  assign move_ok = state <= `ARX_ST_VALID && (((state == prev_state_reg) && !restart) ||
+      forward || back_to_cal || back_to_facq || back_to_sigdet);
+
+  assign enables_ok = en_cal == (state >= `ARX_ST_CAL) && en_cdr == (state >= `ARX_ST_FACQ) &&
+      cdr_track == (state >= `ARX_ST_PLOCK) && en_adapt == (state >= `ARX_ST_ADAPT) &&
+      en_det == (state >= `ARX_ST_DET) && link_up == (state == `ARX_ST_VALID);
+
+  assign progress_ok = !timed || changed || stay <= {1'b0, timeout};
+
+  assign timeout_counted = !restart || timeout_count == prev_timeout_count_reg + 1'b1 ||
+      &timeout_count;
+  assign relock_counted = !lock_loss || relock_count == prev_relock_count_reg + 1'b1 ||
+      &relock_count;
+
+`ifdef FORMAL
+  // one-expression forms for the proof tools
+  assert property (@(posedge clk) !checked || move_ok);
+  assert property (@(posedge clk) !reset_seen_reg || enables_ok);
+  assert property (@(posedge clk) !en_adapt || state >= `ARX_ST_ADAPT);
+  assert property (@(posedge clk) !link_up || state == `ARX_ST_VALID);
+  assert property (@(posedge clk) !checked || prev_sig_det_reg || (hold && !link_up && !en_cal));
+  assert property (@(posedge clk) !checked || progress_ok);
+  assert property (@(posedge clk) !checked || timeout_counted);
+  assert property (@(posedge clk) !checked || relock_counted);
+  assert property (@(posedge clk)
+      !started_reg || prev_rst_n_reg || (state == `ARX_ST_SIGDET && timeout_count == '0));
+`else
+  // concurrent forms
+  stage_order :
+  assert property (@(posedge clk) checked |-> move_ok);
+
+  stage_enables :
+  assert property (@(posedge clk) reset_seen_reg |-> enables_ok);
+
+  adapt_late :
+  assert property (@(posedge clk) en_adapt |-> state >= `ARX_ST_ADAPT);
+
+  link_only_valid :
+  assert property (@(posedge clk) link_up |-> state == `ARX_ST_VALID);
+
+  signal_loss_drops :
+  assert property (@(posedge clk) checked && !prev_sig_det_reg |-> hold && !link_up && !en_cal);
+
+  hold_follows :
+  assert property (@(posedge clk) checked && prev_sig_det_reg |-> !hold);
+
+  stage_progress :
+  assert property (@(posedge clk) checked |-> progress_ok);
+
+  timeouts_counted :
+  assert property (@(posedge clk) checked && restart |-> timeout_counted);
+
+  relocks_counted :
+  assert property (@(posedge clk) checked && lock_loss |-> relock_counted && !$past(lock_loss));
+
+  reset_state :
+  assert property (@(posedge clk) started_reg && !prev_rst_n_reg |->
+      state == `ARX_ST_SIGDET && hold && !restart && !lock_loss && timeout_count == '0 &&
+      relock_count == '0);
+
+  state_known :
+  assert property (@(posedge clk) reset_seen_reg |-> !$isunknown(state) && !$isunknown(link_up));
+`endif
+
+endmodule
+
+bind arx_seq arx_seq_sva u_arx_seq_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .sig_det          (sig_det),
+    .state            (state_reg),
+    .en_cal           (en_cal),
+    .en_cdr           (en_cdr),
+    .cdr_track        (cdr_track),
+    .en_adapt         (en_adapt),
+    .en_det           (en_det),
+    .hold             (hold),
+    .restart          (restart),
+    .link_up          (link_up),
+    .lock_loss        (lock_loss),
+    .cfg_timeout_cal  (cfg_timeout_cal),
+    .cfg_timeout_facq (cfg_timeout_facq),
+    .cfg_timeout_plock(cfg_timeout_plock),
+    .cfg_timeout_adapt(cfg_timeout_adapt),
+    .cfg_timeout_det  (cfg_timeout_det),
+    .timeout_count    (timeout_count),
+    .relock_count     (relock_count)
+);
