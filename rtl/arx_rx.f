@@ -1,10 +1,17 @@
 +incdir+rtl/include
 rtl/common/arx_sync.v
 rtl/common/arx_reset_sync.v
+rtl/ingress/arx_ingress_count.v
 rtl/ingress/arx_ingress.v
+rtl/ffe/arx_ffe_csa_tree.v
+rtl/ffe/arx_ffe_group.v
 rtl/ffe/arx_ffe.v
+rtl/slicer/arx_slicer_table.v
 rtl/slicer/arx_slicer.v
+rtl/cdr/arx_cdr_adder_tree.v
+rtl/cdr/arx_cdr_ted.v
 rtl/cdr/arx_cdr.v
+rtl/retime/arx_retime.v
 rtl/decode/arx_decode.v
 rtl/seq/arx_seq.v
 rtl/top/arx_top.v

@@ -1,0 +1,7 @@
+rtl/sva/arx_ingress_sva.sv
+rtl/sva/arx_ffe_sva.sv
+rtl/sva/arx_slicer_sva.sv
+rtl/sva/arx_cdr_sva.sv
+rtl/sva/arx_retime_sva.sv
+rtl/sva/arx_decode_sva.sv
+rtl/sva/arx_seq_sva.sv
