@@ -3,15 +3,221 @@
 module arx_ffe #(
     parameter integer LANES = 144
 ) (
-    input  wire                                   clk,
-    input  wire                                   rst_n,
-    input  wire [         LANES*`ARX_SAMPLE_W-1:0] s_data,
-    input  wire                                   s_valid,
-    input  wire [`ARX_TAPS*`ARX_COEF_W-1:0]          coef_shadow,
-    input  wire                                   coef_commit,
-    output wire [`ARX_TAPS*`ARX_COEF_W-1:0]          coef_active,
-    output wire [              LANES*`ARX_Y_W-1:0] m_data,
-    output wire                                   m_valid
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire [  LANES*`ARX_SAMPLE_W-1:0] s_data,
+    input  wire                             s_valid,
+    input  wire [`ARX_TAPS*`ARX_COEF_W-1:0] coef_shadow,
+    input  wire                             coef_commit,
+    output wire [`ARX_TAPS*`ARX_COEF_W-1:0] coef_active,
+    output wire [       LANES*`ARX_Y_W-1:0] m_data,
+    output wire                             m_valid
 );
+
+  localparam integer HISTORY = `ARX_TAPS - 1;
+  localparam integer DIGITS = (`ARX_COEF_W + 1) / 2;
+  localparam integer DIGIT_W = 3;
+  localparam integer ACC_W = `ARX_SAMPLE_W + `ARX_COEF_W + 4;
+  localparam integer ROW_W = `ARX_SAMPLE_W + 2;
+  localparam integer SET_W = `ARX_TAPS * `ARX_COEF_W;
+  localparam integer DIGIT_SET_W = `ARX_TAPS * DIGITS * DIGIT_W;
+
+  // radix-4 booth digit as {negate, double, single}
+  function [DIGITS*DIGIT_W-1:0] booth_digits;
+    input [`ARX_COEF_W-1:0] coef;
+    reg [`ARX_COEF_W:0] extended;
+    reg [2:0] triple;
+    integer digit;
+    begin
+      booth_digits = {(DIGITS * DIGIT_W) {1'b0}};
+      extended = {coef, 1'b0};
+      for (digit = 0; digit < DIGITS; digit = digit + 1) begin
+        triple = extended[2*digit+:3];
+        booth_digits[digit*DIGIT_W+2] = triple[2];
+        booth_digits[digit*DIGIT_W+1] = (triple == 3'b100) || (triple == 3'b011);
+        booth_digits[digit*DIGIT_W+0] = triple[1] ^ triple[0];
+      end
+    end
+  endfunction
+
+  function [DIGIT_SET_W-1:0] booth_set;
+    input [SET_W-1:0] set;
+    integer index;
+    begin
+      booth_set = {DIGIT_SET_W{1'b0}};
+      for (index = 0; index < `ARX_TAPS; index = index + 1) begin
+        booth_set[index*DIGITS*DIGIT_W+:DIGITS*DIGIT_W] =
+            booth_digits(set[index*`ARX_COEF_W+:`ARX_COEF_W]);
+      end
+    end
+  endfunction
+
+  // negate ones of a digit set, weighted by digit position
+  function [ACC_W-1:0] negate_term;
+    input [DIGITS*DIGIT_W-1:0] tap_digits;
+    integer digit;
+    begin
+      negate_term = {ACC_W{1'b0}};
+      for (digit = 0; digit < DIGITS; digit = digit + 1) begin
+        negate_term[2*digit] = tap_digits[digit*DIGIT_W+2];
+      end
+    end
+  endfunction
+
+  // rounding half minus the bias of every inverted row sign bit
+  function [ACC_W-1:0] correction_base;
+    input integer taps;
+    integer digit;
+    integer total;
+    begin
+      total = 1 << (`ARX_COEF_FRAC - 1);
+      for (digit = 0; digit < DIGITS; digit = digit + 1) begin
+        total = total - taps * (1 << (ROW_W - 1 + 2 * digit));
+      end
+      correction_base = total[ACC_W-1:0];
+    end
+  endfunction
+
+  function [ACC_W-1:0] correction_of;
+    input [DIGIT_SET_W-1:0] digit_set;
+    integer index;
+    begin
+      correction_of = correction_base(`ARX_TAPS);
+      for (index = 0; index < `ARX_TAPS; index = index + 1) begin
+        correction_of = correction_of +
+            negate_term(digit_set[index*DIGITS*DIGIT_W+:DIGITS*DIGIT_W]);
+      end
+    end
+  endfunction
+
+  function [SET_W-1:0] reset_set;
+    input integer main_tap;
+    begin
+      reset_set = {SET_W{1'b0}};
+      reset_set[main_tap*`ARX_COEF_W+:`ARX_COEF_W] = `ARX_COEF_MAIN_RST;
+    end
+  endfunction
+
+  localparam [SET_W-1:0] COEF_RESET = reset_set(`ARX_MAIN_TAP);
+  localparam [DIGIT_SET_W-1:0] DIGIT_RESET = booth_set(COEF_RESET);
+  localparam [ACC_W-1:0] CORRECTION_RESET = correction_of(DIGIT_RESET);
+  localparam [ACC_W-1:0] CORRECTION_BASE = correction_base(`ARX_TAPS);
+
+  reg  [                SET_W-1:0] coef_active_reg;
+  reg  [          DIGIT_SET_W-1:0] digit_reg;
+  reg  [                ACC_W-1:0] correction_reg;
+  reg  [HISTORY*`ARX_SAMPLE_W-1:0] history_reg;
+  reg                              valid_stage_reg;
+  reg                              valid_reg;
+
+  wire [          DIGIT_SET_W-1:0] digit_shadow;
+  wire [  (`ARX_TAPS+1)*ACC_W-1:0] negate_rows;
+  wire [              2*ACC_W-1:0] negate_sum;
+  wire [                ACC_W-1:0] correction_shadow;
+
+  wire [                SET_W-1:0] coef_next;
+  wire [          DIGIT_SET_W-1:0] digit_next;
+  wire [                ACC_W-1:0] correction_next;
+
+  genvar tap;
+  genvar group;
+
+  // shadow recoding
+  assign digit_shadow = booth_set(coef_shadow);
+
+  generate
+    for (tap = 0; tap < `ARX_TAPS; tap = tap + 1) begin : g_negate
+      assign negate_rows[tap*ACC_W+:ACC_W] = negate_term(
+          digit_shadow[tap*DIGITS*DIGIT_W+:DIGITS*DIGIT_W]
+      );
+    end
+  endgenerate
+
+  assign negate_rows[`ARX_TAPS*ACC_W+:ACC_W] = CORRECTION_BASE;
+
+  arx_ffe_csa_tree #(
+      .ROWS_IN (`ARX_TAPS + 1),
+      .ROWS_OUT(2),
+      .WIDTH   (ACC_W),
+      .FIELD   (ACC_W)
+  ) u_negate_tree (
+      .in_rows (negate_rows),
+      .out_rows(negate_sum)
+  );
+
+  assign correction_shadow = negate_sum[ACC_W-1:0] + negate_sum[2*ACC_W-1:ACC_W];
+
+  // active set
+  assign coef_next = coef_commit ? coef_shadow : coef_active_reg;
+  assign digit_next = coef_commit ? digit_shadow : digit_reg;
+  assign correction_next = coef_commit ? correction_shadow : correction_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      coef_active_reg <= COEF_RESET;
+      digit_reg <= DIGIT_RESET;
+      correction_reg <= CORRECTION_RESET;
+    end else begin
+      coef_active_reg <= coef_next;
+      digit_reg <= digit_next;
+      correction_reg <= correction_next;
+    end
+  end
+
+  assign coef_active = coef_active_reg;
+
+  // previous word tail
+  always @(posedge clk) begin
+    history_reg <= s_data[LANES*`ARX_SAMPLE_W-1-:HISTORY*`ARX_SAMPLE_W];
+  end
+
+  // valid flag
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_stage_reg <= 1'b0;
+      valid_reg <= 1'b0;
+    end else begin
+      valid_stage_reg <= s_valid;
+      valid_reg <= valid_stage_reg;
+    end
+  end
+
+  assign m_valid = valid_reg;
+
+  // largest lane group of at most 9 lanes that divides the word
+  //
+  // Groups stay small so that the loops of one group unroll within the default limit of the slang
+  // front end. Verilator keeps the lane loop of a group as a loop, which keeps the model small.
+  function integer group_size;
+    input integer lanes;
+    integer size;
+    begin
+      group_size = 1;
+      for (size = 1; size <= 9; size = size + 1) begin
+        if (lanes % size == 0) group_size = size;
+      end
+    end
+  endfunction
+
+  localparam integer GROUP_LANES = group_size(LANES);
+
+  wire [(LANES+HISTORY)*`ARX_SAMPLE_W-1:0] samples = {s_data, history_reg};
+
+  generate
+    for (group = 0; group < LANES / GROUP_LANES; group = group + 1) begin : g_group
+      arx_ffe_group #(
+          .GROUP_LANES(GROUP_LANES),
+          .DIGITS     (DIGITS),
+          .DIGIT_W    (DIGIT_W),
+          .ACC_W      (ACC_W)
+      ) u_group (
+          .clk(clk),
+          .samples(samples[group*GROUP_LANES*`ARX_SAMPLE_W+:(GROUP_LANES+HISTORY)*`ARX_SAMPLE_W]),
+          .digits(digit_reg),
+          .correction(correction_reg),
+          .y(m_data[group*GROUP_LANES*`ARX_Y_W+:GROUP_LANES*`ARX_Y_W])
+      );
+    end
+  endgenerate
 
 endmodule
