@@ -17,6 +17,20 @@ module arx_ffe_sva #(
     input wire [                   ACC_W-1:0] correction
 );
 
+  // checks start at the first reset, because the state before it is arbitrary
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_reg = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic checked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign checked = rst_n & reset_seen_reg;
+
   localparam integer SET_W = `ARX_TAPS * `ARX_COEF_W;
   localparam integer ROW_W = `ARX_SAMPLE_W + 2;
 
@@ -65,20 +79,20 @@ module arx_ffe_sva #(
 
   // commit atomicity
   a_commit_load :
-  assert property (@(posedge clk) rst_n && coef_commit |=> coef_active == $past(coef_shadow));
+  assert property (@(posedge clk) checked && coef_commit |=> coef_active == $past(coef_shadow));
 
   a_commit_hold :
-  assert property (@(posedge clk) rst_n && !coef_commit |=> $stable(coef_active));
+  assert property (@(posedge clk) checked && !coef_commit |=> $stable(coef_active));
 
   a_reset_set :
   assert property (@(posedge clk) !rst_n |=> coef_active == reset_set());
 
   a_recoded :
-  assert property (@(posedge clk) disable iff (!rst_n) recoded_ok);
+  assert property (@(posedge clk) disable iff (!checked) recoded_ok);
 
   // valid latency
   a_valid_latency :
-  assert property (@(posedge clk) rst_n && $past(rst_n) |=> m_valid == $past(s_valid, 2));
+  assert property (@(posedge clk) checked && $past(rst_n) |=> m_valid == $past(s_valid, 2));
 
   a_valid_reset :
   assert property (@(posedge clk) !rst_n |=> !m_valid);

@@ -11,18 +11,32 @@ module arx_ingress_sva #(
     input wire [`ARX_COUNT_W-1:0] m_sat_count
 );
 
+  // checks start at the first reset, because the state before it is arbitrary
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_reg = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic checked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  assign checked = rst_n & reset_seen_reg;
+
 `ifndef FORMAL
 
   // valid latency
   a_valid_latency :
-  assert property (@(posedge clk) rst_n && $past(rst_n) |=> m_valid == $past(s_valid, 2));
+  assert property (@(posedge clk) checked && $past(rst_n) |=> m_valid == $past(s_valid, 2));
 
   a_valid_reset :
   assert property (@(posedge clk) !rst_n |=> !m_valid);
 
   // saturation count of the previous word
   a_count :
-  assert property (@(posedge clk) rst_n |=> int'(m_sat_count) == $countones($past(m_sat)));
+  assert property (@(posedge clk) checked |=> int'(m_sat_count) == $countones($past(m_sat)));
 
   a_count_reset :
   assert property (@(posedge clk) !rst_n |=> m_sat_count == '0);

@@ -1,0 +1,469 @@
+Verification plan
+=================
+
+Model
+-----
+
+The bit-exact model is a C++ library in ``dv/model`` (``arx_model.h`` and ``arx_model.cpp``),
+written from the formulas of the microarchitecture specification and the Gray code, bit order and
+precoder of the interface specification. It takes one ADC word at a time and computes what every
+stage of the datapath makes of it. It carries from word to word exactly the state that the
+specification defines and knows nothing of latency, reset or valid flags, so the testbenches align
+its results by the documented latencies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - stage
+     - model
+     - state carried to the next word
+   * - ingress
+     - ``ingress_word``: offset, gain, rounding, ``sat_8``, saturation flags and count
+     - none
+   * - equalizer
+     - ``Ffe``: 16 taps over the word and the tail of the previous word, rounding, ``sat_10``
+     - the last 15 samples
+   * - slicer
+     - ``expected_table`` (E and th from T and rho) and ``Slicer`` (decisions, errors, transition
+       count, error sum)
+     - the last decision
+   * - timing detector
+     - ``ted``: word total and the 36 per-slice sums
+     - decisions and errors of the previous word
+   * - timing correction
+     - ``retime_estimate``, ``retime_table`` and ``retime_word``
+     - detector sums of both neighbours, last decision of the word before
+   * - final slicer
+     - ``Slicer`` on the corrected word with the same table
+     - its own last decision
+   * - decoder
+     - ``Decoder``: precoder inverse, Gray code, bit swap
+     - the last final decision
+
+``Model`` chains the stages. ``Model::set`` takes a ``Settings`` that applies from the next step, and
+``Settings::defaults(LANES)`` holds the reset values of the specification's Settings table. Every
+stage of a word uses the settings of that word. ``step`` fills the results of the word it is given
+up to the tentative decisions and the detector sums. The corrected samples, the final decisions and
+the bits of a word need the first decision and the detector sum of the next word, so they are filled
+into the record of the word before, which ``finished`` returns after the next step. The first word
+starts from a zero history, zero detector sums and a previous decision of 0.
+
+The sequence detector, the loop filter, the sequencer, adaptation and calibration are not modelled,
+because the specification does not define them yet.
+
+``dv/model/arx_model_test.cpp`` checks the model against cases worked by hand from the formulas. It
+is built and run first by ``make test-unit``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - area
+     - cases
+   * - arithmetic
+     - floor shift of negative numbers, saturation, sign extension
+   * - ingress
+     - unity gain of both signs, half an LSB rounding up on both sides of zero, gain 1.5, the clamp at
+       both ends, rail inputs flagged whether or not the correction brings them inside the range,
+       extreme offset and gain, slice n mod 36 and the word count
+   * - equalizer
+     - an impulse through all 16 taps and on into the next word, rounding at plus and minus one
+       half, tap -4 on the newest sample and tap 11 on the oldest, saturation with every tap at -512
+       or 511 and samples at the rails
+   * - slicer
+     - the reset table, a tie going to the lower decision, rho 0.5 with shifts rounded at one half,
+       rho -1 with targets at the rails (E clamps and th does not), the floor of theta, one word
+       resolved from seeds 0 and 3, error clamps, transition count and error sum
+   * - decoder
+     - Gray code, bit swap, a precoded stream decoding without error, and one wrong line symbol
+       giving exactly two wrong data symbols, also across a word boundary
+   * - detector
+     - lane n credited to slice (n - 4) mod 36, lane ``LANES`` - 1 taken from the previous word
+   * - timing correction
+     - rounding and clamp of the estimate, clamp and floor of the correction table, the neighbours
+       of lanes 0 and ``LANES`` - 1, a clean signal left unchanged, and the word that ``finished``
+       returns
+   * - chain
+     - the path with reset settings is an identity with the four-lane shift, and a new setting takes
+       effect from the next step
+
+Unit testbenches
+----------------
+
+Each unit testbench is a C++ program in ``dv/unit`` that drives a Verilator build of one unit and
+compares every output word, lane by lane, with the model. The build uses the design file list, the
+bound checkers of the SVA file list, ``--assert`` and ``--x-initial unique``, and every run starts from
+random initial state (``+verilator+rand+reset+2`` and ``+verilator+seed``). A bench stops at the first
+mismatch and prints the unit, the lane count, the seed, the cycle, the signal, the lane, the expected
+value and the value seen. An assertion failure, a crash or a log without its PASS line fails the
+target. A bench also fails when its stimulus has not reached the conditions listed for it below, so
+that a run which compares nothing cannot pass.
+
+In the ingress, the equalizer and the slicer every datapath register loads in every cycle, in reset
+too, so their data outputs are compared on every word, valid or not. Only the power-up state is
+excused. The word that a unit samples at the first edge met the power-up coefficient set or table and
+is not compared. The slicer's next word has no defined seed, so its decisions are accepted when they
+equal the model's for one of the four seeds, and every seed that matches is carried on until a later
+word tells them apart. The specification does not say at which word a change of the timing-correction settings
+takes effect, or what a reset does to the words inside ``arx_retime``, so that bench compares a word
+only when its settings were steady from two words before it until its result and no reset fell in
+that span.
+
+.. list-table:: Alignment, for outputs read after rising edge t
+   :header-rows: 1
+   :widths: 16 24 60
+
+   * - unit
+     - output
+     - expected value
+   * - ingress, equalizer, slicer
+     - ``m_valid``
+     - ``s_valid`` at edge t - 1, with ``rst_n`` high at edges t - 1 and t
+   * - ``arx_ingress``
+     - ``m_data``, ``m_sat``
+     - the word sampled at edge t - 1, corrected with the offset and gain presented at edge t
+   * -
+     - ``m_sat_count``
+     - the count of the word sampled at edge t - 2, or 0 when ``rst_n`` is low at edge t
+   * - ``arx_ffe``
+     - ``m_data``
+     - the word sampled at edge t - 1, with the active set after edge t - 2 and the word sampled
+       at edge t - 2 as history
+   * -
+     - ``coef_active``
+     - the reset set when ``rst_n`` is low at edge t, else the shadow set when ``coef_commit`` is
+       high at edge t, else the set after edge t - 1
+   * - ``arx_slicer``
+     - ``m_dec``, ``m_err``, ``m_expected``
+     - the word sampled at edge t - 1, with the table from T and rho presented at edge t - 2 and the
+       last decision of the word sampled at edge t - 2
+   * -
+     - ``m_trans``, ``m_err_sum``
+     - the word sampled at edge t - 2
+   * - ``arx_retime``
+     - ``m_data``
+     - the word sampled at edge t - 7, corrected with the detector sums presented at edges t - 5,
+       t - 4 and t - 3 and the decisions presented at edges t - 6, t - 5 and t - 4
+   * -
+     - ``m_valid``
+     - ``s_valid`` at edge t - 7, with ``rst_n`` high at every edge from t - 7 to t
+
+.. list-table:: Stimulus
+   :header-rows: 1
+   :widths: 16 84
+
+   * - bench
+     - stimulus, drawn in phases of 20 to 300 cycles
+   * - ``arx_ffe``
+     - Samples uniform, rail-heavy, small, or whole words at one rail. A new shadow set in every
+       cycle, uniform, every tap at -512 or 511, a single tap at an extreme, or mixed. Commits with
+       probability 0, 0.05, 0.3 or 1 per cycle, so commits come back to back and in every cycle for
+       whole phases. ``s_valid`` always high or random. ``rst_n`` pulsed low for 1 to 6 cycles at
+       random, with commits going on through the pulse.
+   * - ``arx_slicer``
+     - y near the expected values of the current table with noise of 0, 4 or 30, on the thresholds
+       and one either side, uniform, at the rails, or one level for whole words. Targets at reset
+       values, sorted, unsorted, or at the rails. rho uniform or one of -128, -127, -64, -1, 0, 1,
+       64, 95, 96 and 127. Table changes with probability 0, 0.02, 0.2 or 1 per cycle, reset pulses
+       as for ``arx_ffe``.
+   * - ``arx_ingress``
+     - Samples uniform or rail-heavy. Offsets small or over the whole range, and gains of 0, 512,
+       1023 or between 300 and 900, changed in every cycle for 100 cycles of every 1,000 and now and
+       then otherwise. Reset pulses as above.
+   * - ``arx_retime``
+     - y uniform or rail-heavy, random decisions, detector sums within 20,000 of zero or at the
+       18-bit extremes. Targets, ``enable``, ``cfg_gain`` (0 to 1023) and ``cfg_shift`` (0 to 31)
+       change about every 150 cycles. Reset pulses as above.
+
+.. list-table:: Conditions every run must reach
+   :header-rows: 1
+   :widths: 16 84
+
+   * - bench
+     - conditions
+   * - ``arx_ffe``
+     - a quarter of the words valid, 20 commits, 8 commits in a row, two reset pulses, both output
+       rails, a word with every tap at an extreme
+   * - ``arx_slicer``
+     - a quarter of the words valid, 20 table changes, two reset pulses, a word without transitions,
+       both error rails, a sample on a threshold in use, rho at -128 and at 96, unsorted targets
+   * - ``arx_ingress``
+     - a third of the words valid, 100 words with new corrections, two reset pulses, a clamp
+       without a rail input
+   * - ``arx_retime``
+     - half of the words compared, corrected lanes and lanes clamped by the correction, a word with
+       the correction disabled, two reset pulses
+
+``make test-unit BUILD=small`` and ``make test-unit BUILD=large`` build the model test and every
+bench for the ``LANES`` of the build, and the equalizer and slicer benches also for 18 lanes, where
+the equalizer is built as a single lane group. Each bench runs on seeds 1, 2 and 3 for 3,000 cycles.
+Builds and logs are kept in ``build/<build>/unit``.
+
+Top-level testbench
+-------------------
+
+The top-level testbench is ``arx_sim``, a C++ program built with Verilator around ``arx_top`` for
+each build (``build/small/arx_sim`` and ``build/large/arx_sim``). It models everything outside the
+digital boundary, runs the block from random initial state with assertions on, and checks what the
+block delivers against what was transmitted. Expected values come from the transmitted stream or from
+the bit-exact model, never from the design.
+
+.. list-table:: Models outside the digital boundary
+   :header-rows: 1
+   :widths: 20 80
+
+   * - item
+     - model
+   * - transmitter
+     - PRBS7 (x^7 + x^6 + 1), PRBS15 (x^15 + x^14 + 1) or PRBS31 (x^31 + x^28 + 1), two bits per
+       symbol with the first bit of the stream on bit 2n+1, Gray mapping to the level index, optional
+       1/(1+D) mod 4 precoder, level values from the channel table
+   * - channel
+     - pulse response from the channel table (flat, strong first postcursor or optical), linear
+       between table points, r(t) = sum over j of a[j] p(t - j), scaled so that the main cursor of
+       the outer level is 96 LSB
+   * - noise
+     - white Gaussian noise at the ADC input, variance set by the SNR, where the signal power is the
+       mean square of the noiseless samples taken at the main-cursor phase
+   * - jitter
+     - random jitter (Gaussian, rms in UI), sinusoidal jitter (peak-to-peak amplitude in UI, frequency
+       the symbol rate over a divider) and a frequency offset in ppm, all applied to the sampling
+       instants
+   * - ADC
+     - sample i of a word on slice i mod 36, per-slice offset, gain and skew drawn uniformly within
+       the stated bounds, skew trim t/512 UI per code, rounding, clipping to 8-bit two's complement
+   * - phase interpolator
+     - integrates the signed steps of ``m_pi_code`` (-32 to 31), 1/64 UI per code, a code seen after
+       edge m sets the phase of the word sampled at edge m + 2; skew trims take the same latency
+   * - clocks and resets
+     - rx_clk at 368.9 MHz and pclk at 100 MHz with a random pclk phase, both resets held low for
+       eight cycles of their own clock at the start, ``sig_det`` high unless a signal-loss event is
+       scheduled
+   * - APB
+     - idle, except for one read in the first pclk cycle after each reset pulse ends
+
+A run starts cold: random interpolator phase, random initial state of every register
+(``--x-initial unique`` at build time and a seeded random reset at run time), and the stated
+frequency offset. The frequency offset is the transmitter's symbol rate above the local one, so a
+positive offset makes the code fall.
+
+Alignment
+~~~~~~~~~
+
+The testbench follows the latencies of the interface specification (section Latency) and of the
+microarchitecture (section Observation points). Lane n of every internal word is ADC sample n - 4, so
+the testbench reads each word a fixed number of cycles after the ADC word it came from.
+
+.. list-table::
+   :header-rows: 1
+
+   * - net
+     - cycles after the ADC word
+   * - ``ffe_y``
+     - 3
+   * - ``slicer_dec``
+     - 5
+   * - ``retime_y``
+     - 11
+   * - ``final_dec``
+     - 13
+   * - ``m_rx_data``
+     - 14
+
+When ``m_rx_valid`` rises, the delivered word is matched against the transmitted stream at every
+offset within four symbols of the one that the sampling phase predicts. The best offset is kept for
+the whole valid run if it has at most half the word wrong and at most half as many errors as the
+next best offset. Because the offset is fixed until the next loss event, a lost, repeated or slipped
+symbol shows up as a run of errors, and a valid word with more than half its symbols wrong fails the
+run as a slip.
+
+Checks in every run
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - check
+     - rule
+   * - reset
+     - ``m_rx_valid`` is low from the fourth cycle of the initial reset until ``rx_rst_n`` rises
+   * - lock
+     - ``m_rx_valid`` rises within 60,000 cycles of the release of ``rx_rst_n``, and within 60,000
+       cycles of the end of every loss event
+   * - gap
+     - ``m_rx_valid`` never falls outside the window of a scheduled loss event (signal loss, an
+       ``rx_rst_n`` pulse, or a saturation burst and the 2,000 cycles after it)
+   * - delivered data
+     - every symbol of every valid word equals the transmitted data symbol, counted as symbol and bit
+       errors; a test states how many errors it allows
+   * - code slew
+     - successive values of ``m_pi_code`` differ by at most 4 codes, except while ``rx_rst_n`` is in
+       effect
+   * - watchdog
+     - ``m_rx_valid`` is never low for longer than the stated number of cycles
+   * - simulator
+     - an assertion failure, a crash or a time-out fails the test
+
+The slicer SER is counted at ``final_dec`` and the tentative SER at ``slicer_dec``, both against the
+transmitted line levels, and the delivered SER and BER at ``m_rx_data`` against the transmitted data.
+The eye histogram is computed by the testbench from ``ffe_y`` grouped by transmitted level. The
+simulation time is kept in ps, so an assertion message at time t refers to rx_clk cycle t / 2711.
+
+Top-level tests
+---------------
+
+``make test-top BUILD=small`` and ``make test-top BUILD=large`` build ``arx_sim`` once and run every
+test of the top-level test list in ``dv/tests/cases`` on its fixed seed. Each test is one run of
+``arx_sim`` from cold start, and the log of each test is kept in the build folder. Unless stated,
+the flat channel is used at an SNR of 32 dB with a frequency offset of +150 ppm, and the test allows
+no delivered error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 7 75
+
+   * - test
+     - seed
+     - checks
+   * - cold_start_plus
+     - 11
+     - Lock from random phase at +150 ppm with slice offsets up to 6 LSB and skews up to 0.05 UI,
+       then 288,000 symbols of PRBS31 without error.
+   * - cold_start_minus
+     - 12
+     - The same at -150 ppm with PRBS15.
+   * - prbs_wraps
+     - 13
+     - 720,000 symbols of PRBS7 without gap or error across at least three wraps of the phase code.
+   * - model_match
+     - 14
+     - At 18 dB, with offsets and skews, ``ffe_y``, ``retime_y`` and ``m_rx_data`` equal the
+       bit-exact model on every lane of every word from lock on (432,000 symbols). The model is fed
+       the same ADC words from the first cycle and holds the reset settings.
+   * - signal_loss
+     - 15
+     - ``sig_det`` falls and the signal is removed for 1,000 cycles. ``m_rx_valid`` must fall within
+       5 cycles of ``sig_det`` and stay low while it is low, the link must relock and the data must
+       be free of errors afterwards.
+   * - saturation_burst
+     - 16
+     - Three bursts of four words at the ADC rails, 500 cycles apart. Words that carry rail samples,
+       and the two words after each burst, are not compared. Valid may stay high or fall and relock,
+       and the data must be free of errors outside the bursts.
+   * - single_level
+     - 17
+     - The transmitter repeats the top level for 2,000 cycles. ``m_rx_valid`` must stay high, the
+       sampling phase must move by at most 0.25 UI against the symbols during the run (the code
+       follows the frequency offset), and the data, the run included, must be free of errors.
+   * - injected_error
+     - 18
+     - With precoding off one line symbol is moved to the adjacent level. Exactly one delivered
+       symbol is wrong, at the injected position, with at most two bit errors.
+   * - reset_rx
+     - 19
+     - ``rx_rst_n`` is pulsed low for 8 cycles in mid-traffic. ``m_pi_code`` must go to 0 in one step
+       and hold 0 from the third cycle of the pulse until its end, ``m_rx_valid`` must be low from the
+       third cycle, the link must relock and the data must be free of errors. An APB read starts in
+       the first pclk cycle after ``rx_rst_n`` rises.
+   * - reset_p
+     - 20
+     - ``presetn`` is pulsed low for 8 pclk cycles in mid-traffic. The link must keep running with no
+       valid gap and no error. An APB read starts in the first pclk cycle after ``presetn`` rises.
+
+Every APB read in these tests must complete within 4 wait cycles with ``s_apb_pslverr`` high and
+``s_apb_prdata`` zero, which is the response of the interface specification while the register file
+is not built.
+
+A test that fails and cannot be fixed at once stays in the list and is named, with its build and a
+reason, in the known-failing list of the harness. It still runs, its result is reported as XFAIL, and
+it does not fail the target. A listed test that passes is reported as XPASS so that its entry can be
+removed.
+
+Cover points
+------------
+
+Each cover point is reported by a line of the ``arx_sim`` output and is reached by the test named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - cover point
+     - reported as
+     - test
+   * - lock from cold start at +150 ppm and at -150 ppm
+     - lock cycle
+     - cold_start_plus, cold_start_minus
+   * - phase-code wrap while valid, both directions
+     - phase wraps while valid
+     - prbs_wraps, cold_start_minus
+   * - valid falls and relocks after signal loss
+     - relock note
+     - signal_loss
+   * - valid falls and relocks after an ``rx_rst_n`` pulse, code returns to 0
+     - relock note
+     - reset_rx
+   * - ``presetn`` pulse with valid held
+     - APB note, valid cycles
+     - reset_p
+   * - APB access in the first cycle after each reset
+     - APB note
+     - reset_rx, reset_p
+   * - saturated ADC words in mid-traffic
+     - excused words
+     - saturation_burst
+   * - single-level run of 2,000 cycles
+     - single-level note
+     - single_level
+   * - one injected line-symbol error
+     - data error note
+     - injected_error
+   * - model comparison of ``ffe_y``, ``retime_y`` and ``m_rx_data``
+     - words compared
+     - model_match
+
+Corners not yet testable
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - corner
+     - reason
+   * - coefficient commit in mid-traffic, and a phase wrap in the same cycle as a commit
+     - No commit can be driven from the top until the register file or adaptation exists.
+   * - injected error with precoding on (paired symbol errors)
+     - ``precode`` can only be set through the register file, which is not built. ``arx_sim``
+       refuses ``--precode on``.
+   * - detector SER, sliding-block decisions against full-length Viterbi
+     - The sequence detector is not built. ``arx_sim`` says so in place of the detector SER.
+   * - offset, gain and skew correction at cold start
+     - Interleave calibration is not built, so the offsets and skews of the cold-start tests are
+       applied and not corrected. The tests use an SNR at which the flat channel works without them.
+   * - adaptation freeze in a single-level run, tap and level adaptation
+     - Adaptation is not built. The active coefficients stay at their reset values.
+   * - final taps, per-level histograms and counters read through the registers
+     - The register file and the monitors are not built. ``arx_sim`` prints the reset taps and its own
+       eye histogram.
+   * - register writes and shadow commits under traffic, a reset of either domain during a commit,
+       interrupts
+     - The register file is not built, so every access completes with an error response.
+   * - lock-loss detection by the lock monitor
+     - No test provokes a lock loss other than by signal loss, reset or saturation.
+
+Measurements
+------------
+
+``make sweep BUILD=small`` runs ``arx_sim --sweep snr=15:22:0.5 --channel flat`` and writes the
+SER-against-SNR curve to ``build/small/ser_flat.csv``. The link is started cold once at 32 dB and the
+points then run in turn on the same link, each counting only the words generated at its own SNR.
+A point is used when it has counted at least 400 errors of ``final_dec`` within its cap of 4,000,000
+symbols.
+The first point that does not reach 400 errors is kept in the file as capped and not used, and the
+points above it are not run. The file also holds the theoretical SER of the flat channel,
+0.75 erfc(sqrt(SNR/10)). The required SNR at SER 2e-4 is interpolated in log SER between the two
+used points around it, and its distance from theory must be within 0.2 dB. The target fails
+when it is missed or cannot be measured.

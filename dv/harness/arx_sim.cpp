@@ -1,0 +1,430 @@
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <fstream>
+#include <string>
+#include <vector>
+
+#include "link.h"
+#include "verilated.h"
+
+namespace {
+
+using arx::kLanes;
+
+void usage() {
+  fprintf(stderr,
+          "usage: arx_sim [options]\n"
+          "  --channel flat|postcursor|optical   --snr DB|off        --ppm PPM\n"
+          "  --sj UIPP,DIVIDER                   --rj UI_RMS         --pattern prbs7|prbs15|prbs31\n"
+          "  --precode off                       --symbols N         --cycles N\n"
+          "  --seed N                            --phase UI          --cases DIR\n"
+          "  --adc-offset LSB                    --adc-skew UI       --adc-gain FRACTION\n"
+          "  --sigloss AT,LEN                    --sat-burst AT,LEN[,COUNT,GAP]\n"
+          "  --inject-error SYMBOL               --idle-pattern AT,LEN[,LEVEL]\n"
+          "  --reset-rx AT                       --reset-p AT        --check-model\n"
+          "  --watchdog N                        --expect-errors N   --min-wraps N\n"
+          "  --sweep snr=FIRST:LAST:STEP         --out FILE\n"
+          "  --open-loop (the interpolator ignores m_pi_code)   --trace\n"
+          "A cycle or symbol written +N counts from the first cycle with m_rx_valid high.\n");
+}
+
+bool parse_when(const char* text, arx::When* when) {
+  when->set = true;
+  when->relative = text[0] == '+';
+  char* end = nullptr;
+  when->value = std::strtoll(text + (when->relative ? 1 : 0), &end, 10);
+  return end && *end == '\0' && when->value >= 0;
+}
+
+std::vector<std::string> split(const std::string& text, char separator) {
+  std::vector<std::string> parts;
+  size_t start = 0;
+  while (true) {
+    const size_t at = text.find(separator, start);
+    parts.push_back(text.substr(start, at - start));
+    if (at == std::string::npos) break;
+    start = at + 1;
+  }
+  return parts;
+}
+
+double theory_ser(double snr_db) {
+  return 0.75 * std::erfc(std::sqrt(std::pow(10.0, snr_db / 10.0) / 10.0));
+}
+
+double theory_snr(double ser) {
+  double low = 0.0;
+  double high = 40.0;
+  for (int step = 0; step < 100; ++step) {
+    const double middle = 0.5 * (low + high);
+    if (theory_ser(middle) > ser) low = middle;
+    else high = middle;
+  }
+  return 0.5 * (low + high);
+}
+
+void print_notes(const arx::Link& link) {
+  for (const std::string& note : link.notes()) printf("note: %s\n", note.c_str());
+}
+
+int print_result(const arx::Link& link) {
+  if (link.failures().empty()) {
+    printf("RESULT PASS\n");
+    return 0;
+  }
+  for (const std::string& failure : link.failures()) printf("FAIL: %s\n", failure.c_str());
+  if (link.failures_dropped())
+    printf("FAIL: %lld further failures not listed\n", link.failures_dropped());
+  printf("RESULT FAIL\n");
+  return 1;
+}
+
+void print_eye(const arx::Link& link) {
+  printf("eye histogram of ffe_y by transmitted level, computed by the testbench "
+         "(the monitor unit is not built)\n");
+  printf("  level      count      mean     sigma    min    max\n");
+  const auto& eye = link.eye();
+  for (int level = 0; level < 4; ++level) {
+    long long count = 0;
+    double sum = 0.0;
+    double square = 0.0;
+    int low = 1000;
+    int high = -1000;
+    for (int bin = 0; bin < 1024; ++bin) {
+      const long long hits = eye[level][size_t(bin)];
+      if (!hits) continue;
+      const int y = bin - 512;
+      count += hits;
+      sum += double(hits) * y;
+      square += double(hits) * y * y;
+      low = std::min(low, y);
+      high = std::max(high, y);
+    }
+    if (!count) {
+      printf("  %5d  %9d\n", level, 0);
+      continue;
+    }
+    const double mean = sum / double(count);
+    printf("  %5d  %9lld  %8.2f  %8.2f  %5d  %5d\n", level, count, mean,
+           std::sqrt(std::max(0.0, square / double(count) - mean * mean)), low, high);
+  }
+  printf("  bins of 8 LSB, counts per transmitted level\n");
+  printf("      from      to     level0     level1     level2     level3\n");
+  for (int first = -512; first < 512; first += 8) {
+    long long hits[4] = {0, 0, 0, 0};
+    long long total = 0;
+    for (int level = 0; level < 4; ++level)
+      for (int y = first; y < first + 8; ++y) hits[level] += eye[level][size_t(y + 512)];
+    for (long long value : hits) total += value;
+    if (!total) continue;
+    printf("  %7d %7d %10lld %10lld %10lld %10lld\n", first, first + 7, hits[0], hits[1],
+           hits[2], hits[3]);
+  }
+}
+
+int run_link(const arx::Options& options) {
+  arx::Link link(options);
+  std::string error;
+  if (!link.setup(&error)) {
+    fprintf(stderr, "arx_sim: %s\n", error.c_str());
+    return 2;
+  }
+  while (!link.done()) link.cycle();
+  link.finish();
+
+  printf("build LANES=%d, channel %s, snr %s dB, ppm %g, seed %llu, %lld cycles run\n", kLanes,
+         options.channel.c_str(),
+         options.noise ? std::to_string(options.snr_db).c_str() : "off", options.ppm,
+         (unsigned long long)options.seed, link.now());
+  if (!link.locked()) {
+    printf("lock cycle: none, m_rx_valid never rose\n");
+    print_notes(link);
+    return print_result(link);
+  }
+  printf("lock cycle: %lld (first cycle with m_rx_valid high, counted from rx_rst_n release)\n",
+         link.lock_cycle());
+  const arx::Counters& count = link.counters();
+  printf("slicer SER: %.4e (%lld errors in %lld symbols, final_dec against the line levels)\n",
+         count.final_symbols ? double(count.final_errors) / double(count.final_symbols) : 0.0,
+         count.final_errors, count.final_symbols);
+  printf("tentative SER: %.4e (%lld errors in %lld symbols, slicer_dec against the line levels)\n",
+         count.slicer_symbols ? double(count.slicer_errors) / double(count.slicer_symbols) : 0.0,
+         count.slicer_errors, count.slicer_symbols);
+  printf("detector SER: not measured, the sequence detector is not built\n");
+  printf("delivered SER: %.4e (%lld symbol errors in %lld symbols, m_rx_data against the "
+         "transmitted prbs%d)\n",
+         count.symbols ? double(count.symbol_errors) / double(count.symbols) : 0.0,
+         count.symbol_errors, count.symbols, options.pattern);
+  printf("delivered BER: %.4e (%lld bit errors in %lld bits)\n",
+         count.bits ? double(count.bit_errors) / double(count.bits) : 0.0, count.bit_errors,
+         count.bits);
+  const long long since_lock = link.now() - link.lock_cycle() - arx::kResetCycles + 1;
+  printf("bits delivered per cycle: %.3f (%lld valid cycles of %lld since lock, %d bits each)\n",
+         since_lock > 0 ? 2.0 * kLanes * double(link.valid_cycles()) / double(since_lock) : 0.0,
+         link.valid_cycles(), since_lock, 2 * kLanes);
+  printf("phase wraps while valid: %lld\n", link.wraps());
+  if (options.check_model)
+    printf("model comparison: %lld words of ffe_y, retime_y and m_rx_data compared, %lld differ\n",
+           link.model_words(), link.model_bad_words());
+  printf("final taps: not readable, the register file is not built; adaptation is not built "
+         "either, so the active set keeps its reset value\n");
+  printf("  c[-4..11] = 0 0 0 0 256 0 0 0 0 0 0 0 0 0 0 0 (LSB 1/256)\n");
+  print_eye(link);
+  print_notes(link);
+  return print_result(link);
+}
+
+int run_sweep(arx::Options options, const std::string& spec, const std::string& out) {
+  const std::vector<std::string> parts = split(spec.substr(4), ':');
+  if (spec.compare(0, 4, "snr=") != 0 || parts.size() != 3) {
+    fprintf(stderr, "arx_sim: --sweep takes snr=FIRST:LAST:STEP\n");
+    return 2;
+  }
+  const double first = std::atof(parts[0].c_str());
+  const double last = std::atof(parts[1].c_str());
+  const double step = std::atof(parts[2].c_str());
+  if (step <= 0.0 || last < first) {
+    fprintf(stderr, "arx_sim: bad sweep range %s\n", spec.c_str());
+    return 2;
+  }
+  const long long cap = options.symbols > 0 ? options.symbols : 4000000;
+  const long long wanted = 400;
+  options.symbols = 0;
+  options.cycles = 0;
+  options.snr_db = 32.0;
+
+  arx::Link link(options);
+  std::string error;
+  if (!link.setup(&error)) {
+    fprintf(stderr, "arx_sim: %s\n", error.c_str());
+    return 2;
+  }
+  link.count_tag(-1);
+  while (!link.locked() && link.failures().empty()) link.cycle();
+  for (int settle = 0; settle < 500 && link.failures().empty(); ++settle) link.cycle();
+  if (!link.failures().empty()) {
+    print_notes(link);
+    return print_result(link);
+  }
+  printf("sweep: one cold start at 32 dB, lock cycle %lld, then every point in turn on the "
+         "same link; each point counts only words generated at its own SNR\n",
+         link.lock_cycle());
+
+  struct Point {
+    double snr;
+    arx::Counters count;
+    bool used;
+    bool run;
+  };
+  std::vector<Point> points;
+  bool reachable = true;
+  for (int index = 0; first + index * step <= last + 1e-9; ++index) {
+    Point point{first + index * step, arx::Counters(), false, reachable};
+    if (reachable) {
+      link.set_snr(point.snr, index + 1);
+      link.count_tag(index + 1);
+      link.clear_counters();
+      while (link.counters().final_errors < wanted && link.counters().final_symbols < cap &&
+             link.failures().empty())
+        link.cycle();
+      point.count = link.counters();
+      point.used = point.count.final_errors >= wanted;
+      reachable = point.used;
+    }
+    points.push_back(point);
+    if (!link.failures().empty()) break;
+  }
+
+  std::ofstream csv(out);
+  if (!csv) {
+    fprintf(stderr, "arx_sim: cannot write %s\n", out.c_str());
+    return 2;
+  }
+  csv << "snr_db,symbols,errors,ser,tentative_errors,ser_tentative,delivered_symbols,"
+         "delivered_errors,ser_delivered,ser_theory,status\n";
+  printf("   snr_db     symbols  errors         ser  ser_tentative  ser_delivered  ser_theory  status\n");
+  for (const Point& point : points) {
+    const arx::Counters& count = point.count;
+    const double ser =
+        count.final_symbols ? double(count.final_errors) / double(count.final_symbols) : 0.0;
+    const double tentative =
+        count.slicer_symbols ? double(count.slicer_errors) / double(count.slicer_symbols) : 0.0;
+    const double delivered =
+        count.symbols ? double(count.symbol_errors) / double(count.symbols) : 0.0;
+    const char* status = !point.run ? "not_run_below_reach"
+                         : point.used ? "used"
+                                      : "capped_not_used";
+    char line[300];
+    snprintf(line, sizeof line, "%.2f,%lld,%lld,%.6e,%lld,%.6e,%lld,%lld,%.6e,%.6e,%s", point.snr,
+             count.final_symbols, count.final_errors, ser, count.slicer_errors, tentative,
+             count.symbols, count.symbol_errors, delivered, theory_ser(point.snr), status);
+    csv << line << "\n";
+    printf("  %7.2f  %10lld  %6lld  %10.3e  %13.3e  %13.3e  %10.3e  %s\n", point.snr,
+           count.final_symbols, count.final_errors, ser, tentative, delivered,
+           theory_ser(point.snr), status);
+  }
+  printf("wrote %s (at least %lld errors per used point, cap %lld symbols per point)\n",
+         out.c_str(), wanted, cap);
+
+  // required snr at ser 2e-4, log-linear between the bracketing used points
+  const double target = 2e-4;
+  double required = NAN;
+  for (size_t index = 0; index + 1 < points.size(); ++index) {
+    const Point& low = points[index];
+    const Point& high = points[index + 1];
+    if (!low.used || !high.used) continue;
+    const double ser_low = double(low.count.final_errors) / double(low.count.final_symbols);
+    const double ser_high = double(high.count.final_errors) / double(high.count.final_symbols);
+    if (ser_low >= target && ser_high <= target && ser_low > ser_high) {
+      const double fraction =
+          (std::log10(ser_low) - std::log10(target)) / (std::log10(ser_low) - std::log10(ser_high));
+      required = low.snr + fraction * (high.snr - low.snr);
+      break;
+    }
+  }
+  const double theory = theory_snr(target);
+  printf("theory: SER = 0.75 erfc(sqrt(SNR/10)), SNR at 2e-4 = %.3f dB\n", theory);
+  int status = print_result(link);
+  if (std::isnan(required)) {
+    printf("required SNR at 2e-4: not bracketed by two used points\n");
+    return 1;
+  }
+  const double distance = required - theory;
+  const bool met = std::fabs(distance) <= 0.2;
+  printf("required SNR at 2e-4: %.3f dB, %+.3f dB from theory, target within 0.2 dB: %s\n",
+         required, distance, met ? "met" : "missed");
+  return status ? status : met ? 0 : 1;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  arx::Options options;
+  std::string sweep;
+  std::string out = "ser.csv";
+  std::string cases;
+  for (int index = 1; index < argc; ++index) {
+    const std::string key = argv[index];
+    if (key.compare(0, 11, "+verilator+") == 0) continue;
+    auto value = [&]() -> const char* {
+      if (index + 1 >= argc) {
+        fprintf(stderr, "arx_sim: %s needs a value\n", key.c_str());
+        std::exit(2);
+      }
+      return argv[++index];
+    };
+    bool good = true;
+    if (key == "--channel") {
+      options.channel = value();
+    } else if (key == "--cases") {
+      cases = value();
+    } else if (key == "--snr") {
+      const std::string text = value();
+      if (text == "off") options.noise = false;
+      else options.snr_db = std::atof(text.c_str());
+    } else if (key == "--ppm") {
+      options.ppm = std::atof(value());
+    } else if (key == "--sj") {
+      const auto parts = split(value(), ',');
+      good = parts.size() == 2;
+      if (good) {
+        options.sj_uipp = std::atof(parts[0].c_str());
+        options.sj_divider = std::atof(parts[1].c_str());
+        good = options.sj_divider > 0.0;
+      }
+    } else if (key == "--rj") {
+      options.rj_ui = std::atof(value());
+    } else if (key == "--pattern") {
+      const std::string text = value();
+      options.pattern = text == "prbs7" ? 7 : text == "prbs15" ? 15 : text == "prbs31" ? 31 : 0;
+      good = options.pattern != 0;
+    } else if (key == "--precode") {
+      const std::string text = value();
+      if (text == "on") {
+        fprintf(stderr,
+                "arx_sim: --precode on needs the register file to set precode in the receiver, "
+                "which is not built\n");
+        return 2;
+      }
+      good = text == "off";
+    } else if (key == "--symbols") {
+      options.symbols = std::atoll(value());
+    } else if (key == "--cycles") {
+      options.cycles = std::atoll(value());
+    } else if (key == "--seed") {
+      options.seed = std::strtoull(value(), nullptr, 10);
+    } else if (key == "--phase") {
+      options.phase = std::atof(value());
+    } else if (key == "--adc-offset") {
+      options.adc_offset = std::atof(value());
+    } else if (key == "--adc-skew") {
+      options.adc_skew = std::atof(value());
+    } else if (key == "--adc-gain") {
+      options.adc_gain = std::atof(value());
+    } else if (key == "--sigloss") {
+      const auto parts = split(value(), ',');
+      good = parts.size() == 2 && parse_when(parts[0].c_str(), &options.sigloss);
+      if (good) options.sigloss_len = std::atoll(parts[1].c_str());
+    } else if (key == "--sat-burst") {
+      const auto parts = split(value(), ',');
+      good = (parts.size() == 2 || parts.size() == 4) &&
+             parse_when(parts[0].c_str(), &options.sat_burst);
+      if (good) options.sat_len = std::atoll(parts[1].c_str());
+      if (good && parts.size() == 4) {
+        options.sat_count = std::atoll(parts[2].c_str());
+        options.sat_gap = std::atoll(parts[3].c_str());
+      }
+    } else if (key == "--inject-error") {
+      good = parse_when(value(), &options.inject);
+    } else if (key == "--idle-pattern") {
+      const auto parts = split(value(), ',');
+      good = (parts.size() == 2 || parts.size() == 3) &&
+             parse_when(parts[0].c_str(), &options.idle);
+      if (good) options.idle_len = std::atoll(parts[1].c_str());
+      if (good && parts.size() == 3) options.idle_level = std::atoi(parts[2].c_str()) & 3;
+    } else if (key == "--reset-rx") {
+      good = parse_when(value(), &options.reset_rx);
+    } else if (key == "--reset-p") {
+      good = parse_when(value(), &options.reset_p);
+    } else if (key == "--open-loop") {
+      options.open_loop = true;
+    } else if (key == "--trace") {
+      options.verbose = true;
+    } else if (key == "--check-model") {
+      options.check_model = true;
+    } else if (key == "--watchdog") {
+      options.watchdog = std::atoll(value());
+    } else if (key == "--expect-errors") {
+      options.expect_errors = std::atoll(value());
+    } else if (key == "--min-wraps") {
+      options.min_wraps = std::atoll(value());
+    } else if (key == "--sweep") {
+      sweep = value();
+    } else if (key == "--out") {
+      out = value();
+    } else if (key == "--help" || key == "-h") {
+      usage();
+      return 0;
+    } else {
+      good = false;
+    }
+    if (!good) {
+      fprintf(stderr, "arx_sim: bad option %s\n", key.c_str());
+      usage();
+      return 2;
+    }
+  }
+  options.case_dir = arx::find_case_dir(cases, argv[0]);
+  if (options.watchdog <= 0) options.watchdog = 100000;
+  if (options.symbols <= 0 && options.cycles <= 0 && sweep.empty())
+    options.symbols = 1000LL * kLanes;
+  if (options.cycles <= 0 && sweep.empty())
+    options.cycles = 3LL * arx::kSpecLockBound + 2 * options.symbols / kLanes + options.watchdog;
+
+  options.argc = argc;
+  options.argv = argv;
+  if (!sweep.empty()) return run_sweep(options, sweep, out);
+  return run_link(options);
+}

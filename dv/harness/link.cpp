@@ -1,0 +1,756 @@
+#include "link.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <sstream>
+#include <sys/stat.h>
+
+#include "Varx_top.h"
+#include "Varx_top___024root.h"
+#include "verilated.h"
+
+namespace arx {
+
+namespace {
+
+constexpr double kRxMhz = 368.9;
+constexpr double kPclkMhz = 100.0;
+constexpr int kSymbolRing = 1 << 16;
+constexpr int kWordRing = 32;
+constexpr int kApbWaitBound = 4;
+constexpr int kApbHang = 64;
+constexpr int kSatRelockWindow = 2000;
+constexpr int kReportLimit = 5;
+
+template <typename T>
+uint32_t field(const T& value, int lsb, int width) {
+  return uint32_t((uint64_t(value) >> lsb) & ((1ull << width) - 1));
+}
+
+template <std::size_t N>
+uint32_t field(const VlWide<N>& value, int lsb, int width) {
+  const int index = lsb / 32;
+  uint64_t bits = value[index];
+  if (index + 1 < int(N)) bits |= uint64_t(value[index + 1]) << 32;
+  return uint32_t((bits >> (lsb % 32)) & ((1ull << width) - 1));
+}
+
+int signed_field(uint32_t value, int width) {
+  return int(value ^ (1u << (width - 1))) - (1 << (width - 1));
+}
+
+int level_of_code(int code) {
+  static const int level[4] = {0, 1, 3, 2};
+  return level[code & 3];
+}
+
+int code_of_level(int level) {
+  static const int code[4] = {0, 1, 3, 2};
+  return code[level & 3];
+}
+
+bool exists(const std::string& path) {
+  struct stat info;
+  return stat(path.c_str(), &info) == 0;
+}
+
+}  // namespace
+
+std::string find_case_dir(const std::string& given, const char* argv0) {
+  if (!given.empty()) return given;
+  if (exists("dv/tests/cases")) return "dv/tests/cases";
+  std::string binary(argv0 ? argv0 : "");
+  const size_t slash = binary.rfind('/');
+  const std::string here = slash == std::string::npos ? "." : binary.substr(0, slash);
+  return here + "/../../dv/tests/cases";
+}
+
+Link::Link(const Options& options) : options_(options) {}
+
+Link::~Link() {
+  if (top_) top_->final();
+}
+
+void Link::fail(const std::string& text) {
+  if (failures_.size() < 20) failures_.push_back("cycle " + std::to_string(cycle_) + ": " + text);
+  else ++failures_dropped_;
+}
+
+bool Link::setup(std::string* error) {
+  const std::string path = options_.case_dir + "/channel_" + options_.channel + ".txt";
+  if (!channel_.load(path, error)) return false;
+
+  random_.seed(options_.seed * 0x9e3779b97f4a7c15ull + 1);
+  std::uniform_real_distribution<double> unit(-1.0, 1.0);
+
+  scale_ = 96.0 / (channel_.outer_level() * channel_.main_cursor());
+  signal_power_ = scale_ * scale_ * channel_.sampled_power();
+  set_snr(options_.snr_db, 0);
+  epsilon_ = options_.ppm * 1e-6;
+  phase0_ = options_.phase >= 0.0 ? options_.phase : 0.5 * (unit(random_) + 1.0);
+  sj_phase_ = M_PI * unit(random_);
+  for (int s = 0; s < 36; ++s) {
+    offset_[s] = options_.adc_offset * unit(random_);
+    gain_[s] = options_.adc_gain * unit(random_);
+    skew_[s] = options_.adc_skew * unit(random_);
+  }
+  prbs_ = Prbs(options_.pattern, uint32_t(random_()));
+
+  rx_half_ = 0.5e6 / kRxMhz;
+  p_half_ = 0.5e6 / kPclkMhz;
+  rx_next_ = rx_half_;
+  p_next_ = 2.0 * p_half_ * 0.5 * (unit(random_) + 1.0);
+
+  symbols_.assign(kSymbolRing, Symbol());
+  words_.assign(kWordRing, WordInfo());
+  pi_phase_.assign(kWordRing, 0.0);
+  trims_.assign(kWordRing, std::array<int, 36>{});
+  for (auto& bins : eye_) bins.assign(1024, 0);
+
+  context_.reset(new VerilatedContext);
+  context_->randReset(2);
+  context_->randSeed(int(options_.seed % 2147483647u) + 1);
+  context_->fatalOnError(true);
+  if (options_.argc) context_->commandArgs(options_.argc, options_.argv);
+  top_.reset(new Varx_top(context_.get(), "arx_top"));
+
+  if (options_.check_model) {
+    model_.reset(new arx::Model(kLanes));
+    model_->set(arx::Settings::defaults(kLanes));
+  }
+
+  // absolute events
+  auto absolute = [](const When& when) { return when.set && !when.relative ? when.value : -1; };
+  sigloss_at_ = absolute(options_.sigloss);
+  sat_at_ = absolute(options_.sat_burst);
+  idle_at_ = absolute(options_.idle);
+  reset_rx_at_ = absolute(options_.reset_rx);
+  reset_p_at_ = absolute(options_.reset_p);
+  if (options_.inject.set && !options_.inject.relative) inject_symbol_ = options_.inject.value;
+  if (idle_at_ >= 0) {
+    idle_first_ = idle_at_ * kLanes;
+    idle_last_ = idle_first_ + options_.idle_len * kLanes - 1;
+  }
+  add_windows();
+
+  // idle inputs, both resets low
+  top_->rx_clk = 0;
+  top_->pclk = 0;
+  top_->rx_rst_n = 0;
+  top_->presetn = 0;
+  top_->sig_det = 1;
+  top_->s_apb_psel = 0;
+  top_->s_apb_penable = 0;
+  top_->s_apb_pwrite = 0;
+  top_->s_apb_paddr = 0;
+  top_->s_apb_pwdata = 0;
+  top_->s_apb_pstrb = 0;
+  top_->s_apb_pprot = 0;
+  make_word(1);
+  eval();
+  low_since_ = 0;
+  return true;
+}
+
+void Link::set_snr(double snr_db, int tag) {
+  options_.snr_db = snr_db;
+  const bool noisy = options_.noise && std::isfinite(snr_db);
+  noise_sigma_ = noisy ? std::sqrt(signal_power_ / std::pow(10.0, snr_db / 10.0)) : 0.0;
+  tag_ = tag;
+}
+
+void Link::eval() { top_->eval(); }
+
+void Link::add_windows() {
+  if (sigloss_at_ >= 0)
+    windows_.push_back({sigloss_at_, sigloss_at_ + options_.sigloss_len + kSigLossValidBound,
+                        sigloss_at_ + options_.sigloss_len, "signal loss"});
+  if (reset_rx_at_ >= 0)
+    windows_.push_back({reset_rx_at_, reset_rx_at_ + kResetCycles + kResetValidBound,
+                        reset_rx_at_ + kResetCycles, "rx_rst_n pulse"});
+  if (sat_at_ >= 0) {
+    const long long end =
+        sat_at_ + options_.sat_count * (options_.sat_len + options_.sat_gap) + kSatRelockWindow;
+    windows_.push_back({sat_at_, end, sat_at_, "saturation burst"});
+  }
+}
+
+void Link::resolve_events() {
+  if (events_resolved_) return;
+  events_resolved_ = true;
+  const long long lock = cycle_;
+  const long long offset = llround(word(cycle_).phase);
+  auto relative = [lock](const When& when, long long current) {
+    return when.set && when.relative ? lock + when.value : current;
+  };
+  const long long sigloss = sigloss_at_;
+  const long long sat = sat_at_;
+  const long long reset_rx = reset_rx_at_;
+  sigloss_at_ = relative(options_.sigloss, sigloss_at_);
+  sat_at_ = relative(options_.sat_burst, sat_at_);
+  reset_rx_at_ = relative(options_.reset_rx, reset_rx_at_);
+  reset_p_at_ = relative(options_.reset_p, reset_p_at_);
+  if (options_.idle.set && options_.idle.relative) {
+    idle_at_ = lock + options_.idle.value;
+    idle_first_ = idle_at_ * kLanes + offset;
+    idle_last_ = idle_first_ + options_.idle_len * kLanes - 1;
+  }
+  if (options_.inject.set && options_.inject.relative)
+    inject_symbol_ = lock * kLanes + offset + options_.inject.value;
+
+  if (idle_first_ >= 0 && idle_first_ <= generated_) fail("idle run starts before lock");
+  if (inject_symbol_ >= 0 && inject_symbol_ <= generated_) fail("error injection before lock");
+  if (sigloss != sigloss_at_ || sat != sat_at_ || reset_rx != reset_rx_at_) {
+    windows_.clear();
+    add_windows();
+  }
+}
+
+bool Link::excused(long long index) {
+  if (sat_at_ < 0) return false;
+  for (long long burst = 0; burst < options_.sat_count; ++burst) {
+    const long long first = sat_at_ + burst * (options_.sat_len + options_.sat_gap);
+    if (index >= first && index <= first + options_.sat_len + 1) return true;
+  }
+  return false;
+}
+
+void Link::generate_to(long long index) {
+  while (generated_ < index) {
+    ++generated_;
+    Symbol& symbol = symbols_[size_t(generated_ + (1ll << 40)) % kSymbolRing];
+    int line;
+    if (generated_ >= idle_first_ && generated_ <= idle_last_ && idle_first_ >= 0) {
+      line = options_.idle_level;
+      symbol.data = uint8_t(code_of_level(line));
+    } else {
+      const int first = prbs_.next();
+      const int second = prbs_.next();
+      symbol.data = uint8_t((first << 1) | second);
+      const int level = level_of_code(symbol.data);
+      line = options_.precode ? (level - previous_line_) & 3 : level;
+    }
+    previous_line_ = line;
+    if (generated_ == inject_symbol_) line = line == 3 ? 2 : line + 1;
+    symbol.line = uint8_t(line);
+  }
+}
+
+const Link::Symbol& Link::symbol(long long index) {
+  generate_to(index);
+  if (index <= generated_ - kSymbolRing || index < -1024) {
+    fprintf(stderr, "arx_sim: symbol %lld left the transmitter window\n", index);
+    std::exit(3);
+  }
+  return symbols_[size_t(index + (1ll << 40)) % kSymbolRing];
+}
+
+void Link::make_word(long long index) {
+  WordInfo& info = word(index);
+  info.index = index;
+  info.first_sample = index * kLanes;
+  const double pi = pi_phase_[size_t(index) % kWordRing];
+  const auto& trim = trims_[size_t(index) % kWordRing];
+  info.phase = double(info.first_sample) * epsilon_ + phase0_ + pi;
+  info.tag = tag_;
+  info.adc.assign(kLanes, 0);
+  const bool rail = excused_last(index) >= 0;
+
+  const double span_low = channel_.first();
+  const double span_high = channel_.last();
+  const double* levels = channel_.levels();
+  for (int lane = 0; lane < kLanes; ++lane) {
+    const long long sample = info.first_sample + lane;
+    const int slice = lane % 36;
+    double t = double(sample) * (1.0 + epsilon_) + phase0_ + pi + skew_[slice] +
+               trim[slice] / 512.0;
+    if (options_.rj_ui > 0.0) t += options_.rj_ui * gauss_(random_);
+    if (options_.sj_uipp > 0.0)
+      t += 0.5 * options_.sj_uipp *
+           std::sin(2.0 * M_PI * double(sample) / options_.sj_divider + sj_phase_);
+
+    double signal = 0.0;
+    if (signal_on_) {
+      const long long first = (long long)std::ceil(t - span_high);
+      const long long last = (long long)std::floor(t - span_low);
+      for (long long j = first; j <= last; ++j)
+        signal += levels[symbol(j).line] * channel_.pulse(t - double(j));
+      signal *= scale_;
+    }
+    double value = (1.0 + gain_[slice]) * (signal + noise_sigma_ * gauss_(random_)) + offset_[slice];
+    if (rail) value = value >= 0.0 ? 127.0 : -128.0;
+    const long quantized = std::lround(value);
+    info.adc[lane] = int8_t(std::min(127L, std::max(-128L, quantized)));
+  }
+
+  for (int lane = 0; lane < kLanes; lane += 4) {
+    uint32_t packed = 0;
+    for (int byte = 0; byte < 4; ++byte)
+      packed |= uint32_t(uint8_t(info.adc[lane + byte])) << (8 * byte);
+    top_->s_adc_data[lane / 4] = packed;
+  }
+
+  // the model finishes a word when it has seen the next one
+  if (model_) {
+    model_->step(info.adc.data(), info.model);
+    if (model_->has_finished()) word(index - 1).model = model_->finished();
+  }
+}
+
+long long Link::excused_last(long long index) const {
+  if (sat_at_ < 0) return -1;
+  for (long long burst = 0; burst < options_.sat_count; ++burst) {
+    const long long first = sat_at_ + burst * (options_.sat_len + options_.sat_gap);
+    if (index >= first && index < first + options_.sat_len) return first + options_.sat_len - 1;
+  }
+  return -1;
+}
+
+void Link::cycle() {
+  // simulation time is in ps, so an assertion message gives the cycle as time / 2711
+  while (true) {
+    if (p_next_ < rx_next_) {
+      context_->time(uint64_t(p_next_));
+      p_level_ = !p_level_;
+      p_next_ += p_half_;
+      if (p_level_) {
+        pclk_edge();
+      } else {
+        top_->pclk = 0;
+        eval();
+      }
+      continue;
+    }
+    context_->time(uint64_t(rx_next_));
+    rx_level_ = !rx_level_;
+    rx_next_ += rx_half_;
+    if (rx_level_) break;
+    top_->rx_clk = 0;
+    eval();
+  }
+  rx_edge();
+}
+
+void Link::pclk_edge() {
+  const bool ready = top_->s_apb_pready;
+  const bool error = top_->s_apb_pslverr;
+  const uint32_t read = top_->s_apb_prdata;
+  top_->pclk = 1;
+  eval();
+  ++pclk_cycle_;
+
+  // bus state seen at this edge
+  if (apb_ == Apb::kAccess) {
+    if (ready) {
+      ++apb_done_;
+      char text[200];
+      snprintf(text, sizeof text,
+               "apb read %s: %lld wait cycles, pslverr %d, prdata 0x%08x", apb_label_.c_str(),
+               apb_wait_, int(error), read);
+      notes_.push_back(text);
+      if (!error || read != 0 || apb_wait_ > kApbWaitBound)
+        fail(std::string(text) + " (expected pslverr 1, prdata 0, at most " +
+             std::to_string(kApbWaitBound) + " wait cycles)");
+      apb_ = Apb::kIdle;
+      top_->s_apb_psel = 0;
+      top_->s_apb_penable = 0;
+    } else if (++apb_wait_ > kApbHang) {
+      fail("apb read " + apb_label_ + " never completed");
+      apb_ = Apb::kIdle;
+      top_->s_apb_psel = 0;
+      top_->s_apb_penable = 0;
+    }
+  } else if (apb_ == Apb::kSetup) {
+    top_->s_apb_penable = 1;
+    apb_ = Apb::kAccess;
+    apb_wait_ = 0;
+  }
+
+  // presetn, held low for kResetCycles pclk cycles
+  if (!presetn_ && pclk_cycle_ == kResetCycles && p_reset_release_ < 0) {
+    top_->presetn = 1;
+    presetn_ = true;
+  }
+  if (p_reset_low_ == 1) {
+    top_->presetn = 0;
+    presetn_ = false;
+    p_reset_low_ = 0;
+    p_reset_release_ = pclk_cycle_ + kResetCycles;
+  } else if (p_reset_release_ == pclk_cycle_) {
+    top_->presetn = 1;
+    presetn_ = true;
+    p_reset_release_ = -1;
+    start_apb("in the first pclk cycle after presetn rises");
+  }
+
+  if (apb_request_ && apb_ == Apb::kIdle) {
+    apb_request_ = false;
+    start_apb("in the first pclk cycle after rx_rst_n rises");
+  }
+  eval();
+}
+
+void Link::start_apb(const std::string& label) {
+  ++apb_expected_;
+  apb_label_ = label;
+  apb_ = Apb::kSetup;
+  top_->s_apb_psel = 1;
+  top_->s_apb_penable = 0;
+  top_->s_apb_pwrite = 0;
+  top_->s_apb_paddr = 0;
+  top_->s_apb_pstrb = 0;
+}
+
+void Link::rx_edge() {
+  top_->rx_clk = 1;
+  eval();
+  ++cycle_;
+  observe();
+  drive_events();
+  make_word(cycle_ + 1);
+  eval();
+}
+
+void Link::observe() {
+  const int code = top_->m_pi_code;
+  const bool in_reset = cycle_ <= rx_reset_release_ + 3 ||
+                        (reset_rx_at_ >= 0 && cycle_ > reset_rx_at_ &&
+                         cycle_ <= reset_rx_at_ + kResetCycles + 3);
+
+  // interpolator, a code after edge m phases the word sampled at edge m + 2
+  int step = 0;
+  if (code_known_ && !options_.open_loop) step = ((code - code_previous_ + 32) & 63) - 32;
+  code_known_ = true;
+  if (valid_ && (code_previous_ + step < 0 || code_previous_ + step > 63)) ++wraps_;
+  if (!in_reset && !options_.open_loop && std::abs(step) > kCodeSlew)
+    fail("m_pi_code stepped from " + std::to_string(code_previous_) + " to " +
+         std::to_string(code) + ", more than " + std::to_string(kCodeSlew) + " codes");
+
+  // rx_rst_n alone: code returns to 0 in one step and stays there
+  if (reset_rx_at_ >= 0 && cycle_ > reset_rx_at_ && cycle_ <= reset_rx_at_ + kResetCycles + 2) {
+    if (code == 0) {
+      zero_seen_ = true;
+    } else if (zero_seen_) {
+      fail("m_pi_code left 0 while rx_rst_n was low");
+    } else if (std::abs(step) > kCodeSlew) {
+      fail("m_pi_code did not return to 0 in one step (" + std::to_string(code_previous_) +
+           " to " + std::to_string(code) + ")");
+    }
+    if (cycle_ >= reset_rx_at_ + 3 && code != 0)
+      fail("m_pi_code is " + std::to_string(code) + ", not 0, three cycles into rx_rst_n");
+    if (cycle_ >= reset_rx_at_ + 3 && top_->m_rx_valid)
+      fail("m_rx_valid high three cycles into rx_rst_n");
+  }
+  code_previous_ = code;
+  pi_integral_ += step;
+  pi_phase_[size_t(cycle_ + kPiLatency) % kWordRing] = double(pi_integral_) / 64.0;
+  auto& trim = trims_[size_t(cycle_ + kPiLatency) % kWordRing];
+  for (int s = 0; s < 36; ++s) trim[s] = signed_field(field(top_->m_skew_trim, 6 * s, 6), 6);
+
+  if (options_.verbose && (cycle_ % 250 == 0 || cycle_ < 12))
+    printf("trace: cycle %lld code %d integral %lld phase %.4f valid %d seq %d freq %d\n", cycle_,
+           code, pi_integral_, word(cycle_).phase, int(top_->m_rx_valid),
+           int(top_->rootp->arx_top__DOT__seq_state), int(top_->rootp->arx_top__DOT__cdr_freq));
+
+  // valid flag, ignored until the first reset has been seen
+  if (top_->m_rx_valid && cycle_ > 3 && cycle_ <= rx_reset_release_)
+    fail("m_rx_valid high while rx_rst_n is low");
+  const bool valid = top_->m_rx_valid && cycle_ > rx_reset_release_;
+  if (valid && !valid_) {
+    if (lock_cycle_ < 0) {
+      lock_cycle_ = cycle_ - rx_reset_release_;
+      if (lock_cycle_ > kSpecLockBound)
+        fail("lock after " + std::to_string(lock_cycle_) + " cycles, bound " +
+             std::to_string(kSpecLockBound));
+      resolve_events();
+    }
+    if (relock_pending_) {
+      const long long took = cycle_ - relock_from_;
+      notes_.push_back("relock after " + relock_reason_ + ": " + std::to_string(took) +
+                       " cycles");
+      if (took > kSpecLockBound)
+        fail("relock after " + relock_reason_ + " took " + std::to_string(took) + " cycles");
+      relock_pending_ = false;
+    }
+    find_alignment(cycle_ - kAdcToData);
+  } else if (!valid && valid_) {
+    bool allowed = false;
+    for (const Window& window : windows_) {
+      if (cycle_ >= window.first && cycle_ <= window.last) {
+        allowed = true;
+        relock_pending_ = true;
+        relock_from_ = window.relock_from;
+        relock_reason_ = window.reason;
+      }
+    }
+    if (!allowed) fail("m_rx_valid fell without a loss event (gap)");
+    aligned_ = false;
+    low_since_ = cycle_;
+  }
+  valid_ = valid;
+  if (!valid_ && options_.watchdog > 0 && cycle_ - low_since_ > options_.watchdog && !hung_) {
+    hung_ = true;
+    fail("watchdog, m_rx_valid low for " + std::to_string(options_.watchdog) + " cycles");
+  }
+  if (lock_cycle_ < 0 && cycle_ - rx_reset_release_ > kSpecLockBound && !late_) {
+    late_ = true;
+    fail("no data valid within " + std::to_string(kSpecLockBound) + " cycles of reset");
+  }
+  if (sigloss_at_ >= 0 && cycle_ >= sigloss_at_ + kSigLossValidBound &&
+      cycle_ <= sigloss_at_ + options_.sigloss_len && valid_)
+    fail("m_rx_valid high " + std::to_string(cycle_ - sigloss_at_) + " cycles after sig_det fell");
+  if (!valid_) return;
+  ++valid_cycles_;
+
+  // bit-exact model, ffe_y, retime_y and m_rx_data
+  if (model_) {
+    int mismatches = 0;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      const int y = signed_field(field(top_->rootp->arx_top__DOT__ffe_y, 10 * lane, 10), 10);
+      const int bits = int(field(top_->m_rx_data, 2 * lane, 2));
+      const int corrected =
+          signed_field(field(top_->rootp->arx_top__DOT__retime_y, 10 * lane, 10), 10);
+      const arx::Word& ffe_model = word(cycle_ - kAdcToFfe).model;
+      const arx::Word& retime_model = word(cycle_ - kAdcToRetime).model;
+      const arx::Word& data_model = word(cycle_ - kAdcToData).model;
+      if (ffe_model.y.empty() || retime_model.y_corrected.empty() || data_model.bits.empty()) {
+        fail("the model has no output for a word delivered with m_rx_valid high");
+        break;
+      }
+      const int model_y = ffe_model.y[size_t(lane)];
+      const int model_corrected = retime_model.y_corrected[size_t(lane)];
+      const int model_bits = data_model.bits[size_t(lane)];
+      if (y != model_y || corrected != model_corrected || bits != model_bits) {
+        ++mismatches;
+        if (model_reported_++ < kReportLimit) {
+          char text[240];
+          snprintf(text, sizeof text,
+                   "model mismatch: cycle %lld lane %d ffe_y %d model %d, retime_y %d model %d, "
+                   "m_rx_data %d model %d",
+                   cycle_, lane, y, model_y, corrected, model_corrected, bits, model_bits);
+          fail(text);
+        }
+      }
+    }
+    ++model_words_;
+    if (mismatches) ++model_bad_words_;
+  }
+
+  if (!aligned_) find_alignment(cycle_ - kAdcToData);
+  if (!aligned_) return;
+
+  // delivered data against the transmitted stream
+  const WordInfo& data_word = word(cycle_ - kAdcToData);
+  if (!excused(data_word.index)) {
+    const bool counted = data_word.tag == count_tag_;
+    int wrong_lanes = 0;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      const long long index = data_word.first_sample + lane - 4 + alignment_;
+      const Symbol& sent = symbol(index);
+      const int seen = int(field(top_->m_rx_data, 2 * lane, 2));
+      const int wrong = seen ^ sent.data;
+      wrong_lanes += wrong != 0;
+      if (!counted) continue;
+      ++counters_.symbols;
+      counters_.bits += 2;
+      if (wrong) {
+        ++counters_.symbol_errors;
+        counters_.bit_errors += __builtin_popcount(unsigned(wrong));
+        if (reported_errors_++ < kReportLimit) {
+          char text[200];
+          snprintf(text, sizeof text,
+                   "data error: cycle %lld lane %d symbol %lld expected %d%d seen %d%d", cycle_,
+                   lane, index, sent.data >> 1, sent.data & 1, seen >> 1, seen & 1);
+          notes_.push_back(text);
+        }
+        if (index == inject_symbol_) injected_seen_ = true;
+      }
+    }
+    if (wrong_lanes > kLanes / 2) {
+      fail(std::to_string(wrong_lanes) + " of " + std::to_string(kLanes) +
+           " symbols of a valid word wrong (slip, loss or duplicate)");
+      find_alignment(data_word.index);
+    }
+  }
+
+  // tentative and final decisions against the line levels
+  const WordInfo& slicer_word = word(cycle_ - kAdcToSlicer);
+  if (!excused(slicer_word.index) && slicer_word.tag == count_tag_) {
+    for (int lane = 0; lane < kLanes; ++lane) {
+      const long long index = slicer_word.first_sample + lane - 4 + alignment_;
+      const int decision = int(field(top_->rootp->arx_top__DOT__slicer_dec, 2 * lane, 2));
+      ++counters_.slicer_symbols;
+      if (decision != symbol(index).line) ++counters_.slicer_errors;
+    }
+  }
+  const WordInfo& final_word = word(cycle_ - kAdcToFinal);
+  if (!excused(final_word.index) && final_word.tag == count_tag_) {
+    for (int lane = 0; lane < kLanes; ++lane) {
+      const long long index = final_word.first_sample + lane - 4 + alignment_;
+      const int decision = int(field(top_->rootp->arx_top__DOT__final_dec, 2 * lane, 2));
+      ++counters_.final_symbols;
+      if (decision != symbol(index).line) ++counters_.final_errors;
+    }
+  }
+
+  // eye of ffe_y by transmitted level
+  const WordInfo& ffe_word = word(cycle_ - kAdcToFfe);
+  if (!excused(ffe_word.index)) {
+    for (int lane = 0; lane < kLanes; ++lane) {
+      const long long index = ffe_word.first_sample + lane - 4 + alignment_;
+      const int y = signed_field(field(top_->rootp->arx_top__DOT__ffe_y, 10 * lane, 10), 10);
+      ++eye_[symbol(index).line][size_t(y + 512)];
+    }
+  }
+
+  // single-level run, sampling phase drift against the symbols
+  if (idle_at_ >= 0 && cycle_ == idle_at_) idle_start_phase_ = word(cycle_).phase;
+  if (idle_at_ >= 0 && cycle_ == idle_at_ + options_.idle_len) {
+    const double drift = word(cycle_).phase - idle_start_phase_;
+    char text[160];
+    snprintf(text, sizeof text,
+             "single-level run of %lld cycles: sampling phase moved %.4f UI against the symbols",
+             options_.idle_len, drift);
+    notes_.push_back(text);
+    idle_measured_ = true;
+    if (std::fabs(drift) > options_.idle_drift)
+      fail(std::string(text) + ", bound " + std::to_string(options_.idle_drift));
+  }
+}
+
+void Link::find_alignment(long long index) {
+  const WordInfo& info = word(index);
+  const long long guess = llround(info.phase);
+  long long best = guess;
+  int best_errors = kLanes + 1;
+  int second_errors = kLanes + 1;
+  for (long long shift = guess - 4; shift <= guess + 4; ++shift) {
+    int errors = 0;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      const long long sample = info.first_sample + lane - 4 + shift;
+      errors += int(field(top_->m_rx_data, 2 * lane, 2)) != symbol(sample).data;
+    }
+    if (errors < best_errors) {
+      second_errors = best_errors;
+      best_errors = errors;
+      best = shift;
+    } else if (errors < second_errors) {
+      second_errors = errors;
+    }
+  }
+
+  // a noisy word still matches far better at the right offset than at any other
+  if (best_errors > kLanes / 2 || 2 * best_errors >= second_errors) {
+    if (!unaligned_reported_)
+      fail("delivered word matches the transmitted stream at no offset (" +
+           std::to_string(best_errors) + " of " + std::to_string(kLanes) + " symbols wrong)");
+    unaligned_reported_ = true;
+    aligned_ = false;
+    if (options_.verbose && probes_++ < 3) probe(index);
+    return;
+  }
+  if (runs_ > 0 && best != alignment_ && moves_++ < kReportLimit)
+    notes_.push_back("alignment moved by " + std::to_string(best - alignment_) + " symbols at cycle " +
+                     std::to_string(cycle_));
+  alignment_ = best;
+  aligned_ = true;
+  ++runs_;
+}
+
+// wide search of the delivered and slicer words, for diagnosis only
+void Link::probe(long long index) {
+  const WordInfo& data_word = word(index);
+  const WordInfo& slicer_word = word(index + 1);
+  const long long guess = llround(data_word.phase);
+  for (int source = 0; source < 2; ++source) {
+    const WordInfo& info = source ? slicer_word : data_word;
+    long long best = 0;
+    int best_errors = kLanes + 1;
+    for (long long shift = guess - 3 * kLanes; shift <= guess + 3 * kLanes; ++shift) {
+      int errors = 0;
+      for (int lane = 0; lane < kLanes; ++lane) {
+        const Symbol& sent = symbol(info.first_sample + lane - 4 + shift);
+        errors += source ? int(field(top_->rootp->arx_top__DOT__slicer_dec, 2 * lane, 2)) != sent.line
+                         : int(field(top_->m_rx_data, 2 * lane, 2)) != sent.data;
+      }
+      if (errors < best_errors) {
+        best_errors = errors;
+        best = shift;
+      }
+    }
+    printf("probe: %s best offset %lld (guess %lld), %d of %d wrong\n",
+           source ? "slicer_dec" : "m_rx_data", best, guess, best_errors, kLanes);
+  }
+}
+
+void Link::drive_events() {
+  if (cycle_ == rx_reset_release_) top_->rx_rst_n = 1;
+
+  if (sigloss_at_ >= 0 && cycle_ == sigloss_at_) {
+    top_->sig_det = 0;
+    signal_on_ = false;
+  }
+  if (sigloss_at_ >= 0 && cycle_ == sigloss_at_ + options_.sigloss_len) {
+    top_->sig_det = 1;
+    signal_on_ = true;
+  }
+
+  if (reset_rx_at_ >= 0 && cycle_ == reset_rx_at_) {
+    top_->rx_rst_n = 0;
+    zero_seen_ = false;
+  }
+  if (reset_rx_at_ >= 0 && cycle_ == reset_rx_at_ + kResetCycles) {
+    top_->rx_rst_n = 1;
+    apb_request_ = true;
+  }
+
+  if (reset_p_at_ >= 0 && cycle_ == reset_p_at_) p_reset_low_ = 1;
+}
+
+bool Link::done() const {
+  if (hung_ || late_) return true;
+  if (options_.cycles > 0 && cycle_ >= options_.cycles) return true;
+  if (options_.symbols <= 0 || !valid_) return false;
+  long long last = 0;
+  for (const Window& window : windows_) last = std::max(last, window.last);
+  if (idle_at_ >= 0) last = std::max(last, idle_at_ + options_.idle_len);
+  if (reset_p_at_ >= 0) last = std::max(last, reset_p_at_ + 200);
+  return cycle_ > last + 50 && counters_.symbols >= options_.symbols && !relock_pending_ &&
+         apb_ == Apb::kIdle && !apb_request_;
+}
+
+void Link::finish() {
+  if (moves_ > kReportLimit)
+    notes_.push_back("alignment moved " + std::to_string(moves_) + " times in all");
+  if (lock_cycle_ < 0) {
+    fail("m_rx_valid never rose");
+    return;
+  }
+  if (options_.symbols > 0 && counters_.symbols < options_.symbols && !hung_)
+    fail("run ended after " + std::to_string(counters_.symbols) + " of " +
+         std::to_string(options_.symbols) + " symbols");
+  if (wraps_ < options_.min_wraps)
+    fail(std::to_string(wraps_) + " phase wraps while valid, at least " +
+         std::to_string(options_.min_wraps) + " required");
+  if (options_.expect_errors >= 0 && counters_.symbol_errors != options_.expect_errors)
+    fail(std::to_string(counters_.symbol_errors) + " delivered symbol errors, expected " +
+         std::to_string(options_.expect_errors));
+  if (options_.inject.set && options_.expect_errors == 1 && !injected_seen_)
+    fail("the delivered error is not at the injected symbol " + std::to_string(inject_symbol_));
+  if (options_.inject.set && options_.expect_errors == 1 &&
+      counters_.bit_errors > 2)
+    fail(std::to_string(counters_.bit_errors) + " bit errors from one injected symbol");
+  if (apb_done_ != apb_expected_)
+    fail(std::to_string(apb_expected_ - apb_done_) + " apb reads did not complete");
+  if (model_ && model_words_ == 0) fail("no word was compared with the model");
+  if (idle_at_ >= 0 && !idle_measured_) fail("the single-level run did not finish while valid");
+  if (sigloss_at_ >= 0 && cycle_ <= sigloss_at_ + options_.sigloss_len)
+    fail("the run ended before signal returned");
+  if (reset_rx_at_ >= 0 && cycle_ <= reset_rx_at_ + kResetCycles)
+    fail("the run ended before rx_rst_n rose");
+  if (reset_p_at_ >= 0 && apb_expected_ == 0) fail("the presetn pulse was not driven");
+  if (relock_pending_) fail("no relock after " + relock_reason_);
+}
+
+}  // namespace arx

@@ -1,0 +1,162 @@
+#include <algorithm>
+#include <array>
+#include <memory>
+#include <vector>
+
+#include "Varx_retime.h"
+#include "arx_model.h"
+#include "arx_unit_bench.h"
+#include "verilated.h"
+
+#ifndef ARX_LANES
+#error "ARX_LANES must match the LANES parameter of the build"
+#endif
+
+namespace {
+
+constexpr int kLanes = ARX_LANES;
+constexpr int kYW = 10;
+constexpr int kSymW = 2;
+constexpr int kTedW = 18;
+constexpr int kLevelW = 10;
+
+// edges after the sample edge at which the decisions, the detector sum and the result appear
+constexpr int kDecDelay = 2;
+constexpr int kTedDelay = 3;
+constexpr int kOutDelay = 7;
+
+struct Config {
+  std::array<int16_t, 4> level{};
+  bool enable = true;
+  int gain = 0;
+  int shift = 15;
+  int serial = 0;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  const bench::Options options = bench::parse(argc, argv);
+  const bench::Report report{"arx_retime", kLanes, options.seed};
+  auto dut = std::make_unique<Varx_retime>(context.get());
+  bench::Random random(options.seed);
+
+  const int cycles = options.cycles;
+  const int span = cycles + kOutDelay + 2;
+  std::vector<bool> rst_n(span, true);
+  for (int t = 0; t < 4; ++t) rst_n[t] = false;
+  for (int t = 40; t < cycles - 10; ++t)
+    if (random.chance(1.0 / 300)) {
+      const int length = random.range(1, 6);
+      for (int k = 0; k < length; ++k) rst_n[t + k] = false;
+      t += length + 2;
+    }
+
+  // configuration held for long phases, since the edge at which a change applies is not specified
+  // the reset gain round(133 x 144 / LANES) does not fit cfg_gain below 19 lanes
+  const int default_gain = std::min(1023, int(arx::Settings::defaults(kLanes).retime_gain));
+  std::vector<Config> config(span);
+  Config current;
+  current.level = {-96, -32, 32, 96};
+  current.gain = default_gain;
+  int changes = 0;
+  for (int t = 0; t < span; ++t) {
+    if (t > 0 && random.chance(1.0 / 150)) {
+      const int mode = random.range(0, 3);
+      for (auto& v : current.level) v = int16_t(mode == 0 ? random.range(-150, 150) : random.range(-512, 511));
+      if (mode == 3) current.level = {-96, -32, 32, 96};
+      current.enable = random.chance(0.85);
+      const int pick = random.range(0, 3);
+      current.gain = pick == 0 ? 1023 : pick == 1 ? default_gain : random.range(0, 1023);
+      current.shift = random.chance(0.2) ? random.range(0, 31) : random.range(10, 20);
+      current.serial = ++changes;
+    }
+    config[t] = current;
+  }
+
+  // words indexed by their sample edge
+  std::vector<std::vector<int16_t>> y(span, std::vector<int16_t>(kLanes));
+  std::vector<std::vector<uint8_t>> dec(span, std::vector<uint8_t>(kLanes));
+  std::vector<int> ted(span, 0);
+  std::vector<bool> valid(span, false);
+  for (int w = 0; w < span; ++w) {
+    const bool rails = random.chance(0.2);
+    const bool big = random.chance(0.3);
+    for (int n = 0; n < kLanes; ++n) {
+      y[w][n] = int16_t(rails && random.chance(0.5) ? (random.chance(0.5) ? 511 : -512) : random.range(-512, 511));
+      dec[w][n] = uint8_t(random.range(0, 3));
+    }
+    ted[w] = big ? (random.chance(0.5) ? 131071 : -131072) : random.range(-20000, 20000);
+    valid[w] = random.chance(0.8);
+  }
+
+  std::vector<int16_t> expected(kLanes);
+  int words_checked = 0, corrected_lanes = 0, clamped_lanes = 0, disabled_words = 0, resets = 0;
+
+  dut->clk = 0;
+  dut->eval();
+  for (int t = 0; t < cycles; ++t) {
+    if (t > 0 && !rst_n[t] && rst_n[t - 1]) ++resets;
+    dut->rst_n = rst_n[t];
+    dut->s_valid = valid[t];
+    for (int n = 0; n < kLanes; ++n) {
+      bench::put(dut->s_data, n, kYW, y[t][n]);
+      bench::put(dut->s_dec, n, kSymW, t >= kDecDelay ? dec[t - kDecDelay][n] : 0);
+    }
+    dut->s_ted = uint32_t(t >= kTedDelay ? ted[t - kTedDelay] : 0) & ((1u << kTedW) - 1);
+    for (int j = 0; j < 4; ++j) bench::put(dut->level, j, kLevelW, config[t].level[j]);
+    dut->enable = config[t].enable;
+    dut->cfg_gain = uint16_t(config[t].gain);
+    dut->cfg_shift = uint8_t(config[t].shift);
+    dut->clk = 1;
+    dut->eval();
+
+    const int w = t - kOutDelay;
+    if (w >= 0) {
+      bool clean = true;
+      for (int k = w; k <= t; ++k) clean = clean && rst_n[k];
+      const bool out_valid = valid[w] && clean;
+      if (dut->m_valid != out_valid) report.fail(t, "m_valid", -1, out_valid, dut->m_valid);
+
+      // compare words whose neighbours, settings and pipeline all stayed out of reset
+      bool steady = w >= 2 && config[w - 2].serial == config[t].serial;
+      for (int k = w - 2; steady && k <= t; ++k) steady = rst_n[k];
+      if (steady) {
+        const Config& c = config[w];
+        const int timing = arx::retime_estimate(ted[w - 1], ted[w], ted[w + 1], c.gain, c.shift);
+        int16_t correction[16];
+        arx::retime_table(timing, c.level.data(), correction);
+        if (c.enable)
+          arx::retime_word(kLanes, y[w].data(), dec[w].data(), dec[w - 1][kLanes - 1], dec[w + 1][0], correction,
+                           expected.data());
+        else
+          expected = y[w];
+        for (int n = 0; n < kLanes; ++n) {
+          const int seen = bench::to_signed(bench::get(dut->m_data, n, kYW), kYW);
+          if (seen != expected[n]) report.fail(t, "m_data", n, expected[n], seen);
+          corrected_lanes += expected[n] != y[w][n];
+          clamped_lanes += expected[n] != y[w][n] && (expected[n] == 511 || expected[n] == -512);
+        }
+        ++words_checked;
+        disabled_words += !c.enable;
+      }
+    }
+
+    dut->clk = 0;
+    dut->eval();
+  }
+
+  report.require(words_checked > cycles / 2, "half of the words checked");
+  report.require(corrected_lanes > 0 && clamped_lanes > 0, "corrected and clamped lanes");
+  report.require(disabled_words > 0, "a word with the correction disabled");
+  report.require(resets >= 2, "two resets in traffic");
+  std::printf(
+      "PASS arx_retime lanes=%d seed=%u cycles=%d words=%d corrected_lanes=%d clamped_lanes=%d "
+      "disabled_words=%d changes=%d resets=%d\n",
+      kLanes, options.seed, cycles, words_checked, corrected_lanes, clamped_lanes, disabled_words, changes,
+      resets);
+  dut->final();
+  return 0;
+}

@@ -1,0 +1,50 @@
+UNIT_DIR := $(BUILD_DIR)/unit
+UNIT_BENCHES := ffe slicer ingress retime
+UNIT_REDUCED := 18
+UNIT_REDUCED_BENCHES := ffe slicer
+UNIT_SEEDS := 1 2 3
+UNIT_CYCLES := 3000
+UNIT_RUNS := $(foreach b,$(UNIT_BENCHES),$(b)_$(LANES)) $(foreach b,$(UNIT_REDUCED_BENCHES),$(b)_$(UNIT_REDUCED))
+UNIT_RTL := $(filter-out +%,$(shell cat $(RTL_F)))
+UNIT_SVA := $(wildcard $(SVA_F))
+UNIT_SVA_RTL := $(if $(UNIT_SVA),$(filter-out +%,$(shell cat $(SVA_F))))
+UNIT_MODEL := dv/model/arx_model.cpp dv/model/arx_model.h
+UNIT_CXX ?= g++
+UNIT_EXTRA ?=
+
+# lint has its own target, so warnings here do not stop a functional run
+UNIT_VFLAGS = $(VFLAGS_COMMON) -Wno-fatal --cc --exe --build -j 2 $(UNIT_EXTRA) \
+	-f $(RTL_F) $(if $(UNIT_SVA),-f $(SVA_F)) \
+	-CFLAGS -I$(abspath dv/model) -CFLAGS -I$(abspath dv/unit) \
+	$(abspath dv/model/arx_model.cpp)
+
+.PHONY: test-unit
+test-unit: $(UNIT_DIR)/arx_model_test $(foreach r,$(UNIT_RUNS),$(UNIT_DIR)/$(r)/arx_$(firstword $(subst _, ,$(r)))_tb)
+	@set -e; \
+	$(UNIT_DIR)/arx_model_test > $(UNIT_DIR)/arx_model_test.log 2>&1 \
+	  || { tail -n 20 $(UNIT_DIR)/arx_model_test.log; exit 1; }; \
+	tail -n 1 $(UNIT_DIR)/arx_model_test.log; \
+	grep -q '^PASS' $(UNIT_DIR)/arx_model_test.log; \
+	for r in $(UNIT_RUNS); do \
+	  for s in $(UNIT_SEEDS); do \
+	    log=$(UNIT_DIR)/$${r}_seed$$s.log; \
+	    $(UNIT_DIR)/$$r/arx_$${r%_*}_tb +verilator+rand+reset+2 +verilator+seed+$$s \
+	      --seed $$s --cycles $(UNIT_CYCLES) > $$log 2>&1 || { tail -n 20 $$log; exit 1; }; \
+	    tail -n 1 $$log; \
+	    grep -q '^PASS' $$log; \
+	  done; \
+	done
+
+$(UNIT_DIR)/arx_model_test: dv/model/arx_model_test.cpp $(UNIT_MODEL)
+	@mkdir -p $(@D)
+	$(UNIT_CXX) -O2 -std=c++17 -Wall -Wextra -Idv/model -o $@ dv/model/arx_model_test.cpp dv/model/arx_model.cpp
+
+define UNIT_BENCH_RULE
+$(UNIT_DIR)/$(1)_%/arx_$(1)_tb: dv/unit/arx_$(1)_tb.cpp dv/unit/arx_unit_bench.h $(UNIT_MODEL) $(UNIT_RTL) $(UNIT_SVA_RTL) $(RTL_F)
+	@mkdir -p $$(@D)
+	$(VERILATOR) $(UNIT_VFLAGS) --top-module arx_$(1) -GLANES=$$* -CFLAGS -DARX_LANES=$$* \
+		$(abspath dv/unit/arx_$(1)_tb.cpp) --Mdir $$(@D) -o arx_$(1)_tb > $$(@D).build.log 2>&1 \
+		|| { tail -n 40 $$(@D).build.log; exit 1; }
+endef
+
+$(foreach b,$(UNIT_BENCHES),$(eval $(call UNIT_BENCH_RULE,$(b))))
