@@ -1,0 +1,120 @@
+BUILD ?= small
+
+ifeq ($(BUILD),small)
+LANES = 72
+else ifeq ($(BUILD),large)
+LANES = 144
+else
+$(error BUILD must be small or large, not '$(BUILD)')
+endif
+
+BUILD_DIR = build/$(BUILD)
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+VFLAGS_COMMON = -Wall --assert --x-initial unique --x-assign unique -CFLAGS -O2 -Irtl/include
+RTL_F = rtl/arx_rx.f
+SVA_F = rtl/arx_sva.f
+WAIVERS = rtl/lint_waivers.vlt
+
+# lane counts of the shipped builds
+SHIPPED_LANES = 72 144
+
+# abc hangs without a usable terminal type or with a long temporary path
+TOOL_ENV = env TMPDIR=/tmp TERM=xterm
+
+.PHONY: all test lint elab mutants synth synth-unit pnr jitter-study python-deps clean
+.DELETE_ON_ERROR:
+
+all: test
+
+include dv/unit/unit.mk dv/harness/harness.mk
+
+test: test-unit test-top
+
+# lint
+LINT_VERILATOR = $(addprefix lint-verilator-,$(SHIPPED_LANES))
+LINT_SLANG = $(addprefix lint-slang-,$(SHIPPED_LANES))
+.PHONY: $(LINT_VERILATOR) $(LINT_SLANG)
+
+lint: $(LINT_VERILATOR) $(LINT_SLANG)
+
+$(LINT_VERILATOR): lint-verilator-%:
+	$(VERILATOR) --lint-only -Wall --assert --top-module arx_top -GLANES=$* \
+	  -f $(RTL_F) -f $(SVA_F) $(WAIVERS)
+
+# slang takes every warning group but three and fails on any of them
+SLANG_WARNINGS = -Weverything -Werror
+# concatenations and part-selects are unsigned in Verilog-2005, so every signed wire fed by one would warn
+SLANG_WARNINGS += -Wno-sign-conversion
+# indexed part-selects multiply a narrow index by an integer width, which is the usual idiom
+SLANG_WARNINGS += -Wno-arith-op-mismatch
+# functions return through an assignment to their own name, which this check does not follow
+SLANG_WARNINGS += -Wno-incomplete-return
+
+$(LINT_SLANG): lint-slang-%:
+	$(SLANG) -q $(SLANG_WARNINGS) --top arx_top -G LANES=$* -f $(RTL_F) -f $(SVA_F)
+
+# elaboration
+ELAB_TARGETS = $(addprefix elab-,$(SHIPPED_LANES))
+.PHONY: $(ELAB_TARGETS)
+
+# the two builds read in parallel, because reading the equalizer takes minutes
+elab:
+	$(MAKE) -j2 $(ELAB_TARGETS)
+
+# the equalizer unrolls its partial products in procedural loops, past the frontend's default limit
+ELAB_SLANG = --unroll-limit=1000000
+
+$(ELAB_TARGETS): elab-%:
+	@mkdir -p build/elab
+	$(TOOL_ENV) $(YOSYS) -q -l build/elab/arx_top_$*.log \
+	  -p 'read_slang $(ELAB_SLANG) --top arx_top -G LANES=$* -f $(RTL_F); script syn/elab.ys'
+
+# mutants
+# The copies compile their C++ without optimization, because the compile dominates a mutant's time
+# and its run is short.
+MUTANT_JOBS ?= 1
+MUTANT_VFLAGS = $(subst -CFLAGS -O2,-CFLAGS -O0,$(VFLAGS_COMMON)) \
+  -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+
+mutants:
+	$(PYTHON) scripts/run_mutants.py --table dv/mutants/mutants.tsv --jobs $(MUTANT_JOBS) \
+	  --make-args 'VFLAGS_COMMON=$(MUTANT_VFLAGS)'
+
+# synthesis at the slow corner
+FLOW_HOME ?=
+UNIT ?= arx_top
+UNIT_LANES ?= 144
+SYNTH_HIERARCHICAL ?= 0
+SYN_NAME = $(UNIT)_$(UNIT_LANES)
+SYN_WORK = $(CURDIR)/build/syn
+
+synth:
+	$(MAKE) synth-unit UNIT=arx_top UNIT_LANES=144 SYNTH_HIERARCHICAL=1
+
+synth-unit:
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "synth-unit: FLOW_HOME does not point to OpenROAD-flow-scripts" >&2; exit 1; }
+	rm -rf $(SYN_WORK)/*/asap7/$(SYN_NAME)
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp TERM=xterm \
+	  ARX_ROOT=$(CURDIR) ARX_UNIT=$(UNIT) ARX_LANES=$(UNIT_LANES) ARX_NAME=$(SYN_NAME) \
+	  ARX_UNBUFFERED_RESET=1 SYNTH_HIERARCHICAL=$(SYNTH_HIERARCHICAL) \
+	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(SYN_WORK) synth-report
+	$(PYTHON) syn/synth_summary.py $(SYN_WORK) $(SYN_NAME)
+
+pnr:
+	@echo "pnr: unit placement and routing is not implemented yet" >&2
+	@exit 1
+
+# studies outside CI
+python-deps:
+	@$(PYTHON) -c 'import numpy, scipy' 2>/dev/null || $(PYTHON) -m pip install --quiet scipy
+
+jitter-study: python-deps
+	$(PYTHON) model/arx_float.py --jitter-study
+
+clean:
+	rm -rf build

@@ -1,0 +1,270 @@
+Build and Continuous Integration
+================================
+
+Every flow is started from the repository root through ``make``. The RTL is read through two file
+lists, ``rtl/arx_rx.f`` for the design and ``rtl/arx_sva.f`` for the bound SystemVerilog checkers.
+``BUILD`` selects the size, and every output is written under ``build/``.
+
+.. list-table:: Build variables
+   :header-rows: 1
+
+   * - variable
+     - default
+     - meaning
+   * - ``BUILD``
+     - ``small``
+     - ``small`` sets ``LANES`` to 72, ``large`` sets it to 144
+   * - ``BUILD_DIR``
+     - ``build/$(BUILD)``
+     - simulation binaries and logs of the selected build
+   * - ``VERILATOR``, ``SLANG``, ``YOSYS``, ``PYTHON``
+     - names on ``PATH``
+     - tool commands
+   * - ``UNIT``, ``UNIT_LANES``
+     - ``arx_top``, 144
+     - design and lane count of ``make synth-unit``
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - target
+     - action
+   * - ``test``
+     - Runs ``test-unit`` and ``test-top`` for the selected build. The unit testbenches of the
+       equalizer and the slicer run at ``LANES`` and at 36 lanes on three seeds, and the top-level
+       cases run ``arx_sim`` from the case list in ``dv/tests/cases``.
+   * - ``lint``
+     - Runs Verilator ``--lint-only -Wall`` and slang on ``arx_top`` with both file lists, once for
+       each shipped build (72 and 144 lanes). Any warning fails the target.
+   * - ``elab``
+     - Reads the design into Yosys for both shipped builds and fails on an inferred latch, a
+       combinational loop, an undriven net or a net with more than one driver.
+   * - ``mutants``
+     - Applies every mutant marked for CI in ``dv/mutants/mutants.tsv`` to its own copy of the RTL and
+       runs the test named in its row.
+   * - ``synth-unit``
+     - Synthesizes ``UNIT`` at ``UNIT_LANES`` with OpenROAD-flow-scripts for ASAP7 and prints the
+       cell count and the slow-corner timing summary.
+   * - ``synth``
+     - Synthesizes and times the large build of ``arx_top`` hierarchically.
+   * - ``pnr``
+     - Not implemented yet. The target fails with a message.
+   * - ``sweep``
+     - Writes the SER curve of the selected build on the flat channel.
+   * - ``jitter-study``
+     - Runs the floating-point model's study of SER against clock-loop delay under sinusoidal jitter.
+   * - ``clean``
+     - Removes ``build/``.
+
+``jitter-study`` installs SciPy through pip when it is missing, because the float model imports it.
+
+Lint
+----
+
+Verilator waivers are kept in ``rtl/lint_waivers.vlt``, each with its reason above it. slang is run
+with ``-Weverything -Werror`` less three warning groups, whose reasons are given in the Makefile.
+
+.. list-table:: slang warning groups that are not enabled
+   :header-rows: 1
+
+   * - group
+     - reason
+   * - ``sign-conversion``
+     - Concatenations and part-selects are unsigned in Verilog-2005, so every signed wire fed by one
+       would warn.
+   * - ``arith-op-mismatch``
+     - Indexed part-selects multiply a narrow index by an integer width.
+   * - ``incomplete-return``
+     - Functions return through assignments to their own name, which the check does not follow.
+
+Elaboration
+-----------
+
+The Yosys script is ``syn/elab.ys``. The design is read with ``read_slang``, which flattens the
+hierarchy, so the loop check also sees paths that cross unit boundaries. After ``hierarchy -check``
+and ``proc``, any ``$dlatch``, ``$adlatch``, ``$dlatchsr`` or ``$sr`` cell fails the target, and
+``check -assert`` fails it on a logic loop, an undriven net in use or a conflicting driver. The
+checks run on word-level cells before technology mapping, so a loop is reported per bit range and
+the large build needs no gate-level netlist. Only the design list is read, because the bound checkers
+are not part of the netlist.
+
+A function that is called from more than one process must be declared ``automatic``. The frontend
+gives the variables of a static function one net for the whole module, and the driver check reports
+that net as multiply driven.
+
+The equalizer unrolls its partial products in procedural loops, so the frontend's unroll limit is
+raised to 1,000,000 in ``make elab`` and in synthesis. The two builds are read in parallel.
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds deliberate one-line faults. Each fault is applied
+to a copy of ``rtl/`` under ``build/mutants/<id>/`` and never to the product. The table is written
+by ``scripts/draw_mutants.py``, which draws lines with ``shuf`` from a seeded random source across the
+unit folders, half of them in control logic. A statement counts as control logic when it is a branch
+or names a state, flag, counter, enable, commit or lock signal. For each line the script takes the
+first operator of its fixed list that applies, starting at a position set by the row number, and
+keeps the fault only if Verilator lints the unit without a new warning.
+
+.. list-table:: Fault operators, in order
+   :header-rows: 1
+
+   * - operator
+     - change
+   * - ``eq-to-ne``, ``ne-to-eq``
+     - ``==`` and ``!=`` exchanged
+   * - ``land-to-lor``, ``lor-to-land``
+     - ``&&`` and ``||`` exchanged
+   * - ``and-to-or``, ``or-to-and``
+     - ``&`` and ``|`` exchanged
+   * - ``add-to-sub``, ``sub-to-add``
+     - ``+`` and ``-`` exchanged
+   * - ``lt-to-le``, ``gt-to-ge``, ``ge-to-gt``, ``le-to-lt``
+     - comparison boundary moved by one
+   * - ``drop-not``
+     - the first ``~`` or ``!`` removed
+   * - ``constant-off-by-one``
+     - the first sized constant moved by one, or a binary constant's low bit inverted
+   * - ``swap-mux``
+     - the two results of a conditional operator exchanged
+   * - ``ashr-to-lshr``
+     - ``>>>`` replaced by ``>>``
+   * - ``xor-to-xnor``
+     - ``^`` replaced by ``~^``
+
+.. list-table:: Table columns
+   :header-rows: 1
+
+   * - column
+     - content
+   * - ``id``
+     - row name, ``M01`` upward
+   * - ``unit``, ``file``, ``line``
+     - where the fault is applied
+   * - ``class``
+     - ``control`` or ``data``
+   * - ``operator``, ``old``, ``new``
+     - the operator and the whole statement before and after
+   * - ``build``
+     - make target of the test binary, built inside the copy
+   * - ``test``
+     - command that runs the test inside the copy
+   * - ``ci``
+     - ``yes`` when the unit's own tests pass and the row runs in ``make mutants``
+   * - ``waiver``
+     - ``-``, or the reason why a survivor is accepted (at most two rows)
+   * - ``note``
+     - why a row is not in CI
+
+The table is committed before any run. A row leaves it only when it does not build or its line is
+gone, and later draws only append rows.
+
+``scripts/run_mutants.py`` first builds and runs every distinct test on an unmutated copy and stops
+when one of them fails. It then builds each mutant's test in the mutant's own copy and runs it once.
+The mutant is killed when the test exits with an error, which covers a failed check, an assertion and
+the watchdog. A build error, a build or run past its time limit, a run that ends without a PASS line
+and a line that can no longer be found are reported as such and are not kills. The runner prints one
+line per row and fails when any row is neither killed nor waived. Rows that are not in CI are listed
+with their note. Test binaries in the copies are compiled with ``-O0``, because the C++ compile takes
+most of the time of a mutant and the runs are short.
+
+Synthesis
+---------
+
+Synthesis uses OpenROAD-flow-scripts from ``$FLOW_HOME`` with the ASAP7 platform, configured by
+``syn/config.mk`` and constrained by ``syn/constraint.sdc``. The configuration reads the RTL with the
+slang frontend. A unit reads its own folder and ``rtl/common`` from the design list, and ``arx_top``
+reads the whole list. The flow's default adder map is disabled and timing is reported at the slow
+corner (WC), with the fast corner (BC) used for hold.
+
+.. list-table:: Constraints
+   :header-rows: 1
+
+   * - item
+     - value
+   * - rx_clk period (``clk`` on a unit)
+     - 2711 ps
+   * - pclk period
+     - 10000 ps
+   * - input and output delay, maximum
+     - 20 % of the period of the port's clock
+   * - input and output delay, minimum
+     - 5 % of the period of the port's clock
+   * - pclk ports
+     - ``presetn``, ``s_apb_*``, ``irq``
+
+rx_clk and pclk are declared asynchronous, because they meet only inside the synchronizer and
+handshake wrappers. ``make synth-unit`` and ``make synth`` set ``ARX_UNBUFFERED_RESET``, which makes
+the reset ports false paths. The reset nets are not buffered before placement, so a synthesis-only
+run times the data pins and leaves the reset ports to the placed design.
+
+``syn/synth_summary.py`` reads the flow's reports and prints the cell count, the area, the worst setup
+and hold slack and the critical path.
+
+Results
+-------
+
+The run times below were measured on an 8-core host shared with other jobs, on the RTL of this
+landing before it was committed. ``make test``, ``make mutants`` and the whole of ``.ci/run`` were
+not timed.
+
+.. list-table:: Run times
+   :header-rows: 1
+
+   * - command
+     - time
+   * - ``make lint``
+     - 14 s
+   * - ``make elab``
+     - 7 min 17 s
+
+.. list-table:: Synthesis at the slow corner (``make synth-unit UNIT=<unit> UNIT_LANES=144``)
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area, um²
+     - worst setup slack, ps
+     - critical path
+   * - ``arx_cdr``
+     - 30,608
+     - 3,576
+     - +224
+     - ``s_err`` input through the detector tree into the word total register (41 cells)
+   * - ``arx_slicer``
+     - 221,128
+     - 24,069
+     - +790
+     - ``level`` input into the expected-value table register (34 cells)
+   * - ``arx_decode``
+     - 3,046
+     - 468
+     - +1,899
+     - ``cfg_precode`` input into the output register (7 cells)
+   * - ``arx_ffe``
+     - not finished
+     -
+     -
+     -
+
+The slack includes the input delay of 20 % of the period. The slicer was synthesized before the
+last slicer changes of this landing, and the figures of ``arx_cdr`` and ``arx_decode`` are for the
+RTL as committed. The yosys step took 6 minutes for ``arx_cdr`` and 34 minutes for ``arx_slicer`` on
+the shared host. ``make synth`` (the whole large build) was not run.
+
+Continuous integration
+----------------------
+
+CI runs ``bash .ci/run`` in a fresh clone, with an empty ``HOME`` and no standard input. The script
+installs make, g++, pip and coreutils through apt when they are missing, fails when Verilator 5.052,
+slang or Yosys is missing, installs SciPy through pip and then runs:
+
+.. code-block:: sh
+
+   make lint && make test BUILD=small && make test BUILD=large && make elab && make mutants
+
+Each step prints its own time, and the run fails at the first step that fails.
