@@ -52,6 +52,9 @@ SLANG_WARNINGS += -Wno-sign-conversion
 SLANG_WARNINGS += -Wno-arith-op-mismatch
 # functions return through an assignment to their own name, which this check does not follow
 SLANG_WARNINGS += -Wno-incomplete-return
+# the top keeps outputs of units whose consumers are not built on one sink net, which Verilator's
+# unused rule accepts by its name and this check reports as set but never used
+SLANG_WARNINGS += -Wno-unused-but-set-net
 
 $(LINT_SLANG): lint-slang-%:
 	$(SLANG) -q $(SLANG_WARNINGS) --top arx_top -G LANES=$* -f $(RTL_F) -f $(SVA_F)

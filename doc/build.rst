@@ -161,7 +161,8 @@ keeps the fault only if Verilator lints the unit without a new warning.
      - why a row is not in CI
 
 The table is committed before any run. A row leaves it only when it does not build or its line is
-gone, and later draws only append rows.
+gone, and later draws only append rows. A later draw that replaces rows of one class sets the number
+of control rows with ``--control`` and uses a seed of its own.
 
 ``scripts/run_mutants.py`` first builds and runs every distinct test on an unmutated copy and stops
 when one of them fails. It then builds each mutant's test in the mutant's own copy and runs it once.
@@ -169,8 +170,9 @@ The mutant is killed when the test exits with an error, which covers a failed ch
 the watchdog. A build error, a build or run past its time limit, a run that ends without a PASS line
 and a line that can no longer be found are reported as such and are not kills. The runner prints one
 line per row and fails when any row is neither killed nor waived. Rows that are not in CI are listed
-with their note. Test binaries in the copies are compiled with ``-O0``, because the C++ compile takes
-most of the time of a mutant and the runs are short.
+with their note. Test binaries in the copies are compiled with ``-O0`` and through ccache, because
+the C++ compile takes most of the time of a mutant and the runs are short. The copies differ in one
+line, so most objects of a copy come from the cache.
 
 Synthesis
 ---------
@@ -245,22 +247,26 @@ not timed.
      - 468
      - +1,899
      - ``cfg_precode`` input into the output register (7 cells)
-   * - ``arx_ffe``
-     - not finished
-     -
-     -
-     -
+   * - ``arx_ffe`` at 18 lanes
+     - 101,781
+     - 13,532
+     - +1,179
+     - ``s_data`` input into the stage 1 compressor register (19 cells)
 
-The slack includes the input delay of 20 % of the period. The slicer was synthesized before the
-last slicer changes of this landing, and the figures of ``arx_cdr`` and ``arx_decode`` are for the
-RTL as committed. The yosys step took 6 minutes for ``arx_cdr`` and 34 minutes for ``arx_slicer`` on
-the shared host. ``make synth`` (the whole large build) was not run.
+The slack includes the input delay of 20 % of the period. The slicer was synthesized before its last
+change in this landing, and the clock loop before the change that followed its first version. The
+yosys step took 6 minutes for ``arx_cdr`` and 34 minutes for ``arx_slicer`` on
+the shared host. The 144-lane equalizer was stopped in technology mapping after about 50 minutes, so
+the equalizer was timed at a reduced size of 18 lanes (two lane groups) with
+``make synth-unit UNIT=arx_ffe UNIT_LANES=18 SYNTH_HIERARCHICAL=1``, which took 16 minutes. Its
+fastest clock is 1.53 ns, but its cell count per lane projects to about 0.8 M cells at 144 lanes,
+above the plan's 0.25 to 0.45 M. ``make synth`` (the whole large build) was not run.
 
 Continuous integration
 ----------------------
 
 CI runs ``bash .ci/run`` in a fresh clone, with an empty ``HOME`` and no standard input. The script
-installs make, g++, pip and coreutils through apt when they are missing, fails when Verilator 5.052,
+installs make, g++, pip, coreutils and ccache through apt when they are missing, fails when Verilator 5.052,
 slang or Yosys is missing, installs SciPy through pip and then runs:
 
 .. code-block:: sh

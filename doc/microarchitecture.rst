@@ -290,13 +290,14 @@ ki the tracking gains when ``track`` is high and the acquisition gains otherwise
 
    g     = 1 if s_trans >= cfg_min_trans, else 0
    P     = g sat_32((TED << 24) >>> kp)
-   F'    = sat_28(F + g ((TED << 24) >>> ki))
+   F'    = sat_28(F + g ((TED << 24) >>> ki) + a D)
    A     = R + P + F                              (34 bits, exact)
    i     = A >>> 24
    step  = min(max(i, -4), 4)
    R'    = sat_32(A - (step << 24))
    code' = (code + step) mod 64
 
+Here a is 1 while ``track`` is low and 0 otherwise, and D is the term of the `Frequency detector`_.
 R keeps the fraction of a code that the interpolator cannot take, and also any part of a larger step
 that the slew limit holds back, so a step is delayed and never lost. The saturation of R at 128 codes
 is reached only when the demand exceeds the slew limit for a long time. A word with fewer transitions
@@ -355,6 +356,9 @@ in the small build. Both are inside the range of F and the slew limit of 4 codes
    * - ``cfg_kp_trk``, ``cfg_ki_trk``
      - proportional and integral shifts while ``track`` is high
      - 12, 18
+   * - ``cfg_kf_acq``
+     - frequency-detector shift while ``track`` is low
+     - 3
    * - ``cfg_min_trans``
      - least transition count of a word that updates the loop
      - 8
@@ -364,6 +368,45 @@ in the small build. Both are inside the range of F and the slew limit of 4 codes
    * - ``cfg_flock_thr``
      - frequency-lock threshold, units of 2^-12 code per cycle
      - 128
+
+Frequency detector
+~~~~~~~~~~~~~~~~~~
+
+In the large build the proportional-integral loop alone pulls in only about 100 to 120 ppm. At 150 ppm
+the phase slips by one UI every 46 cycles, and the nine cycles of loop delay turn the response to each
+slip by about 70 degrees, so the mean pull on F is weak and can have the wrong sign. A rotational
+frequency detector therefore drives F during acquisition. It crosses the TED with the slicer error sum
+Q (``s_err_sum``) of the same word, so both inputs carry the same delay and the measurement does not
+depend on it:
+
+.. code-block:: text
+
+   D[k] = (TED[k-1] Q[k] - TED[k] Q[k-1]) >>> cfg_kf_acq
+
+With a phase error tau in UI, TED is about -K sin(2 pi tau) and Q is about q0 - b cos(2 pi tau),
+lowest at the right phase. The mean of D then has a magnitude of about K b sin(2 pi dtau) 2^-kf,
+where dtau is the phase change per word, and adding D to F as it is moves F towards the line rate. The constant part q0
+adds only q0 (TED[k-1] - TED[k]) 2^-kf, whose sum over any run of words telescopes to a term of F
+proportional to the latest TED. At the reset shift that term is about 5 percent of the proportional
+path in the large build and acts only while ``track`` is low.
+
+``s_err_sum`` describes the word that was on ``m_dec`` in the cycle before, which is the word of the
+registered TED, so the two need no further alignment. The detector keeps the TED and Q of the
+previous word and has two register stages of its own. The first holds the two 18 x 17-bit products
+(35 bits), and the second holds their difference (36 bits) shifted right by ``cfg_kf_acq``. The loop
+filter adds D to F as a third operand of a 44-bit sum ahead of the saturation to 28 bits. A product
+counts only when both of its words meet ``cfg_min_trans``, and this qualifier is the only reset
+state of the detector. The detector's own delay lies outside the phase loop and does not change its
+stability.
+
+D is in the units of F. On the flat channel of the large build the cross product averages a few
+10^5 per word at 150 ppm, where F must reach 1.38 x 2^24. With the reset shift of 3, F settles
+within about 900 cycles of the start of frequency acquisition. A shift of 4 still locks at 18.5 dB
+but can take up to about 39,000 cycles.
+
+D is added only while ``track`` is low, so the detector has no effect on the locked loop. The
+detector is four times weaker in the small build, because K and b both scale with ``LANES``, but
+there the proportional-integral loop pulls in by itself.
 
 Frequency lock
 ~~~~~~~~~~~~~~
@@ -586,7 +629,8 @@ arx_retime samples y of word w at edge f. The decisions of the same word arrive 
 (edge f + 2), and TED(w) one cycle after that (edge f + 3). y' of word w is in the output register
 after edge f + 7. The valid flag travels with the samples.
 
-The reset values are g = round(133 x 144 / ``LANES``) and s = 15, from a detector gain of about
+The reset values are g = round(133 x 144 / ``LANES``), limited to 1023 for reduced sizes below 19
+lanes, and s = 15, from a detector gain of about
 21,000 per UI per word in the large build on the flat channel (about 330 per code).
 
 Word w uses the ``level``, ``enable``, ``cfg_gain`` and ``cfg_shift`` presented at edge f + 4, the
@@ -681,7 +725,7 @@ Until the register file is built, the top drives every setting with its reset va
    * - ``precode``, ``bit_swap``
      - 0, 0
    * - timing correction ``enable``, ``cfg_gain``, ``cfg_shift``
-     - 1, round(133 x 144 / ``LANES``) (133 large, 266 small), 15
+     - 1, round(133 x 144 / ``LANES``) limited to 1023 (133 large, 266 small), 15
 
 Observation points
 ------------------

@@ -210,6 +210,7 @@ def main():
     parser.add_argument("--files", default="rtl/arx_rx.f")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--control", type=int, help="rows in control logic, half of --count by default")
     parser.add_argument("--seed", default="argali-rx")
     parser.add_argument("--ci-units", default="", help="units whose own tests pass, comma separated")
     parser.add_argument("--test", action="append", default=[],
@@ -232,7 +233,7 @@ def main():
     # half of the draw in control logic
     control = [f"{path}:{number}" for path, number, kind in pool if kind == "control"]
     data = [f"{path}:{number}" for path, number, kind in pool if kind == "data"]
-    want_control = arguments.count // 2
+    want_control = arguments.count // 2 if arguments.control is None else arguments.control
     drawn = [(key, "control") for key in shuffle(control, len(control), arguments.seed + ":control")]
     drawn_data = [(key, "data") for key in shuffle(data, len(data), arguments.seed + ":data")]
 

@@ -42,7 +42,7 @@ Settings Settings::defaults(int lanes) {
   s.precode = false;
   s.bit_swap = false;
   s.retime_enable = true;
-  s.retime_gain = uint16_t((2 * 133 * 144 / lanes + 1) / 2);
+  s.retime_gain = uint16_t(std::min(1023, (2 * 133 * 144 / lanes + 1) / 2));
   s.retime_shift = 15;
   return s;
 }

@@ -1,7 +1,8 @@
 UNIT_DIR := $(BUILD_DIR)/unit
 UNIT_BENCHES := ffe slicer ingress retime
 UNIT_REDUCED := 18
-UNIT_REDUCED_BENCHES := ffe slicer
+# the reduced size is the same in both builds, so it runs with the small build only
+UNIT_REDUCED_BENCHES := $(if $(filter small,$(BUILD)),ffe slicer)
 UNIT_SEEDS := 1 2 3
 UNIT_CYCLES := 3000
 UNIT_RUNS := $(foreach b,$(UNIT_BENCHES),$(b)_$(LANES)) $(foreach b,$(UNIT_REDUCED_BENCHES),$(b)_$(UNIT_REDUCED))

@@ -8,6 +8,7 @@ module arx_cdr #(
     input  wire [            LANES*`ARX_SYM_W-1:0] s_dec,
     input  wire [            LANES*`ARX_ERR_W-1:0] s_err,
     input  wire [                `ARX_COUNT_W-1:0] s_trans,
+    input  wire [               `ARX_ERRSUM_W-1:0] s_err_sum,
     input  wire                                    enable,
     input  wire                                    track,
     input  wire                                    restart,
@@ -15,6 +16,7 @@ module arx_cdr #(
     input  wire [                `ARX_SHIFT_W-1:0] cfg_ki_acq,
     input  wire [                `ARX_SHIFT_W-1:0] cfg_kp_trk,
     input  wire [                `ARX_SHIFT_W-1:0] cfg_ki_trk,
+    input  wire [                `ARX_SHIFT_W-1:0] cfg_kf_acq,
     input  wire [                `ARX_COUNT_W-1:0] cfg_min_trans,
     input  wire [                             3:0] cfg_flock_win,
     input  wire [                `ARX_TIMER_W-1:0] cfg_flock_thr,
@@ -43,6 +45,10 @@ module arx_cdr #(
   localparam integer FLOCK_UNIT = 12;
   localparam integer FLOCK_SUM_W = FREQ_W + FLOCK_TIMER_W;
   localparam integer DELTA_W = FREQ_W + 1;
+  localparam integer ERRSUM_W = `ARX_ERRSUM_W;
+  localparam integer PRODUCT_W = TED_W + ERRSUM_W + 1;
+  localparam integer FD_W = PRODUCT_W + 1;
+  localparam integer SUM_W = SHIFTED_W + 2;
 
   wire signed [        TED_W-1:0] ted;
 
@@ -62,6 +68,15 @@ module arx_cdr #(
   reg                             flock_delta_ready_reg;
   reg                             flock_quiet_reg;
   reg                             flock_lock_reg;
+
+  reg signed  [        TED_W-1:0] fd_ted_reg;
+  reg         [     ERRSUM_W-1:0] fd_err_sum_reg;
+  reg signed  [    PRODUCT_W-1:0] fd_lead_reg;
+  reg signed  [    PRODUCT_W-1:0] fd_lag_reg;
+  reg signed  [         FD_W-1:0] fd_reg;
+  reg                             fd_update_reg;
+  reg                             fd_product_valid_reg;
+  reg                             fd_valid_reg;
 
   // detector
   arx_cdr_ted #(
@@ -85,6 +100,44 @@ module arx_cdr #(
   wire signed [SHIFTED_W-1:0] prop_shifted = ted_scaled >>> kp;
   wire signed [SHIFTED_W-1:0] integral_shifted = ted_scaled >>> ki;
 
+  // rotational frequency detector
+  wire signed [PRODUCT_W-1:0] ted_wide = {{(PRODUCT_W - TED_W) {ted[TED_W-1]}}, ted};
+  wire signed [PRODUCT_W-1:0] ted_before_wide = {
+    {(PRODUCT_W - TED_W) {fd_ted_reg[TED_W-1]}}, fd_ted_reg
+  };
+  wire signed [PRODUCT_W-1:0] err_sum_wide = {{(PRODUCT_W - ERRSUM_W) {1'b0}}, s_err_sum};
+  wire signed [PRODUCT_W-1:0] err_sum_before_wide = {
+    {(PRODUCT_W - ERRSUM_W) {1'b0}}, fd_err_sum_reg
+  };
+  wire signed [FD_W-1:0] fd_difference = $signed(
+      {fd_lead_reg[PRODUCT_W-1], fd_lead_reg}
+  ) - $signed(
+      {fd_lag_reg[PRODUCT_W-1], fd_lag_reg}
+  );
+
+  always @(posedge clk) begin
+    fd_ted_reg     <= ted;
+    fd_err_sum_reg <= s_err_sum;
+    fd_lead_reg    <= ted_before_wide * err_sum_wide;
+    fd_lag_reg     <= ted_wide * err_sum_before_wide;
+    fd_reg         <= fd_difference >>> cfg_kf_acq;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || restart) begin
+      fd_update_reg        <= 1'b0;
+      fd_product_valid_reg <= 1'b0;
+      fd_valid_reg         <= 1'b0;
+    end else begin
+      fd_update_reg        <= update;
+      fd_product_valid_reg <= update && fd_update_reg;
+      fd_valid_reg         <= fd_product_valid_reg;
+    end
+  end
+
+  wire fd_active = fd_valid_reg && !track;
+  wire signed [FD_W-1:0] fd_term = fd_active ? fd_reg : {FD_W{1'b0}};
+
   // proportional term limited to the accumulator range
   wire prop_fits = (&prop_shifted[SHIFTED_W-1:PHASE_W-1]) | ~(|prop_shifted[SHIFTED_W-1:PHASE_W-1]);
   wire signed [       PHASE_W-1:0] prop_limited =
@@ -93,17 +146,18 @@ module arx_cdr #(
   wire signed [PHASE_W-1:0] prop = update ? prop_limited : {PHASE_W{1'b0}};
 
   // frequency accumulator, saturating
-  wire signed [SHIFTED_W:0] freq_sum = $signed(
-      {{(SHIFTED_W + 1 - FREQ_W) {freq_reg[FREQ_W-1]}}, freq_reg}
-  ) + (update ? $signed(
-      {integral_shifted[SHIFTED_W-1], integral_shifted}
-  ) : $signed(
-      {(SHIFTED_W + 1) {1'b0}}
-  ));
-  wire freq_fits = (&freq_sum[SHIFTED_W:FREQ_W-1]) | ~(|freq_sum[SHIFTED_W:FREQ_W-1]);
+  wire signed [SHIFTED_W-1:0] integral = update ? integral_shifted : {SHIFTED_W{1'b0}};
+  wire signed [SUM_W-1:0] freq_sum = $signed(
+      {{(SUM_W - FREQ_W) {freq_reg[FREQ_W-1]}}, freq_reg}
+  ) + $signed(
+      {{(SUM_W - SHIFTED_W) {integral[SHIFTED_W-1]}}, integral}
+  ) + $signed(
+      {{(SUM_W - FD_W) {fd_term[FD_W-1]}}, fd_term}
+  );
+  wire freq_fits = (&freq_sum[SUM_W-1:FREQ_W-1]) | ~(|freq_sum[SUM_W-1:FREQ_W-1]);
   wire signed [        FREQ_W-1:0] freq_limited =
       freq_fits ? freq_sum[FREQ_W-1:0]
-                : {freq_sum[SHIFTED_W], {(FREQ_W - 1) {~freq_sum[SHIFTED_W]}}};
+                : {freq_sum[SUM_W-1], {(FREQ_W - 1) {~freq_sum[SUM_W-1]}}};
 
   // phase accumulator and slew clamp
   wire signed [ACC_W-1:0] acc = $signed(

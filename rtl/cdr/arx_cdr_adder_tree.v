@@ -8,14 +8,14 @@ module arx_cdr_adder_tree #(
 );
 
   // operands left after a number of 3:2 levels
-  function integer level_count;
+  function automatic integer level_count;
     input integer count;
-    input integer level;
+    input integer depth;
     integer remaining;
     integer step;
     begin
       remaining = count;
-      for (step = 0; step < level; step = step + 1) begin
+      for (step = 0; step < depth; step = step + 1) begin
         if (remaining > 2) begin
           remaining = 2 * (remaining / 3) + remaining % 3;
         end
@@ -24,7 +24,7 @@ module arx_cdr_adder_tree #(
     end
   endfunction
 
-  function integer tree_depth;
+  function automatic integer tree_depth;
     input integer count;
     integer remaining;
     integer depth;

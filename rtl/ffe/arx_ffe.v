@@ -23,7 +23,7 @@ module arx_ffe #(
   localparam integer DIGIT_SET_W = `ARX_TAPS * DIGITS * DIGIT_W;
 
   // radix-4 booth digit as {negate, double, single}
-  function [DIGITS*DIGIT_W-1:0] booth_digits;
+  function automatic [DIGITS*DIGIT_W-1:0] booth_digits;
     input [`ARX_COEF_W-1:0] coef;
     reg [`ARX_COEF_W:0] extended;
     reg [2:0] triple;
@@ -40,7 +40,7 @@ module arx_ffe #(
     end
   endfunction
 
-  function [DIGIT_SET_W-1:0] booth_set;
+  function automatic [DIGIT_SET_W-1:0] booth_set;
     input [SET_W-1:0] set;
     integer index;
     begin
@@ -53,7 +53,7 @@ module arx_ffe #(
   endfunction
 
   // negate ones of a digit set, weighted by digit position
-  function [ACC_W-1:0] negate_term;
+  function automatic [ACC_W-1:0] negate_term;
     input [DIGITS*DIGIT_W-1:0] tap_digits;
     integer digit;
     begin
@@ -65,7 +65,7 @@ module arx_ffe #(
   endfunction
 
   // rounding half minus the bias of every inverted row sign bit
-  function [ACC_W-1:0] correction_base;
+  function automatic [ACC_W-1:0] correction_base;
     input integer taps;
     integer digit;
     integer total;
@@ -78,7 +78,7 @@ module arx_ffe #(
     end
   endfunction
 
-  function [ACC_W-1:0] correction_of;
+  function automatic [ACC_W-1:0] correction_of;
     input [DIGIT_SET_W-1:0] digit_set;
     integer index;
     begin
@@ -90,7 +90,7 @@ module arx_ffe #(
     end
   endfunction
 
-  function [SET_W-1:0] reset_set;
+  function automatic [SET_W-1:0] reset_set;
     input integer main_tap;
     begin
       reset_set = {SET_W{1'b0}};
@@ -188,7 +188,7 @@ module arx_ffe #(
   //
   // Groups stay small so that the loops of one group unroll within the default limit of the slang
   // front end. Verilator keeps the lane loop of a group as a loop, which keeps the model small.
-  function integer group_size;
+  function automatic integer group_size;
     input integer lanes;
     integer size;
     begin

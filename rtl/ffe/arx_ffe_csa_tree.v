@@ -9,7 +9,7 @@ module arx_ffe_csa_tree #(
 );
 
   // row count after a given number of 3:2 levels
-  function integer level_rows;
+  function automatic integer level_rows;
     input integer depth;
     integer rows;
     integer step;
@@ -22,7 +22,7 @@ module arx_ffe_csa_tree #(
     end
   endfunction
 
-  function integer tree_levels;
+  function automatic integer tree_levels;
     input integer rows_out;
     integer depth;
     begin
@@ -37,7 +37,7 @@ module arx_ffe_csa_tree #(
   endfunction
 
   // the carry out of each field is dropped, so every field sums modulo 2**FIELD
-  function [WIDTH-1:0] carry_mask;
+  function automatic [WIDTH-1:0] carry_mask;
     input integer field;
     integer position;
     begin

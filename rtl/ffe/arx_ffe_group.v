@@ -32,7 +32,7 @@ module arx_ffe_group #(
   localparam [`ARX_Y_W-1:0] Y_MAX = {1'b0, {(`ARX_Y_W - 1) {1'b1}}};
 
   // row counts of a 3:2 tree, one count per level
-  function [MAX_LEVELS*COUNT_W-1:0] level_rows;
+  function automatic [MAX_LEVELS*COUNT_W-1:0] level_rows;
     input integer rows_in;
     integer remaining;
     integer depth;
@@ -46,7 +46,7 @@ module arx_ffe_group #(
     end
   endfunction
 
-  function integer tree_levels;
+  function automatic integer tree_levels;
     input integer rows_in;
     input integer rows_out;
     integer remaining;

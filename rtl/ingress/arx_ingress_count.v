@@ -6,7 +6,7 @@ module arx_ingress_count #(
     output wire [COUNT_W-1:0] count
 );
 
-  function integer tree_levels;
+  function automatic integer tree_levels;
     input integer width;
     integer depth;
     begin

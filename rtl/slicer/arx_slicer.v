@@ -17,7 +17,7 @@ module arx_slicer #(
     output wire [                       `ARX_ERRSUM_W-1:0] m_err_sum
 );
 
-  function integer log2_ceil;
+  function automatic integer log2_ceil;
     input integer value;
     integer remaining;
     begin
@@ -25,7 +25,7 @@ module arx_slicer #(
       remaining = value - 1;
       while (remaining > 0) begin
         log2_ceil = log2_ceil + 1;
-        remaining = remaining >> 1;
+        remaining = remaining >>> 1;
       end
     end
   endfunction

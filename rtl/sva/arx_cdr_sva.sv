@@ -5,6 +5,8 @@ module arx_cdr_sva (
     input logic                   rst_n,
     input logic                   enable,
     input logic                   restart,
+    input logic                   track,
+    input logic                   update,
     input logic [`ARX_CODE_W-1:0] code,
     input logic [`ARX_FREQ_W-1:0] freq,
     input logic                   freq_lock
@@ -19,6 +21,8 @@ module arx_cdr_sva (
   logic                   prev_rst_n_reg;
   logic                   prev_enable_reg;
   logic                   prev_restart_reg;
+  logic                   prev_track_reg;
+  logic                   prev_update_reg;
   logic [`ARX_CODE_W-1:0] prev_code_reg;
   logic [`ARX_FREQ_W-1:0] prev_freq_reg;
 
@@ -27,6 +31,8 @@ module arx_cdr_sva (
     prev_rst_n_reg   <= rst_n;
     prev_enable_reg  <= enable;
     prev_restart_reg <= restart;
+    prev_track_reg   <= track;
+    prev_update_reg  <= update;
     prev_code_reg    <= code;
     prev_freq_reg    <= freq;
     if (!rst_n) begin
@@ -38,10 +44,12 @@ module arx_cdr_sva (
   logic [`ARX_CODE_W-1:0] step;
   logic                   step_ok;
   logic                   checked;
+  logic                   idle_tracking;
 
   assign step = code - prev_code_reg;
   assign step_ok = step <= 6'd4 || step >= 6'd60;
   assign checked = reset_seen_reg && prev_rst_n_reg;
+  assign idle_tracking = prev_enable_reg && !prev_restart_reg && prev_track_reg && !prev_update_reg;
 
 `ifdef FORMAL
   // one-expression forms for the proof tools
@@ -53,6 +61,7 @@ module arx_cdr_sva (
       !checked || !prev_restart_reg || (freq == '0 && !freq_lock && code == prev_code_reg));
   assert property (@(posedge clk)
       !started_reg || prev_rst_n_reg || (code == '0 && freq == '0 && !freq_lock));
+  assert property (@(posedge clk) !checked || !idle_tracking || freq == prev_freq_reg);
 `else
   // concurrent forms
   slew_limit :
@@ -72,6 +81,10 @@ module arx_cdr_sva (
   reset_values :
   assert property (@(posedge clk) started_reg && !prev_rst_n_reg |-> code == '0 && freq == '0 && !freq_lock);
 
+  // the frequency detector must stay out of tracking
+  tracking_freq_quiet :
+  assert property (@(posedge clk) checked && idle_tracking |-> freq == prev_freq_reg);
+
   code_known :
   assert property (@(posedge clk) reset_seen_reg |-> !$isunknown(code) && !$isunknown(freq_lock));
 `endif
@@ -83,6 +96,8 @@ bind arx_cdr arx_cdr_sva u_arx_cdr_sva (
     .rst_n    (rst_n),
     .enable   (enable),
     .restart  (restart),
+    .track    (track),
+    .update   (update),
     .code     (code_reg),
     .freq     (freq_reg),
     .freq_lock(flock_lock_reg)

@@ -20,15 +20,12 @@ module arx_decode_sva #(
   /* verilator lint_off PROCASSINIT */
   logic reset_seen_reg = 1'b0;
   /* verilator lint_on PROCASSINIT */
-  logic checked;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reset_seen_reg <= 1'b1;
     end
   end
-
-  assign checked = rst_n & reset_seen_reg;
 
   localparam int SYM_W = `ARX_SYM_W;
   localparam int LAST = LANES - 1;
@@ -56,7 +53,7 @@ module arx_decode_sva #(
   logic data_ok;
   logic rel_ok;
 
-  assign armed  = checked & (&rst_history_reg);
+  assign armed  = rst_n & reset_seen_reg & (&rst_history_reg);
   assign accept = rst_n & s_valid & link_up;
 
   always_comb begin
@@ -84,10 +81,10 @@ module arx_decode_sva #(
   end
 
   a_valid_source :
-  assert property (@(posedge clk) disable iff (!checked) m_valid |-> $past(s_valid && link_up));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_reg) m_valid |-> $past(s_valid && link_up));
 
   a_valid_follow :
-  assert property (@(posedge clk) disable iff (!checked) $past(accept) |-> m_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_reg) $past(accept) |-> m_valid);
 
   a_valid_reset :
   assert property (@(posedge clk) !rst_n |=> !m_valid);

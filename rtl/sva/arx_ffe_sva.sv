@@ -21,15 +21,12 @@ module arx_ffe_sva #(
   /* verilator lint_off PROCASSINIT */
   logic reset_seen_reg = 1'b0;
   /* verilator lint_on PROCASSINIT */
-  logic checked;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reset_seen_reg <= 1'b1;
     end
   end
-
-  assign checked = rst_n & reset_seen_reg;
 
   localparam integer SET_W = `ARX_TAPS * `ARX_COEF_W;
   localparam integer ROW_W = `ARX_SAMPLE_W + 2;
@@ -79,20 +76,31 @@ module arx_ffe_sva #(
 
   // commit atomicity
   a_commit_load :
-  assert property (@(posedge clk) checked && coef_commit |=> coef_active == $past(coef_shadow));
+  assert property (@(posedge clk) rst_n && coef_commit |=> coef_active == $past(coef_shadow));
 
   a_commit_hold :
-  assert property (@(posedge clk) checked && !coef_commit |=> $stable(coef_active));
+  assert property (@(posedge clk) rst_n && !coef_commit |=> $stable(coef_active));
 
   a_reset_set :
   assert property (@(posedge clk) !rst_n |=> coef_active == reset_set());
 
   a_recoded :
-  assert property (@(posedge clk) disable iff (!checked) recoded_ok);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_reg) recoded_ok);
 
   // valid latency
+  // the valid input can come from registers of the same clock, so it is compared through
+  // registered history to avoid sampling it on the wrong side of the edge
+  logic [1:0] valid_history_reg;
+  logic [1:0] rst_history_reg;
+
+  always_ff @(posedge clk) begin
+    valid_history_reg <= {valid_history_reg[0], s_valid};
+    rst_history_reg <= {rst_history_reg[0], rst_n};
+  end
+
   a_valid_latency :
-  assert property (@(posedge clk) checked && $past(rst_n) |=> m_valid == $past(s_valid, 2));
+  assert property (@(posedge clk) disable iff (!reset_seen_reg)
+      !(rst_n && (&rst_history_reg)) || m_valid == valid_history_reg[1]);
 
   a_valid_reset :
   assert property (@(posedge clk) !rst_n |=> !m_valid);

@@ -15,7 +15,6 @@ module arx_ingress_sva #(
   /* verilator lint_off PROCASSINIT */
   logic reset_seen_reg = 1'b0;
   /* verilator lint_on PROCASSINIT */
-  logic checked;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -23,20 +22,29 @@ module arx_ingress_sva #(
     end
   end
 
-  assign checked = rst_n & reset_seen_reg;
-
 `ifndef FORMAL
 
   // valid latency
+  // the valid input can come from registers of the same clock, so it is compared through
+  // registered history to avoid sampling it on the wrong side of the edge
+  logic [1:0] valid_history_reg;
+  logic [1:0] rst_history_reg;
+
+  always_ff @(posedge clk) begin
+    valid_history_reg <= {valid_history_reg[0], s_valid};
+    rst_history_reg <= {rst_history_reg[0], rst_n};
+  end
+
   a_valid_latency :
-  assert property (@(posedge clk) checked && $past(rst_n) |=> m_valid == $past(s_valid, 2));
+  assert property (@(posedge clk) disable iff (!reset_seen_reg)
+      !(rst_n && (&rst_history_reg)) || m_valid == valid_history_reg[1]);
 
   a_valid_reset :
   assert property (@(posedge clk) !rst_n |=> !m_valid);
 
   // saturation count of the previous word
   a_count :
-  assert property (@(posedge clk) checked |=> int'(m_sat_count) == $countones($past(m_sat)));
+  assert property (@(posedge clk) reset_seen_reg && rst_n |=> int'(m_sat_count) == $countones($past(m_sat)));
 
   a_count_reset :
   assert property (@(posedge clk) !rst_n |=> m_sat_count == '0);

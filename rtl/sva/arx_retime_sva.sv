@@ -25,15 +25,12 @@ module arx_retime_sva #(
   /* verilator lint_off PROCASSINIT */
   logic reset_seen_reg = 1'b0;
   /* verilator lint_on PROCASSINIT */
-  logic checked;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reset_seen_reg <= 1'b1;
     end
   end
-
-  assign checked = rst_n & reset_seen_reg;
 
   localparam int Y_W = `ARX_Y_W;
   localparam int SYM_W = `ARX_SYM_W;
@@ -88,7 +85,7 @@ module arx_retime_sva #(
   logic armed;
   logic valid_expected;
 
-  assign armed = checked & (&rst_history_reg);
+  assign armed = rst_n & reset_seen_reg & (&rst_history_reg);
   assign valid_expected = (&rst_history_reg) & valid_history_reg[LATENCY-1];
 
   // stage checks against the port timing, word w sampled at edge f
@@ -167,7 +164,7 @@ module arx_retime_sva #(
   assert property (@(posedge clk) !settled || !armed || data_ok);
 `else
   a_valid_latency :
-  assert property (@(posedge clk) disable iff (!checked) m_valid == valid_expected);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_reg) m_valid == valid_expected);
 
   a_valid_reset :
   assert property (@(posedge clk) !rst_n |=> !m_valid);

@@ -23,15 +23,12 @@ module arx_slicer_sva #(
   /* verilator lint_off PROCASSINIT */
   logic reset_seen_reg = 1'b0;
   /* verilator lint_on PROCASSINIT */
-  logic checked;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reset_seen_reg <= 1'b1;
     end
   end
-
-  assign checked = rst_n & reset_seen_reg;
 
   localparam int LEVELS = `ARX_LEVELS;
   localparam int BOUNDS = `ARX_LEVELS - 1;
@@ -109,7 +106,7 @@ module arx_slicer_sva #(
   // history is complete three cycles after reset
   logic armed;
 
-  assign armed = checked & (&rst_history_reg);
+  assign armed = rst_n & reset_seen_reg & (&rst_history_reg);
 
   // lane checks
   logic seed_ok;
@@ -178,7 +175,7 @@ module arx_slicer_sva #(
   end
 
   a_valid_latency :
-  assert property (@(posedge clk) checked && $past(rst_n) |=> m_valid == $past(s_valid, 2));
+  assert property (@(posedge clk) reset_seen_reg && rst_n && $past(rst_n) |=> m_valid == $past(s_valid, 2));
 
   a_valid_reset :
   assert property (@(posedge clk) !rst_n |=> !m_valid ##1 !m_valid);

@@ -31,7 +31,10 @@ module arx_top #(
   localparam integer Y_BITS = LANES * `ARX_Y_W;
   localparam integer SYM_BITS = LANES * `ARX_SYM_W;
   localparam integer ERR_BITS = LANES * `ARX_ERR_W;
-  localparam integer RETIME_GAIN_RST = (133 * 144 + LANES / 2) / LANES;
+  localparam integer RETIME_GAIN_SCALED = (133 * 144 + LANES / 2) / LANES;
+  localparam integer RETIME_GAIN_MAX = (1 << `ARX_RETIME_GAIN_W) - 1;
+  localparam integer RETIME_GAIN_RST =
+      (RETIME_GAIN_SCALED > RETIME_GAIN_MAX) ? RETIME_GAIN_MAX : RETIME_GAIN_SCALED;
 
   // resets and synchronizers
   wire rx_rst_sync_n;
@@ -229,6 +232,7 @@ module arx_top #(
       .s_dec        (slicer_dec),
       .s_err        (slicer_err),
       .s_trans      (slicer_trans),
+      .s_err_sum    (slicer_err_sum),
       .enable       (seq_en_cdr & ~seq_hold),
       .track        (seq_cdr_track),
       .restart      (seq_restart),
@@ -236,6 +240,7 @@ module arx_top #(
       .cfg_ki_acq   (`ARX_CDR_KI_ACQ_RST),
       .cfg_kp_trk   (`ARX_CDR_KP_TRK_RST),
       .cfg_ki_trk   (`ARX_CDR_KI_TRK_RST),
+      .cfg_kf_acq   (`ARX_CDR_KF_ACQ_RST),
       .cfg_min_trans(`ARX_CDR_MIN_TRANS_RST),
       .cfg_flock_win(`ARX_CDR_FLOCK_WIN_RST),
       .cfg_flock_thr(`ARX_CDR_FLOCK_THR_RST),
