@@ -24,7 +24,7 @@ SHIPPED_LANES = 72 144
 # abc hangs without a usable terminal type or with a long temporary path
 TOOL_ENV = env TMPDIR=/tmp TERM=xterm
 
-.PHONY: all test lint elab mutants synth synth-unit pnr jitter-study python-deps clean
+.PHONY: all test lint elab mutants synth synth-unit pnr jitter-study float-sweep python-deps clean
 .DELETE_ON_ERROR:
 
 all: test
@@ -118,6 +118,12 @@ python-deps:
 
 jitter-study: python-deps
 	$(PYTHON) model/arx_float.py --jitter-study
+
+# floating-point reference curve of one channel
+CHANNEL ?= flat
+float-sweep: python-deps
+	@mkdir -p build
+	$(PYTHON) model/arx_float.py --sweep snr=15:22:0.5 --channel $(CHANNEL) --out build/float_$(CHANNEL).csv
 
 clean:
 	rm -rf build

@@ -24,7 +24,7 @@ whether that test or run has been done on the design as it stands.
      - The timing path is pipelined to nine cycles including the interpolator model. The float model
        measures the jitter SER ratio against loop delay before the loop is tuned.
      - ``make jitter-study``; ``arx_sim --sj 0.2,20000 --ppm 150`` against the jitter-free run
-     - STATUS_R1
+     - run: ``make jitter-study`` gives a ratio of 4.0 at nine cycles in the large build, and the RTL with timing correction measures 1.75 large and 1.53 small with ``make jitter``
    * - R2
      - A four-way ACS step with its branch metric computed in the same stage does not fit two steps in
        2.71 ns.
@@ -60,8 +60,8 @@ whether that test or run has been done on the design as it stands.
        and odd slices is never trimmed.
      - high
      - The product e[n](d[n-1] - d[n+1]) is credited to the slice of its error.
-     - STATUS_R6_TEST
-     - STATUS_R6
+     - flat channel with alternating skew of up to 0.05 UI, trims converging
+     - not run, calibration is not built; the per-slice sums are in the RTL and the bit-exact model
    * - R7
      - With independent one-code steps the mean skew trim random-walks to the rails, and offsets and
        gains measured against the all-slice mean drift the same way.
@@ -87,13 +87,13 @@ whether that test or run has been done on the design as it stands.
      - Area table corrected, repeated modules synthesized once, arx_ffe and arx_mlse take reduced-size
        parameters for layout.
      - ``make synth`` on the large build, ``make pnr`` on the small build unit by unit
-     - STATUS_R9
+     - partly run: ``make synth-unit`` of arx_ffe at 18 lanes, arx_slicer, arx_cdr and arx_decode at 144 lanes; ``make synth`` and ``make pnr`` not run
    * - R10
      - An rx_clk reset alone returns the phase code to its reset value, a step of up to 32 codes.
      - medium
      - Accepted and specified in the interface specification (Resets). A soft relock keeps the code.
      - rx_clk reset in mid-traffic with relock, code known after reset
-     - STATUS_R10
+     - run: ``reset_rx`` top-level test in both builds checks the code known and at 0 after reset and the relock
    * - S1
      - The plan's theoretical PAM4 SER, 1.5 erfc(sqrt(SNR/10)), is twice the true value. A receiver
        needing 18.80 dB at SER 2e-4 is 0.57 dB from the true curve but only 0.17 dB from the plan's.
@@ -101,7 +101,7 @@ whether that test or run has been done on the design as it stands.
      - Theory is 0.75 erfc(sqrt(SNR/10)) in the float model and the testbench, checked against a
        Monte Carlo count of ideal PAM4 decisions.
      - ``python3 model/arx_float.py --check-theory``
-     - STATUS_S1
+     - run: passes, and the old formula is rejected at both test points
    * - S2
      - Offset and gain calibration running through a long single-level run drives every slice mean
        toward the repeated level, moving the offsets by more than half a level spacing.
@@ -114,9 +114,9 @@ whether that test or run has been done on the design as it stands.
      - Neither the equalized timing path nor the short ingress-output detector reaches the five cycles
        of delay that the jitter target needs.
      - high
-     - STATUS_S3_FIX
+     - Feed-forward timing correction: each word is corrected by its own measured residual timing error before the final decisions, outside the loop, so it costs latency but no loop delay. Large-build frequency acquisition got a rotational frequency detector, because the nine-cycle loop alone pulls in only about 110 ppm.
      - ``make jitter-study``
-     - STATUS_S3
+     - run: ratio 1.75 large and 1.53 small with ``make jitter``, against 4.0 for the loop alone in the float model
    * - S4
      - A pclk reset alone resets the outgoing request toggle, so after an odd number of commits the
        rx_clk end sees a change and loads the shadow set at its defaults.

@@ -25,3 +25,15 @@ test-top: $(BUILD_DIR)/arx_sim
 sweep: $(BUILD_DIR)/arx_sim
 	$(BUILD_DIR)/arx_sim --sweep snr=15:22:0.5 --channel flat --seed 1 \
 		--out $(BUILD_DIR)/ser_flat.csv
+
+# jitter target of the requirements: final-slicer SER with the tone against the same link without it
+JITTER_RUN = --channel flat --snr 18.3 --ppm 150 --pattern prbs31 --symbols 3000000 --seed 11
+.PHONY: jitter
+jitter: $(BUILD_DIR)/arx_sim
+	$(BUILD_DIR)/arx_sim $(JITTER_RUN) > $(BUILD_DIR)/jitter_off.log
+	$(BUILD_DIR)/arx_sim $(JITTER_RUN) --sj 0.2,20000 > $(BUILD_DIR)/jitter_on.log
+	@awk '/^slicer SER:/ { ser[FILENAME] = $$3 } \
+	  END { off = ser["$(BUILD_DIR)/jitter_off.log"]; on = ser["$(BUILD_DIR)/jitter_on.log"]; \
+	        if (off == "" || on == "" || off <= 0) { print "jitter: SER missing from the logs"; exit 1 } \
+	        printf "jitter: SER %.3e with the tone, %.3e without, ratio %.2f (required at most 2)\n", on, off, on / off }' \
+	  $(BUILD_DIR)/jitter_off.log $(BUILD_DIR)/jitter_on.log
