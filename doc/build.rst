@@ -34,9 +34,10 @@ Targets
    * - target
      - action
    * - ``test``
-     - Runs ``test-unit`` and ``test-top`` for the selected build. The unit testbenches of the
-       equalizer and the slicer run at ``LANES`` and at 36 lanes on three seeds, and the top-level
-       cases run ``arx_sim`` from the case list in ``dv/tests/cases``.
+     - Runs ``test-unit`` and ``test-top`` for the selected build. The unit testbenches (equalizer,
+       slicer, ingress, timing correction, sequencer, decoder and clock loop) run at ``LANES`` on
+       three seeds, the equalizer and slicer benches also at 18 lanes in the small build, and the
+       top-level cases run ``arx_sim`` from the case list in ``dv/tests/cases``.
    * - ``lint``
      - Runs Verilator ``--lint-only -Wall`` and slang on ``arx_top`` with both file lists, once for
        each shipped build (72 and 144 lanes). Any warning fails the target.
@@ -163,6 +164,11 @@ keeps the fault only if Verilator lints the unit without a new warning.
 The table is committed before any run. A row leaves it only when it does not build or its line is
 gone, and later draws only append rows. A later draw that replaces rows of one class sets the number
 of control rows with ``--control`` and uses a seed of its own.
+
+Each row is judged by the unit testbench of its unit. In this revision 29 rows are in CI: 27 are
+killed and two survivors are waived as equivalent, with the reason in their row. Row M15 of the
+sequencer survives its testbench and stays out of CI until a directed test exists, as its note and
+the known-issues list say.
 
 ``scripts/run_mutants.py`` first builds and runs every distinct test on an unmutated copy and stops
 when one of them fails. It then builds each mutant's test in the mutant's own copy and runs it once.

@@ -328,9 +328,10 @@ following the frequency offset through a long single-level run.
    * - ``rst_n`` low
      - code, R and F are 0, the lock detector is cleared
    * - ``restart`` high
-     - R and F are 0, the code holds, the lock detector is cleared
+     - R and F are 0, the code holds, the lock detector and the frequency detector's qualifier are
+       cleared
    * - ``enable`` low
-     - code, R, F and the lock detector hold
+     - code, R, F and the window sum of the lock detector hold
    * - otherwise
      - code, R and F are updated as above
 
@@ -396,7 +397,8 @@ previous word and has two register stages of its own. The first holds the two 18
 (35 bits), and the second holds their difference (36 bits) shifted right by ``cfg_kf_acq``. The loop
 filter adds D to F as a third operand of a 44-bit sum ahead of the saturation to 28 bits. A product
 counts only when both of its words meet ``cfg_min_trans``, and this qualifier is the only reset
-state of the detector. The detector's own delay lies outside the phase loop and does not change its
+state of the detector. Reset and ``restart`` clear it, so D is 0 in the three updates of F that
+follow either. The detector's own delay lies outside the phase loop and does not change its
 stability.
 
 D is in the units of F. On the flat channel of the large build the cross product averages a few
@@ -412,7 +414,9 @@ Frequency lock
 ~~~~~~~~~~~~~~
 
 The frequency-lock detector sums F over windows of 2^(``cfg_flock_win`` + 4) cycles, counting only
-cycles with ``enable`` high, and takes the window mean with a shift. At the end of every window the
+cycles with ``enable`` high, and takes the window mean with a shift. Only the window sum waits for
+``enable``. The mean, the compare and the flag of a window that has ended go on while ``enable`` is
+low. At the end of every window the
 mean is compared with the mean of the window before (0 for the first window after a restart or a
 reset). A window is quiet when the two means differ by less than ``cfg_flock_thr`` x 2^12 in units of
 F. ``m_freq_lock`` rises at the end of a quiet window that follows another quiet window, and falls at

@@ -110,6 +110,28 @@ takes effect, or what a reset does to the words inside ``arx_retime``, so that b
 only when its settings were steady from two words before it until its result and no reset fell in
 that span.
 
+The sequencer testbench keeps a cycle-by-cycle reference of ``arx_seq`` and compares ``m_state``,
+every enable, ``hold``, ``restart``, ``lock_loss``, ``link_up`` and both counts after every edge. A
+condition seen in the cycle before edge t moves the stage at edge t, and a lock-monitor window that
+ends in that cycle acts at edge t + 2. A window result acts only in the stage in which its window
+started, as the least phase-lock time of 2^``cfg_lock_win`` + 2 cycles implies. Settings change only
+in reset or in signal detect, and the minimum time and timeout of a stage also while the link is in
+an earlier stage, where they are not used.
+
+The clock-loop testbench computes the detector sums, the loop filter, the frequency detector and the
+frequency-lock detector from the formulas of the clock loop and compares ``m_ted``, ``m_slice_ted``,
+``m_pi_code``, ``m_freq`` and ``m_freq_lock`` after every edge, the detector sums from the second
+edge on. D of the word presented at edge k is added to F at edge k + 3 whatever ``enable`` was in
+between. ``enable`` low stops only the accumulation of a lock window, so ``m_freq_lock`` always
+changes two edges after the last cycle of its window. Reset pulses last three to six cycles, which
+flushes the two detector stages.
+
+The decoder testbench takes the precoder inverse, the Gray code and the bit swap from the model. The
+previous symbol of lane 0 is lane ``LANES`` - 1 of the word presented at the edge before, in reset
+too, and only lane 0 of the first word is excused when it is precoded. ``m_data`` and ``m_rel`` after
+edge t are compared with the word presented at edge t, and ``m_valid`` with ``s_valid`` and
+``link_up`` at edge t, with ``rst_n`` high at edge t.
+
 .. list-table:: Alignment, for outputs read after rising edge t
    :header-rows: 1
    :widths: 16 24 60
@@ -175,6 +197,23 @@ that span.
      - y uniform or rail-heavy, random decisions, detector sums within 20,000 of zero or at the
        18-bit extremes. Targets, ``enable``, ``cfg_gain`` (0 to 1023) and ``cfg_shift`` (0 to 31)
        change about every 150 cycles. Reset pulses as above.
+   * - ``arx_seq``
+     - Phases of 120 to 250 cycles, taken in turn, that bring the link to data valid and leave it by
+       lock loss (``err_sum`` above the unlock threshold or exactly on it) or by signal loss, hold
+       back the exit of one stage until it times out, or drive ``cal_done``, ``freq_lock``,
+       ``sig_det`` and ``err_sum`` at random. Minimum times of 0 to 30 cycles, timeouts of 0 to 80
+       cycles, windows of 1 to 16 cycles. Every phase opens with a short signal loss, and ``rst_n``
+       is pulsed low for 1 to 5 cycles every 200 to 700 cycles.
+   * - ``arx_cdr``
+     - Random decisions with uniform, rail, small or one-signed products, so that the detector sum
+       stays near a rail for a whole phase. Shifts of 0 to 31, ``cfg_min_trans`` of 0 to ``LANES``,
+       transition counts on the threshold, below it or at random. ``enable``, ``track`` and
+       ``restart`` at random, quiet phases without transitions for the lock detector, and a push
+       off frequency while the lock is held. Reset pulses of 3 to 6 cycles.
+   * - ``arx_decode``
+     - Uniform symbols or one level for whole words. ``cfg_precode``, ``cfg_bit_swap``, ``s_valid``
+       and ``link_up`` drawn in every cycle with probabilities that change every 100 cycles. Reset
+       pulses as for ``arx_ffe``.
 
 .. list-table:: Conditions every run must reach
    :header-rows: 1
@@ -194,6 +233,17 @@ that span.
    * - ``arx_retime``
      - half of the words compared, corrected lanes and lanes clamped by the correction, a word with
        the correction disabled, two reset pulses
+   * - ``arx_seq``
+     - every stage entered three times, a timeout in each of the five timed stages, two lock losses,
+       five signal losses with one in data valid, a window mean exactly on a threshold, two reset
+       pulses
+   * - ``arx_cdr``
+     - 20 slew-clamped steps, 5 code wraps, saturation of R and of F, 50 unqualified words, 50
+       updates with a nonzero D, 100 updates with each gain set, 20 held cycles, two rises and one
+       fall of ``m_freq_lock``, two restarts, two reset pulses, five gain changes
+   * - ``arx_decode``
+     - a quarter of the words valid, 100 precoded and 100 swapped words, 10 valid words dropped by
+       ``link_up``, a precoder sum that wraps, two reset pulses
 
 ``make test-unit BUILD=small`` and ``make test-unit BUILD=large`` build the model test and every
 bench for the ``LANES`` of the build, and the equalizer and slicer benches also for 18 lanes, where
@@ -467,3 +517,47 @@ points above it are not run. The file also holds the theoretical SER of the flat
 0.75 erfc(sqrt(SNR/10)). The required SNR at SER 2e-4 is interpolated in log SER between the two
 used points around it, and its distance from theory must be within 0.2 dB. The target fails
 when it is missed or cannot be measured.
+
+Planned tests for units not yet built
+-------------------------------------
+
+Each case below comes from the design review (see the design review table) and has its rule in the
+specification. The test is written when its unit is built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 40
+
+   * - finding
+     - planned test
+     - unit it waits for
+   * - R2, R9
+     - synthesis and timing of one decoder stage at the slow corner, then ``make synth``
+     - sequence detector
+   * - R3
+     - saturation burst with rho at its cap, with the path-metric compare assertion on every compare
+     - sequence detector
+   * - R4
+     - sliding-block decisions against the full-length Viterbi of the model on the postcursor
+       channel with rho at its cap, fewer than 1 in 100,000 different
+     - sequence detector, adaptation
+   * - R5
+     - postcursor channel from a rho preset of 0 reaches the float model's rho, and the flat channel
+       from a preset of 0.25 returns to about 0
+     - adaptation
+   * - R6, R7
+     - flat channel with skews alternating between even and odd slices up to 0.05 UI: trims converge,
+       their mean stays within one code and none reaches a rail in a long run
+     - interleave calibration
+   * - S2
+     - single-level run of 1,000 cycles with calibration on, followed by data: offsets, gains and
+       trims unchanged across the run and no error after it
+     - interleave calibration
+   * - R8, S4
+     - reset of each domain alone after an odd and an even number of commits and during a commit,
+       with the settings in force checked unchanged, and an access in the first cycle after each reset
+     - register file
+   * - S5
+     - forced change of taps and level targets together with adaptation frozen, compared word for word
+       with the model, which applies both to the same word
+     - register file, sequence detector

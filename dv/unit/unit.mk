@@ -1,5 +1,5 @@
 UNIT_DIR := $(BUILD_DIR)/unit
-UNIT_BENCHES := ffe slicer ingress retime
+UNIT_BENCHES := ffe slicer ingress retime seq decode cdr
 UNIT_REDUCED := 18
 # the reduced size is the same in both builds, so it runs with the small build only
 UNIT_REDUCED_BENCHES := $(if $(filter small,$(BUILD)),ffe slicer)

@@ -1,0 +1,385 @@
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <memory>
+#include <vector>
+
+#include "Varx_cdr.h"
+#include "arx_unit_bench.h"
+#include "verilated.h"
+
+#ifndef ARX_LANES
+#error "ARX_LANES must match the LANES parameter of the build"
+#endif
+
+namespace {
+
+constexpr int kLanes = ARX_LANES;
+constexpr int kSlices = 36;
+constexpr int kSymW = 2;
+constexpr int kErrW = 8;
+constexpr int kTedW = 18;
+constexpr int kSliceTedW = 13;
+constexpr int kFreqW = 28;
+constexpr int kFrac = 24;
+constexpr int kSlew = 4;
+
+int64_t saturate(int64_t value, int bits) {
+  const int64_t high = (int64_t(1) << (bits - 1)) - 1;
+  return std::min(std::max(value, -high - 1), high);
+}
+
+// arithmetic shift, rounds toward minus infinity
+int64_t shift_right(int64_t value, int bits) { return value >> bits; }
+
+int slice_of(int lane) { return ((lane - 4) % kSlices + kSlices) % kSlices; }
+
+struct Config {
+  int kp_acq = 12, ki_acq = 17, kp_trk = 12, ki_trk = 18, kf_acq = 3;
+  int min_trans = 8;
+  int flock_win = 0;
+  int flock_thr = 128;
+};
+
+struct Inputs {
+  std::vector<uint8_t> dec = std::vector<uint8_t>(kLanes);
+  std::vector<int> err = std::vector<int>(kLanes);
+  int trans = 0;
+  int err_sum = 0;
+  bool enable = false;
+  bool track = false;
+  bool restart = false;
+};
+
+struct Coverage {
+  long clamped_steps = 0, wraps = 0, phase_saturations = 0, freq_saturations = 0;
+  long unqualified = 0, detector_terms = 0, tracking = 0, acquiring = 0, held = 0;
+  long lock_rises = 0, lock_falls = 0, restarts = 0;
+};
+
+class Cdr {
+ public:
+  // detector sums, never reset
+  int64_t ted = 0;
+  std::array<int64_t, kSlices> slice_ted{};
+  int code = 0;
+  int64_t phase = 0;
+  int64_t freq = 0;
+  bool lock = false;
+
+  void reset_loop() {
+    code = 0;
+    phase = 0;
+    freq = 0;
+    clear_lock();
+    clear_detector();
+  }
+
+  // the qualifier is the detector's only reset state, so D is 0 for the next three updates
+  void clear_detector() {
+    prev_qualified_ = false;
+    product_qualified_ = false;
+    detector_ = 0;
+  }
+
+  void clear_lock() {
+    lock = false;
+    window_sum_ = 0;
+    window_count_ = 0;
+    done_ = false;
+    quiet_valid_ = false;
+    prev_mean_ = 0;
+    prev_quiet_ = false;
+  }
+
+  void step(const Inputs& in, const Config& cfg, bool rst, Coverage& cov) {
+    const int64_t ted_old = ted;
+
+    // timing detector, the last lane waits for lane 0 of this word
+    int64_t total = 0;
+    std::array<int64_t, kSlices> slices{};
+    const int tail = kLanes - 1;
+    const int64_t u_tail = int64_t(last_err_) * (before_last_dec_ - in.dec[0]);
+    total += u_tail;
+    slices[slice_of(tail)] += u_tail;
+    for (int n = 0; n < tail; ++n) {
+      const int before = n == 0 ? last_dec_ : in.dec[n - 1];
+      const int64_t u = int64_t(in.err[n]) * (before - in.dec[n + 1]);
+      total += u;
+      slices[slice_of(n)] += u;
+    }
+    ted = total;
+    slice_ted = slices;
+    last_err_ = in.err[tail];
+    last_dec_ = in.dec[tail];
+    before_last_dec_ = in.dec[tail - 1];
+
+    // frequency detector pipeline runs in every cycle
+    const bool qualified = in.trans >= cfg.min_trans;
+    const int64_t d_old = detector_;
+    detector_ = product_qualified_ ? shift_right(product_a_ - product_b_, cfg.kf_acq) : 0;
+    product_a_ = prev_ted_ * int64_t(in.err_sum);
+    product_b_ = ted_old * int64_t(prev_err_sum_);
+    product_qualified_ = qualified && prev_qualified_;
+    prev_ted_ = ted_old;
+    prev_err_sum_ = in.err_sum;
+    prev_qualified_ = qualified;
+
+    if (rst) {
+      reset_loop();
+      return;
+    }
+    if (in.restart) {
+      phase = 0;
+      freq = 0;
+      clear_lock();
+      clear_detector();
+      ++cov.restarts;
+      return;
+    }
+    advance_lock(cfg, in.enable, cov);
+    if (!in.enable) {
+      ++cov.held;
+      return;
+    }
+
+    // loop filter
+    const int kp = in.track ? cfg.kp_trk : cfg.kp_acq;
+    const int ki = in.track ? cfg.ki_trk : cfg.ki_acq;
+    const int64_t g = qualified ? 1 : 0;
+    const int64_t a = in.track ? 0 : 1;
+    const int64_t scaled = ted_old * (int64_t(1) << kFrac);
+    const int64_t proportional = g * saturate(shift_right(scaled, kp), 32);
+    const int64_t freq_sum = freq + g * shift_right(scaled, ki) + a * d_old;
+    const int64_t freq_next = saturate(freq_sum, kFreqW);
+    const int64_t accumulated = phase + proportional + freq;
+    const int64_t integer = shift_right(accumulated, kFrac);
+    const int64_t step = std::min<int64_t>(std::max<int64_t>(integer, -kSlew), kSlew);
+    const int64_t phase_next = saturate(accumulated - step * (int64_t(1) << kFrac), 32);
+    const int code_next = int((code + step) & 63);
+
+    cov.clamped_steps += step != integer;
+    cov.wraps += (code + step) != code_next;
+    cov.phase_saturations += phase_next != accumulated - step * (int64_t(1) << kFrac);
+    cov.freq_saturations += freq_next != freq_sum;
+    cov.unqualified += !qualified;
+    cov.detector_terms += a && d_old != 0;
+    cov.tracking += in.track;
+    cov.acquiring += !in.track;
+
+    code = code_next;
+    phase = phase_next;
+    freq = freq_next;
+  }
+
+ private:
+  // window end at k, mean at k + 1, flag at k + 2. Only the window sum waits for enable, because
+  // the flag must change exactly two edges after the window.
+  void advance_lock(const Config& cfg, bool enable, Coverage& cov) {
+    if (quiet_valid_) {
+      const bool was = lock;
+      if (!quiet_) lock = false;
+      else if (prev_quiet_) lock = true;
+      prev_quiet_ = quiet_;
+      cov.lock_rises += lock && !was;
+      cov.lock_falls += !lock && was;
+    }
+    quiet_valid_ = done_;
+    if (done_) {
+      const int64_t mean = shift_right(done_sum_, cfg.flock_win + 4);
+      const int64_t difference = mean > prev_mean_ ? mean - prev_mean_ : prev_mean_ - mean;
+      quiet_ = difference < (int64_t(cfg.flock_thr) << 12);
+      prev_mean_ = mean;
+    }
+    done_ = false;
+    if (!enable) return;
+    window_sum_ += freq;
+    done_ = ++window_count_ == (1 << (cfg.flock_win + 4));
+    if (done_) {
+      done_sum_ = window_sum_;
+      window_sum_ = 0;
+      window_count_ = 0;
+    }
+  }
+
+  int last_err_ = 0;
+  int last_dec_ = 0;
+  int before_last_dec_ = 0;
+  int64_t prev_ted_ = 0;
+  int prev_err_sum_ = 0;
+  bool prev_qualified_ = false;
+  int64_t product_a_ = 0;
+  int64_t product_b_ = 0;
+  bool product_qualified_ = false;
+  int64_t detector_ = 0;
+  int64_t window_sum_ = 0;
+  int window_count_ = 0;
+  bool done_ = false;
+  int64_t done_sum_ = 0;
+  bool quiet_valid_ = false;
+  bool quiet_ = false;
+  int64_t prev_mean_ = 0;
+  bool prev_quiet_ = false;
+};
+
+int pick_shift(bench::Random& random) {
+  const int mode = random.range(0, 4);
+  return mode == 0 ? random.range(0, 31) : mode == 1 ? random.range(0, 6) : random.range(8, 20);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  const bench::Options options = bench::parse(argc, argv);
+  const bench::Report report{"arx_cdr", kLanes, options.seed};
+  auto dut = std::make_unique<Varx_cdr>(context.get());
+  bench::Random random(options.seed);
+  const int cycles = options.cycles;
+
+  Cdr model;
+  Config cfg;
+  Inputs in;
+  Coverage cov;
+  int reset_left = 4, resets = 0, gain_changes = 0;
+  bool ted_known = false;
+
+  int phase_left = 0;
+  int data_mode = 0, trans_mode = 0, bias = 1;
+  bool kick = false;
+  double p_enable = 1.0, p_track = 0.0, p_restart = 0.0;
+
+  dut->clk = 0;
+  dut->eval();
+  for (int t = 0; t < cycles; ++t) {
+    // resets are long enough to flush the detector pipeline
+    if (reset_left == 0 && t > 40 && t < cycles - 10 && random.chance(1.0 / 400)) {
+      reset_left = random.range(3, 6);
+      ++resets;
+    }
+    const bool rst = reset_left > 0;
+    if (rst) {
+      --reset_left;
+      cfg.flock_win = random.range(0, 2);
+      const int thr = random.range(0, 9);
+      cfg.flock_thr = thr < 4 ? 128 : thr < 5 ? 65535 : thr < 7 ? random.range(0, 20) : random.range(0, 1000);
+    }
+
+    if (phase_left-- <= 0) {
+      phase_left = random.range(20, 250);
+      data_mode = random.range(0, 3);
+      trans_mode = random.range(0, 3);
+      bias = random.chance(0.5) ? 1 : -1;
+      p_enable = random.chance(0.6) ? 1.0 : random.chance(0.5) ? 0.9 : 0.5;
+      p_track = random.range(0, 2) / 2.0;
+      p_restart = random.chance(0.5) ? 0.0 : 1.0 / 60;
+      kick = random.chance(0.5);
+      if (random.chance(0.3)) {
+        data_mode = 2;
+        trans_mode = 3;
+        p_enable = 1.0;
+        p_restart = 0.0;
+      }
+    }
+    if (random.chance(1.0 / 150)) {
+      cfg.kp_acq = pick_shift(random);
+      cfg.ki_acq = pick_shift(random);
+      cfg.kp_trk = pick_shift(random);
+      cfg.ki_trk = pick_shift(random);
+      cfg.kf_acq = random.chance(0.5) ? random.range(0, 6) : random.range(0, 31);
+      cfg.min_trans = random.chance(0.15) ? 0 : random.range(1, kLanes);
+      ++gain_changes;
+    }
+
+    // decisions and errors: uniform, rails, or biased so that every product has one sign
+    int previous = t > 0 ? in.dec[kLanes - 1] : 0;
+    // a locked loop is pushed off frequency to make the lock fall
+    const bool push = kick && model.lock;
+    if (push) data_mode = 3;
+    for (int n = 0; n < kLanes; ++n) in.dec[n] = uint8_t(random.range(0, 3));
+    for (int n = 0; n < kLanes; ++n) {
+      if (data_mode == 0) {
+        in.err[n] = random.range(-128, 127);
+      } else if (data_mode == 1) {
+        in.err[n] = random.chance(0.5) ? -128 : 127;
+      } else if (data_mode == 2) {
+        in.err[n] = random.range(-6, 6);
+      } else {
+        const int before = n == 0 ? previous : in.dec[n - 1];
+        const int after = n + 1 < kLanes ? in.dec[n + 1] : random.range(0, 3);
+        const int slope = before - after;
+        in.err[n] = slope == 0 ? random.range(-128, 127) : (slope * bias > 0 ? 127 : -128);
+      }
+    }
+    switch (trans_mode) {
+      case 0: in.trans = random.range(0, kLanes); break;
+      case 1: in.trans = std::max(0, cfg.min_trans + random.range(-1, 0)); break;
+      case 2: in.trans = random.chance(0.5) ? cfg.min_trans : random.range(0, 511); break;
+      default: in.trans = 0; break;
+    }
+    in.err_sum = random.chance(0.1) ? 65535 : random.range(0, 65535);
+    in.enable = random.chance(p_enable);
+    in.track = random.chance(p_track < 0.25 ? 0.0 : p_track > 0.75 ? 1.0 : 0.5);
+    in.restart = !push && random.chance(p_restart);
+    if (push) {
+      in.trans = 511;
+      in.enable = true;
+    }
+
+    dut->rst_n = !rst;
+    for (int n = 0; n < kLanes; ++n) {
+      bench::put(dut->s_dec, n, kSymW, in.dec[n]);
+      bench::put(dut->s_err, n, kErrW, in.err[n]);
+    }
+    dut->s_trans = uint16_t(in.trans);
+    dut->s_err_sum = uint16_t(in.err_sum);
+    dut->enable = in.enable;
+    dut->track = in.track;
+    dut->restart = in.restart;
+    dut->cfg_kp_acq = uint8_t(cfg.kp_acq);
+    dut->cfg_ki_acq = uint8_t(cfg.ki_acq);
+    dut->cfg_kp_trk = uint8_t(cfg.kp_trk);
+    dut->cfg_ki_trk = uint8_t(cfg.ki_trk);
+    dut->cfg_kf_acq = uint8_t(cfg.kf_acq);
+    dut->cfg_min_trans = uint16_t(cfg.min_trans);
+    dut->cfg_flock_win = uint8_t(cfg.flock_win);
+    dut->cfg_flock_thr = uint16_t(cfg.flock_thr);
+    dut->clk = 1;
+    dut->eval();
+
+    model.step(in, cfg, rst, cov);
+
+    // the carried lane is unknown until one word has been presented
+    if (ted_known) {
+      const long seen = bench::to_signed(dut->m_ted & ((1u << kTedW) - 1), kTedW);
+      if (seen != model.ted) report.fail(t, "m_ted", -1, long(model.ted), seen);
+      for (int s = 0; s < kSlices; ++s) {
+        const long slice = bench::to_signed(bench::get(dut->m_slice_ted, s, kSliceTedW), kSliceTedW);
+        if (slice != model.slice_ted[s]) report.fail(t, "m_slice_ted", s, long(model.slice_ted[s]), slice);
+      }
+    }
+    ted_known = true;
+    const long freq = bench::to_signed(dut->m_freq & ((1u << kFreqW) - 1), kFreqW);
+    if (freq != model.freq) report.fail(t, "m_freq", -1, long(model.freq), freq);
+    if (dut->m_pi_code != model.code) report.fail(t, "m_pi_code", -1, model.code, dut->m_pi_code);
+    if (dut->m_freq_lock != model.lock) report.fail(t, "m_freq_lock", -1, model.lock, dut->m_freq_lock);
+
+    dut->clk = 0;
+    dut->eval();
+  }
+
+  report.require(cov.clamped_steps >= 20 && cov.wraps >= 5, "slew-clamped steps and code wraps");
+  report.require(cov.phase_saturations >= 1 && cov.freq_saturations >= 1, "phase and frequency saturation");
+  report.require(cov.unqualified >= 50 && cov.detector_terms >= 50, "unqualified words and detector terms");
+  report.require(cov.tracking >= 100 && cov.acquiring >= 100 && cov.held >= 20, "both gain sets and holds");
+  report.require(cov.lock_rises >= 2 && cov.lock_falls >= 1, "frequency lock rising and falling");
+  report.require(cov.restarts >= 2 && resets >= 2 && gain_changes >= 5, "restarts, resets and gain changes");
+  std::printf(
+      "PASS arx_cdr lanes=%d seed=%u cycles=%d clamped=%ld wraps=%ld phase_sat=%ld freq_sat=%ld "
+      "unqualified=%ld detector_terms=%ld lock_rises=%ld lock_falls=%ld restarts=%ld resets=%d\n",
+      kLanes, options.seed, cycles, cov.clamped_steps, cov.wraps, cov.phase_saturations, cov.freq_saturations,
+      cov.unqualified, cov.detector_terms, cov.lock_rises, cov.lock_falls, cov.restarts, resets);
+  dut->final();
+  return 0;
+}

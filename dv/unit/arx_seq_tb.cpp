@@ -1,0 +1,405 @@
+#include <algorithm>
+#include <cstdint>
+#include <memory>
+
+#include "Varx_seq.h"
+#include "arx_unit_bench.h"
+#include "verilated.h"
+
+#ifndef ARX_LANES
+#error "ARX_LANES must match the LANES parameter of the build"
+#endif
+
+namespace {
+
+constexpr int kLanes = ARX_LANES;
+constexpr int kTimerMax = 65535;
+constexpr int kEventMax = 65535;
+
+enum Stage { kSigDet = 0, kCal, kFreqAcq, kPhaseLock, kAdapt, kDetect, kValid, kStages };
+
+struct Config {
+  int sigdet_min = 8;
+  int cal_min = 8;
+  int adapt_min = 8;
+  int det_min = 8;
+  int timeout_cal = 40;
+  int timeout_facq = 40;
+  int timeout_plock = 40;
+  int timeout_adapt = 40;
+  int timeout_det = 40;
+  int lock_win = 2;
+  int lock_thr = 192;
+  int unlock_thr = 240;
+};
+
+struct Inputs {
+  bool sig_det = false;
+  bool cal_done = false;
+  bool freq_lock = false;
+  int err_sum = 0;
+};
+
+// events of one edge, for the coverage counts
+struct Events {
+  bool timeout = false;
+  bool lock_loss = false;
+  bool signal_loss = false;
+  bool entered = false;
+  bool boundary = false;
+};
+
+class Sequencer {
+ public:
+  int state = kSigDet;
+  bool hold = true;
+  bool restart = false;
+  bool lock_loss = false;
+  int timeout_count = 0;
+  int relock_count = 0;
+
+  void reset() { *this = Sequencer(); }
+
+  Events step(const Inputs& in, const Config& cfg) {
+    Events events;
+    const bool found = result_valid_ && result_epoch_ == epoch_ && result_found_;
+    const bool lost = result_valid_ && result_epoch_ == epoch_ && result_lost_;
+
+    // stage decision, signal loss first
+    int next = state;
+    bool timeout = false;
+    if (state != kSigDet && !in.sig_det) {
+      next = kSigDet;
+      events.signal_loss = true;
+    } else {
+      switch (state) {
+        case kSigDet:
+          if (in.sig_det && run_ + 1 >= cfg.sigdet_min) next = kCal;
+          break;
+        case kCal:
+          if (in.cal_done && age_ >= cfg.cal_min)
+            next = kFreqAcq;
+          else
+            timeout = age_ >= cfg.timeout_cal;
+          break;
+        case kFreqAcq:
+          if (in.freq_lock)
+            next = kPhaseLock;
+          else
+            timeout = age_ >= cfg.timeout_facq;
+          break;
+        case kPhaseLock:
+          if (found)
+            next = kAdapt;
+          else
+            timeout = age_ >= cfg.timeout_plock;
+          break;
+        case kAdapt:
+          if (age_ >= cfg.adapt_min)
+            next = kDetect;
+          else
+            timeout = age_ >= cfg.timeout_adapt;
+          break;
+        case kDetect:
+          if (age_ >= cfg.det_min)
+            next = kValid;
+          else
+            timeout = age_ >= cfg.timeout_det;
+          break;
+        case kValid:
+          if (lost) {
+            next = kFreqAcq;
+            events.lock_loss = true;
+          }
+          break;
+      }
+    }
+    if (timeout) next = kCal;
+    const bool changed = next != state || timeout;
+
+    // lock monitor, window result two edges after its last cycle
+    if (done_) {
+      const uint64_t mean = (done_sum_ << 4) >> cfg.lock_win;
+      result_found_ = mean < uint64_t(cfg.lock_thr) * kLanes;
+      result_lost_ = mean >= uint64_t(cfg.unlock_thr) * kLanes;
+      events.boundary = mean == uint64_t(cfg.lock_thr) * kLanes || mean == uint64_t(cfg.unlock_thr) * kLanes;
+      result_epoch_ = done_epoch_;
+    }
+    result_valid_ = done_;
+    const uint64_t sum = window_sum_ + uint64_t(in.err_sum);
+    done_ = window_count_ + 1 == (1 << cfg.lock_win);
+    if (done_) {
+      done_sum_ = sum;
+      done_epoch_ = epoch_;
+      window_sum_ = 0;
+      window_count_ = 0;
+    } else {
+      window_sum_ = sum;
+      ++window_count_;
+    }
+    if (changed) {
+      ++epoch_;
+      window_sum_ = 0;
+      window_count_ = 0;
+    }
+
+    run_ = in.sig_det ? std::min(run_ + 1, kTimerMax) : 0;
+    age_ = changed ? 1 : std::min(age_ + 1, kTimerMax);
+    hold = !in.sig_det;
+    restart = timeout;
+    lock_loss = events.lock_loss;
+    if (timeout) timeout_count = std::min(timeout_count + 1, kEventMax);
+    if (events.lock_loss) relock_count = std::min(relock_count + 1, kEventMax);
+    events.timeout = timeout;
+    events.entered = changed;
+    state = next;
+    return events;
+  }
+
+ private:
+  int run_ = 0;
+  int age_ = 1;
+  long epoch_ = 0;
+  uint64_t window_sum_ = 0;
+  int window_count_ = 0;
+  bool done_ = false;
+  uint64_t done_sum_ = 0;
+  long done_epoch_ = 0;
+  bool result_valid_ = false;
+  bool result_found_ = false;
+  bool result_lost_ = false;
+  long result_epoch_ = 0;
+};
+
+int pick_time(bench::Random& random) { return random.chance(0.1) ? random.range(0, 1) : random.range(2, 30); }
+
+Config draw_config(bench::Random& random, int sigdet_min) {
+  Config c;
+  c.sigdet_min = sigdet_min;
+  c.cal_min = pick_time(random);
+  c.adapt_min = pick_time(random);
+  c.det_min = pick_time(random);
+  c.lock_win = random.range(0, 4);
+  c.timeout_cal = random.chance(0.1) ? random.range(0, c.cal_min + 2) : random.range(c.cal_min, 60);
+  c.timeout_facq = random.chance(0.1) ? random.range(0, 2) : random.range(5, 60);
+  c.timeout_plock = random.chance(0.1) ? random.range(0, (1 << c.lock_win) + 3) : random.range((1 << c.lock_win) + 3, 80);
+  c.timeout_adapt = random.chance(0.15) ? random.range(0, c.adapt_min + 1) : random.range(c.adapt_min, 60);
+  c.timeout_det = random.chance(0.15) ? random.range(0, c.det_min + 1) : random.range(c.det_min, 60);
+  // thresholds whose level falls on a whole err_sum, so that a window mean can sit exactly on them
+  c.lock_thr = random.chance(0.7) ? 16 * random.range(3, 18) : random.range(40, 300);
+  c.unlock_thr = random.chance(0.7) ? c.lock_thr + 16 * random.range(0, 4) : random.range(40, 400);
+  return c;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  const bench::Options options = bench::parse(argc, argv);
+  const bench::Report report{"arx_seq", kLanes, options.seed};
+  auto dut = std::make_unique<Varx_seq>(context.get());
+  bench::Random random(options.seed);
+  const int cycles = options.cycles;
+
+  Sequencer model;
+  Config cfg = draw_config(random, random.range(1, 20));
+  Inputs in;
+  int reset_left = 4, next_reset = random.range(200, 600);
+  int resets = 0, timeouts[kStages] = {}, entries[kStages] = {}, lock_losses = 0, signal_losses = 0;
+  int valid_signal_losses = 0, boundaries = 0, configs = 1;
+
+  // stimulus phases
+  int phase_left = 0;
+  double p_sig_drop = 0.0, p_cal = 1.0, p_freq = 0.5;
+  enum Goal { kGoalValid, kGoalTimeout, kGoalRandom };
+  int err_mode = 0, boundary_offset = 0, valid_dwell = 0, valid_cycles = 0, valid_exit = 0;
+  int goal = kGoalRandom, target = kCal, phase = 0;
+  bool boundary_unlock = false;
+  int sig_low_left = 0;
+
+  dut->clk = 0;
+  dut->eval();
+  for (int t = 0; t < cycles; ++t) {
+    if (reset_left == 0 && t >= next_reset && t < cycles - 10) {
+      next_reset = t + random.range(300, 700);
+      reset_left = random.range(1, 5);
+      ++resets;
+    }
+    const bool rst = reset_left > 0;
+    if (rst) --reset_left;
+
+    if (phase_left-- <= 0) {
+      phase_left = random.range(120, 250);
+      const int drop = random.range(0, 9);
+      p_sig_drop = drop < 4 ? 0.0 : drop < 8 ? 1.0 / 500 : 1.0 / 40;
+      const int cal = random.range(0, 9);
+      p_cal = cal < 5 ? 1.0 : cal < 7 ? 0.5 : cal < 9 ? 0.05 : 0.0;
+      const int freq = random.range(0, 9);
+      p_freq = freq < 4 ? 1.0 : freq < 7 ? 0.3 : freq < 9 ? 0.03 : 0.0;
+      const int err = random.range(0, 19);
+      err_mode = err < 8 ? 0 : err < 11 ? 1 : err < 14 ? 2 : err < 17 ? 3 : 4;
+      boundary_unlock = random.chance(0.5);
+      boundary_offset = random.chance(0.7) ? 0 : random.range(-2, 1);
+      // goals in turn, so that every stage times out and data valid is left in every run
+      static const int plan[12][2] = {
+          {kGoalValid, 0},        {kGoalTimeout, kCal},  {kGoalTimeout, kDetect}, {kGoalValid, 0},
+          {kGoalTimeout, kFreqAcq}, {kGoalRandom, 0},    {kGoalTimeout, kPhaseLock}, {kGoalValid, 0},
+          {kGoalTimeout, kAdapt}, {kGoalTimeout, kDetect}, {kGoalRandom, 0},      {kGoalTimeout, kPhaseLock}};
+      goal = plan[phase % 12][0];
+      target = plan[phase % 12][1];
+      ++phase;
+      valid_dwell = random.range(0, 20);
+      valid_exit = random.range(0, 2);
+      // a short signal loss opens every phase, so that new settings are taken in signal detect
+      sig_low_left = random.range(2, 4);
+      if (goal != kGoalRandom) p_sig_drop = 0.0;
+    }
+
+    // directed phases bring the link up and then either leave data valid or time out one stage
+    if (goal != kGoalRandom) {
+      const bool withhold = goal == kGoalTimeout && model.state == target;
+      p_cal = 1.0;
+      p_freq = 1.0;
+      err_mode = 0;
+      if (withhold && target == kCal) p_cal = 0.0;
+      if (withhold && target == kFreqAcq) p_freq = 0.0;
+      if (withhold && target == kPhaseLock) {
+        err_mode = 2;
+        boundary_unlock = false;
+        boundary_offset = 0;
+      }
+      if (goal == kGoalValid && model.state == kValid && ++valid_cycles > valid_dwell) {
+        err_mode = valid_exit == 0 ? 2 : 1;
+        boundary_unlock = true;
+        boundary_offset = 0;
+        if (valid_exit == 2 && sig_low_left == 0) sig_low_left = random.range(2, 4);
+      }
+      if (model.state != kValid) valid_cycles = 0;
+    }
+
+    // sig_det drops for short runs, and settings change while the link sits in signal detect
+    if (sig_low_left > 0) {
+      --sig_low_left;
+    } else if (random.chance(p_sig_drop)) {
+      sig_low_left = random.range(1, 6);
+    }
+    in.sig_det = sig_low_left == 0 && !(random.chance(0.02) && p_sig_drop > 0.01);
+    if (rst) {
+      cfg = draw_config(random, random.range(1, 20));
+      ++configs;
+    } else if (model.state == kSigDet && !in.sig_det && model.hold && random.chance(0.5)) {
+      cfg = draw_config(random, cfg.sigdet_min);
+      ++configs;
+    } else if (goal != kGoalRandom && model.state <= kFreqAcq) {
+      // stages past phase lock pass unless they are the target, and their settings are not looked
+      // at before phase lock has passed
+      const bool adapt_fails = goal == kGoalTimeout && target == kAdapt;
+      const bool det_fails = goal == kGoalTimeout && target == kDetect;
+      if (adapt_fails != (cfg.timeout_adapt < cfg.adapt_min)) {
+        cfg.adapt_min = random.range(2, 30);
+        cfg.timeout_adapt = adapt_fails ? random.range(0, cfg.adapt_min - 1) : cfg.adapt_min + random.range(0, 20);
+        ++configs;
+      }
+      if (cfg.timeout_plock < (1 << cfg.lock_win) + 3) {
+        cfg.timeout_plock = (1 << cfg.lock_win) + random.range(3, 40);
+        ++configs;
+      }
+      if (model.state == kSigDet && cfg.timeout_cal < cfg.cal_min) {
+        cfg.timeout_cal = cfg.cal_min + random.range(0, 20);
+        ++configs;
+      }
+      if (det_fails != (cfg.timeout_det < cfg.det_min)) {
+        cfg.det_min = random.range(2, 30);
+        cfg.timeout_det = det_fails ? random.range(0, cfg.det_min - 1) : cfg.det_min + random.range(0, 20);
+        ++configs;
+      }
+    }
+    in.cal_done = random.chance(p_cal);
+    in.freq_lock = random.chance(p_freq);
+
+    // err_sum per lane below the lock threshold, above the unlock threshold, on either, or anywhere
+    // the levels are rounded up, so a window on them never finds the lock and always loses it
+    const int lock_level = (cfg.lock_thr * kLanes + 15) / 16;
+    const int unlock_level = (cfg.unlock_thr * kLanes + 15) / 16;
+    int err = 0;
+    switch (err_mode) {
+      case 0: err = random.range(0, std::max(0, lock_level * 3 / 4)); break;
+      case 1: err = random.range(unlock_level + unlock_level / 4, unlock_level * 2 + 10); break;
+      case 2: {
+        err = (boundary_unlock ? unlock_level : lock_level) + boundary_offset;
+        break;
+      }
+      case 3: err = random.range(0, lock_level * 2 + 20); break;
+      default: err = random.chance(0.05) ? 65535 : random.range(0, 65535); break;
+    }
+    in.err_sum = std::min(65535, std::max(0, err));
+
+    dut->rst_n = !rst;
+    dut->sig_det = in.sig_det;
+    dut->cal_done = in.cal_done;
+    dut->freq_lock = in.freq_lock;
+    dut->err_sum = uint16_t(in.err_sum);
+    dut->cfg_sigdet_min = uint16_t(cfg.sigdet_min);
+    dut->cfg_cal_min = uint16_t(cfg.cal_min);
+    dut->cfg_adapt_min = uint16_t(cfg.adapt_min);
+    dut->cfg_det_min = uint16_t(cfg.det_min);
+    dut->cfg_timeout_cal = uint16_t(cfg.timeout_cal);
+    dut->cfg_timeout_facq = uint16_t(cfg.timeout_facq);
+    dut->cfg_timeout_plock = uint16_t(cfg.timeout_plock);
+    dut->cfg_timeout_adapt = uint16_t(cfg.timeout_adapt);
+    dut->cfg_timeout_det = uint16_t(cfg.timeout_det);
+    dut->cfg_lock_win = uint8_t(cfg.lock_win);
+    dut->cfg_lock_thr = uint16_t(cfg.lock_thr);
+    dut->cfg_unlock_thr = uint16_t(cfg.unlock_thr);
+    dut->clk = 1;
+    dut->eval();
+
+    const int before = model.state;
+    if (rst) {
+      model.reset();
+    } else {
+      const Events events = model.step(in, cfg);
+      if (events.timeout) ++timeouts[before];
+      if (events.entered) ++entries[model.state];
+      lock_losses += events.lock_loss;
+      signal_losses += events.signal_loss;
+      valid_signal_losses += events.signal_loss && before == kValid;
+      boundaries += events.boundary;
+    }
+
+    const int s = model.state;
+    auto check = [&](const char* name, long expected, long seen) {
+      if (expected != seen) report.fail(t, name, -1, expected, seen);
+    };
+    check("m_state", s, dut->m_state);
+    check("en_cal", s >= kCal, dut->en_cal);
+    check("en_cdr", s >= kFreqAcq, dut->en_cdr);
+    check("cdr_track", s >= kPhaseLock, dut->cdr_track);
+    check("en_adapt", s >= kAdapt, dut->en_adapt);
+    check("en_det", s >= kDetect, dut->en_det);
+    check("link_up", s == kValid, dut->link_up);
+    check("hold", model.hold, dut->hold);
+    check("restart", model.restart, dut->restart);
+    check("lock_loss", model.lock_loss, dut->lock_loss);
+    check("timeout_count", model.timeout_count, dut->timeout_count);
+    check("relock_count", model.relock_count, dut->relock_count);
+
+    dut->clk = 0;
+    dut->eval();
+  }
+
+  for (int s = kCal; s < kStages; ++s) report.require(entries[s] >= 3, "every stage entered three times");
+  for (int s = kCal; s <= kDetect; ++s) report.require(timeouts[s] >= 1, "a timeout in every timed stage");
+  report.require(lock_losses >= 2, "two lock losses");
+  report.require(signal_losses >= 5 && valid_signal_losses >= 1, "signal losses, one in data valid");
+  report.require(boundaries >= 1, "a window mean on a threshold");
+  report.require(resets >= 2, "two resets");
+  std::printf(
+      "PASS arx_seq lanes=%d seed=%u cycles=%d valid_entries=%d timeouts=%d/%d/%d/%d/%d lock_losses=%d "
+      "signal_losses=%d boundaries=%d configs=%d resets=%d\n",
+      kLanes, options.seed, cycles, entries[kValid], timeouts[kCal], timeouts[kFreqAcq], timeouts[kPhaseLock],
+      timeouts[kAdapt], timeouts[kDetect], lock_losses, signal_losses, boundaries, configs, resets);
+  dut->final();
+  return 0;
+}
