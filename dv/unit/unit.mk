@@ -5,6 +5,9 @@ UNIT_REDUCED := 18
 UNIT_REDUCED_BENCHES := $(if $(filter small,$(BUILD)),ffe slicer)
 UNIT_SEEDS := 1 2 3
 UNIT_CYCLES := 3000
+# the clock-loop bench draws its control phases slowly, and 3,000 cycles leave some seeds short of
+# its coverage goals at 144 lanes
+UNIT_CYCLES_CDR := 10000
 UNIT_RUNS := $(foreach b,$(UNIT_BENCHES),$(b)_$(LANES)) $(foreach b,$(UNIT_REDUCED_BENCHES),$(b)_$(UNIT_REDUCED))
 UNIT_RTL := $(filter-out +%,$(shell cat $(RTL_F)))
 UNIT_SVA := $(wildcard $(SVA_F))
@@ -29,8 +32,10 @@ test-unit: $(UNIT_DIR)/arx_model_test $(foreach r,$(UNIT_RUNS),$(UNIT_DIR)/$(r)/
 	for r in $(UNIT_RUNS); do \
 	  for s in $(UNIT_SEEDS); do \
 	    log=$(UNIT_DIR)/$${r}_seed$$s.log; \
+	    cycles=$(UNIT_CYCLES); \
+	    case $$r in cdr_*) cycles=$(UNIT_CYCLES_CDR) ;; esac; \
 	    $(UNIT_DIR)/$$r/arx_$${r%_*}_tb +verilator+rand+reset+2 +verilator+seed+$$s \
-	      --seed $$s --cycles $(UNIT_CYCLES) > $$log 2>&1 || { tail -n 20 $$log; exit 1; }; \
+	      --seed $$s --cycles $$cycles > $$log 2>&1 || { tail -n 20 $$log; exit 1; }; \
 	    tail -n 1 $$log; \
 	    grep -q '^PASS' $$log; \
 	  done; \
