@@ -100,7 +100,7 @@ Targets and tests
        allow for the two-flop reset synchronizer. It passes with the present gains, and with a larger
        frequency-detector gain it failed on one seed although the design behaved as specified.
    * - CI time
-     - ``bash .ci/run`` in a clean clone took 6 minutes 3 seconds on an 8-core machine (21 minutes of
+     - ``bash .ci/run`` in a clean clone took 7 minutes 18 seconds on an 8-core machine (29 minutes of
        processor time), within the ten-minute aim there. It was not timed on a 2-core machine, where
        the processor time suggests well over ten minutes.
 

@@ -246,8 +246,9 @@ edge t are compared with the word presented at edge t, and ``m_valid`` with ``s_
        ``link_up``, a precoder sum that wraps, two reset pulses
 
 ``make test-unit BUILD=small`` and ``make test-unit BUILD=large`` build the model test and every
-bench for the ``LANES`` of the build, and the equalizer and slicer benches also for 18 lanes, where
-the equalizer is built as a single lane group. Each bench runs on seeds 1, 2 and 3 for 3,000 cycles.
+bench for the ``LANES`` of the build. The small build also builds the equalizer and slicer benches
+for 18 lanes, where the equalizer is a single lane group. Each bench runs on seeds 1, 2 and 3 for
+3,000 cycles, and the clock-loop bench for 10,000.
 Builds and logs are kept in ``build/<build>/unit``.
 
 Top-level testbench
