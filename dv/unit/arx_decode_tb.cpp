@@ -27,14 +27,7 @@ int main(int argc, char** argv) {
   bench::Random random(options.seed);
 
   const int cycles = options.cycles;
-  std::vector<bool> rst_n(cycles + 8, true);
-  for (int t = 0; t < 4; ++t) rst_n[t] = false;
-  for (int t = 40; t < cycles - 10; ++t)
-    if (random.chance(1.0 / 300)) {
-      const int length = random.range(1, 6);
-      for (int k = 0; k < length; ++k) rst_n[t + k] = false;
-      t += length + 2;
-    }
+  const std::vector<bool> rst_n = bench::reset_pattern(random, cycles, cycles + 8);
 
   std::vector<uint8_t> dec(kLanes), rel(kLanes), bits(kLanes);
   int last_symbol = -1;

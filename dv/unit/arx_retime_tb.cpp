@@ -45,14 +45,7 @@ int main(int argc, char** argv) {
 
   const int cycles = options.cycles;
   const int span = cycles + kOutDelay + 2;
-  std::vector<bool> rst_n(span, true);
-  for (int t = 0; t < 4; ++t) rst_n[t] = false;
-  for (int t = 40; t < cycles - 10; ++t)
-    if (random.chance(1.0 / 300)) {
-      const int length = random.range(1, 6);
-      for (int k = 0; k < length; ++k) rst_n[t + k] = false;
-      t += length + 2;
-    }
+  const std::vector<bool> rst_n = bench::reset_pattern(random, cycles, span);
 
   // configuration held for long phases, since the edge at which a change applies is not specified
   // the reset gain round(133 x 144 / LANES) does not fit cfg_gain below 19 lanes

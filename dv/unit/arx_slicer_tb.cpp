@@ -146,14 +146,7 @@ int main(int argc, char** argv) {
 
   // reset schedule, drawn ahead so that every word knows its neighbours
   const int cycles = options.cycles;
-  std::vector<bool> rst_n(cycles + 1, true);
-  for (int t = 0; t < 4; ++t) rst_n[t] = false;
-  for (int t = 40; t < cycles - 10; ++t)
-    if (stimulus.chance(1.0 / 300)) {
-      const int length = stimulus.range(1, 6);
-      for (int k = 0; k < length; ++k) rst_n[t + k] = false;
-      t += length + 2;
-    }
+  const std::vector<bool> rst_n = bench::reset_pattern(stimulus, cycles, cycles + 1);
 
   Phase phase;
   stimulus.next_phase(phase);

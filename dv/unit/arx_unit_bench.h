@@ -7,6 +7,7 @@
 #include <cstring>
 #include <random>
 #include <string>
+#include <vector>
 
 #include "verilated.h"
 
@@ -82,6 +83,20 @@ class Random {
  private:
   std::mt19937 engine_;
 };
+
+// reset for the first four cycles, then pulses of one to six cycles at random in mid-traffic
+template <typename R>
+std::vector<bool> reset_pattern(R& random, int cycles, int size) {
+  std::vector<bool> rst_n(size, true);
+  for (int t = 0; t < 4; ++t) rst_n[t] = false;
+  for (int t = 40; t < cycles - 10; ++t)
+    if (random.chance(1.0 / 300)) {
+      const int length = random.range(1, 6);
+      for (int k = 0; k < length; ++k) rst_n[t + k] = false;
+      t += length + 2;
+    }
+  return rst_n;
+}
 
 struct Report {
   const char* unit;
