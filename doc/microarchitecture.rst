@@ -682,6 +682,109 @@ Only the eight valid flags are reset, to 0. The delay lines, the arithmetic stag
 in every cycle, in reset too. The data of word w depend only on inputs presented at edges f to
 f + 4, so a word that leaves with ``m_valid`` high never depends on state from before a reset.
 
+Table stage and settings versions
+---------------------------------
+
+The level targets and rho reach every consumer through one shared table stage (arx_table). It holds
+two banks, each with its own T[0..3], rho, expected values E and shifted thresholds th, formed by the
+formulas of the slicer section. Bank b of a bus sits above bank 1 - b in the bus order, so bank 0 is
+in the low half. A one-bit table version travels with every word from the equalizer on, and every
+consumer (both slicers, the timing correction and the detector) takes the bank named by the version
+of the word in hand.
+
+A commit is one cycle with ``commit`` high. It loads the shadow coefficients into the equalizer and,
+at the same edge, the presented T and rho into the bank that is not current, and both the equalizer
+and the table stage invert their version bit at that edge. The derived E and th of the new bank are
+registered one edge later, which is before the first word with the new version reaches a slicer.
+Every word that the equalizer samples after the commit edge therefore carries the new version and
+uses the new taps, targets and rho together.
+
+The old bank stays in use until every word of the old version has left the detector. The table stage
+drops ``m_ready`` at the commit edge and raises it again ``ARX_TABLE_DRAIN`` (64) cycles later. A
+commit is accepted only while ``m_ready`` is high, and the top presents it to the equalizer and the
+table stage together, so neither can take a commit that the other refuses. After reset both banks
+hold the reset targets and rho, both version bits are 0 and ``m_ready`` is high.
+
+Sequence detector
+-----------------
+
+The detector (arx_mlse) runs ``LANES``/18 sliding-block Viterbi decoders over the corrected word. It
+has four states, the previous symbol, and sixteen branches. Decoder k of word w decodes lanes 18k to
+18k + 17 from a window of 42 symbols, lanes 18k - 12 to 18k + 29. Lanes below 0 are the last lanes
+of word w - 1 and lanes from ``LANES`` up are the first lanes of word w + 1, so the detector waits
+for one word of look-ahead. Steps t = 0 to 41 of the window take the symbol of lane n = 18k - 12 + t.
+The first 12 steps acquire, steps 12 to 29 decide, and the last 12 truncate.
+
+The branch metric of step t from state i (the symbol before) to state j (this symbol) is:
+
+.. code-block:: text
+
+   D        = clamp(y[n] - E_v[i][j], -63, 63)
+   BM[i][j] = (D^2 + 8) >> 4                                  (0 .. 248, 8 bits)
+
+where y[n] is the corrected sample of lane n and E_v is the expected-value table of the bank named
+by the version of the word that holds lane n. Before step 0 every path metric is 0. At step t the
+candidates into state j are c[i] = PM[i] + BM[i][j], and:
+
+.. code-block:: text
+
+   PM'[j]     = min over i of c[i]
+   p_t[j]     = the lowest i with c[i] = PM'[j]              (survivor predecessor)
+   m_t[j]     = min(min over i /= p_t[j] of c[i] - PM'[j], 255)   (margin, 8 bits)
+
+After step 41 the best state s_41 is the lowest state with the least path metric, and the survivor
+path is traced back by s_(t-1) = p_t[s_t]. The decisions of lanes 18k to 18k + 17 are s_12 to s_29.
+The symbol of step t is decided by the add-compare-select of step t + 1, so its reliability is:
+
+.. code-block:: text
+
+   margin = m_(t+1)[s_(t+1)]
+   rel    = [margin >= r0] + [margin >= r1] + [margin >= r2]   (12 <= t <= 29)
+
+with r0, r1 and r2 the 8-bit ``cfg_rel_thr`` fields (reset 32, 80 and 144), 0 the least reliable.
+
+Path metrics are 10-bit two's complement numbers that wrap. Two candidates are compared by the sign
+of their difference, taken modulo 2^10. A branch metric is at most 248 and every state is reachable
+from every state in one step, so the spread of the four path metrics never exceeds 248 and two
+candidates differ by at most 496, below the half range of 512. The modulo compare therefore gives the
+same order as the exact sums, and the formulas above hold exactly. The detector's bound checker
+asserts both the spread and the compare bound on every step.
+
+The detector also takes the final slicer's decisions and errors. A per-word enable selects the
+source of the delivered word. With enable high the decoders' decisions and reliabilities are
+delivered. With enable low the final slicer's decisions are delivered with the same latency, and the
+reliability is taken from the final slicer error e of the lane:
+
+.. code-block:: text
+
+   rel = 3 - ([abs(e) >= s0] + [abs(e) >= s1] + [abs(e) >= s2])
+
+with s0, s1 and s2 the 8-bit ``cfg_slicer_rel_thr`` fields (reset 14, 22 and 28). The enable is the
+sequencer's detector enable and the ``det_enable`` setting, sampled with the word at the detector
+input. The decoders run in both modes, so a change of source switches between two streams that are
+already aligned and makes no gap, loss or duplicate. The disagreement count of a word is the number
+of its lanes where the decoders' decision differs from the final slicer's decision, in both modes.
+
+.. list-table:: Detector timing, word w loaded into the input register at edge g
+   :header-rows: 1
+
+   * - signal
+     - edge
+   * - ``s_data``, ``s_version``, ``s_valid`` of word w (corrected word)
+     - g
+   * - ``s_dec``, ``s_err`` of word w (final slicer)
+     - g + 2
+   * - ``m_dec``, ``m_rel``, ``m_valid`` of word w
+     - g + 24
+   * - ``m_disagree`` of word w
+     - g + 25
+
+Only the valid flags are reset. The delay lines, the metric pipeline and the output registers load in
+every cycle, in reset too.
+
+Sizes below the shipped builds take the parameters ``DECODERS``, ``BLOCK``, ``ACQ`` and ``TRUNC``.
+The shipped builds use ``LANES``/18 decoders with 18, 12 and 12.
+
 Loop latency
 ------------
 

@@ -88,4 +88,27 @@
 `define ARX_RETIME_GAIN_W 10
 `define ARX_RETIME_SHIFT_RST 5'd15
 
+// shared table stage, both banks of level targets and derived tables
+`define ARX_THRESH_W 11
+`define ARX_BANKS 2
+`define ARX_TABLE_DRAIN 64
+
+// detector formats
+`define ARX_BLOCK 18
+`define ARX_ACQ 12
+`define ARX_TRUNC 12
+`define ARX_DIFF_LIMIT 63
+`define ARX_BM_W 8
+`define ARX_PM_W 10
+`define ARX_MARGIN_W 8
+`define ARX_MLSE_LATENCY 24
+
+// detector reliability thresholds, metric margin and slicer error magnitude
+`define ARX_REL_THR0_RST 8'd32
+`define ARX_REL_THR1_RST 8'd80
+`define ARX_REL_THR2_RST 8'd144
+`define ARX_SREL_THR0_RST 8'd14
+`define ARX_SREL_THR1_RST 8'd22
+`define ARX_SREL_THR2_RST 8'd28
+
 `endif
