@@ -111,4 +111,8 @@
 `define ARX_SREL_THR1_RST 8'd22
 `define ARX_SREL_THR2_RST 8'd28
 
+// adaptation settings
+
+// calibration settings
+
 `endif
