@@ -6,7 +6,7 @@ rtl/ingress/arx_ingress.v
 rtl/ffe/arx_ffe_csa_tree.v
 rtl/ffe/arx_ffe_group.v
 rtl/ffe/arx_ffe.v
-rtl/slicer/arx_slicer_table.v
+rtl/table/arx_table.v
 rtl/slicer/arx_slicer.v
 rtl/cdr/arx_cdr_adder_tree.v
 rtl/cdr/arx_cdr_ted.v

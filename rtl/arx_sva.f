@@ -1,5 +1,6 @@
 rtl/sva/arx_ingress_sva.sv
 rtl/sva/arx_ffe_sva.sv
+rtl/sva/arx_table_sva.sv
 rtl/sva/arx_slicer_sva.sv
 rtl/sva/arx_cdr_sva.sv
 rtl/sva/arx_retime_sva.sv

@@ -41,6 +41,7 @@ struct Phase {
 struct InFlight {
   std::vector<int16_t> y;
   bool valid = false;
+  int version = 0;
 };
 
 class Stimulus {
@@ -116,6 +117,7 @@ int main(int argc, char** argv) {
   arx::Ffe model(kLanes);
   Coefs active = reset_set();
   Coefs shadow = reset_set();
+  int version = 0;
   InFlight pending;
   bool previous_in_reset = true;
 
@@ -123,7 +125,9 @@ int main(int argc, char** argv) {
   stimulus.next_phase(phase);
   int reset_left = 4;
   int words_checked = 0, valid_words = 0, lanes_checked = 0, commits = 0, resets = 0, high_rail = 0, low_rail = 0;
-  int longest_commit_run = 0, commit_run = 0, coef_extreme_words = 0;
+  int longest_commit_run = 0, commit_run = 0, coef_extreme_words = 0, version_changes = 0;
+  int version_words[2] = {0, 0};
+  int last_version = 0;
 
   std::vector<int8_t> x(kLanes);
   std::vector<int16_t> samples(kLanes), y(kLanes);
@@ -152,10 +156,14 @@ int main(int argc, char** argv) {
 
     // expected state after this edge
     const Coefs used = active;
-    if (!rst_n)
+    const int used_version = version;
+    if (!rst_n) {
       active = reset_set();
-    else if (commit)
+      version = 0;
+    } else if (commit) {
       active = shadow;
+      version ^= 1;
+    }
     if (rst_n && commit) {
       ++commits;
       longest_commit_run = std::max(longest_commit_run, ++commit_run);
@@ -167,6 +175,16 @@ int main(int argc, char** argv) {
     const bool out_valid = pending.valid && rst_n;
     if (cycle > 0) {
       if (dut->m_valid != out_valid) report.fail(cycle, "m_valid", -1, out_valid, dut->m_valid);
+    }
+
+    // the version travels with the word, and the power-up version is defined from the first reset on
+    const int out_version = pending.version;
+    if (cycle > 1 && dut->m_version != out_version)
+      report.fail(cycle, "m_version", -1, out_version, dut->m_version);
+    if (out_valid) {
+      ++version_words[out_version];
+      version_changes += out_version != last_version;
+      last_version = out_version;
     }
     // word 0 met the power-up coefficients, so data is compared from word 1 on
     if (cycle > 1) {
@@ -193,6 +211,7 @@ int main(int argc, char** argv) {
     coef_extreme_words += extreme;
     pending.y = y;
     pending.valid = valid && rst_n;
+    pending.version = used_version;
     previous_in_reset = !rst_n;
 
     dut->clk = 0;
@@ -205,11 +224,15 @@ int main(int argc, char** argv) {
   report.require(resets >= 2, "two resets in traffic");
   report.require(high_rail > 0 && low_rail > 0, "both output rails");
   report.require(coef_extreme_words > 0, "a word with every tap at an extreme");
+  report.require(version_words[0] > 0 && version_words[1] > 0, "valid words of both versions");
+  report.require(version_changes > 20, "twenty version changes between valid words");
   std::printf(
       "PASS arx_ffe lanes=%d seed=%u cycles=%d words=%d valid_words=%d lanes_checked=%d commits=%d "
-      "longest_commit_run=%d resets=%d rails=%d/%d extreme_words=%d\n",
+      "longest_commit_run=%d resets=%d rails=%d/%d extreme_words=%d version_words=%d/%d "
+      "version_changes=%d\n",
       kLanes, options.seed, options.cycles, words_checked, valid_words, lanes_checked, commits,
-      longest_commit_run, resets, high_rail, low_rail, coef_extreme_words);
+      longest_commit_run, resets, high_rail, low_rail, coef_extreme_words, version_words[0],
+      version_words[1], version_changes);
   dut->final();
   return 0;
 }

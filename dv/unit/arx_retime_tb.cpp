@@ -25,8 +25,13 @@ constexpr int kDecDelay = 2;
 constexpr int kTedDelay = 3;
 constexpr int kOutDelay = 7;
 
+// the targets of a word are read four edges after its sample edge, so a bank is reloaded no earlier
+// than five edges after the commit that retired it
+constexpr int kCommitGap = 5;
+
+using Targets = std::array<int16_t, 4>;
+
 struct Config {
-  std::array<int16_t, 4> level{};
   bool enable = true;
   int gain = 0;
   int shift = 15;
@@ -52,14 +57,10 @@ int main(int argc, char** argv) {
   const int default_gain = std::min(1023, int(arx::Settings::defaults(kLanes).retime_gain));
   std::vector<Config> config(span);
   Config current;
-  current.level = {-96, -32, 32, 96};
   current.gain = default_gain;
   int changes = 0;
   for (int t = 0; t < span; ++t) {
     if (t > 0 && random.chance(1.0 / 150)) {
-      const int mode = random.range(0, 3);
-      for (auto& v : current.level) v = int16_t(mode == 0 ? random.range(-150, 150) : random.range(-512, 511));
-      if (mode == 3) current.level = {-96, -32, 32, 96};
       current.enable = random.chance(0.85);
       const int pick = random.range(0, 3);
       current.gain = pick == 0 ? 1023 : pick == 1 ? default_gain : random.range(0, 1023);
@@ -67,6 +68,26 @@ int main(int argc, char** argv) {
       current.serial = ++changes;
     }
     config[t] = current;
+  }
+
+  // two banks of targets, a commit loads the spare bank and the words after it take the new version
+  std::vector<std::array<Targets, 2>> banks(span);
+  std::vector<int> versions(span, 0);
+  std::array<Targets, 2> bank;
+  bank[0] = bank[1] = Targets{-96, -32, 32, 96};
+  int version = 0, last_commit = -kCommitGap, commits = 0;
+  for (int t = 0; t < span; ++t) {
+    versions[t] = version;
+    if (t - last_commit >= kCommitGap && random.chance(0.15)) {
+      const int spare = version ^ 1;
+      const int mode = random.range(0, 3);
+      for (auto& v : bank[spare]) v = int16_t(mode == 0 ? random.range(-150, 150) : random.range(-512, 511));
+      if (mode == 3) bank[spare] = Targets{-96, -32, 32, 96};
+      version = spare;
+      last_commit = t;
+      ++commits;
+    }
+    banks[t] = bank;
   }
 
   // words indexed by their sample edge
@@ -87,6 +108,8 @@ int main(int argc, char** argv) {
 
   std::vector<int16_t> expected(kLanes);
   int words_checked = 0, corrected_lanes = 0, clamped_lanes = 0, disabled_words = 0, resets = 0;
+  int version_changes = 0, last_version = 0;
+  int version_words[2] = {0, 0};
 
   dut->clk = 0;
   dut->eval();
@@ -94,12 +117,14 @@ int main(int argc, char** argv) {
     if (t > 0 && !rst_n[t] && rst_n[t - 1]) ++resets;
     dut->rst_n = rst_n[t];
     dut->s_valid = valid[t];
+    dut->s_version = versions[t];
     for (int n = 0; n < kLanes; ++n) {
       bench::put(dut->s_data, n, kYW, y[t][n]);
       bench::put(dut->s_dec, n, kSymW, t >= kDecDelay ? dec[t - kDecDelay][n] : 0);
     }
     dut->s_ted = uint32_t(t >= kTedDelay ? ted[t - kTedDelay] : 0) & ((1u << kTedW) - 1);
-    for (int j = 0; j < 4; ++j) bench::put(dut->level, j, kLevelW, config[t].level[j]);
+    for (int b = 0; b < 2; ++b)
+      for (int j = 0; j < 4; ++j) bench::put(dut->level, b * 4 + j, kLevelW, banks[t][b][j]);
     dut->enable = config[t].enable;
     dut->cfg_gain = uint16_t(config[t].gain);
     dut->cfg_shift = uint8_t(config[t].shift);
@@ -112,15 +137,17 @@ int main(int argc, char** argv) {
       for (int k = w; k <= t; ++k) clean = clean && rst_n[k];
       const bool out_valid = valid[w] && clean;
       if (dut->m_valid != out_valid) report.fail(t, "m_valid", -1, out_valid, dut->m_valid);
+      if (int(dut->m_version) != versions[w]) report.fail(t, "m_version", -1, versions[w], dut->m_version);
 
       // compare words whose neighbours, settings and pipeline all stayed out of reset
       bool steady = w >= 2 && config[w - 2].serial == config[t].serial;
       for (int k = w - 2; steady && k <= t; ++k) steady = rst_n[k];
       if (steady) {
         const Config& c = config[w];
+        const Targets& level = banks[w][versions[w]];
         const int timing = arx::retime_estimate(ted[w - 1], ted[w], ted[w + 1], c.gain, c.shift);
         int16_t correction[16];
-        arx::retime_table(timing, c.level.data(), correction);
+        arx::retime_table(timing, level.data(), correction);
         if (c.enable)
           arx::retime_word(kLanes, y[w].data(), dec[w].data(), dec[w - 1][kLanes - 1], dec[w + 1][0], correction,
                            expected.data());
@@ -134,6 +161,9 @@ int main(int argc, char** argv) {
         }
         ++words_checked;
         disabled_words += !c.enable;
+        ++version_words[versions[w]];
+        version_changes += versions[w] != last_version && c.enable;
+        last_version = versions[w];
       }
     }
 
@@ -145,11 +175,13 @@ int main(int argc, char** argv) {
   report.require(corrected_lanes > 0 && clamped_lanes > 0, "corrected and clamped lanes");
   report.require(disabled_words > 0, "a word with the correction disabled");
   report.require(resets >= 2, "two resets in traffic");
+  report.require(version_words[0] > 0 && version_words[1] > 0, "checked words of both versions");
+  report.require(version_changes > 20, "twenty version changes between corrected words");
   std::printf(
       "PASS arx_retime lanes=%d seed=%u cycles=%d words=%d corrected_lanes=%d clamped_lanes=%d "
-      "disabled_words=%d changes=%d resets=%d\n",
+      "disabled_words=%d changes=%d resets=%d commits=%d version_words=%d/%d version_changes=%d\n",
       kLanes, options.seed, cycles, words_checked, corrected_lanes, clamped_lanes, disabled_words, changes,
-      resets);
+      resets, commits, version_words[0], version_words[1], version_changes);
   dut->final();
   return 0;
 }

@@ -20,6 +20,11 @@ constexpr int kLevelW = 10;
 constexpr int kRhoW = 8;
 constexpr int kErrW = 8;
 constexpr int kSymW = 2;
+constexpr int kThreshW = 11;
+
+// a commit loads the spare bank, so the bank of the last word of the old version must not be reloaded
+// before that word has taken its expected values one edge after its compares
+constexpr int kCommitGap = 2;
 
 struct Table {
   std::array<int16_t, 4> level{};
@@ -150,12 +155,17 @@ int main(int argc, char** argv) {
 
   Phase phase;
   stimulus.next_phase(phase);
-  Table presented;
-  presented.level = {-96, -32, 32, 96};
-  presented.update();
+  std::array<Table, 2> bank;
+  for (auto& b : bank) {
+    b.level = {-96, -32, 32, 96};
+    b.update();
+  }
+  int version = 0;
+  int last_commit = -kCommitGap;
 
-  // per edge history of what was presented
-  std::vector<Table> tables(cycles + 1);
+  // per edge history of the banks and of the version of every word
+  std::vector<std::array<Table, 2>> banks(cycles + 1);
+  std::vector<int> versions(cycles + 1, 0);
   std::vector<std::vector<int16_t>> words(cycles + 1, std::vector<int16_t>(kLanes));
   std::vector<bool> valids(cycles + 1, false);
 
@@ -166,29 +176,36 @@ int main(int argc, char** argv) {
 
   int words_checked = 0, valid_words = 0, table_changes = 0, resets = 0, quiet_words = 0, ties = 0;
   int err_high = 0, err_low = 0, rho_min_words = 0, rho_cap_words = 0, unsorted_words = 0;
-  int stats_checked = 0;
+  int stats_checked = 0, version_changes = 0, split_words = 0, last_version = 0;
+  int version_words[2] = {0, 0};
 
   dut->clk = 0;
   dut->eval();
 
   for (int t = 0; t < cycles; ++t) {
     if (--phase.length <= 0) stimulus.next_phase(phase);
-    if (stimulus.chance(phase.change)) {
-      stimulus.levels(phase.levels, presented);
-      presented.update();
+    versions[t] = version;
+    if (t - last_commit >= kCommitGap && stimulus.chance(phase.change)) {
+      const int spare = version ^ 1;
+      stimulus.levels(phase.levels, bank[spare]);
+      bank[spare].update();
+      version = spare;
+      last_commit = t;
       ++table_changes;
     }
-    const Table& previous_table = t > 0 ? tables[t - 1] : presented;
-    stimulus.word(phase, previous_table, words[t]);
-    tables[t] = presented;
+    banks[t] = bank;
+    stimulus.word(phase, bank[versions[t]], words[t]);
     valids[t] = stimulus.chance(phase.valid);
     if (t > 0 && !rst_n[t] && rst_n[t - 1]) ++resets;
 
     dut->rst_n = rst_n[t];
     dut->s_valid = valids[t];
+    dut->s_version = versions[t];
     for (int n = 0; n < kLanes; ++n) bench::put(dut->s_data, n, kYW, words[t][n]);
-    for (int j = 0; j < 4; ++j) bench::put(dut->level, j, kLevelW, presented.level[j]);
-    dut->rho = uint8_t(presented.rho);
+    for (int b = 0; b < 2; ++b) {
+      for (int e = 0; e < 16; ++e) bench::put(dut->expected, b * 16 + e, kLevelW, bank[b].expected[e]);
+      for (int k = 0; k < 12; ++k) bench::put(dut->threshold, b * 12 + k, kThreshW, bank[b].threshold[k]);
+    }
     dut->clk = 1;
     dut->eval();
 
@@ -213,17 +230,12 @@ int main(int argc, char** argv) {
       continue;
     }
 
-    // word sampled at the last edge, with the table presented one edge before it
+    // word sampled at the last edge, with the bank named by its own version
     const int w = t - 1;
-    const Table& table = w > 0 ? tables[w - 1] : tables[0];
+    const Table& table = banks[w][versions[w]];
     const bool out_valid = valids[w] && rst_n[w] && rst_n[t];
     if (dut->m_valid != out_valid) report.fail(t, "m_valid", -1, out_valid, dut->m_valid);
-    if (w > 0) {
-      for (int e = 0; e < 16; ++e) {
-        const int seen = bench::to_signed(bench::get(dut->m_expected, e, kLevelW), kLevelW);
-        if (seen != table.expected[e]) report.fail(t, "m_expected element", e, table.expected[e], seen);
-      }
-    }
+    if (int(dut->m_version) != versions[w]) report.fail(t, "m_version", -1, versions[w], dut->m_version);
 
     // only the first words after power-up have no defined previous decision
     if (w <= 1) seeds = {0, 1, 2, 3};
@@ -273,6 +285,10 @@ int main(int argc, char** argv) {
         const int p = n == 0 ? c.seed : c.dec[n - 1];
         for (int k = 0; k < 3; ++k) ties += words[w][n] == table.threshold[3 * p + k];
       }
+      ++version_words[versions[w]];
+      version_changes += versions[w] != last_version;
+      last_version = versions[w];
+      split_words += banks[w][0].level != banks[w][1].level || banks[w][0].rho != banks[w][1].rho;
       rho_min_words += table.rho == -128;
       rho_cap_words += table.rho == 96;
       unsorted_words += !std::is_sorted(table.level.begin(), table.level.end());
@@ -295,11 +311,16 @@ int main(int argc, char** argv) {
   report.require(ties > 0, "a sample on a threshold");
   report.require(rho_min_words > 0 && rho_cap_words > 0, "rho at -128 and at 96");
   report.require(unsorted_words > 0, "unsorted targets");
+  report.require(version_words[0] > 0 && version_words[1] > 0, "words of both versions");
+  report.require(version_changes > 20, "twenty version changes between words");
+  report.require(split_words > cycles / 4, "a quarter of the words with different banks");
   std::printf(
       "PASS arx_slicer lanes=%d seed=%u cycles=%d words=%d valid_words=%d stats=%d table_changes=%d resets=%d "
-      "quiet_words=%d err_rails=%d/%d ties=%d rho_min_words=%d rho_cap_words=%d unsorted_words=%d\n",
+      "quiet_words=%d err_rails=%d/%d ties=%d rho_min_words=%d rho_cap_words=%d unsorted_words=%d "
+      "version_words=%d/%d version_changes=%d split_words=%d\n",
       kLanes, options.seed, cycles, words_checked, valid_words, stats_checked, table_changes, resets, quiet_words,
-      err_high, err_low, ties, rho_min_words, rho_cap_words, unsorted_words);
+      err_high, err_low, ties, rho_min_words, rho_cap_words, unsorted_words, version_words[0], version_words[1],
+      version_changes, split_words);
   dut->final();
   return 0;
 }

@@ -11,7 +11,8 @@ module arx_ffe #(
     input  wire                             coef_commit,
     output wire [`ARX_TAPS*`ARX_COEF_W-1:0] coef_active,
     output wire [       LANES*`ARX_Y_W-1:0] m_data,
-    output wire                             m_valid
+    output wire                             m_valid,
+    output wire                             m_version
 );
 
   localparam integer HISTORY = `ARX_TAPS - 1;
@@ -109,6 +110,9 @@ module arx_ffe #(
   reg  [HISTORY*`ARX_SAMPLE_W-1:0] history_reg;
   reg                              valid_stage_reg;
   reg                              valid_reg;
+  reg                              version_reg;
+  reg                              version_stage_reg;
+  reg                              version_out_reg;
 
   wire [          DIGIT_SET_W-1:0] digit_shadow;
   wire [  (`ARX_TAPS+1)*ACC_W-1:0] negate_rows;
@@ -171,18 +175,27 @@ module arx_ffe #(
     history_reg <= s_data[LANES*`ARX_SAMPLE_W-1-:HISTORY*`ARX_SAMPLE_W];
   end
 
-  // valid flag
+  // valid flag and table version
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_stage_reg <= 1'b0;
       valid_reg <= 1'b0;
+      version_reg <= 1'b0;
     end else begin
       valid_stage_reg <= s_valid;
       valid_reg <= valid_stage_reg;
+      version_reg <= version_reg ^ coef_commit;
     end
   end
 
-  assign m_valid = valid_reg;
+  // the version of a word travels with it like its data
+  always @(posedge clk) begin
+    version_stage_reg <= version_reg;
+    version_out_reg   <= version_stage_reg;
+  end
+
+  assign m_valid   = valid_reg;
+  assign m_version = version_out_reg;
 
   // largest lane group of at most 9 lanes that divides the word
   //

@@ -3,18 +3,20 @@
 module arx_retime #(
     parameter integer LANES = 144
 ) (
-    input  wire                                clk,
-    input  wire                                rst_n,
-    input  wire [          LANES*`ARX_Y_W-1:0] s_data,
-    input  wire                                s_valid,
-    input  wire [        LANES*`ARX_SYM_W-1:0] s_dec,
-    input  wire [              `ARX_TED_W-1:0] s_ted,
-    input  wire [`ARX_LEVELS*`ARX_LEVEL_W-1:0] level,
-    input  wire                                enable,
-    input  wire [      `ARX_RETIME_GAIN_W-1:0] cfg_gain,
-    input  wire [            `ARX_SHIFT_W-1:0] cfg_shift,
-    output wire [          LANES*`ARX_Y_W-1:0] m_data,
-    output wire                                m_valid
+    input  wire                                           clk,
+    input  wire                                           rst_n,
+    input  wire [                     LANES*`ARX_Y_W-1:0] s_data,
+    input  wire                                           s_valid,
+    input  wire                                           s_version,
+    input  wire [                   LANES*`ARX_SYM_W-1:0] s_dec,
+    input  wire [                         `ARX_TED_W-1:0] s_ted,
+    input  wire [`ARX_BANKS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] level,
+    input  wire                                           enable,
+    input  wire [                 `ARX_RETIME_GAIN_W-1:0] cfg_gain,
+    input  wire [                       `ARX_SHIFT_W-1:0] cfg_shift,
+    output wire [                     LANES*`ARX_Y_W-1:0] m_data,
+    output wire                                           m_valid,
+    output wire                                           m_version
 );
 
   localparam integer Y_W = `ARX_Y_W;
@@ -22,6 +24,7 @@ module arx_retime #(
   localparam integer TED_W = `ARX_TED_W;
   localparam integer LEVELS = `ARX_LEVELS;
   localparam integer LEVEL_W = `ARX_LEVEL_W;
+  localparam integer SET_W = LEVELS * LEVEL_W;
   localparam integer GAIN_W = `ARX_RETIME_GAIN_W;
   localparam integer SHIFT_W = `ARX_SHIFT_W;
   localparam integer PAIR_W = TED_W + 1;
@@ -43,6 +46,7 @@ module arx_retime #(
   localparam integer DEC_DEPTH = 5;
   localparam integer VALID_DEPTH = 8;
   localparam integer ENABLE_DEPTH = 3;
+  localparam integer SETTING_AGE = 4;
   localparam integer LAST = LANES - 1;
 
   // delay lines
@@ -50,6 +54,7 @@ module arx_retime #(
   reg [DEC_DEPTH*DEC_WORD_W-1:0] dec_delay_reg;
   reg [SYM_W-1:0] dec_last_reg;
   reg [VALID_DEPTH-1:0] valid_reg;
+  reg [VALID_DEPTH-1:0] version_reg;
 
   // word timing sum and estimate
   reg [TED_W-1:0] ted_reg;
@@ -60,7 +65,7 @@ module arx_retime #(
 
   // settings of the word
   reg [SHIFT_W-1:0] shift_reg;
-  reg [LEVELS*LEVEL_W-1:0] level_reg;
+  reg [SET_W-1:0] level_reg;
   reg [ENABLE_DEPTH-1:0] enable_reg;
   reg [SLOPES*SLOPE_W-1:0] slope_reg;
 
@@ -81,8 +86,12 @@ module arx_retime #(
   wire [TABLE_W-1:0] correction_next;
   wire [WORD_W-1:0] y_word;
   wire [DEC_WORD_W-1:0] dec_word;
+  wire [SET_W-1:0] level_word;
   wire [SYM_W-1:0] dec_first_following;
   wire [WORD_W-1:0] data_next;
+
+  // targets of the bank named by the word's own version
+  assign level_word = version_reg[SETTING_AGE-1] ? level[SET_W+:SET_W] : level[0+:SET_W];
 
   // neighbour timing sums
   assign pair_next = $signed(s_ted) + $signed(ted_reg);
@@ -97,7 +106,7 @@ module arx_retime #(
     pair_product_reg <= pair_product_next;
     ted_product_reg  <= ted_product_next;
     shift_reg        <= cfg_shift;
-    level_reg        <= level;
+    level_reg        <= level_word;
     enable_reg       <= {enable_reg[ENABLE_DEPTH-2:0], enable};
   end
 
@@ -207,6 +216,7 @@ module arx_retime #(
     y_delay_reg   <= {y_delay_reg[(Y_DEPTH-1)*WORD_W-1:0], s_data};
     dec_delay_reg <= {dec_delay_reg[(DEC_DEPTH-1)*DEC_WORD_W-1:0], s_dec};
     dec_last_reg  <= dec_word[LAST*SYM_W+:SYM_W];
+    version_reg   <= {version_reg[VALID_DEPTH-2:0], s_version};
     data_reg      <= data_next;
   end
 
@@ -218,7 +228,8 @@ module arx_retime #(
     end
   end
 
-  assign m_data  = data_reg;
-  assign m_valid = valid_reg[VALID_DEPTH-1];
+  assign m_data    = data_reg;
+  assign m_valid   = valid_reg[VALID_DEPTH-1];
+  assign m_version = version_reg[VALID_DEPTH-1];
 
 endmodule

@@ -13,8 +13,10 @@ module arx_ffe_sva #(
     input wire                                coef_commit,
     input wire [   `ARX_TAPS*`ARX_COEF_W-1:0] coef_active,
     input wire                                m_valid,
+    input wire                                m_version,
     input wire [`ARX_TAPS*DIGITS*DIGIT_W-1:0] digits,
-    input wire [                   ACC_W-1:0] correction
+    input wire [                   ACC_W-1:0] correction,
+    input wire                                version_reg
 );
 
   // checks start at the first reset, because the state before it is arbitrary
@@ -91,10 +93,12 @@ module arx_ffe_sva #(
   // the valid input can come from registers of the same clock, so it is compared through
   // registered history to avoid sampling it on the wrong side of the edge
   logic [1:0] valid_history_reg;
+  logic [1:0] version_history_reg;
   logic [1:0] rst_history_reg;
 
   always_ff @(posedge clk) begin
     valid_history_reg <= {valid_history_reg[0], s_valid};
+    version_history_reg <= {version_history_reg[0], version_reg};
     rst_history_reg <= {rst_history_reg[0], rst_n};
   end
 
@@ -104,6 +108,21 @@ module arx_ffe_sva #(
 
   a_valid_reset :
   assert property (@(posedge clk) !rst_n |=> !m_valid);
+
+  // the version flips at exactly the edges that load a new active set
+  a_version_commit :
+  assert property (@(posedge clk) rst_n |=> version_reg == ($past(
+      version_reg
+  ) ^ $past(
+      coef_commit
+  )));
+
+  a_version_reset :
+  assert property (@(posedge clk) !rst_n |=> !version_reg);
+
+  a_version_latency :
+  assert property (@(posedge clk) disable iff (!reset_seen_reg)
+      !(rst_n && (&rst_history_reg)) || m_version == version_history_reg[1]);
 
 `else
 
@@ -155,6 +174,18 @@ module arx_ffe_sva #(
   f_valid_reset :
   assert property (@(posedge clk) !past_one || $past(rst_n) || !m_valid);
 
+  f_version_commit :
+  assert property (@(posedge clk) !past_one || !$past(
+      rst_n
+  ) || version_reg == ($past(
+      version_reg
+  ) ^ $past(
+      coef_commit
+  )));
+
+  f_version_latency :
+  assert property (@(posedge clk) !past_two || m_version == $past(version_reg, 2));
+
 `endif
 
 endmodule
@@ -169,6 +200,8 @@ bind arx_ffe arx_ffe_sva #(
     .coef_commit(coef_commit),
     .coef_active(coef_active),
     .m_valid    (m_valid),
+    .m_version  (m_version),
     .digits     (digit_reg),
-    .correction (correction_reg)
+    .correction (correction_reg),
+    .version_reg(version_reg)
 );

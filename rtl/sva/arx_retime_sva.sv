@@ -5,20 +5,22 @@ module arx_retime_sva #(
     parameter int ESTIMATE_W = 16,
     parameter int CORR_W = 8
 ) (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic [                LANES*`ARX_Y_W-1:0] s_data,
-    input logic                                      s_valid,
-    input logic [              LANES*`ARX_SYM_W-1:0] s_dec,
-    input logic [                    `ARX_TED_W-1:0] s_ted,
-    input logic [      `ARX_LEVELS*`ARX_LEVEL_W-1:0] level,
-    input logic                                      enable,
-    input logic [            `ARX_RETIME_GAIN_W-1:0] cfg_gain,
-    input logic [                  `ARX_SHIFT_W-1:0] cfg_shift,
-    input logic [                LANES*`ARX_Y_W-1:0] m_data,
-    input logic                                      m_valid,
-    input logic [                    ESTIMATE_W-1:0] estimate_reg,
-    input logic [`ARX_LEVELS*`ARX_LEVELS*CORR_W-1:0] correction_reg
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic [                     LANES*`ARX_Y_W-1:0] s_data,
+    input logic                                           s_valid,
+    input logic                                           s_version,
+    input logic [                   LANES*`ARX_SYM_W-1:0] s_dec,
+    input logic [                         `ARX_TED_W-1:0] s_ted,
+    input logic [`ARX_BANKS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] level,
+    input logic                                           enable,
+    input logic [                 `ARX_RETIME_GAIN_W-1:0] cfg_gain,
+    input logic [                       `ARX_SHIFT_W-1:0] cfg_shift,
+    input logic [                     LANES*`ARX_Y_W-1:0] m_data,
+    input logic                                           m_valid,
+    input logic                                           m_version,
+    input logic [                         ESTIMATE_W-1:0] estimate_reg,
+    input logic [     `ARX_LEVELS*`ARX_LEVELS*CORR_W-1:0] correction_reg
 );
 
   // checks start at the first reset, because the state before it is arbitrary
@@ -37,6 +39,8 @@ module arx_retime_sva #(
   localparam int TED_W = `ARX_TED_W;
   localparam int LEVELS = `ARX_LEVELS;
   localparam int LEVEL_W = `ARX_LEVEL_W;
+  localparam int SET_W = LEVELS * LEVEL_W;
+  localparam int BANKS = `ARX_BANKS;
   localparam int TABLE_W = LEVELS * LEVELS * CORR_W;
   localparam int WORD_W = LANES * Y_W;
   localparam int DEC_WORD_W = LANES * SYM_W;
@@ -57,19 +61,21 @@ module arx_retime_sva #(
   // history, element k holds the value sampled k + 1 edges ago
   logic [LATENCY-1:0] rst_history_reg;
   logic [LATENCY-1:0] valid_history_reg;
+  logic [LATENCY-1:0] version_history_reg;
   logic [SETTING_AGE-1:0] enable_history_reg;
   logic [WORD_W-1:0] data_history_reg[LATENCY];
   logic [DEC_WORD_W-1:0] dec_history_reg[LATENCY-1];
   logic [TED_W-1:0] ted_history_reg[SETTING_AGE];
   logic [`ARX_RETIME_GAIN_W-1:0] gain_history_reg[2];
   logic [`ARX_SHIFT_W-1:0] shift_history_reg[2];
-  logic [LEVELS*LEVEL_W-1:0] level_history_reg[3];
+  logic [BANKS*SET_W-1:0] level_history_reg[3];
   logic [ESTIMATE_W-1:0] estimate_past_reg;
   logic [TABLE_W-1:0] correction_past_reg;
 
   always_ff @(posedge clk) begin
     rst_history_reg <= {rst_history_reg[LATENCY-2:0], rst_n};
     valid_history_reg <= {valid_history_reg[LATENCY-2:0], s_valid};
+    version_history_reg <= {version_history_reg[LATENCY-2:0], s_version};
     enable_history_reg <= {enable_history_reg[SETTING_AGE-2:0], enable};
     data_history_reg <= {s_data, data_history_reg[0:LATENCY-2]};
     dec_history_reg <= {s_dec, dec_history_reg[0:LATENCY-3]};
@@ -92,6 +98,10 @@ module arx_retime_sva #(
   logic estimate_ok;
   logic table_ok;
   logic data_ok;
+  logic [SET_W-1:0] level_word;
+
+  // word w takes the targets of the bank named by its own version
+  assign level_word = level_history_reg[2][version_history_reg[LATENCY-2]*SET_W+:SET_W];
 
   always_comb begin
     longint sum;
@@ -114,7 +124,7 @@ module arx_retime_sva #(
     for (int i = 0; i < LEVELS; i++) begin
       for (int j = 0; j < LEVELS; j++) begin
         scaled = longint'($signed(estimate_past_reg)) *
-            (longint'(target(level_history_reg[2], j)) - longint'(target(level_history_reg[2], i)));
+            (longint'(target(level_word, j)) - longint'(target(level_word, i)));
         correction = int'($signed(correction_reg[(i*LEVELS+j)*CORR_W+:CORR_W]));
         if (longint'(correction) != clamp(scaled >>> 8, CORR_W)) table_ok = 1'b0;
       end
@@ -156,6 +166,8 @@ module arx_retime_sva #(
   assert property (@(posedge clk) !formal_age_reg[0] || rst_history_reg[0] || !m_valid);
   f_bypass :
   assert property (@(posedge clk) !settled || !armed || bypass_ok);
+  f_version_latency :
+  assert property (@(posedge clk) !settled || !armed || m_version == version_history_reg[LATENCY-1]);
   f_estimate :
   assert property (@(posedge clk) !settled || !armed || estimate_ok);
   f_table :
@@ -175,6 +187,9 @@ module arx_retime_sva #(
   ) |-> m_data == $past(
       s_data, LATENCY
   ));
+
+  a_version_latency :
+  assert property (@(posedge clk) disable iff (!armed) m_version == version_history_reg[LATENCY-1]);
 
   a_estimate :
   assert property (@(posedge clk) disable iff (!armed) estimate_ok);
@@ -197,6 +212,7 @@ bind arx_retime arx_retime_sva #(
     .rst_n         (rst_n),
     .s_data        (s_data),
     .s_valid       (s_valid),
+    .s_version     (s_version),
     .s_dec         (s_dec),
     .s_ted         (s_ted),
     .level         (level),
@@ -205,6 +221,7 @@ bind arx_retime arx_retime_sva #(
     .cfg_shift     (cfg_shift),
     .m_data        (m_data),
     .m_valid       (m_valid),
+    .m_version     (m_version),
     .estimate_reg  (estimate_reg),
     .correction_reg(correction_reg)
 );

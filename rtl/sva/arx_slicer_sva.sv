@@ -3,20 +3,20 @@
 module arx_slicer_sva #(
     parameter int LANES = 144
 ) (
-    input logic                                                    clk,
-    input logic                                                    rst_n,
-    input logic                                                    s_valid,
-    input logic [                    `ARX_LEVELS*`ARX_LEVEL_W-1:0] level,
-    input logic [                                  `ARX_RHO_W-1:0] rho,
-    input logic [        `ARX_LEVELS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] m_expected,
-    input logic [                            LANES*`ARX_SYM_W-1:0] m_dec,
-    input logic [                            LANES*`ARX_ERR_W-1:0] m_err,
-    input logic                                                    m_valid,
-    input logic [                                `ARX_COUNT_W-1:0] m_trans,
-    input logic [                               `ARX_ERRSUM_W-1:0] m_err_sum,
-    input logic [                LANES*`ARX_LEVELS*`ARX_SYM_W-1:0] map_reg,
-    input logic [                              LANES*`ARX_Y_W-1:0] y_reg,
-    input logic [`ARX_LEVELS*(`ARX_LEVELS-1)*(`ARX_LEVEL_W+1)-1:0] table_threshold
+    input logic                                                            clk,
+    input logic                                                            rst_n,
+    input logic                                                            s_valid,
+    input logic                                                            s_version,
+    input logic [     `ARX_BANKS*`ARX_LEVELS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] expected,
+    input logic [`ARX_BANKS*`ARX_LEVELS*(`ARX_LEVELS-1)*`ARX_THRESH_W-1:0] threshold,
+    input logic [                                    LANES*`ARX_SYM_W-1:0] m_dec,
+    input logic [                                    LANES*`ARX_ERR_W-1:0] m_err,
+    input logic                                                            m_valid,
+    input logic                                                            m_version,
+    input logic [                                        `ARX_COUNT_W-1:0] m_trans,
+    input logic [                                       `ARX_ERRSUM_W-1:0] m_err_sum,
+    input logic [                        LANES*`ARX_LEVELS*`ARX_SYM_W-1:0] map_reg,
+    input logic [                                      LANES*`ARX_Y_W-1:0] y_reg
 );
 
   // checks start at the first reset, because the state before it is arbitrary
@@ -33,7 +33,7 @@ module arx_slicer_sva #(
   localparam int LEVELS = `ARX_LEVELS;
   localparam int BOUNDS = `ARX_LEVELS - 1;
   localparam int LEVEL_W = `ARX_LEVEL_W;
-  localparam int THRESH_W = `ARX_LEVEL_W + 1;
+  localparam int THRESH_W = `ARX_THRESH_W;
   localparam int Y_W = `ARX_Y_W;
   localparam int SYM_W = `ARX_SYM_W;
   localparam int ERR_W = `ARX_ERR_W;
@@ -46,57 +46,25 @@ module arx_slicer_sva #(
     clamp = value < low ? low : (value > high ? high : value);
   endfunction
 
-  function automatic int target(input logic [LEVELS*LEVEL_W-1:0] levels, input int j);
-    target = int'($signed(levels[j*LEVEL_W+:LEVEL_W]));
-  endfunction
-
-  function automatic int shift_of(input logic [LEVELS*LEVEL_W-1:0] levels,
-                                  input logic [`ARX_RHO_W-1:0] gain, input int i);
-    shift_of = (int'($signed(gain)) * target(levels, i) + 64) >>> 7;
-  endfunction
-
-  function automatic logic [TABLE_W-1:0] expected_table(input logic [LEVELS*LEVEL_W-1:0] levels,
-                                                        input logic [`ARX_RHO_W-1:0] gain);
-    for (int i = 0; i < LEVELS; i++) begin
-      for (int j = 0; j < LEVELS; j++) begin
-        expected_table[(i*LEVELS+j)*LEVEL_W+:LEVEL_W] =
-            LEVEL_W'(clamp(target(levels, j) + shift_of(levels, gain, i), -512, 511));
-      end
-    end
-  endfunction
-
-  function automatic logic [THRESH_TABLE_W-1:0] threshold_table(
-      input logic [LEVELS*LEVEL_W-1:0] levels, input logic [`ARX_RHO_W-1:0] gain);
-    for (int i = 0; i < LEVELS; i++) begin
-      for (int k = 0; k < BOUNDS; k++) begin
-        threshold_table[(i*BOUNDS+k)*THRESH_W+:THRESH_W] = THRESH_W
-            '(((target(levels, k) + target(levels, k + 1)) >>> 1) + shift_of(levels, gain, i));
-      end
-    end
-  endfunction
-
   // history
   logic [               2:0] rst_history_reg;
-  logic [LEVELS*LEVEL_W-1:0] level_history_reg [3];
-  logic [    `ARX_RHO_W-1:0] rho_history_reg   [3];
+  logic [               1:0] version_history_reg;
   logic [   LANES*MAP_W-1:0] map_past_reg;
   logic [     LANES*Y_W-1:0] y_past_reg;
-  logic [THRESH_TABLE_W-1:0] threshold_past_reg[2];
+  logic [       TABLE_W-1:0] expected_past_reg;
+  logic [THRESH_TABLE_W-1:0] threshold_past_reg  [2];
   logic [   LANES*SYM_W-1:0] dec_past_reg;
   logic [   LANES*ERR_W-1:0] err_past_reg;
   logic [         SYM_W-1:0] seed_past_reg;
 
+  // each word is checked against the bank named by its own version
   always_ff @(posedge clk) begin
     rst_history_reg <= {rst_history_reg[1:0], rst_n};
-    level_history_reg[0] <= level;
-    level_history_reg[1] <= level_history_reg[0];
-    level_history_reg[2] <= level_history_reg[1];
-    rho_history_reg[0] <= rho;
-    rho_history_reg[1] <= rho_history_reg[0];
-    rho_history_reg[2] <= rho_history_reg[1];
+    version_history_reg <= {version_history_reg[0], s_version};
     map_past_reg <= map_reg;
     y_past_reg <= y_reg;
-    threshold_past_reg[0] <= table_threshold;
+    expected_past_reg <= expected[version_history_reg[0]*TABLE_W+:TABLE_W];
+    threshold_past_reg[0] <= threshold[s_version*THRESH_TABLE_W+:THRESH_TABLE_W];
     threshold_past_reg[1] <= threshold_past_reg[0];
     dec_past_reg <= m_dec;
     err_past_reg <= m_err;
@@ -113,8 +81,6 @@ module arx_slicer_sva #(
   logic chain_ok;
   logic interval_ok;
   logic error_ok;
-  logic expected_ok;
-  logic threshold_ok;
   logic trans_ok;
   logic err_sum_ok;
 
@@ -150,15 +116,13 @@ module arx_slicer_sva #(
         if (decision < BOUNDS && y > bound[decision]) interval_ok = 1'b0;
       end
 
-      reference = clamp(y - int'($signed(m_expected[(previous*LEVELS+decision)*LEVEL_W+:LEVEL_W])),
-                        -128, 127);
+      reference =
+          clamp(y - int'($signed(expected_past_reg[(previous*LEVELS+decision)*LEVEL_W+:LEVEL_W])),
+                -128, 127);
       if (err != reference) error_ok = 1'b0;
 
       previous = decision;
     end
-
-    expected_ok = m_expected == expected_table(level_history_reg[2], rho_history_reg[2]);
-    threshold_ok = table_threshold == threshold_table(level_history_reg[0], rho_history_reg[0]);
 
     transitions = 0;
     total = 0;
@@ -175,7 +139,11 @@ module arx_slicer_sva #(
   end
 
   a_valid_latency :
-  assert property (@(posedge clk) reset_seen_reg && rst_n && $past(rst_n) |=> m_valid == $past(s_valid, 2));
+  assert property (@(posedge clk) reset_seen_reg && rst_n && $past(
+      rst_n
+  ) |=> m_valid == $past(
+      s_valid, 2
+  ));
 
   a_valid_reset :
   assert property (@(posedge clk) !rst_n |=> !m_valid ##1 !m_valid);
@@ -192,11 +160,9 @@ module arx_slicer_sva #(
   a_error :
   assert property (@(posedge clk) disable iff (!armed) error_ok);
 
-  a_expected :
-  assert property (@(posedge clk) disable iff (!armed) expected_ok);
+  a_version_latency :
+  assert property (@(posedge clk) disable iff (!armed) m_version == version_history_reg[1]);
 
-  a_threshold :
-  assert property (@(posedge clk) disable iff (!armed) threshold_ok);
 
   a_trans :
   assert property (@(posedge clk) disable iff (!armed) trans_ok);
@@ -220,8 +186,8 @@ module arx_slicer_sva #(
   assert property (@(posedge clk) !armed || seed_ok);
   f_chain :
   assert property (@(posedge clk) !armed || chain_ok);
-  f_expected :
-  assert property (@(posedge clk) !armed || expected_ok);
+  f_version_latency :
+  assert property (@(posedge clk) !armed || m_version == version_history_reg[1]);
   f_trans :
   assert property (@(posedge clk) !armed || trans_ok);
   f_err_sum :
@@ -233,18 +199,18 @@ endmodule
 bind arx_slicer arx_slicer_sva #(
     .LANES(LANES)
 ) u_arx_slicer_sva (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .s_valid        (s_valid),
-    .level          (level),
-    .rho            (rho),
-    .m_expected     (m_expected),
-    .m_dec          (m_dec),
-    .m_err          (m_err),
-    .m_valid        (m_valid),
-    .m_trans        (m_trans),
-    .m_err_sum      (m_err_sum),
-    .map_reg        (map_reg),
-    .y_reg          (y_reg),
-    .table_threshold(table_threshold)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .s_valid  (s_valid),
+    .s_version(s_version),
+    .expected (expected),
+    .threshold(threshold),
+    .m_dec    (m_dec),
+    .m_err    (m_err),
+    .m_valid  (m_valid),
+    .m_version(m_version),
+    .m_trans  (m_trans),
+    .m_err_sum(m_err_sum),
+    .map_reg  (map_reg),
+    .y_reg    (y_reg)
 );

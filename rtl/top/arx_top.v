@@ -176,9 +176,36 @@ module arx_top #(
       .m_sat_count(ingress_sat_count)
   );
 
+  // shared table stage
+  //
+  // A commit reaches the equalizer and the table stage only while the table is ready, so that
+  // neither takes a commit the other refuses.
+  wire table_commit;
+  wire table_version;
+  wire table_ready;
+  wire [`ARX_BANKS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] table_level;
+  wire [`ARX_BANKS*`ARX_LEVELS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] table_expected;
+  wire [`ARX_BANKS*`ARX_LEVELS*(`ARX_LEVELS-1)*`ARX_THRESH_W-1:0] table_threshold;
+
+  assign table_commit = coef_commit & table_ready;
+
+  arx_table u_table (
+      .clk        (rx_clk),
+      .rst_n      (rx_rst_sync_n),
+      .level      (level),
+      .rho        (rho),
+      .commit     (table_commit),
+      .m_version  (table_version),
+      .m_ready    (table_ready),
+      .m_level    (table_level),
+      .m_expected (table_expected),
+      .m_threshold(table_threshold)
+  );
+
   // equalizer
   wire [Y_BITS-1:0] ffe_y;
   wire ffe_valid;
+  wire ffe_version;
   wire [`ARX_TAPS*`ARX_COEF_W-1:0] coef_active;
 
   arx_ffe #(
@@ -189,34 +216,36 @@ module arx_top #(
       .s_data     (ingress_data),
       .s_valid    (ingress_valid),
       .coef_shadow(coef_shadow),
-      .coef_commit(coef_commit),
+      .coef_commit(table_commit),
       .coef_active(coef_active),
       .m_data     (ffe_y),
-      .m_valid    (ffe_valid)
+      .m_valid    (ffe_valid),
+      .m_version  (ffe_version)
   );
 
   // slicer
-  wire [`ARX_LEVELS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] slicer_expected;
   wire [SYM_BITS-1:0] slicer_dec;
   wire [ERR_BITS-1:0] slicer_err;
   wire slicer_valid;
+  wire slicer_version;
   wire [`ARX_COUNT_W-1:0] slicer_trans;
 
   arx_slicer #(
       .LANES(LANES)
   ) u_slicer (
-      .clk       (rx_clk),
-      .rst_n     (rx_rst_sync_n),
-      .s_data    (ffe_y),
-      .s_valid   (ffe_valid),
-      .level     (level),
-      .rho       (rho),
-      .m_expected(slicer_expected),
-      .m_dec     (slicer_dec),
-      .m_err     (slicer_err),
-      .m_valid   (slicer_valid),
-      .m_trans   (slicer_trans),
-      .m_err_sum (slicer_err_sum)
+      .clk      (rx_clk),
+      .rst_n    (rx_rst_sync_n),
+      .s_data   (ffe_y),
+      .s_valid  (ffe_valid),
+      .s_version(ffe_version),
+      .expected (table_expected),
+      .threshold(table_threshold),
+      .m_dec    (slicer_dec),
+      .m_err    (slicer_err),
+      .m_valid  (slicer_valid),
+      .m_version(slicer_version),
+      .m_trans  (slicer_trans),
+      .m_err_sum(slicer_err_sum)
   );
 
   // clock recovery
@@ -254,10 +283,11 @@ module arx_top #(
   // timing correction and final decisions
   wire [Y_BITS-1:0] retime_y;
   wire retime_valid;
-  wire [`ARX_LEVELS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] final_expected;
+  wire retime_version;
   wire [SYM_BITS-1:0] final_dec;
   wire [ERR_BITS-1:0] final_err;
   wire final_valid;
+  wire final_version;
   wire [`ARX_COUNT_W-1:0] final_trans;
   wire [`ARX_ERRSUM_W-1:0] final_err_sum;
 
@@ -268,31 +298,34 @@ module arx_top #(
       .rst_n    (rx_rst_sync_n),
       .s_data   (ffe_y),
       .s_valid  (ffe_valid),
+      .s_version(ffe_version),
       .s_dec    (slicer_dec),
       .s_ted    (cdr_ted),
-      .level    (level),
+      .level    (table_level),
       .enable   (cfg_retime_enable),
       .cfg_gain (cfg_retime_gain),
       .cfg_shift(cfg_retime_shift),
       .m_data   (retime_y),
-      .m_valid  (retime_valid)
+      .m_valid  (retime_valid),
+      .m_version(retime_version)
   );
 
   arx_slicer #(
       .LANES(LANES)
   ) u_slicer_final (
-      .clk       (rx_clk),
-      .rst_n     (rx_rst_sync_n),
-      .s_data    (retime_y),
-      .s_valid   (retime_valid),
-      .level     (level),
-      .rho       (rho),
-      .m_expected(final_expected),
-      .m_dec     (final_dec),
-      .m_err     (final_err),
-      .m_valid   (final_valid),
-      .m_trans   (final_trans),
-      .m_err_sum (final_err_sum)
+      .clk      (rx_clk),
+      .rst_n    (rx_rst_sync_n),
+      .s_data   (retime_y),
+      .s_valid  (retime_valid),
+      .s_version(retime_version),
+      .expected (table_expected),
+      .threshold(table_threshold),
+      .m_dec    (final_dec),
+      .m_err    (final_err),
+      .m_valid  (final_valid),
+      .m_version(final_version),
+      .m_trans  (final_trans),
+      .m_err_sum(final_err_sum)
   );
 
   // decoder
@@ -341,13 +374,14 @@ module arx_top #(
                        ingress_sat,
                        ingress_sat_count,
                        coef_active,
-                       slicer_expected,
+                       table_version,
+                       slicer_version,
                        cdr_slice_ted,
                        cdr_ted,
                        cdr_freq,
                        slicer_valid,
-                       final_expected,
                        final_err,
+                       final_version,
                        final_trans,
                        final_err_sum,
                        seq_state};

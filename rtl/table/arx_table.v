@@ -1,0 +1,154 @@
+`include "arx_defs.vh"
+
+module arx_table (
+    input  wire                                                            clk,
+    input  wire                                                            rst_n,
+    input  wire [                            `ARX_LEVELS*`ARX_LEVEL_W-1:0] level,
+    input  wire [                                          `ARX_RHO_W-1:0] rho,
+    input  wire                                                            commit,
+    output wire                                                            m_version,
+    output wire                                                            m_ready,
+    output wire [                 `ARX_BANKS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] m_level,
+    output wire [     `ARX_BANKS*`ARX_LEVELS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] m_expected,
+    output wire [`ARX_BANKS*`ARX_LEVELS*(`ARX_LEVELS-1)*`ARX_THRESH_W-1:0] m_threshold
+);
+
+  function automatic integer log2_ceil;
+    input integer value;
+    integer remaining;
+    begin
+      log2_ceil = 0;
+      remaining = value - 1;
+      while (remaining > 0) begin
+        log2_ceil = log2_ceil + 1;
+        remaining = remaining >>> 1;
+      end
+    end
+  endfunction
+
+  localparam integer BANKS = `ARX_BANKS;
+  localparam integer LEVELS = `ARX_LEVELS;
+  localparam integer BOUNDS = `ARX_LEVELS - 1;
+  localparam integer LEVEL_W = `ARX_LEVEL_W;
+  localparam integer RHO_W = `ARX_RHO_W;
+  localparam integer SHIFT_W = `ARX_LEVEL_W + 1;
+  localparam integer THRESH_W = `ARX_THRESH_W;
+  localparam integer PRODUCT_W = `ARX_LEVEL_W + `ARX_RHO_W;
+  localparam integer RHO_FRAC = `ARX_RHO_FRAC;
+  localparam integer SET_W = LEVELS * LEVEL_W;
+  localparam integer TABLE_W = LEVELS * LEVELS * LEVEL_W;
+  localparam integer THRESH_TABLE_W = LEVELS * BOUNDS * THRESH_W;
+  localparam integer DRAIN = `ARX_TABLE_DRAIN;
+  localparam integer DRAIN_W = log2_ceil(DRAIN);
+  localparam signed [PRODUCT_W-1:0] ROUND = 1 << (RHO_FRAC - 1);
+  localparam [SET_W-1:0] LEVEL_RESET = {
+    `ARX_LEVEL3_RST, `ARX_LEVEL2_RST, `ARX_LEVEL1_RST, `ARX_LEVEL0_RST
+  };
+  localparam integer DRAIN_LAST = DRAIN - 1;
+
+  reg  [BANKS*SET_W-1:0] level_reg;
+  reg  [BANKS*RHO_W-1:0] rho_reg;
+  reg                    version_reg;
+  reg                    ready_reg;
+  reg  [    DRAIN_W-1:0] drain_reg;
+  wire                   accept;
+  wire                   spare;
+
+  // bank load and drain
+  assign accept = commit & ready_reg;
+  assign spare  = ~version_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      level_reg   <= {BANKS{LEVEL_RESET}};
+      rho_reg     <= {BANKS{`ARX_RHO_RST}};
+      version_reg <= 1'b0;
+      ready_reg   <= 1'b1;
+      drain_reg   <= {DRAIN_W{1'b0}};
+    end else if (accept) begin
+      level_reg[spare*SET_W+:SET_W] <= level;
+      rho_reg[spare*RHO_W+:RHO_W]   <= rho;
+      version_reg                   <= spare;
+      ready_reg                     <= 1'b0;
+      drain_reg                     <= DRAIN_LAST[DRAIN_W-1:0];
+    end else if (!ready_reg) begin
+      ready_reg <= drain_reg == {DRAIN_W{1'b0}};
+      drain_reg <= drain_reg - 1'b1;
+    end
+  end
+
+  // derived tables of both banks
+  genvar bank;
+  genvar i;
+  genvar j;
+  genvar k;
+
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      wire [         SET_W-1:0] targets = level_reg[bank*SET_W+:SET_W];
+      wire [         RHO_W-1:0] gain = rho_reg[bank*RHO_W+:RHO_W];
+      wire [       TABLE_W-1:0] expected_next;
+      wire [THRESH_TABLE_W-1:0] threshold_next;
+      reg  [       TABLE_W-1:0] expected_reg;
+      reg  [THRESH_TABLE_W-1:0] threshold_reg;
+
+      // threshold midpoints
+      for (k = 0; k < BOUNDS; k = k + 1) begin : g_bound
+        // the dropped bit is the arithmetic shift
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire signed [  LEVEL_W:0] pair;
+        /* verilator lint_on UNUSEDSIGNAL */
+        wire signed [LEVEL_W-1:0] lower;
+        wire signed [LEVEL_W-1:0] upper;
+        wire signed [LEVEL_W-1:0] theta;
+
+        assign lower = targets[k*LEVEL_W+:LEVEL_W];
+        assign upper = targets[(k+1)*LEVEL_W+:LEVEL_W];
+        assign pair  = lower + upper;
+        assign theta = pair[LEVEL_W:1];
+      end
+
+      for (i = 0; i < LEVELS; i = i + 1) begin : g_row
+        wire signed [PRODUCT_W-1:0] product;
+        // the dropped bits are the arithmetic shift
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire signed [PRODUCT_W-1:0] rounded;
+        /* verilator lint_on UNUSEDSIGNAL */
+        wire signed [  SHIFT_W-1:0] shift;
+
+        // postcursor shift of row i
+        assign product = $signed(gain) * $signed(targets[i*LEVEL_W+:LEVEL_W]);
+        assign rounded = product + ROUND;
+        assign shift   = rounded[PRODUCT_W-1:RHO_FRAC];
+
+        // expected values, saturated
+        for (j = 0; j < LEVELS; j = j + 1) begin : g_column
+          wire signed [SHIFT_W-1:0] sum;
+
+          assign sum = $signed(targets[j*LEVEL_W+:LEVEL_W]) + shift;
+          assign expected_next[(i*LEVELS+j)*LEVEL_W+:LEVEL_W] =
+              (sum[SHIFT_W-1] == sum[SHIFT_W-2]) ? sum[LEVEL_W-1:0] :
+              {sum[SHIFT_W-1], {(LEVEL_W - 1) {~sum[SHIFT_W-1]}}};
+        end
+
+        // shifted thresholds, full width
+        for (k = 0; k < BOUNDS; k = k + 1) begin : g_threshold
+          assign threshold_next[(i*BOUNDS+k)*THRESH_W+:THRESH_W] = g_bound[k].theta + shift;
+        end
+      end
+
+      always @(posedge clk) begin
+        expected_reg  <= expected_next;
+        threshold_reg <= threshold_next;
+      end
+
+      assign m_expected[bank*TABLE_W+:TABLE_W] = expected_reg;
+      assign m_threshold[bank*THRESH_TABLE_W+:THRESH_TABLE_W] = threshold_reg;
+    end
+  endgenerate
+
+  assign m_version = version_reg;
+  assign m_ready   = ready_reg;
+  assign m_level   = level_reg;
+
+endmodule
