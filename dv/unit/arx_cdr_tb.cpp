@@ -54,7 +54,7 @@ struct Inputs {
 struct Coverage {
   long clamped_steps = 0, wraps = 0, phase_saturations = 0, freq_saturations = 0;
   long unqualified = 0, detector_terms = 0, tracking = 0, acquiring = 0, held = 0;
-  long lock_rises = 0, lock_falls = 0, restarts = 0;
+  long lock_rises = 0, lock_falls = 0, restarts = 0, lock_held_runs = 0;
 };
 
 class Cdr {
@@ -137,7 +137,8 @@ class Cdr {
       ++cov.restarts;
       return;
     }
-    advance_lock(cfg, in.enable, cov);
+    // a word without a detector update is no evidence for or against frequency lock
+    advance_lock(cfg, in.enable && qualified, cov);
     if (!in.enable) {
       ++cov.held;
       return;
@@ -173,9 +174,9 @@ class Cdr {
   }
 
  private:
-  // window end at k, mean at k + 1, flag at k + 2. Only the window sum waits for enable, because
-  // the flag must change exactly two edges after the window.
-  void advance_lock(const Config& cfg, bool enable, Coverage& cov) {
+  // window end at k, mean at k + 1, flag at k + 2. Only the window sum waits for a counted word,
+  // because the flag must change exactly two edges after the window.
+  void advance_lock(const Config& cfg, bool counted, Coverage& cov) {
     if (quiet_valid_) {
       const bool was = lock;
       if (!quiet_) lock = false;
@@ -192,7 +193,7 @@ class Cdr {
       prev_mean_ = mean;
     }
     done_ = false;
-    if (!enable) return;
+    if (!counted) return;
     window_sum_ += freq;
     done_ = ++window_count_ == (1 << (cfg.flock_win + 4));
     if (done_) {
@@ -244,6 +245,7 @@ int main(int argc, char** argv) {
   Coverage cov;
   int reset_left = 4, resets = 0, gain_changes = 0;
   bool ted_known = false;
+  int idle_run = 0;
 
   int phase_left = 0;
   int data_mode = 0, trans_mode = 0, bias = 1;
@@ -275,9 +277,11 @@ int main(int argc, char** argv) {
       p_track = random.range(0, 2) / 2.0;
       p_restart = random.chance(0.5) ? 0.0 : 1.0 / 60;
       kick = random.chance(0.5);
+      // quiet phases: small errors on counted words let the lock rise, and words without
+      // transitions must leave it where it was
       if (random.chance(0.3)) {
         data_mode = 2;
-        trans_mode = 3;
+        trans_mode = random.chance(0.6) ? 4 : 3;
         p_enable = 1.0;
         p_restart = 0.0;
       }
@@ -316,7 +320,8 @@ int main(int argc, char** argv) {
       case 0: in.trans = random.range(0, kLanes); break;
       case 1: in.trans = std::max(0, cfg.min_trans + random.range(-1, 0)); break;
       case 2: in.trans = random.chance(0.5) ? cfg.min_trans : random.range(0, 511); break;
-      default: in.trans = 0; break;
+      case 3: in.trans = 0; break;
+      default: in.trans = kLanes; break;
     }
     in.err_sum = random.chance(0.1) ? 65535 : random.range(0, 65535);
     in.enable = random.chance(p_enable);
@@ -364,6 +369,12 @@ int main(int argc, char** argv) {
     if (freq != model.freq) report.fail(t, "m_freq", -1, long(model.freq), freq);
     if (dut->m_pi_code != model.code) report.fail(t, "m_pi_code", -1, model.code, dut->m_pi_code);
     if (dut->m_freq_lock != model.lock) report.fail(t, "m_freq_lock", -1, model.lock, dut->m_freq_lock);
+    const bool qualified = in.trans >= cfg.min_trans;
+    if (dut->m_ted_update != qualified) report.fail(t, "m_ted_update", -1, qualified, dut->m_ted_update);
+
+    // a run of words without transitions long enough to hold two lock windows
+    idle_run = !rst && in.enable && !in.restart && !qualified ? idle_run + 1 : 0;
+    if (idle_run == 2 << (cfg.flock_win + 4)) ++cov.lock_held_runs;
 
     dut->clk = 0;
     dut->eval();
@@ -375,11 +386,12 @@ int main(int argc, char** argv) {
   report.require(cov.tracking >= 100 && cov.acquiring >= 100 && cov.held >= 20, "both gain sets and holds");
   report.require(cov.lock_rises >= 2 && cov.lock_falls >= 1, "frequency lock rising and falling");
   report.require(cov.restarts >= 2 && resets >= 2 && gain_changes >= 5, "restarts, resets and gain changes");
+  report.require(cov.lock_held_runs >= 2, "runs without detector updates over two lock windows");
   std::printf(
       "PASS arx_cdr lanes=%d seed=%u cycles=%d clamped=%ld wraps=%ld phase_sat=%ld freq_sat=%ld "
-      "unqualified=%ld detector_terms=%ld lock_rises=%ld lock_falls=%ld restarts=%ld resets=%d\n",
+      "unqualified=%ld detector_terms=%ld lock_rises=%ld lock_falls=%ld held_runs=%ld restarts=%ld resets=%d\n",
       kLanes, options.seed, cycles, cov.clamped_steps, cov.wraps, cov.phase_saturations, cov.freq_saturations,
-      cov.unqualified, cov.detector_terms, cov.lock_rises, cov.lock_falls, cov.restarts, resets);
+      cov.unqualified, cov.detector_terms, cov.lock_rises, cov.lock_falls, cov.lock_held_runs, cov.restarts, resets);
   dut->final();
   return 0;
 }

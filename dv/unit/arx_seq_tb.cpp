@@ -31,6 +31,7 @@ struct Config {
   int lock_win = 2;
   int lock_thr = 192;
   int unlock_thr = 240;
+  int ted_thr = 32;
 };
 
 struct Inputs {
@@ -38,6 +39,8 @@ struct Inputs {
   bool cal_done = false;
   bool freq_lock = false;
   int err_sum = 0;
+  int ted = 0;
+  bool ted_update = true;
 };
 
 // events of one edge, for the coverage counts
@@ -47,6 +50,8 @@ struct Events {
   bool signal_loss = false;
   bool entered = false;
   bool boundary = false;
+  bool spoiled = false;
+  bool phase_found = false;
 };
 
 class Sequencer {
@@ -62,8 +67,11 @@ class Sequencer {
 
   Events step(const Inputs& in, const Config& cfg) {
     Events events;
-    const bool found = result_valid_ && result_epoch_ == epoch_ && result_found_;
-    const bool lost = result_valid_ && result_epoch_ == epoch_ && result_lost_;
+    // a result lives until the next one or the next stage change, and acts once
+    const bool current = result_seen_ && result_epoch_ == epoch_;
+    const bool below = current && result_found_;
+    const bool steady = result_valid_ && current && result_steady_;
+    const bool lost = result_valid_ && current && result_lost_;
 
     // stage decision, signal loss first
     int next = state;
@@ -89,13 +97,15 @@ class Sequencer {
             timeout = age_ >= cfg.timeout_facq;
           break;
         case kPhaseLock:
-          if (found)
+          if (steady) {
             next = kAdapt;
-          else
+            events.phase_found = true;
+          } else {
             timeout = age_ >= cfg.timeout_plock;
+          }
           break;
         case kAdapt:
-          if (age_ >= cfg.adapt_min)
+          if (age_ >= cfg.adapt_min && below)
             next = kDetect;
           else
             timeout = age_ >= cfg.timeout_adapt;
@@ -123,24 +133,36 @@ class Sequencer {
       result_found_ = mean < uint64_t(cfg.lock_thr) * kLanes;
       result_lost_ = mean >= uint64_t(cfg.unlock_thr) * kLanes;
       events.boundary = mean == uint64_t(cfg.lock_thr) * kLanes || mean == uint64_t(cfg.unlock_thr) * kLanes;
+      // signed mean of the timing detector, floored like an arithmetic shift
+      const int64_t ted_mean = (done_ted_ * 16) >> cfg.lock_win;
+      const int64_t ted_limit = int64_t(cfg.ted_thr) * kLanes;
+      const bool inside = ted_mean < ted_limit && ted_mean > -ted_limit;
+      result_steady_ = done_update_ && inside;
+      events.spoiled = !done_update_ && inside && done_epoch_ == epoch_;
+      events.boundary = events.boundary || ted_mean == ted_limit || ted_mean == -ted_limit;
       result_epoch_ = done_epoch_;
+      result_seen_ = true;
     }
     result_valid_ = done_;
     const uint64_t sum = window_sum_ + uint64_t(in.err_sum);
+    const int64_t ted_sum = window_ted_ + in.ted;
+    const bool all_update = window_update_ && in.ted_update;
     done_ = window_count_ + 1 == (1 << cfg.lock_win);
     if (done_) {
       done_sum_ = sum;
+      done_ted_ = ted_sum;
+      done_update_ = all_update;
       done_epoch_ = epoch_;
-      window_sum_ = 0;
-      window_count_ = 0;
+      clear_window();
     } else {
       window_sum_ = sum;
+      window_ted_ = ted_sum;
+      window_update_ = all_update;
       ++window_count_;
     }
     if (changed) {
       ++epoch_;
-      window_sum_ = 0;
-      window_count_ = 0;
+      clear_window();
     }
 
     run_ = in.sig_det ? std::min(run_ + 1, kTimerMax) : 0;
@@ -157,17 +179,30 @@ class Sequencer {
   }
 
  private:
+  void clear_window() {
+    window_sum_ = 0;
+    window_ted_ = 0;
+    window_update_ = true;
+    window_count_ = 0;
+  }
+
   int run_ = 0;
   int age_ = 1;
   long epoch_ = 0;
   uint64_t window_sum_ = 0;
+  int64_t window_ted_ = 0;
+  bool window_update_ = true;
   int window_count_ = 0;
   bool done_ = false;
   uint64_t done_sum_ = 0;
+  int64_t done_ted_ = 0;
+  bool done_update_ = false;
   long done_epoch_ = 0;
   bool result_valid_ = false;
+  bool result_seen_ = false;
   bool result_found_ = false;
   bool result_lost_ = false;
+  bool result_steady_ = false;
   long result_epoch_ = 0;
 };
 
@@ -188,6 +223,7 @@ Config draw_config(bench::Random& random, int sigdet_min) {
   // thresholds whose level falls on a whole err_sum, so that a window mean can sit exactly on them
   c.lock_thr = random.chance(0.7) ? 16 * random.range(3, 18) : random.range(40, 300);
   c.unlock_thr = random.chance(0.7) ? c.lock_thr + 16 * random.range(0, 4) : random.range(40, 400);
+  c.ted_thr = random.chance(0.7) ? 16 * random.range(1, 8) : random.range(0, 200);
   return c;
 }
 
@@ -208,12 +244,16 @@ int main(int argc, char** argv) {
   int reset_left = 4, next_reset = random.range(200, 600);
   int resets = 0, timeouts[kStages] = {}, entries[kStages] = {}, lock_losses = 0, signal_losses = 0;
   int valid_signal_losses = 0, boundaries = 0, configs = 1;
+  int phase_locks = 0, spoiled = 0, fine_exits = 0, fine_valid = 0;
 
   // stimulus phases
   int phase_left = 0;
   double p_sig_drop = 0.0, p_cal = 1.0, p_freq = 0.5;
-  enum Goal { kGoalValid, kGoalTimeout, kGoalRandom };
+  enum Goal { kGoalValid, kGoalTimeout, kGoalRandom, kGoalFine };
   int err_mode = 0, boundary_offset = 0, valid_dwell = 0, valid_cycles = 0, valid_exit = 0;
+  int ted_mode = 0, ted_sign = 1, withhold_variant = 0;
+  bool adapt_on_time = false;
+  double p_ted_update = 1.0, p_ted_other = 1.0;
   int goal = kGoalRandom, target = kCal, phase = 0;
   bool boundary_unlock = false;
   int sig_low_left = 0;
@@ -241,13 +281,22 @@ int main(int argc, char** argv) {
       err_mode = err < 8 ? 0 : err < 11 ? 1 : err < 14 ? 2 : err < 17 ? 3 : 4;
       boundary_unlock = random.chance(0.5);
       boundary_offset = random.chance(0.7) ? 0 : random.range(-2, 1);
+      const int ted = random.range(0, 9);
+      ted_mode = ted < 4 ? 0 : ted < 6 ? 1 : ted < 8 ? 2 : 3;
+      ted_sign = random.chance(0.5) ? 1 : -1;
+      withhold_variant = random.range(0, 2);
+      // the first adaptation timeout of a run waits on the error level, the next on the time
+      adapt_on_time = phase / 14 % 2 == 1;
+      p_ted_other = random.chance(0.5) ? 1.0 : random.chance(0.5) ? 0.9 : 0.5;
+      p_ted_update = random.chance(0.6) ? 1.0 : random.chance(0.5) ? 0.99 : 0.7;
       // goals in turn, so that every stage times out and data valid is left in every run
-      static const int plan[12][2] = {
-          {kGoalValid, 0},        {kGoalTimeout, kCal},  {kGoalTimeout, kDetect}, {kGoalValid, 0},
-          {kGoalTimeout, kFreqAcq}, {kGoalRandom, 0},    {kGoalTimeout, kPhaseLock}, {kGoalValid, 0},
-          {kGoalTimeout, kAdapt}, {kGoalTimeout, kDetect}, {kGoalRandom, 0},      {kGoalTimeout, kPhaseLock}};
-      goal = plan[phase % 12][0];
-      target = plan[phase % 12][1];
+      static const int plan[14][2] = {
+          {kGoalValid, 0},         {kGoalTimeout, kCal},       {kGoalFine, 0},          {kGoalTimeout, kDetect},
+          {kGoalValid, 0},         {kGoalTimeout, kFreqAcq},   {kGoalRandom, 0},        {kGoalTimeout, kPhaseLock},
+          {kGoalFine, 0},          {kGoalTimeout, kAdapt},     {kGoalTimeout, kDetect}, {kGoalValid, 0},
+          {kGoalRandom, 0},        {kGoalTimeout, kPhaseLock}};
+      goal = plan[phase % 14][0];
+      target = plan[phase % 14][1];
       ++phase;
       valid_dwell = random.range(0, 20);
       valid_exit = random.range(0, 2);
@@ -261,12 +310,18 @@ int main(int argc, char** argv) {
       const bool withhold = goal == kGoalTimeout && model.state == target;
       p_cal = 1.0;
       p_freq = 1.0;
-      err_mode = 0;
+      err_mode = goal == kGoalFine ? 5 : 0;
+      // the detector update matters in phase lock only, so the other stages spoil windows freely
+      ted_mode = 0;
+      p_ted_update = model.state == kPhaseLock ? 1.0 : p_ted_other;
       if (withhold && target == kCal) p_cal = 0.0;
       if (withhold && target == kFreqAcq) p_freq = 0.0;
       if (withhold && target == kPhaseLock) {
-        err_mode = 2;
-        boundary_unlock = false;
+        ted_mode = withhold_variant == 0 ? 1 : withhold_variant == 1 ? 2 : 0;
+        p_ted_update = withhold_variant == 2 ? 0.5 : 1.0;
+      }
+      if (withhold && target == kAdapt && !adapt_on_time) {
+        err_mode = phase % 2 ? 1 : 2;
         boundary_offset = 0;
       }
       if (goal == kGoalValid && model.state == kValid && ++valid_cycles > valid_dwell) {
@@ -274,6 +329,9 @@ int main(int argc, char** argv) {
         boundary_unlock = true;
         boundary_offset = 0;
         if (valid_exit == 2 && sig_low_left == 0) sig_low_left = random.range(2, 4);
+      }
+      if (goal == kGoalFine && model.state == kValid && ++valid_cycles > valid_dwell + 20 && sig_low_left == 0) {
+        sig_low_left = random.range(2, 4);
       }
       if (model.state != kValid) valid_cycles = 0;
     }
@@ -288,17 +346,37 @@ int main(int argc, char** argv) {
     if (rst) {
       cfg = draw_config(random, random.range(1, 20));
       ++configs;
+    } else if (goal == kGoalFine && model.state == kSigDet && !in.sig_det) {
+      // one-cycle windows and odd thresholds put a window mean within 1/16 LSB below a threshold,
+      // where the 72-lane build keeps a fraction that the fixed-point compare must not round away
+      cfg.lock_win = 0;
+      cfg.lock_thr = 2 * random.range(20, 100) + 1;
+      cfg.unlock_thr = cfg.lock_thr + 2 * random.range(1, 20);
+      cfg.timeout_cal = cfg.cal_min + random.range(0, 20);
+      cfg.timeout_facq = random.range(5, 40);
+      cfg.timeout_plock = random.range(10, 40);
+      cfg.ted_thr = 16 * random.range(1, 8);
+      cfg.adapt_min = random.range(2, 10);
+      cfg.timeout_adapt = cfg.adapt_min + random.range(10, 20);
+      cfg.det_min = random.range(2, 10);
+      cfg.timeout_det = cfg.det_min + random.range(0, 20);
+      ++configs;
     } else if (model.state == kSigDet && !in.sig_det && model.hold && random.chance(0.5)) {
       cfg = draw_config(random, cfg.sigdet_min);
       ++configs;
-    } else if (goal != kGoalRandom && model.state <= kFreqAcq) {
+    } else if (goal != kGoalRandom && goal != kGoalFine && model.state <= kFreqAcq) {
       // stages past phase lock pass unless they are the target, and their settings are not looked
       // at before phase lock has passed
-      const bool adapt_fails = goal == kGoalTimeout && target == kAdapt;
+      // adaptation fails either on its minimum time or, with the time met, on the error level
+      const bool adapt_fails = goal == kGoalTimeout && target == kAdapt && adapt_on_time;
       const bool det_fails = goal == kGoalTimeout && target == kDetect;
       if (adapt_fails != (cfg.timeout_adapt < cfg.adapt_min)) {
         cfg.adapt_min = random.range(2, 30);
         cfg.timeout_adapt = adapt_fails ? random.range(0, cfg.adapt_min - 1) : cfg.adapt_min + random.range(0, 20);
+        ++configs;
+      }
+      if (cfg.ted_thr == 0) {
+        cfg.ted_thr = 16;
         ++configs;
       }
       if (cfg.timeout_plock < (1 << cfg.lock_win) + 3) {
@@ -331,15 +409,36 @@ int main(int argc, char** argv) {
         break;
       }
       case 3: err = random.range(0, lock_level * 2 + 20); break;
+      case 5: {
+        // the largest sum whose one-cycle mean lies below the threshold of the stage
+        const int thr = model.state == kValid ? cfg.unlock_thr : cfg.lock_thr;
+        err = (thr * kLanes - 1) / 16;
+        break;
+      }
       default: err = random.chance(0.05) ? 65535 : random.range(0, 65535); break;
     }
     in.err_sum = std::min(65535, std::max(0, err));
+
+    // timing detector sum per word: well inside the phase-lock limit, outside it, on it, or anywhere
+    const int ted_level = (cfg.ted_thr * kLanes + 15) / 16;
+    const int ted_max = 131071;
+    int ted = 0;
+    switch (ted_mode) {
+      case 0: ted = random.range(-ted_level / 2, ted_level / 2); break;
+      case 1: ted = ted_sign * random.range(ted_level + 1, ted_level * 3 + 10); break;
+      case 2: ted = ted_sign * ted_level; break;
+      default: ted = random.chance(0.05) ? (random.chance(0.5) ? ted_max : -ted_max - 1) : random.range(-ted_max, ted_max); break;
+    }
+    in.ted = std::min(ted_max, std::max(-ted_max - 1, ted));
+    in.ted_update = random.chance(p_ted_update);
 
     dut->rst_n = !rst;
     dut->sig_det = in.sig_det;
     dut->cal_done = in.cal_done;
     dut->freq_lock = in.freq_lock;
     dut->err_sum = uint16_t(in.err_sum);
+    dut->ted = uint32_t(in.ted) & 0x3ffff;
+    dut->ted_update = in.ted_update;
     dut->cfg_sigdet_min = uint16_t(cfg.sigdet_min);
     dut->cfg_cal_min = uint16_t(cfg.cal_min);
     dut->cfg_adapt_min = uint16_t(cfg.adapt_min);
@@ -352,6 +451,7 @@ int main(int argc, char** argv) {
     dut->cfg_lock_win = uint8_t(cfg.lock_win);
     dut->cfg_lock_thr = uint16_t(cfg.lock_thr);
     dut->cfg_unlock_thr = uint16_t(cfg.unlock_thr);
+    dut->cfg_ted_thr = uint16_t(cfg.ted_thr);
     dut->clk = 1;
     dut->eval();
 
@@ -366,6 +466,10 @@ int main(int argc, char** argv) {
       signal_losses += events.signal_loss;
       valid_signal_losses += events.signal_loss && before == kValid;
       boundaries += events.boundary;
+      phase_locks += events.phase_found;
+      spoiled += events.spoiled;
+      fine_exits += goal == kGoalFine && before == kAdapt && model.state == kDetect;
+      fine_valid += goal == kGoalFine && before == kValid && model.state == kValid && err_mode == 5;
     }
 
     const int s = model.state;
@@ -376,7 +480,9 @@ int main(int argc, char** argv) {
     check("en_cal", s >= kCal, dut->en_cal);
     check("en_cdr", s >= kFreqAcq, dut->en_cdr);
     check("cdr_track", s >= kPhaseLock, dut->cdr_track);
+    check("en_skew", s >= kPhaseLock, dut->en_skew);
     check("en_adapt", s >= kAdapt, dut->en_adapt);
+    check("adapt_track", s >= kDetect, dut->adapt_track);
     check("en_det", s >= kDetect, dut->en_det);
     check("link_up", s == kValid, dut->link_up);
     check("hold", model.hold, dut->hold);
@@ -395,11 +501,14 @@ int main(int argc, char** argv) {
   report.require(signal_losses >= 5 && valid_signal_losses >= 1, "signal losses, one in data valid");
   report.require(boundaries >= 1, "a window mean on a threshold");
   report.require(resets >= 2, "two resets");
+  report.require(phase_locks >= 3 && spoiled >= 1, "phase locks, and a window spoiled by a word without update");
+  report.require(fine_exits >= 1 && fine_valid >= 20, "window means just below a threshold, in adaptation and data valid");
   std::printf(
       "PASS arx_seq lanes=%d seed=%u cycles=%d valid_entries=%d timeouts=%d/%d/%d/%d/%d lock_losses=%d "
-      "signal_losses=%d boundaries=%d configs=%d resets=%d\n",
+      "signal_losses=%d boundaries=%d phase_locks=%d spoiled=%d fine=%d/%d configs=%d resets=%d\n",
       kLanes, options.seed, cycles, entries[kValid], timeouts[kCal], timeouts[kFreqAcq], timeouts[kPhaseLock],
-      timeouts[kAdapt], timeouts[kDetect], lock_losses, signal_losses, boundaries, configs, resets);
+      timeouts[kAdapt], timeouts[kDetect], lock_losses, signal_losses, boundaries, phase_locks, spoiled, fine_exits,
+      fine_valid, configs, resets);
   dut->final();
   return 0;
 }

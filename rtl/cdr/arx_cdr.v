@@ -23,6 +23,7 @@ module arx_cdr #(
     output wire [                 `ARX_CODE_W-1:0] m_pi_code,
     output wire [`ARX_SLICES*`ARX_SLICE_TED_W-1:0] m_slice_ted,
     output wire [                  `ARX_TED_W-1:0] m_ted,
+    output wire                                    m_ted_update,
     output wire [                 `ARX_FREQ_W-1:0] m_freq,
     output wire                                    m_freq_lock
 );
@@ -202,7 +203,8 @@ module arx_cdr #(
     end
   end
 
-  // frequency lock detector on window means
+  // frequency lock detector on window means, over words that update the loop
+  wire flock_count = enable && update;
   wire [5:0] flock_exponent = {2'b0, cfg_flock_win} + FLOCK_BASE[5:0];
   wire [FLOCK_TIMER_W-1:0] flock_mask =
       ({{(FLOCK_TIMER_W - 1) {1'b0}}, 1'b1} << flock_exponent) -
@@ -219,7 +221,7 @@ module arx_cdr #(
   wire flock_quiet = flock_magnitude < flock_limit;
 
   always @(posedge clk) begin
-    if (enable && flock_end) begin
+    if (flock_count && flock_end) begin
       flock_total_reg <= flock_sum;
     end
     if (flock_total_ready_reg) begin
@@ -238,9 +240,9 @@ module arx_cdr #(
       flock_quiet_reg       <= 1'b0;
       flock_lock_reg        <= 1'b0;
     end else begin
-      flock_total_ready_reg <= enable && flock_end;
+      flock_total_ready_reg <= flock_count && flock_end;
       flock_delta_ready_reg <= flock_total_ready_reg;
-      if (enable) begin
+      if (flock_count) begin
         flock_timer_reg <= flock_end ? {FLOCK_TIMER_W{1'b0}} : flock_timer_reg + 1'b1;
         flock_acc_reg   <= flock_end ? {FLOCK_SUM_W{1'b0}} : flock_sum;
       end
@@ -257,5 +259,6 @@ module arx_cdr #(
   assign m_pi_code = code_reg;
   assign m_freq = freq_reg;
   assign m_freq_lock = flock_lock_reg;
+  assign m_ted_update = update;
 
 endmodule

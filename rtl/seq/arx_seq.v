@@ -9,6 +9,8 @@ module arx_seq #(
     input  wire                     cal_done,
     input  wire                     freq_lock,
     input  wire [`ARX_ERRSUM_W-1:0] err_sum,
+    input  wire [   `ARX_TED_W-1:0] ted,
+    input  wire                     ted_update,
     input  wire [ `ARX_TIMER_W-1:0] cfg_sigdet_min,
     input  wire [ `ARX_TIMER_W-1:0] cfg_cal_min,
     input  wire [ `ARX_TIMER_W-1:0] cfg_adapt_min,
@@ -21,11 +23,14 @@ module arx_seq #(
     input  wire [              3:0] cfg_lock_win,
     input  wire [`ARX_ERRSUM_W-1:0] cfg_lock_thr,
     input  wire [`ARX_ERRSUM_W-1:0] cfg_unlock_thr,
+    input  wire [`ARX_ERRSUM_W-1:0] cfg_ted_thr,
     output wire [ `ARX_STATE_W-1:0] m_state,
     output wire                     en_cal,
     output wire                     en_cdr,
     output wire                     cdr_track,
+    output wire                     en_skew,
     output wire                     en_adapt,
+    output wire                     adapt_track,
     output wire                     en_det,
     output wire                     hold,
     output wire                     restart,
@@ -39,11 +44,14 @@ module arx_seq #(
   localparam integer TIMER_W = `ARX_TIMER_W;
   localparam integer EVENT_W = `ARX_EVENT_W;
   localparam integer ERRSUM_W = `ARX_ERRSUM_W;
+  localparam integer TED_W = `ARX_TED_W;
   localparam integer WINDOW_W = 15;
   localparam integer WINDOW_SUM_W = ERRSUM_W + WINDOW_W;
   localparam integer MEAN_FRAC = 4;
   localparam integer SCALED_W = WINDOW_SUM_W + MEAN_FRAC;
   localparam integer LANES_W = 10;
+  localparam integer TED_SUM_W = TED_W + WINDOW_W;
+  localparam integer TED_SCALED_W = TED_SUM_W + MEAN_FRAC;
 
   reg  [     STATE_W-1:0] state_reg;
   reg  [     STATE_W-1:0] state_next;
@@ -62,6 +70,11 @@ module arx_seq #(
   reg                     result_ready_reg;
   reg                     below_lock_reg;
   reg                     above_unlock_reg;
+  reg  [   TED_SUM_W-1:0] ted_acc_reg;
+  reg  [   TED_SUM_W-1:0] ted_sum_reg;
+  reg                     ted_all_update_reg;
+  reg                     ted_window_update_reg;
+  reg                     ted_steady_reg;
 
   reg                     done;
   reg                     timed;
@@ -70,7 +83,7 @@ module arx_seq #(
   // stage timer, counting the current cycle
   wire [       TIMER_W:0] elapsed = {1'b0, timer_reg} + 1'b1;
 
-  wire                    lock_found = result_ready_reg && below_lock_reg;
+  wire                    phase_found = result_ready_reg && ted_steady_reg;
   wire                    lock_lost = result_ready_reg && above_unlock_reg;
 
   always @(*) begin
@@ -91,12 +104,16 @@ module arx_seq #(
         timeout_limit = cfg_timeout_facq;
       end
       `ARX_ST_PLOCK: begin
-        done = lock_found;
+        done = phase_found;
         timeout_limit = cfg_timeout_plock;
       end
       `ARX_ST_ADAPT: begin
         done = elapsed >= {1'b0, cfg_adapt_min};
         timeout_limit = cfg_timeout_adapt;
+        // the equalizer must also have opened the eye, judged by the latest window of the stage
+        if (!below_lock_reg) begin
+          done = 1'b0;
+        end
       end
       `ARX_ST_DET: begin
         done = elapsed >= {1'b0, cfg_det_min};
@@ -176,9 +193,21 @@ module arx_seq #(
   wire [SCALED_W-1:0] unlock_limit =
       {{(SCALED_W - ERRSUM_W) {1'b0}}, cfg_unlock_thr} * lanes_constant;
 
+  // timing detector mean per lane in 1/16 of its unit, signed
+  wire [TED_SUM_W-1:0] ted_wide = {{(TED_SUM_W - TED_W) {ted[TED_W-1]}}, ted};
+  wire [TED_SUM_W-1:0] ted_total = ted_acc_reg + ted_wide;
+  wire signed [TED_SCALED_W-1:0] ted_scaled = $signed(
+      {ted_sum_reg, {MEAN_FRAC{1'b0}}}
+  ) >>> cfg_lock_win;
+  wire signed [TED_SCALED_W-1:0] ted_limit = {
+    {(TED_SCALED_W - ERRSUM_W) {1'b0}}, cfg_ted_thr
+  } * {{(TED_SCALED_W - LANES_W) {1'b0}}, LANES[LANES_W-1:0]};
+  wire ted_inside = ted_scaled < ted_limit && ted_scaled > -ted_limit;
+
   always @(posedge clk) begin
     if (window_end) begin
       window_sum_reg <= window_total;
+      ted_sum_reg    <= ted_total;
     end
   end
 
@@ -202,11 +231,32 @@ module arx_seq #(
     end
   end
 
+  // timing detector windows, a word without a detector update spoils its window
+  always @(posedge clk) begin
+    if (!rst_n || stage_change) begin
+      ted_acc_reg           <= {TED_SUM_W{1'b0}};
+      ted_all_update_reg    <= 1'b1;
+      ted_window_update_reg <= 1'b0;
+      ted_steady_reg        <= 1'b0;
+    end else begin
+      ted_acc_reg        <= window_end ? {TED_SUM_W{1'b0}} : ted_total;
+      ted_all_update_reg <= window_end ? 1'b1 : ted_all_update_reg && ted_update;
+      if (window_end) begin
+        ted_window_update_reg <= ted_all_update_reg && ted_update;
+      end
+      if (window_ready_reg) begin
+        ted_steady_reg <= ted_window_update_reg && ted_inside;
+      end
+    end
+  end
+
   assign m_state = state_reg;
   assign en_cal = state_reg >= `ARX_ST_CAL;
   assign en_cdr = state_reg >= `ARX_ST_FACQ;
   assign cdr_track = state_reg >= `ARX_ST_PLOCK;
+  assign en_skew = state_reg >= `ARX_ST_PLOCK;
   assign en_adapt = state_reg >= `ARX_ST_ADAPT;
+  assign adapt_track = state_reg >= `ARX_ST_DET;
   assign en_det = state_reg >= `ARX_ST_DET;
   assign hold = hold_reg;
   assign restart = restart_reg;

@@ -7,6 +7,7 @@ module arx_cdr_sva (
     input logic                   restart,
     input logic                   track,
     input logic                   update,
+    input logic [           18:0] flock_timer,
     input logic [`ARX_CODE_W-1:0] code,
     input logic [`ARX_FREQ_W-1:0] freq,
     input logic                   freq_lock
@@ -25,16 +26,18 @@ module arx_cdr_sva (
   logic                   prev_update_reg;
   logic [`ARX_CODE_W-1:0] prev_code_reg;
   logic [`ARX_FREQ_W-1:0] prev_freq_reg;
+  logic [           18:0] prev_flock_timer_reg;
 
   always_ff @(posedge clk) begin
-    started_reg      <= 1'b1;
-    prev_rst_n_reg   <= rst_n;
-    prev_enable_reg  <= enable;
-    prev_restart_reg <= restart;
-    prev_track_reg   <= track;
-    prev_update_reg  <= update;
-    prev_code_reg    <= code;
-    prev_freq_reg    <= freq;
+    started_reg          <= 1'b1;
+    prev_rst_n_reg       <= rst_n;
+    prev_enable_reg      <= enable;
+    prev_restart_reg     <= restart;
+    prev_track_reg       <= track;
+    prev_update_reg      <= update;
+    prev_code_reg        <= code;
+    prev_freq_reg        <= freq;
+    prev_flock_timer_reg <= flock_timer;
     if (!rst_n) begin
       reset_seen_reg <= 1'b1;
     end
@@ -45,11 +48,16 @@ module arx_cdr_sva (
   logic                   step_ok;
   logic                   checked;
   logic                   idle_tracking;
+  logic                   flock_still;
 
   assign step = code - prev_code_reg;
   assign step_ok = step <= 6'd4 || step >= 6'd60;
   assign checked = reset_seen_reg && prev_rst_n_reg;
   assign idle_tracking = prev_enable_reg && !prev_restart_reg && prev_track_reg && !prev_update_reg;
+
+  // a word without a detector update leaves the frequency-lock window where it was
+  assign flock_still = (prev_enable_reg && prev_update_reg) || prev_restart_reg ||
+      flock_timer == prev_flock_timer_reg;
 
 `ifdef FORMAL
   // one-expression forms for the proof tools
@@ -62,6 +70,7 @@ module arx_cdr_sva (
   assert property (@(posedge clk)
       !started_reg || prev_rst_n_reg || (code == '0 && freq == '0 && !freq_lock));
   assert property (@(posedge clk) !checked || !idle_tracking || freq == prev_freq_reg);
+  assert property (@(posedge clk) !checked || flock_still);
 `else
   // concurrent forms
   slew_limit :
@@ -85,6 +94,9 @@ module arx_cdr_sva (
   tracking_freq_quiet :
   assert property (@(posedge clk) checked && idle_tracking |-> freq == prev_freq_reg);
 
+  flock_counts_updates :
+  assert property (@(posedge clk) checked |-> flock_still);
+
   code_known :
   assert property (@(posedge clk) reset_seen_reg |-> !$isunknown(code) && !$isunknown(freq_lock));
 `endif
@@ -92,13 +104,14 @@ module arx_cdr_sva (
 endmodule
 
 bind arx_cdr arx_cdr_sva u_arx_cdr_sva (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .enable   (enable),
-    .restart  (restart),
-    .track    (track),
-    .update   (update),
-    .code     (code_reg),
-    .freq     (freq_reg),
-    .freq_lock(flock_lock_reg)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .enable     (enable),
+    .restart    (restart),
+    .track      (track),
+    .update     (update),
+    .flock_timer(flock_timer_reg),
+    .code       (code_reg),
+    .freq       (freq_reg),
+    .freq_lock  (flock_lock_reg)
 );

@@ -8,12 +8,16 @@ module arx_seq_sva (
     input logic                    en_cal,
     input logic                    en_cdr,
     input logic                    cdr_track,
+    input logic                    en_skew,
     input logic                    en_adapt,
+    input logic                    adapt_track,
     input logic                    en_det,
     input logic                    hold,
     input logic                    restart,
     input logic                    link_up,
     input logic                    lock_loss,
+    input logic                    phase_found,
+    input logic                    error_low,
     input logic [`ARX_TIMER_W-1:0] cfg_timeout_cal,
     input logic [`ARX_TIMER_W-1:0] cfg_timeout_facq,
     input logic [`ARX_TIMER_W-1:0] cfg_timeout_plock,
@@ -36,6 +40,8 @@ module arx_seq_sva (
   logic [`ARX_STATE_W-1:0] prev_state_reg;
   logic [`ARX_EVENT_W-1:0] prev_timeout_count_reg;
   logic [`ARX_EVENT_W-1:0] prev_relock_count_reg;
+  logic                    prev_phase_found_reg;
+  logic                    prev_error_low_reg;
   logic [   5*TIMER_W-1:0] prev_timeouts_reg;
   logic [       TIMER_W:0] stay_reg;
   logic                    changed_reg;
@@ -78,6 +84,8 @@ module arx_seq_sva (
     prev_state_reg         <= state;
     prev_timeout_count_reg <= timeout_count;
     prev_relock_count_reg  <= relock_count;
+    prev_phase_found_reg   <= phase_found;
+    prev_error_low_reg     <= error_low;
     prev_timeouts_reg      <= timeouts;
     stay_reg               <= stay;
     changed_reg            <= changed;
@@ -96,6 +104,8 @@ module arx_seq_sva (
   logic progress_ok;
   logic timeout_counted;
   logic relock_counted;
+  logic plock_exit_ok;
+  logic adapt_exit_ok;
 
   assign forward = prev_state_reg < `ARX_ST_VALID && state == prev_state_reg + 1'b1;
   assign back_to_cal = restart && state == `ARX_ST_CAL && prev_state_reg >= `ARX_ST_CAL &&
@@ -107,7 +117,14 @@ module arx_seq_sva (
 
   assign enables_ok = en_cal == (state >= `ARX_ST_CAL) && en_cdr == (state >= `ARX_ST_FACQ) &&
       cdr_track == (state >= `ARX_ST_PLOCK) && en_adapt == (state >= `ARX_ST_ADAPT) &&
-      en_det == (state >= `ARX_ST_DET) && link_up == (state == `ARX_ST_VALID);
+      en_det == (state >= `ARX_ST_DET) && link_up == (state == `ARX_ST_VALID) &&
+      en_skew == (state >= `ARX_ST_PLOCK) && adapt_track == (state >= `ARX_ST_DET);
+
+  // phase lock is left forward only on a steady detector window, adaptation only on a low error
+  assign plock_exit_ok = !(prev_state_reg == `ARX_ST_PLOCK && state == `ARX_ST_ADAPT) ||
+      prev_phase_found_reg;
+  assign adapt_exit_ok = !(prev_state_reg == `ARX_ST_ADAPT && state == `ARX_ST_DET) ||
+      prev_error_low_reg;
 
   assign progress_ok = !timed || changed || stay <= {1'b0, timeout};
 
@@ -126,6 +143,8 @@ module arx_seq_sva (
   assert property (@(posedge clk) !checked || progress_ok);
   assert property (@(posedge clk) !checked || timeout_counted);
   assert property (@(posedge clk) !checked || relock_counted);
+  assert property (@(posedge clk) !checked || plock_exit_ok);
+  assert property (@(posedge clk) !checked || adapt_exit_ok);
   assert property (@(posedge clk)
       !started_reg || prev_rst_n_reg || (state == `ARX_ST_SIGDET && timeout_count == '0));
 `else
@@ -147,6 +166,12 @@ module arx_seq_sva (
 
   hold_follows :
   assert property (@(posedge clk) checked && prev_sig_det_reg |-> !hold);
+
+  phase_lock_exit :
+  assert property (@(posedge clk) checked |-> plock_exit_ok);
+
+  adapt_exit :
+  assert property (@(posedge clk) checked |-> adapt_exit_ok);
 
   stage_progress :
   assert property (@(posedge clk) checked |-> progress_ok);
@@ -176,12 +201,16 @@ bind arx_seq arx_seq_sva u_arx_seq_sva (
     .en_cal           (en_cal),
     .en_cdr           (en_cdr),
     .cdr_track        (cdr_track),
+    .en_skew          (en_skew),
     .en_adapt         (en_adapt),
+    .adapt_track      (adapt_track),
     .en_det           (en_det),
     .hold             (hold),
     .restart          (restart),
     .link_up          (link_up),
     .lock_loss        (lock_loss),
+    .phase_found      (phase_found),
+    .error_low        (below_lock_reg),
     .cfg_timeout_cal  (cfg_timeout_cal),
     .cfg_timeout_facq (cfg_timeout_facq),
     .cfg_timeout_plock(cfg_timeout_plock),

@@ -104,6 +104,10 @@ module arx_top #(
   wire [`ARX_EVENT_W-1:0] seq_timeout_count;
   wire [`ARX_EVENT_W-1:0] seq_relock_count;
   wire cdr_freq_lock;
+  wire [`ARX_TED_W-1:0] cdr_ted;
+  wire cdr_ted_update;
+  wire seq_en_skew;
+  wire seq_adapt_track;
   wire [`ARX_ERRSUM_W-1:0] slicer_err_sum;
 
   arx_seq #(
@@ -114,6 +118,8 @@ module arx_top #(
       .sig_det          (sig_det_sync),
       .cal_done         (1'b1),
       .freq_lock        (cdr_freq_lock),
+      .ted              (cdr_ted),
+      .ted_update       (cdr_ted_update),
       .err_sum          (slicer_err_sum),
       .cfg_sigdet_min   (`ARX_SEQ_SIGDET_MIN_RST),
       .cfg_cal_min      (`ARX_SEQ_CAL_MIN_RST),
@@ -127,6 +133,7 @@ module arx_top #(
       .cfg_lock_win     (`ARX_SEQ_LOCK_WIN_RST),
       .cfg_lock_thr     (`ARX_SEQ_LOCK_THR_RST),
       .cfg_unlock_thr   (`ARX_SEQ_UNLOCK_THR_RST),
+      .cfg_ted_thr      (`ARX_SEQ_TED_THR_RST),
       .m_state          (seq_state),
       .en_cal           (seq_en_cal),
       .en_cdr           (seq_en_cdr),
@@ -138,7 +145,9 @@ module arx_top #(
       .link_up          (seq_link_up),
       .lock_loss        (seq_lock_loss),
       .timeout_count    (seq_timeout_count),
-      .relock_count     (seq_relock_count)
+      .relock_count     (seq_relock_count),
+      .en_skew          (seq_en_skew),
+      .adapt_track      (seq_adapt_track)
   );
 
   // the first valid word needs a valid predecessor, because its first lanes reach back into it
@@ -250,7 +259,6 @@ module arx_top #(
 
   // clock recovery
   wire [`ARX_SLICES*`ARX_SLICE_TED_W-1:0] cdr_slice_ted;
-  wire [`ARX_TED_W-1:0] cdr_ted;
   wire [`ARX_FREQ_W-1:0] cdr_freq;
 
   arx_cdr #(
@@ -277,7 +285,8 @@ module arx_top #(
       .m_slice_ted  (cdr_slice_ted),
       .m_ted        (cdr_ted),
       .m_freq       (cdr_freq),
-      .m_freq_lock  (cdr_freq_lock)
+      .m_freq_lock  (cdr_freq_lock),
+      .m_ted_update (cdr_ted_update)
   );
 
   // timing correction and final decisions
@@ -369,6 +378,8 @@ module arx_top #(
                        seq_en_adapt,
                        seq_en_det,
                        seq_lock_loss,
+                       seq_en_skew,
+                       seq_adapt_track,
                        seq_timeout_count,
                        seq_relock_count,
                        ingress_sat,
