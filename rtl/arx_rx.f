@@ -14,4 +14,7 @@ rtl/cdr/arx_cdr.v
 rtl/retime/arx_retime.v
 rtl/decode/arx_decode.v
 rtl/seq/arx_seq.v
+rtl/tical/arx_tical_slice.v
+rtl/tical/arx_tical_skew.v
+rtl/tical/arx_tical.v
 rtl/top/arx_top.v

@@ -6,3 +6,4 @@ rtl/sva/arx_cdr_sva.sv
 rtl/sva/arx_retime_sva.sv
 rtl/sva/arx_decode_sva.sv
 rtl/sva/arx_seq_sva.sv
+rtl/sva/arx_tical_sva.sv

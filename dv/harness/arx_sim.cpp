@@ -13,6 +13,12 @@ namespace {
 
 using arx::kLanes;
 
+// the wrap search ramps the transmitter phase in over the cycles before the commit it aims at
+constexpr long long kWrapLead = 1024;
+constexpr long long kWrapRamp = 512;
+constexpr long long kWrapCommitWait = 8192;
+constexpr int kWrapPasses = 8;
+
 void usage() {
   fprintf(stderr,
           "usage: arx_sim [options]\n"
@@ -25,6 +31,10 @@ void usage() {
           "  --inject-error SYMBOL               --idle-pattern AT,LEN[,LEVEL]\n"
           "  --reset-rx AT                       --reset-p AT        --check-model\n"
           "  --watchdog N                        --expect-errors N   --min-wraps N\n"
+          "  --adc-skew-pattern random|alternate --expect-detector   --min-commits N\n"
+          "  --wrap-at-commit AT                 --freeze-check SETTLE\n"
+          "  --trim-converge CODES               --trim-centre       --max-ser SER\n"
+          "  --count-from +CYCLES (errors and SER counted from then on)\n"
           "  --sweep snr=FIRST:LAST:STEP         --out FILE\n"
           "  --open-loop (the interpolator ignores m_pi_code)   --trace\n"
           "A cycle or symbol written +N counts from the first cycle with m_rx_valid high.\n");
@@ -63,6 +73,11 @@ double theory_snr(double ser) {
     else high = middle;
   }
   return 0.5 * (low + high);
+}
+
+const char* decision_source() {
+  return arx::kDetector ? "decided by the sequence detector"
+                        : "decided by the final slicer, the sequence detector is not in the design";
 }
 
 void print_notes(const arx::Link& link) {
@@ -124,7 +139,77 @@ void print_eye(const arx::Link& link) {
   }
 }
 
-int run_link(const arx::Options& options) {
+// the runs of the search agree with each other up to the ramp, because they share the seed, so
+// the commit stays on the edge that the first run found and only the code moves
+void place_wrap(arx::Options* options) {
+  arx::Options trial = *options;
+  trial.symbols = 0;
+  trial.cycles = 0;
+  trial.verbose = false;
+  trial.phase_shift_len = kWrapRamp;
+  long long edge = -1;
+  double shift = 0.0;
+  double target = 0.0;
+  double slope = -64.0;
+  double last_shift = 0.0;
+  double last_middle = 0.0;
+  for (int pass = 0; pass < kWrapPasses; ++pass) {
+    trial.phase_shift = shift;
+    trial.phase_shift_at = edge < 0 ? -1 : edge - kWrapLead;
+    arx::Link link(trial);
+    std::string error;
+    if (!link.setup(&error)) {
+      printf("wrap search: %s\n", error.c_str());
+      return;
+    }
+    while (!link.locked() && link.now() < 3 * arx::kSpecLockBound) link.cycle();
+    if (!link.locked()) {
+      printf("wrap search: no lock in pass %d\n", pass);
+      return;
+    }
+    if (edge < 0) {
+      const long long from = link.now() + options->wrap_commit.value;
+      while (link.now() < from + kWrapCommitWait && link.commit_edge_after(from) < 0)
+        link.cycle();
+      edge = link.commit_edge_after(from);
+      if (edge < 0) {
+        printf("wrap search: no commit within %lld cycles of cycle %lld\n", kWrapCommitWait,
+               from);
+        return;
+      }
+    }
+    while (link.now() < edge + 1) link.cycle();
+    if (link.commit_edge_after(edge - 1) != edge) {
+      printf("wrap search: the commit moved away from edge %lld in pass %d\n", edge, pass);
+      return;
+    }
+
+    const double before = double(link.unwrapped_code_at(edge - 1));
+    const double after = double(link.unwrapped_code_at(edge));
+    const double middle = 0.5 * (before + after);
+    const bool hit = std::floor(before / 64.0) != std::floor(after / 64.0);
+    printf("wrap search: pass %d, transmitter phase %+.4f UI, code %.0f to %.0f (unwrapped) at "
+           "the commit edge %lld%s\n",
+           pass, shift, before, after, edge, hit ? ", a wrap" : "");
+    options->phase_shift = shift;
+    options->phase_shift_at = trial.phase_shift_at;
+    options->phase_shift_len = kWrapRamp;
+    if (hit) return;
+
+    // secant on the code midpoint, aimed between codes 64k - 1 and 64k, from a slope of one code
+    // per 1/64 UI against the phase
+    if (pass == 0) target = 64.0 * std::round((middle + 0.5) / 64.0) - 0.5;
+    if (pass > 0 && shift != last_shift && middle != last_middle)
+      slope = std::min(-16.0, std::max(-256.0, (middle - last_middle) / (shift - last_shift)));
+    last_shift = shift;
+    last_middle = middle;
+    shift = std::min(1.0, std::max(-1.0, shift + (target - middle) / slope));
+  }
+  printf("wrap search: no pass put a wrap on the commit edge\n");
+}
+
+int run_link(arx::Options options) {
+  if (options.wrap_commit.set) place_wrap(&options);
   arx::Link link(options);
   std::string error;
   if (!link.setup(&error)) {
@@ -152,11 +237,11 @@ int run_link(const arx::Options& options) {
   printf("tentative SER: %.4e (%lld errors in %lld symbols, slicer_dec against the line levels)\n",
          count.slicer_symbols ? double(count.slicer_errors) / double(count.slicer_symbols) : 0.0,
          count.slicer_errors, count.slicer_symbols);
-  printf("detector SER: not measured, the sequence detector is not built\n");
-  printf("delivered SER: %.4e (%lld symbol errors in %lld symbols, m_rx_data against the "
-         "transmitted prbs%d)\n",
+  printf("detector SER: %.4e (%lld symbol errors in %lld symbols, m_rx_data against the "
+         "transmitted prbs%d, %s)\n",
          count.symbols ? double(count.symbol_errors) / double(count.symbols) : 0.0,
-         count.symbol_errors, count.symbols, options.pattern);
+         count.symbol_errors, count.symbols, options.pattern,
+         decision_source());
   printf("delivered BER: %.4e (%lld bit errors in %lld bits)\n",
          count.bits ? double(count.bit_errors) / double(count.bits) : 0.0, count.bit_errors,
          count.bits);
@@ -166,11 +251,26 @@ int run_link(const arx::Options& options) {
          link.valid_cycles(), since_lock, 2 * kLanes);
   printf("phase wraps while valid: %lld\n", link.wraps());
   if (options.check_model)
-    printf("model comparison: %lld words of ffe_y, retime_y and m_rx_data compared, %lld differ\n",
+    printf("model comparison: %lld words of ffe_y, retime_y, m_rx_data and m_rx_rel compared, "
+           "%lld differ\n",
            link.model_words(), link.model_bad_words());
-  printf("final taps: not readable, the register file is not built; adaptation is not built "
-         "either, so the active set keeps its reset value\n");
-  printf("  c[-4..11] = 0 0 0 0 256 0 0 0 0 0 0 0 0 0 0 0 (LSB 1/256)\n");
+  if (arx::kObserveAdapt) {
+    printf("commits while valid: %lld, phase wraps on a commit edge: %lld\n", link.commits(),
+           link.coincidences());
+    const arx::Observed& held = link.held();
+    printf("final taps: the last commit seen at adapt_coef, adapt_level and adapt_rho (the "
+           "register file is not built)\n  c[-4..11] =");
+    for (int tap = 0; tap < 16; ++tap) printf(" %d", held.coef[tap]);
+    printf(" (LSB 1/256)\n  T[0..3] = %d %d %d %d, rho %d (LSB 1/128)\n", held.level[0],
+           held.level[1], held.level[2], held.level[3], held.rho);
+  } else {
+    printf("final taps: not readable, the register file is not built and adaptation is not "
+           "observed in this build, so the active set keeps its reset value\n");
+    printf("  c[-4..11] = 0 0 0 0 256 0 0 0 0 0 0 0 0 0 0 0 (LSB 1/256)\n");
+  }
+  printf("skew trims at the end (m_skew_trim, 1/512 UI):");
+  for (int slice = 0; slice < 36; ++slice) printf(" %d", link.seen().trim[slice]);
+  printf("\n");
   print_eye(link);
   print_notes(link);
   return print_result(link);
@@ -209,8 +309,10 @@ int run_sweep(arx::Options options, const std::string& spec, const std::string& 
     return print_result(link);
   }
   printf("sweep: one cold start at 32 dB, lock cycle %lld, then every point in turn on the "
-         "same link; each point counts only words generated at its own SNR\n",
-         link.lock_cycle());
+         "same link; each point counts only words generated at its own SNR; ser is m_rx_data "
+         "against the transmitted symbols, %s\n",
+         link.lock_cycle(),
+         decision_source());
 
   struct Point {
     double snr;
@@ -226,11 +328,11 @@ int run_sweep(arx::Options options, const std::string& spec, const std::string& 
       link.set_snr(point.snr, index + 1);
       link.count_tag(index + 1);
       link.clear_counters();
-      while (link.counters().final_errors < wanted && link.counters().final_symbols < cap &&
+      while (link.counters().symbol_errors < wanted && link.counters().symbols < cap &&
              link.failures().empty())
         link.cycle();
       point.count = link.counters();
-      point.used = point.count.final_errors >= wanted;
+      point.used = point.count.symbol_errors >= wanted;
       reachable = point.used;
     }
     points.push_back(point);
@@ -242,28 +344,29 @@ int run_sweep(arx::Options options, const std::string& spec, const std::string& 
     fprintf(stderr, "arx_sim: cannot write %s\n", out.c_str());
     return 2;
   }
-  csv << "snr_db,symbols,errors,ser,tentative_errors,ser_tentative,delivered_symbols,"
-         "delivered_errors,ser_delivered,ser_theory,status\n";
-  printf("   snr_db     symbols  errors         ser  ser_tentative  ser_delivered  ser_theory  status\n");
+  csv << "snr_db,symbols,errors,ser,slicer_symbols,slicer_errors,ser_slicer,tentative_errors,"
+         "ser_tentative,ser_theory,status\n";
+  printf("   snr_db     symbols  errors         ser     ser_slicer  ser_tentative  ser_theory"
+         "  status\n");
   for (const Point& point : points) {
     const arx::Counters& count = point.count;
-    const double ser =
+    const double ser = count.symbols ? double(count.symbol_errors) / double(count.symbols) : 0.0;
+    const double slicer =
         count.final_symbols ? double(count.final_errors) / double(count.final_symbols) : 0.0;
     const double tentative =
         count.slicer_symbols ? double(count.slicer_errors) / double(count.slicer_symbols) : 0.0;
-    const double delivered =
-        count.symbols ? double(count.symbol_errors) / double(count.symbols) : 0.0;
     const char* status = !point.run ? "not_run_below_reach"
                          : point.used ? "used"
                                       : "capped_not_used";
     char line[300];
-    snprintf(line, sizeof line, "%.2f,%lld,%lld,%.6e,%lld,%.6e,%lld,%lld,%.6e,%.6e,%s", point.snr,
-             count.final_symbols, count.final_errors, ser, count.slicer_errors, tentative,
-             count.symbols, count.symbol_errors, delivered, theory_ser(point.snr), status);
+    snprintf(line, sizeof line, "%.2f,%lld,%lld,%.6e,%lld,%lld,%.6e,%lld,%.6e,%.6e,%s",
+             point.snr, count.symbols, count.symbol_errors, ser, count.final_symbols,
+             count.final_errors, slicer, count.slicer_errors, tentative, theory_ser(point.snr),
+             status);
     csv << line << "\n";
     printf("  %7.2f  %10lld  %6lld  %10.3e  %13.3e  %13.3e  %10.3e  %s\n", point.snr,
-           count.final_symbols, count.final_errors, ser, tentative, delivered,
-           theory_ser(point.snr), status);
+           count.symbols, count.symbol_errors, ser, slicer, tentative, theory_ser(point.snr),
+           status);
   }
   printf("wrote %s (at least %lld errors per used point, cap %lld symbols per point)\n",
          out.c_str(), wanted, cap);
@@ -275,8 +378,8 @@ int run_sweep(arx::Options options, const std::string& spec, const std::string& 
     const Point& low = points[index];
     const Point& high = points[index + 1];
     if (!low.used || !high.used) continue;
-    const double ser_low = double(low.count.final_errors) / double(low.count.final_symbols);
-    const double ser_high = double(high.count.final_errors) / double(high.count.final_symbols);
+    const double ser_low = double(low.count.symbol_errors) / double(low.count.symbols);
+    const double ser_high = double(high.count.symbol_errors) / double(high.count.symbols);
     if (ser_low >= target && ser_high <= target && ser_low > ser_high) {
       const double fraction =
           (std::log10(ser_low) - std::log10(target)) / (std::log10(ser_low) - std::log10(ser_high));
@@ -400,6 +503,33 @@ int main(int argc, char** argv) {
       options.expect_errors = std::atoll(value());
     } else if (key == "--min-wraps") {
       options.min_wraps = std::atoll(value());
+    } else if (key == "--adc-skew-pattern") {
+      const std::string text = value();
+      good = text == "random" || text == "alternate";
+      options.skew_alternate = text == "alternate";
+    } else if (key == "--expect-detector") {
+      options.expect_detector = true;
+    } else if (key == "--min-commits") {
+      options.min_commits = std::atoll(value());
+    } else if (key == "--wrap-at-commit") {
+      good = parse_when(value(), &options.wrap_commit) && options.wrap_commit.relative &&
+             options.wrap_commit.value >= kWrapLead;
+    } else if (key == "--freeze-check") {
+      options.freeze = true;
+      options.freeze_settle = std::atoll(value());
+      good = options.freeze_settle >= 0;
+    } else if (key == "--trim-converge") {
+      options.trim_tolerance = std::atof(value());
+      good = options.trim_tolerance >= 0.0;
+    } else if (key == "--trim-centre") {
+      options.trim_centre = true;
+    } else if (key == "--count-from") {
+      arx::When when;
+      good = parse_when(value(), &when) && when.relative;
+      options.count_from = when.value;
+    } else if (key == "--max-ser") {
+      options.max_ser = std::atof(value());
+      good = options.max_ser >= 0.0;
     } else if (key == "--sweep") {
       sweep = value();
     } else if (key == "--out") {

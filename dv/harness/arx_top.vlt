@@ -8,3 +8,6 @@ public_flat_rd -module "arx_top" -var "retime_y"
 public_flat_rd -module "arx_top" -var "final_dec"
 public_flat_rd -module "arx_top" -var "seq_state"
 public_flat_rd -module "arx_top" -var "cdr_freq"
+public_flat_rd -module "arx_top" -var "ingress_offset"
+public_flat_rd -module "arx_top" -var "ingress_gain"
+public_flat_rd -module "arx_top" -var "table_version"

@@ -5,34 +5,58 @@ HARNESS_MODEL := dv/model/arx_model.cpp
 HARNESS_OBJ := $(BUILD_DIR)/arx_sim_obj
 HARNESS_RTL := $(filter-out +%,$(shell cat $(RTL_F) $(SVA_F) 2>/dev/null))
 HARNESS_VLT := $(HARNESS_DIR)/arx_top.vlt $(WAIVERS)
+HARNESS_OBSERVED := $(shell sed -n 's/.*-var "\([a-z_0-9]*\)".*/\1/p' $(HARNESS_DIR)/arx_top.vlt)
+
+# units in the design file list and observation points in arx_top.vlt, so that the harness takes the
+# detector latency and replays commits and calibration updates once they exist
+harness_has = $(if $(filter-out $(2),$(1)),0,1)
+HARNESS_ADAPT_POINTS := adapt_commit adapt_coef adapt_level adapt_rho
+HARNESS_INGRESS_POINTS := ingress_offset ingress_gain
+HARNESS_DEFINES = -DARX_LANES=$(LANES) \
+	-DARX_DETECTOR=$(if $(filter %/arx_mlse.v,$(HARNESS_RTL)),1,0) \
+	-DARX_ADAPT=$(if $(filter %/arx_adapt.v,$(HARNESS_RTL)),1,0) \
+	-DARX_TICAL=$(if $(filter %/arx_tical.v,$(HARNESS_RTL)),1,0) \
+	-DARX_OBSERVE_ADAPT=$(call harness_has,$(HARNESS_ADAPT_POINTS),$(HARNESS_OBSERVED)) \
+	-DARX_OBSERVE_INGRESS=$(call harness_has,$(HARNESS_INGRESS_POINTS),$(HARNESS_OBSERVED)) \
+	-DARX_OBSERVE_VERSION=$(call harness_has,table_version,$(HARNESS_OBSERVED))
 TOP_CASES := dv/tests/cases/top_tests.txt
+TOP_LONG_CASES := dv/tests/cases/top_long.txt
+TOP_JOBS ?= $(shell nproc)
+TOP_TIMEOUT ?= 900
+TOP_LONG_TIMEOUT ?= 7200
 
 $(BUILD_DIR)/arx_sim: $(HARNESS_SRCS) $(HARNESS_HDRS) $(HARNESS_MODEL) dv/model/arx_model.h \
 		$(HARNESS_VLT) $(RTL_F) $(SVA_F) $(HARNESS_RTL)
 	@mkdir -p $(HARNESS_OBJ)
 	$(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 --threads 1 \
 		--top-module arx_top -GLANES=$(LANES) --Mdir $(HARNESS_OBJ) -o arx_sim \
-		-CFLAGS "-DARX_LANES=$(LANES) -I$(abspath $(HARNESS_DIR)) -I$(abspath dv/model)" \
+		-CFLAGS "$(HARNESS_DEFINES)" \
+		-CFLAGS "-I$(abspath $(HARNESS_DIR)) -I$(abspath dv/model)" \
 		$(HARNESS_VLT) -f $(RTL_F) -f $(SVA_F) \
 		$(abspath $(HARNESS_SRCS) $(HARNESS_MODEL))
 	cp $(HARNESS_OBJ)/arx_sim $@
 
-.PHONY: test-top sweep
+.PHONY: test-top test-top-long sweep
 test-top: $(BUILD_DIR)/arx_sim
 	bash $(HARNESS_DIR)/run_top.sh $(BUILD_DIR)/arx_sim $(BUILD) $(TOP_CASES) \
-		$(HARNESS_DIR)/xfail.txt $(BUILD_DIR)/top
+		$(HARNESS_DIR)/xfail.txt $(BUILD_DIR)/top $(TOP_JOBS) $(TOP_TIMEOUT)
+
+# runs too long for CI
+test-top-long: $(BUILD_DIR)/arx_sim
+	bash $(HARNESS_DIR)/run_top.sh $(BUILD_DIR)/arx_sim $(BUILD) $(TOP_LONG_CASES) \
+		$(HARNESS_DIR)/xfail.txt $(BUILD_DIR)/top_long $(TOP_JOBS) $(TOP_LONG_TIMEOUT)
 
 sweep: $(BUILD_DIR)/arx_sim
 	$(BUILD_DIR)/arx_sim --sweep snr=15:22:0.5 --channel flat --seed 1 \
 		--out $(BUILD_DIR)/ser_flat.csv
 
-# jitter target of the requirements: final-slicer SER with the tone against the same link without it
+# jitter target of the requirements: detector SER with the tone against the same link without it
 JITTER_RUN = --channel flat --snr 18.3 --ppm 150 --pattern prbs31 --symbols 3000000 --seed 11
 .PHONY: jitter
 jitter: $(BUILD_DIR)/arx_sim
 	$(BUILD_DIR)/arx_sim $(JITTER_RUN) > $(BUILD_DIR)/jitter_off.log
 	$(BUILD_DIR)/arx_sim $(JITTER_RUN) --sj 0.2,20000 > $(BUILD_DIR)/jitter_on.log
-	@awk '/^slicer SER:/ { ser[FILENAME] = $$3 } \
+	@awk '/^detector SER:/ { ser[FILENAME] = $$3 } \
 	  END { off = ser["$(BUILD_DIR)/jitter_off.log"]; on = ser["$(BUILD_DIR)/jitter_on.log"]; \
 	        if (off == "" || on == "" || off <= 0) { print "jitter: SER missing from the logs"; exit 1 } \
 	        printf "jitter: SER %.3e with the tone, %.3e without, ratio %.2f (required at most 2)\n", on, off, on / off }' \

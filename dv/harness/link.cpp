@@ -17,7 +17,7 @@ namespace {
 constexpr double kRxMhz = 368.9;
 constexpr double kPclkMhz = 100.0;
 constexpr int kSymbolRing = 1 << 16;
-constexpr int kWordRing = 32;
+constexpr int kWordRing = 64;
 constexpr int kApbWaitBound = 4;
 constexpr int kApbHang = 64;
 constexpr int kSatRelockWindow = 2000;
@@ -48,6 +48,25 @@ int level_of_code(int code) {
 int code_of_level(int level) {
   static const int code[4] = {0, 1, 3, 2};
   return code[level & 3];
+}
+
+// m_rx_rel of a delivered lane, which is zero until the detector drives it
+bool has_reliability(const arx::Word& word) {
+#if ARX_DETECTOR
+  return !word.rx_rel.empty();
+#else
+  return !word.bits.empty();
+#endif
+}
+
+int reliability(const arx::Word& word, int lane) {
+#if ARX_DETECTOR
+  return word.rx_rel[size_t(lane)];
+#else
+  (void)word;
+  (void)lane;
+  return 0;
+#endif
 }
 
 bool exists(const std::string& path) {
@@ -81,6 +100,27 @@ bool Link::setup(std::string* error) {
   const std::string path = options_.case_dir + "/channel_" + options_.channel + ".txt";
   if (!channel_.load(path, error)) return false;
 
+  // checks that this build cannot make
+  const char* missing = nullptr;
+  if (options_.expect_detector && !kDetector)
+    missing = "the design has no sequence detector, so data valid cannot come with it on";
+  else if ((options_.min_commits > 0 || options_.wrap_commit.set || options_.freeze) &&
+           !kObserveAdapt)
+    missing = "adapt_commit, adapt_coef, adapt_level and adapt_rho are not observation points";
+  else if (options_.freeze && (!kTical || !kObserveIngress))
+    missing = "the design has no interleave calibration whose corrections can be observed";
+  else if ((options_.trim_tolerance >= 0.0 || options_.trim_centre) && !kTical)
+    missing = "the design has no interleave calibration to drive m_skew_trim";
+  else if (options_.check_model && kAdapt && !kObserveAdapt)
+    missing = "commits cannot be replayed to the model without the adaptation observation points";
+  else if (options_.check_model && kTical && !kObserveIngress)
+    missing = "calibration updates cannot be replayed to the model without ingress_offset and "
+              "ingress_gain";
+  if (missing) {
+    *error = std::string("cannot run: ") + missing;
+    return false;
+  }
+
   random_.seed(options_.seed * 0x9e3779b97f4a7c15ull + 1);
   std::uniform_real_distribution<double> unit(-1.0, 1.0);
 
@@ -94,6 +134,7 @@ bool Link::setup(std::string* error) {
     offset_[s] = options_.adc_offset * unit(random_);
     gain_[s] = options_.adc_gain * unit(random_);
     skew_[s] = options_.adc_skew * unit(random_);
+    if (options_.skew_alternate) skew_[s] = s % 2 ? -options_.adc_skew : options_.adc_skew;
   }
   prbs_ = Prbs(options_.pattern, uint32_t(random_()));
 
@@ -115,9 +156,13 @@ bool Link::setup(std::string* error) {
   if (options_.argc) context_->commandArgs(options_.argc, options_.argv);
   top_.reset(new Varx_top(context_.get(), "arx_top"));
 
+  replay_ = arx::Settings::defaults(kLanes);
+  std::copy(replay_.coef, replay_.coef + 16, held_.coef);
+  std::copy(replay_.level, replay_.level + 4, held_.level);
+  held_.rho = replay_.rho;
   if (options_.check_model) {
     model_.reset(new arx::Model(kLanes));
-    model_->set(arx::Settings::defaults(kLanes));
+    model_->set(replay_);
   }
 
   // absolute events
@@ -252,8 +297,11 @@ void Link::make_word(long long index) {
   info.first_sample = index * kLanes;
   const double pi = pi_phase_[size_t(index) % kWordRing];
   const auto& trim = trims_[size_t(index) % kWordRing];
-  info.phase = double(info.first_sample) * epsilon_ + phase0_ + pi;
+  info.phase =
+      double(info.first_sample) * epsilon_ + phase0_ + pi + extra_phase(double(info.first_sample));
   info.tag = tag_;
+  if (options_.count_from >= 0 && (lock_at_ < 0 || index < lock_at_ + options_.count_from))
+    info.tag = -1;
   info.adc.assign(kLanes, 0);
   const bool rail = excused_last(index) >= 0;
 
@@ -264,7 +312,7 @@ void Link::make_word(long long index) {
     const long long sample = info.first_sample + lane;
     const int slice = lane % 36;
     double t = double(sample) * (1.0 + epsilon_) + phase0_ + pi + skew_[slice] +
-               trim[slice] / 512.0;
+               trim[slice] / 512.0 + extra_phase(double(sample));
     if (options_.rj_ui > 0.0) t += options_.rj_ui * gauss_(random_);
     if (options_.sj_uipp > 0.0)
       t += 0.5 * options_.sj_uipp *
@@ -290,12 +338,13 @@ void Link::make_word(long long index) {
       packed |= uint32_t(uint8_t(info.adc[lane + byte])) << (8 * byte);
     top_->s_adc_data[lane / 4] = packed;
   }
+}
 
-  // the model finishes a word when it has seen the next one
-  if (model_) {
-    model_->step(info.adc.data(), info.model);
-    if (model_->has_finished()) word(index - 1).model = model_->finished();
-  }
+double Link::extra_phase(double sample) const {
+  if (options_.phase_shift_at < 0) return 0.0;
+  const double cycle = sample / kLanes - double(options_.phase_shift_at);
+  const double length = double(std::max(1LL, options_.phase_shift_len));
+  return options_.phase_shift * std::min(1.0, std::max(0.0, cycle / length));
 }
 
 long long Link::excused_last(long long index) const {
@@ -414,39 +463,49 @@ void Link::rx_edge() {
 
 void Link::observe() {
   const int code = top_->m_pi_code;
-  const bool in_reset = cycle_ <= rx_reset_release_ + 3 ||
-                        (reset_rx_at_ >= 0 && cycle_ > reset_rx_at_ &&
-                         cycle_ <= reset_rx_at_ + kResetCycles + 3);
+  // the pulse starts after edge reset_rx_at_, so the code may step to 0 at the second or third
+  // edge after that and must hold 0 until the release can be seen
+  const long long pulse_edge = reset_rx_at_ >= 0 ? cycle_ - reset_rx_at_ : -1;
+  const bool reset_step = pulse_edge >= kResetSeenFirst && pulse_edge <= kResetSeenLast;
+  const bool reset_held =
+      pulse_edge >= kResetSeenLast && pulse_edge < kResetCycles + kResetSeenFirst;
+  const bool in_reset =
+      cycle_ <= rx_reset_release_ + kResetSeenLast || (reset_step && code == 0);
 
   // interpolator, a code after edge m phases the word sampled at edge m + 2
   int step = 0;
   if (code_known_ && !options_.open_loop) step = ((code - code_previous_ + 32) & 63) - 32;
+  if (!code_known_) code_origin_ = code;
   code_known_ = true;
-  if (valid_ && (code_previous_ + step < 0 || code_previous_ + step > 63)) ++wraps_;
+  const bool wrapped = valid_ && (code_previous_ + step < 0 || code_previous_ + step > 63);
+  if (wrapped) ++wraps_;
   if (!in_reset && !options_.open_loop && std::abs(step) > kCodeSlew)
     fail("m_pi_code stepped from " + std::to_string(code_previous_) + " to " +
          std::to_string(code) + ", more than " + std::to_string(kCodeSlew) + " codes");
 
-  // rx_rst_n alone: code returns to 0 in one step and stays there
-  if (reset_rx_at_ >= 0 && cycle_ > reset_rx_at_ && cycle_ <= reset_rx_at_ + kResetCycles + 2) {
-    if (code == 0) {
-      zero_seen_ = true;
-    } else if (zero_seen_) {
-      fail("m_pi_code left 0 while rx_rst_n was low");
-    } else if (std::abs(step) > kCodeSlew) {
-      fail("m_pi_code did not return to 0 in one step (" + std::to_string(code_previous_) +
-           " to " + std::to_string(code) + ")");
-    }
-    if (cycle_ >= reset_rx_at_ + 3 && code != 0)
-      fail("m_pi_code is " + std::to_string(code) + ", not 0, three cycles into rx_rst_n");
-    if (cycle_ >= reset_rx_at_ + 3 && top_->m_rx_valid)
-      fail("m_rx_valid high three cycles into rx_rst_n");
+  // rx_rst_n alone
+  if (reset_step && code == 0 && !zero_seen_) {
+    zero_seen_ = true;
+    notes_.push_back("m_pi_code reached 0 at edge " + std::to_string(pulse_edge) +
+                     " after rx_rst_n fell");
   }
+  if (reset_held && code != 0)
+    fail("m_pi_code is " + std::to_string(code) + ", not 0, " + std::to_string(pulse_edge) +
+         " edges after rx_rst_n fell (the reset must be seen by edge " +
+         std::to_string(kResetSeenLast) + " and held until the release)");
+  if (reset_held && top_->m_rx_valid)
+    fail("m_rx_valid high " + std::to_string(pulse_edge) + " edges after rx_rst_n fell");
   code_previous_ = code;
   pi_integral_ += step;
   pi_phase_[size_t(cycle_ + kPiLatency) % kWordRing] = double(pi_integral_) / 64.0;
   auto& trim = trims_[size_t(cycle_ + kPiLatency) % kWordRing];
   for (int s = 0; s < 36; ++s) trim[s] = signed_field(field(top_->m_skew_trim, 6 * s, 6), 6);
+  code_history_.push_back(code_origin_ + pi_integral_);
+
+  // adaptation and calibration, replayed to the model before it takes this cycle's ADC word
+  read_observed(&seen_);
+  if (model_) replay(seen_);
+  watch_settings(seen_, wrapped);
 
   if (options_.verbose && (cycle_ % 250 == 0 || cycle_ < 12))
     printf("trace: cycle %lld code %d integral %lld phase %.4f valid %d seq %d freq %d\n", cycle_,
@@ -460,6 +519,9 @@ void Link::observe() {
   if (valid && !valid_) {
     if (lock_cycle_ < 0) {
       lock_cycle_ = cycle_ - rx_reset_release_;
+      lock_at_ = cycle_;
+      if (options_.expect_detector && !detector_stage_seen_)
+        fail("data valid without the detector stage before it");
       if (lock_cycle_ > kSpecLockBound)
         fail("lock after " + std::to_string(lock_cycle_) + " cycles, bound " +
              std::to_string(kSpecLockBound));
@@ -503,32 +565,34 @@ void Link::observe() {
   if (!valid_) return;
   ++valid_cycles_;
 
-  // bit-exact model, ffe_y, retime_y and m_rx_data
+  // bit-exact model, ffe_y, retime_y, m_rx_data and m_rx_rel
   if (model_) {
+    const arx::Word& ffe_model = word(cycle_ - kAdcToFfe).model;
+    const arx::Word& retime_model = word(cycle_ - kAdcToRetime).model;
+    const arx::Word& data_model = word(cycle_ - kAdcToData).model;
+    const bool ready = !ffe_model.y.empty() && !retime_model.y_corrected.empty() &&
+                       !data_model.bits.empty() && has_reliability(data_model);
     int mismatches = 0;
-    for (int lane = 0; lane < kLanes; ++lane) {
+    if (!ready) fail("the model has no output for a word delivered with m_rx_valid high");
+    for (int lane = 0; ready && lane < kLanes; ++lane) {
       const int y = signed_field(field(top_->rootp->arx_top__DOT__ffe_y, 10 * lane, 10), 10);
-      const int bits = int(field(top_->m_rx_data, 2 * lane, 2));
       const int corrected =
           signed_field(field(top_->rootp->arx_top__DOT__retime_y, 10 * lane, 10), 10);
-      const arx::Word& ffe_model = word(cycle_ - kAdcToFfe).model;
-      const arx::Word& retime_model = word(cycle_ - kAdcToRetime).model;
-      const arx::Word& data_model = word(cycle_ - kAdcToData).model;
-      if (ffe_model.y.empty() || retime_model.y_corrected.empty() || data_model.bits.empty()) {
-        fail("the model has no output for a word delivered with m_rx_valid high");
-        break;
-      }
+      const int bits = int(field(top_->m_rx_data, 2 * lane, 2));
+      const int rel = int(field(top_->m_rx_rel, 2 * lane, 2));
       const int model_y = ffe_model.y[size_t(lane)];
       const int model_corrected = retime_model.y_corrected[size_t(lane)];
       const int model_bits = data_model.bits[size_t(lane)];
-      if (y != model_y || corrected != model_corrected || bits != model_bits) {
+      const int model_rel = reliability(data_model, lane);
+      if (y != model_y || corrected != model_corrected || bits != model_bits || rel != model_rel) {
         ++mismatches;
         if (model_reported_++ < kReportLimit) {
-          char text[240];
+          char text[300];
           snprintf(text, sizeof text,
                    "model mismatch: cycle %lld lane %d ffe_y %d model %d, retime_y %d model %d, "
-                   "m_rx_data %d model %d",
-                   cycle_, lane, y, model_y, corrected, model_corrected, bits, model_bits);
+                   "m_rx_data %d model %d, m_rx_rel %d model %d",
+                   cycle_, lane, y, model_y, corrected, model_corrected, bits, model_bits, rel,
+                   model_rel);
           fail(text);
         }
       }
@@ -619,49 +683,213 @@ void Link::observe() {
   }
 }
 
-void Link::find_alignment(long long index) {
-  const WordInfo& info = word(index);
-  const long long guess = llround(info.phase);
-  long long best = guess;
-  int best_errors = kLanes + 1;
-  int second_errors = kLanes + 1;
-  for (long long shift = guess - 4; shift <= guess + 4; ++shift) {
-    int errors = 0;
-    for (int lane = 0; lane < kLanes; ++lane) {
-      const long long sample = info.first_sample + lane - 4 + shift;
-      errors += int(field(top_->m_rx_data, 2 * lane, 2)) != symbol(sample).data;
-    }
-    if (errors < best_errors) {
-      second_errors = best_errors;
-      best_errors = errors;
-      best = shift;
-    } else if (errors < second_errors) {
-      second_errors = errors;
+void Link::read_observed(Observed* seen) {
+#if ARX_OBSERVE_ADAPT
+  seen->commit = top_->rootp->arx_top__DOT__adapt_commit;
+  for (int i = 0; i < 16; ++i)
+    seen->coef[i] =
+        int16_t(signed_field(field(top_->rootp->arx_top__DOT__adapt_coef, 10 * i, 10), 10));
+  for (int j = 0; j < 4; ++j)
+    seen->level[j] =
+        int16_t(signed_field(field(top_->rootp->arx_top__DOT__adapt_level, 10 * j, 10), 10));
+  seen->rho = int16_t(signed_field(field(top_->rootp->arx_top__DOT__adapt_rho, 0, 8), 8));
+#endif
+#if ARX_OBSERVE_INGRESS
+  for (int s = 0; s < 36; ++s) {
+    seen->offset[s] =
+        int16_t(signed_field(field(top_->rootp->arx_top__DOT__ingress_offset, 10 * s, 10), 10));
+    seen->gain[s] = uint16_t(field(top_->rootp->arx_top__DOT__ingress_gain, 10 * s, 10));
+  }
+#else
+  std::copy(replay_.offset, replay_.offset + 36, seen->offset);
+  std::copy(replay_.gain, replay_.gain + 36, seen->gain);
+#endif
+#if ARX_OBSERVE_VERSION
+  seen->version = top_->rootp->arx_top__DOT__table_version;
+#endif
+  for (int s = 0; s < 36; ++s) seen->trim[s] = signed_field(field(top_->m_skew_trim, 6 * s, 6), 6);
+}
+
+bool Link::in_reset_window() const {
+  const long long pulse_edge = reset_rx_at_ >= 0 ? cycle_ - reset_rx_at_ : -1;
+  return cycle_ <= rx_reset_release_ + kResetSeenLast ||
+         (pulse_edge > 0 && pulse_edge <= kResetCycles + kResetSeenLast);
+}
+
+// a commit seen after edge t is sampled at edge t + 1 and applies from the word that the equalizer
+// samples at edge t + 2, which is the ADC word of edge t, and the ingress corrects that word with
+// the offset and gain seen after edge t, so both go to the model before it takes word t
+void Link::replay(const Observed& seen) {
+  if (in_reset_window()) {
+    replay_ = arx::Settings::defaults(kLanes);
+    model_.reset(new arx::Model(kLanes));
+    model_->set(replay_);
+  }
+  bool changed = false;
+  for (int s = 0; s < 36; ++s) {
+    changed |= replay_.offset[s] != seen.offset[s] || replay_.gain[s] != seen.gain[s];
+    replay_.offset[s] = seen.offset[s];
+    replay_.gain[s] = seen.gain[s];
+  }
+#if ARX_OBSERVE_ADAPT
+  if (seen.commit && !in_reset_window()) {
+    std::copy(seen.coef, seen.coef + 16, replay_.coef);
+    std::copy(seen.level, seen.level + 4, replay_.level);
+    replay_.rho = seen.rho;
+    model_->commit(replay_);
+    changed = false;
+  }
+#endif
+  if (changed) model_->set(replay_);
+
+  WordInfo& info = word(cycle_);
+  if (info.index != cycle_) {
+    fail("the ADC word of this cycle is missing from the testbench ring");
+    return;
+  }
+  model_->step(info.adc.data(), info.model);
+  if (model_->has_finished()) word(cycle_ - 1).model = model_->finished();
+#if ARX_DETECTOR
+  if (model_->has_delivered()) word(cycle_ - 2).model = model_->delivered();
+#endif
+}
+
+void Link::watch_settings(const Observed& seen, bool wrapped) {
+  const bool counting = !in_reset_window();
+  const int stage = int(top_->rootp->arx_top__DOT__seq_state);
+  if (stage == kStageDetector) detector_stage_seen_ = true;
+
+  // commits, never in two cycles in a row
+  if (!counting) {
+    version_expected_ = 0;
+  } else if (seen.commit) {
+    if (last_commit_seen_ == cycle_ - 1) fail("adapt_commit high in two cycles in a row");
+    last_commit_seen_ = cycle_;
+    commit_edges_.push_back(cycle_ + 1);
+    if (valid_) ++commits_;
+    std::copy(seen.coef, seen.coef + 16, held_.coef);
+    std::copy(seen.level, seen.level + 4, held_.level);
+    held_.rho = seen.rho;
+  }
+  const bool commit_edge = counting && last_commit_seen_ == cycle_ - 1;
+  if (wrapped && commit_edge) {
+    if (coincidences_++ < kReportLimit)
+      notes_.push_back("phase wrap at the commit edge " + std::to_string(cycle_));
+  }
+
+  // the table version inverts at every commit edge
+  if (kObserveVersion && counting) {
+    if (commit_edge) version_expected_ ^= 1;
+    if (seen.version != version_expected_ && !version_reported_) {
+      version_reported_ = true;
+      fail("table_version is " + std::to_string(seen.version) + " after " +
+           std::to_string(commit_edges_.size()) + " commits, expected " +
+           std::to_string(version_expected_));
     }
   }
 
-  // a noisy word still matches far better at the right offset than at any other
-  if (best_errors > kLanes / 2 || 2 * best_errors >= second_errors) {
-    if (!unaligned_reported_)
-      fail("delivered word matches the transmitted stream at no offset (" +
-           std::to_string(best_errors) + " of " + std::to_string(kLanes) + " symbols wrong)");
+  // every adapted and calibrated value holds through a single-level run, once its last
+  // window before the run has closed
+  if (options_.freeze && idle_at_ >= 0) {
+    const long long first = idle_at_ + options_.freeze_settle;
+    const long long last = idle_at_ + options_.idle_len;
+    if (cycle_ == first) {
+      frozen_ = held_;
+      std::copy(seen.offset, seen.offset + 36, frozen_.offset);
+      std::copy(seen.gain, seen.gain + 36, frozen_.gain);
+      std::copy(seen.trim, seen.trim + 36, frozen_.trim);
+      freeze_checked_ = true;
+    }
+    if (cycle_ > first && cycle_ <= last && !freeze_reported_) {
+      std::string what;
+      if (!std::equal(held_.coef, held_.coef + 16, frozen_.coef)) what = "taps";
+      else if (!std::equal(held_.level, held_.level + 4, frozen_.level)) what = "level targets";
+      else if (held_.rho != frozen_.rho) what = "rho";
+      else if (!std::equal(seen.offset, seen.offset + 36, frozen_.offset)) what = "ingress offsets";
+      else if (!std::equal(seen.gain, seen.gain + 36, frozen_.gain)) what = "ingress gains";
+      else if (!std::equal(seen.trim, seen.trim + 36, frozen_.trim)) what = "skew trims";
+      if (!what.empty()) {
+        freeze_reported_ = true;
+        fail(what + " changed " + std::to_string(cycle_ - idle_at_) +
+             " cycles into the single-level run");
+      }
+    }
+  }
+
+  // trims stay off their limits, and their mean stays within one code once a re-centring has had
+  // time to follow the last step
+  if (options_.trim_centre && valid_) {
+    int sum = 0;
+    for (int s = 0; s < 36; ++s) {
+      sum += seen.trim[s];
+      if (seen.trim[s] != trims_last_[s]) trims_changed_ = cycle_;
+      if (lock_cycle_ >= 0 && seen.trim[s] != trims_start_[s]) trims_moved_ = true;
+      if ((seen.trim[s] <= kTrimLow || seen.trim[s] >= kTrimHigh) && !trim_reported_) {
+        trim_reported_ = true;
+        fail("skew trim of slice " + std::to_string(s) + " at its limit (" +
+             std::to_string(seen.trim[s]) + ")");
+      }
+    }
+    if (cycle_ - trims_changed_ > kRecentreWait) {
+      ++trim_checks_;
+      if (std::abs(sum) >= 36 && !trim_mean_reported_) {
+        trim_mean_reported_ = true;
+        char text[160];
+        snprintf(text, sizeof text, "mean skew trim %.3f codes, %lld cycles after the last step",
+                 sum / 36.0, cycle_ - trims_changed_);
+        fail(text);
+      }
+    }
+  }
+  std::copy(seen.trim, seen.trim + 36, trims_last_);
+  if (lock_cycle_ < 0) std::copy(seen.trim, seen.trim + 36, trims_start_);
+}
+
+long long Link::commit_edge_after(long long edge) const {
+  for (long long commit : commit_edges_)
+    if (commit >= edge) return commit;
+  return -1;
+}
+
+long long Link::unwrapped_code_at(long long edge) const {
+  if (edge < 1 || edge > (long long)code_history_.size()) return 0;
+  return code_history_[size_t(edge - 1)];
+}
+
+// the word latency is the specification's and the symbol offset is the sampling phase rounded to
+// the nearest symbol, so a word that does not match there is a latency or slip fault
+void Link::find_alignment(long long index) {
+  const WordInfo& info = word(index);
+  const long long shift = llround(info.phase);
+  int errors = 0;
+  for (int lane = 0; lane < kLanes; ++lane) {
+    const long long sample = info.first_sample + lane - 4 + shift;
+    errors += int(field(top_->m_rx_data, 2 * lane, 2)) != symbol(sample).data;
+  }
+  // a quarter wrong is far above any operating SNR and far below a misaligned word's three quarters
+  if (errors > kLanes / 4) {
+    if (!unaligned_reported_) {
+      fail("m_rx_data does not match the transmitted stream " + std::to_string(kAdcToData) +
+           " cycles after the ADC word at the sampled symbol (" + std::to_string(errors) +
+           " of " + std::to_string(kLanes) + " symbols wrong)");
+      probe(index);
+    }
     unaligned_reported_ = true;
     aligned_ = false;
-    if (options_.verbose && probes_++ < 3) probe(index);
     return;
   }
-  if (runs_ > 0 && best != alignment_ && moves_++ < kReportLimit)
-    notes_.push_back("alignment moved by " + std::to_string(best - alignment_) + " symbols at cycle " +
-                     std::to_string(cycle_));
-  alignment_ = best;
+  if (runs_ > 0 && shift != alignment_ && moves_++ < kReportLimit)
+    notes_.push_back("sampled symbol moved by " + std::to_string(shift - alignment_) +
+                     " symbols at cycle " + std::to_string(cycle_));
+  alignment_ = shift;
   aligned_ = true;
   ++runs_;
 }
 
-// wide search of the delivered and slicer words, for diagnosis only
+// wide search of the delivered and slicer words, for the failure report only
 void Link::probe(long long index) {
   const WordInfo& data_word = word(index);
-  const WordInfo& slicer_word = word(index + 1);
+  const WordInfo& slicer_word = word(cycle_ - kAdcToSlicer);
   const long long guess = llround(data_word.phase);
   for (int source = 0; source < 2; ++source) {
     const WordInfo& info = source ? slicer_word : data_word;
@@ -671,16 +899,23 @@ void Link::probe(long long index) {
       int errors = 0;
       for (int lane = 0; lane < kLanes; ++lane) {
         const Symbol& sent = symbol(info.first_sample + lane - 4 + shift);
-        errors += source ? int(field(top_->rootp->arx_top__DOT__slicer_dec, 2 * lane, 2)) != sent.line
-                         : int(field(top_->m_rx_data, 2 * lane, 2)) != sent.data;
+        errors += source
+                      ? int(field(top_->rootp->arx_top__DOT__slicer_dec, 2 * lane, 2)) != sent.line
+                      : int(field(top_->m_rx_data, 2 * lane, 2)) != sent.data;
       }
       if (errors < best_errors) {
         best_errors = errors;
         best = shift;
       }
     }
-    printf("probe: %s best offset %lld (guess %lld), %d of %d wrong\n",
-           source ? "slicer_dec" : "m_rx_data", best, guess, best_errors, kLanes);
+    const int latency = source ? kAdcToSlicer : kAdcToData;
+    char text[240];
+    snprintf(text, sizeof text,
+             "%s matches best %lld symbols from the sampled symbol, as if its latency were %.2f "
+             "cycles against %d, %d of %d wrong",
+             source ? "slicer_dec" : "m_rx_data", best - guess,
+             latency - double(best - guess) / kLanes, latency, best_errors, kLanes);
+    notes_.push_back(text);
   }
 }
 
@@ -751,6 +986,55 @@ void Link::finish() {
     fail("the run ended before rx_rst_n rose");
   if (reset_p_at_ >= 0 && apb_expected_ == 0) fail("the presetn pulse was not driven");
   if (relock_pending_) fail("no relock after " + relock_reason_);
+
+  // adaptation and calibration
+  if (options_.min_commits > 0 && commits_ < options_.min_commits)
+    fail(std::to_string(commits_) + " commits while valid, at least " +
+         std::to_string(options_.min_commits) + " required");
+  if (options_.wrap_commit.set && coincidences_ == 0)
+    fail("no phase wrap fell on a commit edge while valid");
+  if (options_.freeze && !freeze_checked_)
+    fail("the single-level run did not outlast the settling time of the freeze check");
+  if (options_.trim_centre && trim_checks_ == 0) fail("the skew trims were never checked");
+  if (options_.trim_centre && !trims_moved_)
+    fail("no skew trim moved after lock, so the trim check proves nothing");
+  if (options_.trim_tolerance >= 0.0) {
+    double mean = 0.0;
+    double residual[36];
+    for (int s = 0; s < 36; ++s) {
+      residual[s] = skew_[s] * 512.0 + seen_.trim[s];
+      mean += residual[s] / 36.0;
+    }
+    double worst = 0.0;
+    int worst_slice = 0;
+    for (int s = 0; s < 36; ++s) {
+      if (std::fabs(residual[s] - mean) > worst) {
+        worst = std::fabs(residual[s] - mean);
+        worst_slice = s;
+      }
+    }
+    char text[200];
+    snprintf(text, sizeof text,
+             "skew left after the trims, less its mean of %.2f codes: at most %.2f codes "
+             "(slice %d, skew %.4f UI, trim %d)",
+             mean, worst, worst_slice, skew_[worst_slice], seen_.trim[worst_slice]);
+    notes_.push_back(text);
+    if (worst > options_.trim_tolerance)
+      fail(std::string(text) + ", bound " + std::to_string(options_.trim_tolerance));
+  }
+  if (options_.count_from >= 0 && counters_.symbols == 0)
+    fail("no symbol was counted after the first " + std::to_string(options_.count_from) +
+         " valid cycles");
+  if (options_.max_ser >= 0.0) {
+    const double ser =
+        counters_.symbols ? double(counters_.symbol_errors) / double(counters_.symbols) : 1.0;
+    if (!counters_.symbols || ser > options_.max_ser) {
+      char text[160];
+      snprintf(text, sizeof text, "detector SER %.3e in %lld symbols, bound %.3e", ser,
+               counters_.symbols, options_.max_ser);
+      fail(text);
+    }
+  }
 }
 
 }  // namespace arx

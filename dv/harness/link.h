@@ -27,12 +27,42 @@ constexpr int kSigLossValidBound = 5;
 constexpr int kResetValidBound = 5;
 constexpr int kCodeSlew = 4;
 constexpr int kResetCycles = 8;
+// a reset input change is seen by the logic at the second or third edge after it
+constexpr int kResetSeenFirst = 2;
+constexpr int kResetSeenLast = 3;
 constexpr int kAdcToFfe = 3;
 constexpr int kAdcToSlicer = 5;
 constexpr int kAdcToRetime = 11;
 constexpr int kAdcToFinal = 13;
-constexpr int kAdcToData = 14;
+constexpr int kDecodeLatency = 1;
+constexpr int kStageDetector = 5;
+// calibration keeps every trim within -31 to 30 and re-centres them two cycles after a step
+constexpr int kTrimLow = -31;
+constexpr int kTrimHigh = 30;
+constexpr int kRecentreWait = 4;
 constexpr int kPiLatency = 2;
+
+// delivered decisions, from the detector when the design has one and from the final slicer before
+#ifndef ARX_DETECTOR
+#error "ARX_DETECTOR must say whether the design file list holds the sequence detector"
+#endif
+constexpr bool kDetector = ARX_DETECTOR != 0;
+
+// units in the design file list, and observation points in the public-signal list
+#if !defined(ARX_ADAPT) || !defined(ARX_TICAL) || !defined(ARX_OBSERVE_ADAPT) || \
+    !defined(ARX_OBSERVE_INGRESS) || !defined(ARX_OBSERVE_VERSION)
+#error "the build must say which units and observation points the design has"
+#endif
+constexpr bool kAdapt = ARX_ADAPT != 0;
+constexpr bool kTical = ARX_TICAL != 0;
+constexpr bool kObserveAdapt = ARX_OBSERVE_ADAPT != 0;
+constexpr bool kObserveIngress = ARX_OBSERVE_INGRESS != 0;
+constexpr bool kObserveVersion = ARX_OBSERVE_VERSION != 0;
+constexpr int kDetectorInput = 1;
+constexpr int kDetectorLatency = 24;
+constexpr int kAdcToDecisions =
+    kDetector ? kAdcToRetime + kDetectorInput + kDetectorLatency : kAdcToFinal;
+constexpr int kAdcToData = kAdcToDecisions + kDecodeLatency;
 
 // an event cycle, absolute or counted from the first valid cycle
 struct When {
@@ -59,6 +89,7 @@ struct Options {
   double adc_offset = 0.0;
   double adc_skew = 0.0;
   double adc_gain = 0.0;
+  bool skew_alternate = false;
 
   When sigloss;
   long long sigloss_len = 1000;
@@ -78,10 +109,36 @@ struct Options {
   long long expect_errors = -1;
   long long min_wraps = 0;
   double idle_drift = 0.25;
+  bool expect_detector = false;
+  long long min_commits = 0;
+  When wrap_commit;
+  bool freeze = false;
+  long long freeze_settle = 1024;
+  double trim_tolerance = -1.0;
+  bool trim_centre = false;
+  double max_ser = -1.0;
+  long long count_from = -1;
+
+  // extra transmitter phase, ramped in over phase_shift_len cycles from phase_shift_at
+  double phase_shift = 0.0;
+  long long phase_shift_at = -1;
+  long long phase_shift_len = 256;
   bool verbose = false;
   bool open_loop = false;
   int argc = 0;
   char** argv = nullptr;
+};
+
+// adaptation and calibration state read through the observation points
+struct Observed {
+  bool commit = false;
+  int16_t coef[16] = {};
+  int16_t level[4] = {};
+  int16_t rho = 0;
+  int16_t offset[36] = {};
+  uint16_t gain[36] = {};
+  int version = 0;
+  int trim[36] = {};
 };
 
 struct Counters {
@@ -129,6 +186,14 @@ class Link {
   // per-level histogram of ffe_y, 1 LSB bins from -512
   const std::array<std::vector<long long>, 4>& eye() const { return eye_; }
 
+  // commits and phase wraps while valid, as rx_clk edges
+  long long commits() const { return commits_; }
+  long long commit_edge_after(long long edge) const;
+  long long unwrapped_code_at(long long edge) const;
+  long long coincidences() const { return coincidences_; }
+  const Observed& held() const { return held_; }
+  const Observed& seen() const { return seen_; }
+
   long long model_words() const { return model_words_; }
   long long model_bad_words() const { return model_bad_words_; }
 
@@ -172,6 +237,11 @@ class Link {
   WordInfo& word(long long index) { return words_[size_t(index) % words_.size()]; }
   bool excused(long long word_index);
   void eval();
+  void read_observed(Observed* seen);
+  void replay(const Observed& seen);
+  void watch_settings(const Observed& seen, bool wrapped);
+  bool in_reset_window() const;
+  double extra_phase(double sample) const;
 
   Options options_;
   Channel channel_;
@@ -255,6 +325,7 @@ class Link {
   // checks
   bool valid_ = false;
   long long lock_cycle_ = -1;
+  long long lock_at_ = -1;
   long long run_start_ = -1;
   long long alignment_ = 0;
   bool aligned_ = false;
@@ -269,8 +340,31 @@ class Link {
   bool injected_seen_ = false;
   bool unaligned_reported_ = false;
   long long moves_ = 0;
-  int probes_ = 0;
   long long failures_dropped_ = 0;
+
+  // adaptation, calibration and their replay
+  Observed seen_;
+  Observed held_;
+  arx::Settings replay_;
+  long long commits_ = 0;
+  long long last_commit_seen_ = -10;
+  std::vector<long long> commit_edges_;
+  long long coincidences_ = 0;
+  int version_expected_ = 0;
+  bool version_reported_ = false;
+  int code_origin_ = 0;
+  std::vector<long long> code_history_;
+  bool detector_stage_seen_ = false;
+  Observed frozen_;
+  bool freeze_checked_ = false;
+  bool freeze_reported_ = false;
+  int trims_start_[36] = {};
+  int trims_last_[36] = {};
+  long long trims_changed_ = 0;
+  bool trims_moved_ = false;
+  bool trim_reported_ = false;
+  bool trim_mean_reported_ = false;
+  long long trim_checks_ = 0;
   double idle_start_phase_ = 0.0;
   bool idle_measured_ = false;
   Counters counters_;

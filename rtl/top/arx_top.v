@@ -74,8 +74,6 @@ module arx_top #(
   wire [`ARX_RETIME_GAIN_W-1:0] cfg_retime_gain;
   wire [`ARX_SHIFT_W-1:0] cfg_retime_shift;
 
-  assign ingress_offset = {`ARX_SLICES * `ARX_OFFSET_W{1'b0}};
-  assign ingress_gain = {`ARX_SLICES{`ARX_GAIN_RST}};
   assign coef_shadow = {
     {(`ARX_TAPS - `ARX_MAIN_TAP - 1) * `ARX_COEF_W{1'b0}},
     `ARX_COEF_MAIN_RST,
@@ -104,6 +102,7 @@ module arx_top #(
   wire [`ARX_EVENT_W-1:0] seq_timeout_count;
   wire [`ARX_EVENT_W-1:0] seq_relock_count;
   wire cdr_freq_lock;
+  wire tical_cal_done;
   wire [`ARX_TED_W-1:0] cdr_ted;
   wire cdr_ted_update;
   wire seq_en_skew;
@@ -116,7 +115,7 @@ module arx_top #(
       .clk              (rx_clk),
       .rst_n            (rx_rst_sync_n),
       .sig_det          (sig_det_sync),
-      .cal_done         (1'b1),
+      .cal_done         (tical_cal_done),
       .freq_lock        (cdr_freq_lock),
       .ted              (cdr_ted),
       .ted_update       (cdr_ted_update),
@@ -337,6 +336,38 @@ module arx_top #(
       .m_err_sum(final_err_sum)
   );
 
+  // interleave calibration
+  wire [`ARX_EVENT_W-1:0] tical_discard_count;
+
+  arx_tical #(
+      .LANES(LANES)
+  ) u_tical (
+      .clk              (rx_clk),
+      .rst_n            (rx_rst_sync_n),
+      .s_data           (ingress_data),
+      .s_sat_count      (ingress_sat_count),
+      .s_slice_ted      (cdr_slice_ted),
+      .enable           (seq_en_cal),
+      .skew_enable      (seq_en_skew),
+      .hold             (seq_hold),
+      .restart          (seq_restart),
+      .cfg_window       (`ARX_TICAL_WINDOW_RST),
+      .cfg_level_min    (`ARX_TICAL_LEVEL_MIN_RST),
+      .cfg_sat_max      (`ARX_TICAL_SAT_MAX_RST),
+      .cfg_target_mag   (`ARX_TICAL_TARGET_MAG_RST),
+      .cfg_offset_shift (`ARX_TICAL_OFFSET_SHIFT_RST),
+      .cfg_gain_shift   (`ARX_TICAL_GAIN_SHIFT_RST),
+      .cfg_settle_step  (`ARX_TICAL_SETTLE_STEP_RST),
+      .cfg_skew_interval(`ARX_TICAL_SKEW_INTERVAL_RST),
+      .cfg_skew_shift   (`ARX_TICAL_SKEW_SHIFT_RST),
+      .cfg_freeze       (2'b00),
+      .m_offset         (ingress_offset),
+      .m_gain           (ingress_gain),
+      .m_skew_trim      (m_skew_trim),
+      .m_cal_done       (tical_cal_done),
+      .m_discard_count  (tical_discard_count)
+  );
+
   // decoder
   arx_decode #(
       .LANES(LANES)
@@ -355,7 +386,6 @@ module arx_top #(
   );
 
   // outputs of units not built yet
-  assign m_skew_trim = {`ARX_SLICES * `ARX_TRIM_W{1'b0}};
   assign irq = 1'b0;
 
   // every access is refused until the register file exists, and none is taken during reset
@@ -374,20 +404,17 @@ module arx_top #(
                        s_apb_pwdata,
                        s_apb_pstrb,
                        s_apb_pprot,
-                       seq_en_cal,
                        seq_en_adapt,
                        seq_en_det,
                        seq_lock_loss,
-                       seq_en_skew,
+                       tical_discard_count,
                        seq_adapt_track,
                        seq_timeout_count,
                        seq_relock_count,
                        ingress_sat,
-                       ingress_sat_count,
                        coef_active,
                        table_version,
                        slicer_version,
-                       cdr_slice_ted,
                        cdr_ted,
                        cdr_freq,
                        slicer_valid,

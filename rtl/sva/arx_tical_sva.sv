@@ -1,0 +1,188 @@
+`include "arx_defs.vh"
+
+module arx_tical_sva (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 restart,
+    input logic                                 apply,
+    input logic                                 window_valid,
+    input logic                                 qualified,
+    input logic                                 skew_step,
+    input logic                                 skew_recenter,
+    input logic                                 settled,
+    input logic                                 freeze_offset_gain,
+    input logic                                 cal_done,
+    input logic [`ARX_SLICES*`ARX_OFFSET_W-1:0] offset,
+    input logic [  `ARX_SLICES*`ARX_GAIN_W-1:0] gain,
+    input logic [  `ARX_SLICES*`ARX_TRIM_W-1:0] trim
+);
+
+  localparam int SLICES = `ARX_SLICES;
+  localparam int OFFSET_W = `ARX_OFFSET_W;
+  localparam int TRIM_W = `ARX_TRIM_W;
+  localparam int GAIN_W = `ARX_GAIN_W;
+  localparam logic signed [OFFSET_W:0] STEP_MAX = `ARX_TICAL_STEP_MAX;
+  localparam logic signed [TRIM_W-1:0] TRIM_MAX = `ARX_TRIM_MAX;
+  localparam logic signed [TRIM_W-1:0] TRIM_MIN = `ARX_TRIM_MIN;
+
+  // history kept by the checker so that the formal forms need no $past
+  // the two flags start cleared at time zero because they describe the checker, not the design
+  /* verilator lint_off PROCASSINIT */
+  logic                                 started_reg = 1'b0;
+  logic                                 reset_seen_reg = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic                                 prev_rst_n_reg;
+  logic                                 prev_restart_reg;
+  logic                                 prev_apply_reg;
+  logic                                 prev_step_reg;
+  logic                                 prev_recenter_reg;
+  logic                                 prev_settled_reg;
+  logic                                 prev_freeze_reg;
+  logic [`ARX_SLICES*`ARX_OFFSET_W-1:0] prev_offset_reg;
+  logic [  `ARX_SLICES*`ARX_GAIN_W-1:0] prev_gain_reg;
+  logic [  `ARX_SLICES*`ARX_TRIM_W-1:0] prev_trim_reg;
+
+  always_ff @(posedge clk) begin
+    started_reg       <= 1'b1;
+    prev_rst_n_reg    <= rst_n;
+    prev_restart_reg  <= restart;
+    prev_apply_reg    <= apply;
+    prev_step_reg     <= skew_step;
+    prev_recenter_reg <= skew_recenter;
+    prev_settled_reg  <= settled;
+    prev_freeze_reg   <= freeze_offset_gain;
+    prev_offset_reg   <= offset;
+    prev_gain_reg     <= gain;
+    prev_trim_reg     <= trim;
+    if (!rst_n) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  logic checked;
+  logic corrections_held;
+  logic trims_held;
+  logic trims_one_code;
+  logic trims_off_rails;
+  logic steps_bounded;
+  logic done_ok;
+
+  assign checked = reset_seen_reg && prev_rst_n_reg && !prev_restart_reg;
+
+  // corrections move only when a qualifying window is applied, so a discarded window moves nothing
+  assign corrections_held = prev_apply_reg || (offset == prev_offset_reg && gain == prev_gain_reg);
+  assign trims_held = prev_step_reg || prev_recenter_reg || trim == prev_trim_reg;
+
+  always_comb begin
+    trims_one_code  = 1'b1;
+    trims_off_rails = 1'b1;
+    steps_bounded   = 1'b1;
+    for (int s = 0; s < SLICES; s++) begin
+      automatic logic signed [TRIM_W-1:0] trim_now = trim[s*TRIM_W+:TRIM_W];
+      automatic logic signed [TRIM_W-1:0] trim_was = prev_trim_reg[s*TRIM_W+:TRIM_W];
+      automatic logic signed [OFFSET_W-1:0] offset_now = offset[s*OFFSET_W+:OFFSET_W];
+      automatic logic signed [OFFSET_W-1:0] offset_was = prev_offset_reg[s*OFFSET_W+:OFFSET_W];
+      automatic logic [GAIN_W-1:0] gain_now = gain[s*GAIN_W+:GAIN_W];
+      automatic logic [GAIN_W-1:0] gain_was = prev_gain_reg[s*GAIN_W+:GAIN_W];
+      automatic
+      logic signed [TRIM_W:0]
+      trim_move = (TRIM_W + 1)'(trim_now) - (TRIM_W + 1)'(trim_was);
+      automatic
+      logic signed [OFFSET_W:0]
+      offset_move = (OFFSET_W + 1)'(offset_now) - (OFFSET_W + 1)'(offset_was);
+      automatic
+      logic signed [GAIN_W:0]
+      gain_move = $signed(
+          {1'b0, gain_now}
+      ) - $signed(
+          {1'b0, gain_was}
+      );
+      if (trim_move > 1 || trim_move < -1) trims_one_code = 1'b0;
+      if (trim_now > TRIM_MAX || trim_now < TRIM_MIN) trims_off_rails = 1'b0;
+      if (offset_move > STEP_MAX || offset_move < -STEP_MAX) steps_bounded = 1'b0;
+      if (gain_move > STEP_MAX || gain_move < -STEP_MAX) steps_bounded = 1'b0;
+    end
+  end
+
+  assign done_ok = !cal_done || prev_settled_reg || prev_freeze_reg;
+
+`ifdef FORMAL
+  // one-expression forms for the proof tools
+  assert property (@(posedge clk) !checked || corrections_held);
+  assert property (@(posedge clk) !checked || trims_held);
+  assert property (@(posedge clk) !checked || trims_one_code);
+  assert property (@(posedge clk) !reset_seen_reg || trims_off_rails);
+  assert property (@(posedge clk) !checked || steps_bounded);
+  assert property (@(posedge clk) !checked || !(skew_step && skew_recenter));
+  assert property (@(posedge clk) !checked || done_ok);
+  assert property (@(posedge clk)
+      !started_reg || prev_rst_n_reg || (trim == '0 && !cal_done && gain == {SLICES{`ARX_GAIN_RST}}));
+`else
+  // concurrent forms
+  discarded_windows_hold :
+  assert property (@(posedge clk) checked |-> corrections_held);
+
+  trims_move_on_steps :
+  assert property (@(posedge clk) checked |-> trims_held);
+
+  trim_step_one_code :
+  assert property (@(posedge clk) checked |-> trims_one_code);
+
+  trims_inside_rails :
+  assert property (@(posedge clk) reset_seen_reg |-> trims_off_rails);
+
+  // a window moves an offset or a gain by at most the step limit, saturation included
+  correction_steps_bounded :
+  assert property (@(posedge clk) checked |-> steps_bounded);
+
+  step_or_recenter :
+  assert property (@(posedge clk) checked |-> !(skew_step && skew_recenter));
+
+  steps_apart :
+  assert property (@(posedge clk) checked && prev_step_reg |-> !skew_step);
+
+  done_when_settled :
+  assert property (@(posedge clk) checked |-> done_ok);
+
+  // the verdict of a window is two cycles old when it is applied
+  apply_after_verdict :
+  assert property (@(posedge clk) checked && apply |-> $past(
+      qualified, 2
+  ) && $past(
+      window_valid, 2
+  ));
+
+  reset_values :
+  assert property (@(posedge clk) started_reg && !prev_rst_n_reg |->
+      trim == '0 && !cal_done && offset == '0 && gain == {SLICES{`ARX_GAIN_RST}});
+
+  corrections_known :
+  assert property (@(posedge clk) reset_seen_reg |-> !$isunknown(
+      trim
+  ) && !$isunknown(
+      offset
+  ) && !$isunknown(
+      gain
+  ) && !$isunknown(
+      cal_done
+  ));
+`endif
+
+endmodule
+
+bind arx_tical arx_tical_sva u_arx_tical_sva (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .restart           (restart),
+    .apply             (apply),
+    .window_valid      (window_valid_reg),
+    .qualified         (qualified_reg),
+    .skew_step         (skew_step),
+    .skew_recenter     (skew_recenter),
+    .settled           (settled),
+    .freeze_offset_gain(cfg_freeze[0]),
+    .cal_done          (cal_done_reg),
+    .offset            (m_offset),
+    .gain              (m_gain),
+    .trim              (m_skew_trim)
+);
