@@ -7,3 +7,4 @@ rtl/sva/arx_retime_sva.sv
 rtl/sva/arx_decode_sva.sv
 rtl/sva/arx_seq_sva.sv
 rtl/sva/arx_tical_sva.sv
+rtl/sva/arx_adapt_sva.sv

@@ -11,3 +11,8 @@ public_flat_rd -module "arx_top" -var "cdr_freq"
 public_flat_rd -module "arx_top" -var "ingress_offset"
 public_flat_rd -module "arx_top" -var "ingress_gain"
 public_flat_rd -module "arx_top" -var "table_version"
+public_flat_rd -module "arx_top" -var "adapt_commit"
+public_flat_rd -module "arx_top" -var "adapt_coef"
+public_flat_rd -module "arx_top" -var "adapt_level"
+public_flat_rd -module "arx_top" -var "adapt_rho"
+public_flat_rd -module "arx_top" -var "adapt_blind"

@@ -61,27 +61,19 @@ module arx_top #(
       .q  (sig_det_sync)
   );
 
-  // settings at their reset values until the register file and adaptation exist
+  // settings at their reset values until the register file exists
   wire [`ARX_SLICES*`ARX_OFFSET_W-1:0] ingress_offset;
   wire [`ARX_SLICES*`ARX_GAIN_W-1:0] ingress_gain;
-  wire [`ARX_TAPS*`ARX_COEF_W-1:0] coef_shadow;
-  wire coef_commit;
-  wire [`ARX_LEVELS*`ARX_LEVEL_W-1:0] level;
-  wire [`ARX_RHO_W-1:0] rho;
+  wire [`ARX_TAPS*`ARX_COEF_W-1:0] adapt_coef;
+  wire adapt_request;
+  wire [`ARX_LEVELS*`ARX_LEVEL_W-1:0] adapt_level;
+  wire [`ARX_RHO_W-1:0] adapt_rho;
   wire cfg_precode;
   wire cfg_bit_swap;
   wire cfg_retime_enable;
   wire [`ARX_RETIME_GAIN_W-1:0] cfg_retime_gain;
   wire [`ARX_SHIFT_W-1:0] cfg_retime_shift;
 
-  assign coef_shadow = {
-    {(`ARX_TAPS - `ARX_MAIN_TAP - 1) * `ARX_COEF_W{1'b0}},
-    `ARX_COEF_MAIN_RST,
-    {`ARX_MAIN_TAP * `ARX_COEF_W{1'b0}}
-  };
-  assign coef_commit = 1'b0;
-  assign level = {`ARX_LEVEL3_RST, `ARX_LEVEL2_RST, `ARX_LEVEL1_RST, `ARX_LEVEL0_RST};
-  assign rho = `ARX_RHO_RST;
   assign cfg_precode = 1'b0;
   assign cfg_bit_swap = 1'b0;
   assign cfg_retime_enable = 1'b1;
@@ -188,21 +180,21 @@ module arx_top #(
   //
   // A commit reaches the equalizer and the table stage only while the table is ready, so that
   // neither takes a commit the other refuses.
-  wire table_commit;
+  wire adapt_commit;
   wire table_version;
   wire table_ready;
   wire [`ARX_BANKS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] table_level;
   wire [`ARX_BANKS*`ARX_LEVELS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] table_expected;
   wire [`ARX_BANKS*`ARX_LEVELS*(`ARX_LEVELS-1)*`ARX_THRESH_W-1:0] table_threshold;
 
-  assign table_commit = coef_commit & table_ready;
+  assign adapt_commit = adapt_request & table_ready;
 
   arx_table u_table (
       .clk        (rx_clk),
       .rst_n      (rx_rst_sync_n),
-      .level      (level),
-      .rho        (rho),
-      .commit     (table_commit),
+      .level      (adapt_level),
+      .rho        (adapt_rho),
+      .commit     (adapt_commit),
       .m_version  (table_version),
       .m_ready    (table_ready),
       .m_level    (table_level),
@@ -223,8 +215,8 @@ module arx_top #(
       .rst_n      (rx_rst_sync_n),
       .s_data     (ingress_data),
       .s_valid    (ingress_valid),
-      .coef_shadow(coef_shadow),
-      .coef_commit(table_commit),
+      .coef_shadow(adapt_coef),
+      .coef_commit(adapt_commit),
       .coef_active(coef_active),
       .m_data     (ffe_y),
       .m_valid    (ffe_valid),
@@ -254,6 +246,66 @@ module arx_top #(
       .m_version(slicer_version),
       .m_trans  (slicer_trans),
       .m_err_sum(slicer_err_sum)
+  );
+
+  // adaptation, settings at their reset values until the register file exists
+  wire [`ARX_TAPS*`ARX_COEF_W-1:0] adapt_force_coef;
+  wire [`ARX_LEVELS*`ARX_LEVEL_W-1:0] adapt_force_level;
+  wire adapt_frozen;
+  wire adapt_blind;
+  wire [`ARX_EVENT_W-1:0] adapt_discard_count;
+
+  assign adapt_force_coef = {
+    {(`ARX_TAPS - `ARX_MAIN_TAP - 1) * `ARX_COEF_W{1'b0}},
+    `ARX_COEF_MAIN_RST,
+    {`ARX_MAIN_TAP * `ARX_COEF_W{1'b0}}
+  };
+  assign adapt_force_level = {`ARX_LEVEL3_RST, `ARX_LEVEL2_RST, `ARX_LEVEL1_RST, `ARX_LEVEL0_RST};
+
+  arx_adapt #(
+      .LANES      (LANES),
+      .ERR_LATENCY(4)
+  ) u_adapt (
+      .clk                (rx_clk),
+      .rst_n              (rx_rst_sync_n),
+      .s_data             (ingress_data),
+      .s_valid            (ingress_valid),
+      .s_dec              (slicer_dec),
+      .s_err              (slicer_err),
+      .s_y                (ffe_y),
+      .s_sat_count        (ingress_sat_count),
+      .enable             (seq_en_adapt),
+      .track              (seq_adapt_track),
+      .commit_ready       (table_ready),
+      .cfg_main           (`ARX_COEF_MAIN_RST),
+      .cfg_pre_min        (`ARX_PRE_MIN_RST),
+      .cfg_pre_max        (`ARX_PRE_MAX_RST),
+      .cfg_post_min       (`ARX_POST_MIN_RST),
+      .cfg_post_max       (`ARX_POST_MAX_RST),
+      .cfg_rho_max        (`ARX_RHO_MAX_RST),
+      .cfg_tap_shift_acq  (`ARX_TAP_SHIFT_ACQ_RST),
+      .cfg_tap_shift_trk  (`ARX_TAP_SHIFT_TRK_RST),
+      .cfg_level_shift_acq(`ARX_LEVEL_SHIFT_ACQ_RST),
+      .cfg_level_shift_trk(`ARX_LEVEL_SHIFT_TRK_RST),
+      .cfg_rho_shift_acq  (`ARX_RHO_SHIFT_ACQ_RST),
+      .cfg_rho_shift_trk  (`ARX_RHO_SHIFT_TRK_RST),
+      .cfg_blind_shift    (`ARX_BLIND_SHIFT_RST),
+      .cfg_blind_windows  (`ARX_BLIND_WINDOWS_RST),
+      .cfg_window         (`ARX_ADAPT_WINDOW_RST),
+      .cfg_level_min      (`ARX_ADAPT_LEVEL_MIN_RST),
+      .cfg_sat_max        (`ARX_ADAPT_SAT_MAX_RST),
+      .cfg_freeze         (3'b000),
+      .cfg_force          (3'b000),
+      .cfg_force_coef     (adapt_force_coef),
+      .cfg_force_level    (adapt_force_level),
+      .cfg_force_rho      (`ARX_RHO_RST),
+      .m_coef             (adapt_coef),
+      .m_level            (adapt_level),
+      .m_rho              (adapt_rho),
+      .m_commit           (adapt_request),
+      .m_frozen           (adapt_frozen),
+      .m_blind            (adapt_blind),
+      .m_discard_count    (adapt_discard_count)
   );
 
   // clock recovery
@@ -404,11 +456,12 @@ module arx_top #(
                        s_apb_pwdata,
                        s_apb_pstrb,
                        s_apb_pprot,
-                       seq_en_adapt,
                        seq_en_det,
                        seq_lock_loss,
                        tical_discard_count,
-                       seq_adapt_track,
+                       adapt_frozen,
+                       adapt_blind,
+                       adapt_discard_count,
                        seq_timeout_count,
                        seq_relock_count,
                        ingress_sat,
