@@ -20,4 +20,10 @@ rtl/tical/arx_tical.v
 rtl/adapt/arx_adapt_integrator.v
 rtl/adapt/arx_adapt_sample.v
 rtl/adapt/arx_adapt.v
+rtl/mlse/arx_mlse_delay.v
+rtl/mlse/arx_mlse_bm.v
+rtl/mlse/arx_mlse_acs.v
+rtl/mlse/arx_mlse_stage.v
+rtl/mlse/arx_mlse_decoder.v
+rtl/mlse/arx_mlse.v
 rtl/top/arx_top.v

@@ -8,3 +8,5 @@ rtl/sva/arx_decode_sva.sv
 rtl/sva/arx_seq_sva.sv
 rtl/sva/arx_tical_sva.sv
 rtl/sva/arx_adapt_sva.sv
+rtl/sva/arx_mlse_stage_sva.sv
+rtl/sva/arx_mlse_sva.sv

@@ -22,13 +22,14 @@ HARNESS_DEFINES = -DARX_LANES=$(LANES) \
 TOP_CASES := dv/tests/cases/top_tests.txt
 TOP_LONG_CASES := dv/tests/cases/top_long.txt
 TOP_JOBS ?= $(shell nproc)
+HARNESS_JOBS ?= $(shell nproc)
 TOP_TIMEOUT ?= 900
 TOP_LONG_TIMEOUT ?= 7200
 
 $(BUILD_DIR)/arx_sim: $(HARNESS_SRCS) $(HARNESS_HDRS) $(HARNESS_MODEL) dv/model/arx_model.h \
 		$(HARNESS_VLT) $(RTL_F) $(SVA_F) $(HARNESS_RTL)
 	@mkdir -p $(HARNESS_OBJ)
-	$(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 --threads 1 \
+	$(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j $(HARNESS_JOBS) --threads 1 \
 		--top-module arx_top -GLANES=$(LANES) --Mdir $(HARNESS_OBJ) -o arx_sim \
 		-CFLAGS "$(HARNESS_DEFINES)" \
 		-CFLAGS "-I$(abspath $(HARNESS_DIR)) -I$(abspath dv/model)" \

@@ -73,12 +73,18 @@ module arx_top #(
   wire cfg_retime_enable;
   wire [`ARX_RETIME_GAIN_W-1:0] cfg_retime_gain;
   wire [`ARX_SHIFT_W-1:0] cfg_retime_shift;
+  wire cfg_det_enable;
+  wire [3*`ARX_MARGIN_W-1:0] cfg_rel_thr;
+  wire [3*`ARX_MARGIN_W-1:0] cfg_slicer_rel_thr;
 
   assign cfg_precode = 1'b0;
   assign cfg_bit_swap = 1'b0;
   assign cfg_retime_enable = 1'b1;
   assign cfg_retime_gain = RETIME_GAIN_RST[`ARX_RETIME_GAIN_W-1:0];
   assign cfg_retime_shift = `ARX_RETIME_SHIFT_RST;
+  assign cfg_det_enable = 1'b1;
+  assign cfg_rel_thr = {`ARX_REL_THR2_RST, `ARX_REL_THR1_RST, `ARX_REL_THR0_RST};
+  assign cfg_slicer_rel_thr = {`ARX_SREL_THR2_RST, `ARX_SREL_THR1_RST, `ARX_SREL_THR0_RST};
 
   // sequencer
   wire [`ARX_STATE_W-1:0] seq_state;
@@ -420,15 +426,41 @@ module arx_top #(
       .m_discard_count  (tical_discard_count)
   );
 
+  // sequence detector
+  wire [SYM_BITS-1:0] mlse_dec;
+  wire [SYM_BITS-1:0] mlse_rel;
+  wire mlse_valid;
+  wire [`ARX_COUNT_W-1:0] mlse_disagree;
+
+  arx_mlse #(
+      .LANES(LANES)
+  ) u_mlse (
+      .clk               (rx_clk),
+      .rst_n             (rx_rst_sync_n),
+      .s_data            (retime_y),
+      .s_version         (retime_version),
+      .s_valid           (retime_valid),
+      .s_dec             (final_dec),
+      .s_err             (final_err),
+      .expected          (table_expected),
+      .enable            (seq_en_det & cfg_det_enable),
+      .cfg_rel_thr       (cfg_rel_thr),
+      .cfg_slicer_rel_thr(cfg_slicer_rel_thr),
+      .m_dec             (mlse_dec),
+      .m_rel             (mlse_rel),
+      .m_valid           (mlse_valid),
+      .m_disagree        (mlse_disagree)
+  );
+
   // decoder
   arx_decode #(
       .LANES(LANES)
   ) u_decode (
       .clk         (rx_clk),
       .rst_n       (rx_rst_sync_n),
-      .s_dec       (final_dec),
-      .s_rel       ({SYM_BITS{1'b0}}),
-      .s_valid     (final_valid),
+      .s_dec       (mlse_dec),
+      .s_rel       (mlse_rel),
+      .s_valid     (mlse_valid),
       .link_up     (seq_link_up),
       .cfg_precode (cfg_precode),
       .cfg_bit_swap(cfg_bit_swap),
@@ -456,7 +488,6 @@ module arx_top #(
                        s_apb_pwdata,
                        s_apb_pstrb,
                        s_apb_pprot,
-                       seq_en_det,
                        seq_lock_loss,
                        tical_discard_count,
                        adapt_frozen,
@@ -471,8 +502,9 @@ module arx_top #(
                        cdr_ted,
                        cdr_freq,
                        slicer_valid,
-                       final_err,
                        final_version,
+                       final_valid,
+                       mlse_disagree,
                        final_trans,
                        final_err_sum,
                        seq_state};

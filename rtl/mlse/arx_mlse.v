@@ -1,0 +1,366 @@
+`include "arx_defs.vh"
+
+module arx_mlse #(
+    parameter integer LANES = 144,
+    parameter integer DECODERS = LANES / `ARX_BLOCK,
+    parameter integer BLOCK = `ARX_BLOCK,
+    parameter integer ACQ = `ARX_ACQ,
+    parameter integer TRUNC = `ARX_TRUNC
+) (
+    input  wire                                                        clk,
+    input  wire                                                        rst_n,
+    input  wire [                                  LANES*`ARX_Y_W-1:0] s_data,
+    input  wire                                                        s_version,
+    input  wire                                                        s_valid,
+    input  wire [                                LANES*`ARX_SYM_W-1:0] s_dec,
+    input  wire [                                LANES*`ARX_ERR_W-1:0] s_err,
+    input  wire [`ARX_BANKS*`ARX_LEVELS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] expected,
+    input  wire                                                        enable,
+    input  wire [                               3*`ARX_MARGIN_W-1:0] cfg_rel_thr,
+    input  wire [                               3*`ARX_MARGIN_W-1:0] cfg_slicer_rel_thr,
+    output wire [                                LANES*`ARX_SYM_W-1:0] m_dec,
+    output wire [                                LANES*`ARX_REL_W-1:0] m_rel,
+    output wire                                                        m_valid,
+    output wire [                                    `ARX_COUNT_W-1:0] m_disagree
+);
+
+  localparam integer STATES = `ARX_LEVELS;
+  localparam integer Y_W = `ARX_Y_W;
+  localparam integer SYM_W = `ARX_SYM_W;
+  localparam integer REL_W = `ARX_REL_W;
+  localparam integer ERR_W = `ARX_ERR_W;
+  localparam integer COUNT_W = `ARX_COUNT_W;
+  localparam integer MARGIN_W = `ARX_MARGIN_W;
+  localparam integer THR_W = 3 * MARGIN_W;
+  localparam integer LATENCY = `ARX_MLSE_LATENCY;
+  localparam integer TABLE_W = STATES * STATES * `ARX_LEVEL_W;
+  localparam integer WINDOW = ACQ + BLOCK + TRUNC;
+  localparam integer STAGES = (WINDOW + 1) / 2;
+  localparam integer LANE_W = SYM_W + REL_W;
+  localparam integer DEC_WORD_W = LANES * SYM_W;
+  localparam integer REL_WORD_W = LANES * REL_W;
+
+  // lane and delay-line tap of step t of decoder k, tap d holding the word loaded d edges ago
+  function integer step_lane;
+    input integer decoder_index;
+    input integer step_index;
+    integer n;
+    begin
+      n = BLOCK * decoder_index - ACQ + step_index;
+      step_lane = n < 0 ? n + LANES : (n >= LANES ? n - LANES : n);
+    end
+  endfunction
+
+  function integer step_tap;
+    input integer decoder_index;
+    input integer step_index;
+    integer n;
+    begin
+      n = BLOCK * decoder_index - ACQ + step_index;
+      step_tap = step_index / 2 + (n < 0 ? 1 : 0) - (n >= LANES ? 1 : 0);
+    end
+  endfunction
+
+  function integer lane_depth;
+    input integer lane_index;
+    integer i;
+    integer j;
+    begin
+      lane_depth = 0;
+      for (i = 0; i < DECODERS; i = i + 1) begin
+        for (j = 0; j < WINDOW; j = j + 1) begin
+          if (step_lane(i, j) == lane_index && step_tap(i, j) + 1 > lane_depth) begin
+            lane_depth = step_tap(i, j) + 1;
+          end
+        end
+      end
+    end
+  endfunction
+
+  function integer tap_used;
+    input integer tap_index;
+    integer i;
+    integer j;
+    begin
+      tap_used = 0;
+      for (i = 0; i < DECODERS; i = i + 1) begin
+        for (j = 0; j < WINDOW; j = j + 1) begin
+          if (step_tap(i, j) == tap_index) begin
+            tap_used = 1;
+          end
+        end
+      end
+    end
+  endfunction
+
+  function integer last_tap;
+    input integer decoder_count;
+    integer i;
+    integer j;
+    begin
+      last_tap = 0;
+      for (i = 0; i < decoder_count; i = i + 1) begin
+        for (j = 0; j < WINDOW; j = j + 1) begin
+          if (step_tap(i, j) > last_tap) begin
+            last_tap = step_tap(i, j);
+          end
+        end
+      end
+    end
+  endfunction
+
+  localparam integer MAX_TAP = last_tap(DECODERS);
+  localparam integer VERSION_DEPTH = MAX_TAP;
+  localparam integer PAD = LATENCY - STAGES - 3;
+
+  // word settings, element d loaded with the word d edges after the input register
+  reg [VERSION_DEPTH-1:0] version_reg;
+  reg [(STAGES+1)*THR_W-1:0] rel_thr_reg;
+  reg [2*THR_W-1:0] slicer_thr_reg;
+  reg [LATENCY-1:0] enable_reg;
+
+  always @(posedge clk) begin
+    version_reg    <= {version_reg[VERSION_DEPTH-2:0], s_version};
+    rel_thr_reg    <= {rel_thr_reg[STAGES*THR_W-1:0], cfg_rel_thr};
+    slicer_thr_reg <= {slicer_thr_reg[THR_W-1:0], cfg_slicer_rel_thr};
+    enable_reg     <= {enable_reg[LATENCY-2:0], enable};
+  end
+
+  reg [LATENCY:0] valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= {(LATENCY + 1) {1'b0}};
+    end else begin
+      valid_reg <= {valid_reg[LATENCY-1:0], s_valid};
+    end
+  end
+
+  // sample delay lines, each lane as deep as its last use
+  genvar lane;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : sample_line
+      localparam integer DEPTH = lane_depth(lane);
+
+      reg [DEPTH*Y_W-1:0] line_reg;
+
+      if (DEPTH == 1) begin : single
+        always @(posedge clk) begin
+          line_reg <= s_data[lane*Y_W+:Y_W];
+        end
+      end else begin : chain
+        always @(posedge clk) begin
+          line_reg <= {line_reg[(DEPTH-1)*Y_W-1:0], s_data[lane*Y_W+:Y_W]};
+        end
+      end
+    end
+  endgenerate
+
+  // expected values of the bank named by the version of the word at each tap
+  wire [TABLE_W-1:0] bank0;
+  wire [TABLE_W-1:0] bank1;
+
+  assign bank0 = expected[0+:TABLE_W];
+  assign bank1 = expected[TABLE_W+:TABLE_W];
+
+  wire [(MAX_TAP+1)*TABLE_W-1:0] table_taps;
+
+  genvar tap;
+
+  generate
+    for (tap = 0; tap <= MAX_TAP; tap = tap + 1) begin : table_line
+      if (tap_used(tap) != 0) begin : used
+        wire version;
+        reg [TABLE_W-1:0] table_reg;
+
+        if (tap == 0) begin : input_version
+          assign version = s_version;
+        end else begin : delayed_version
+          assign version = version_reg[tap-1];
+        end
+
+        always @(posedge clk) begin
+          table_reg <= version ? bank1 : bank0;
+        end
+
+        assign table_taps[tap*TABLE_W+:TABLE_W] = table_reg;
+      end else begin : unused
+        assign table_taps[tap*TABLE_W+:TABLE_W] = {TABLE_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  // decoders
+  wire [DEC_WORD_W-1:0] detector_dec;
+  wire [REL_WORD_W-1:0] detector_rel;
+
+  genvar k;
+  genvar t;
+
+  generate
+    for (k = 0; k < DECODERS; k = k + 1) begin : decoder
+      wire [WINDOW*Y_W-1:0] sample;
+      wire [WINDOW*TABLE_W-1:0] table_window;
+
+      for (t = 0; t < WINDOW; t = t + 1) begin : step
+        localparam integer LANE = step_lane(k, t);
+        localparam integer TAP = step_tap(k, t);
+
+        assign sample[t*Y_W+:Y_W] = sample_line[LANE].line_reg[TAP*Y_W+:Y_W];
+        assign table_window[t*TABLE_W+:TABLE_W] = table_taps[TAP*TABLE_W+:TABLE_W];
+      end
+
+      arx_mlse_decoder #(
+          .ACQ  (ACQ),
+          .BLOCK(BLOCK),
+          .TRUNC(TRUNC)
+      ) u_decoder (
+          .clk      (clk),
+          .s_sample (sample),
+          .s_table  (table_window),
+          .s_rel_thr(rel_thr_reg[THR_W+:STAGES*THR_W]),
+          .m_dec    (detector_dec[k*BLOCK*SYM_W+:BLOCK*SYM_W]),
+          .m_rel    (detector_rel[k*BLOCK*REL_W+:BLOCK*REL_W])
+      );
+    end
+  endgenerate
+
+  // reduced windows are padded to the fixed latency
+  wire [DEC_WORD_W-1:0] aligned_dec;
+  wire [REL_WORD_W-1:0] aligned_rel;
+
+  generate
+    if (PAD > 0) begin : pad
+      arx_mlse_delay #(
+          .WIDTH(DEC_WORD_W + REL_WORD_W),
+          .DEPTH(PAD)
+      ) u_delay (
+          .clk(clk),
+          .d  ({detector_rel, detector_dec}),
+          .q  ({aligned_rel, aligned_dec})
+      );
+    end else begin : no_pad
+      assign aligned_dec = detector_dec;
+      assign aligned_rel = detector_rel;
+    end
+  endgenerate
+
+  // final slicer decisions and their reliability from the error magnitude
+  localparam integer SLICER_DEPTH = LATENCY - 2;
+
+  wire [LANES*LANE_W-1:0] slicer_lane;
+  wire [LANES*LANE_W-1:0] slicer_word;
+  wire [THR_W-1:0] slicer_thr;
+
+  assign slicer_thr = slicer_thr_reg[THR_W+:THR_W];
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : slicer_reliability
+      wire [ERR_W-1:0] err;
+      wire [ERR_W-1:0] magnitude;
+      wire [REL_W-1:0] count;
+
+      assign err = s_err[lane*ERR_W+:ERR_W];
+
+      // the magnitude of -128 is 128, which the unsigned 8-bit result holds
+      assign magnitude = err[ERR_W-1] ? -err : err;
+      assign count = {1'b0, magnitude >= slicer_thr[0+:MARGIN_W]} +
+          {1'b0, magnitude >= slicer_thr[MARGIN_W+:MARGIN_W]} +
+          {1'b0, magnitude >= slicer_thr[2*MARGIN_W+:MARGIN_W]};
+
+      assign slicer_lane[lane*LANE_W+:LANE_W] = {2'd3 - count, s_dec[lane*SYM_W+:SYM_W]};
+    end
+  endgenerate
+
+  arx_mlse_delay #(
+      .WIDTH(LANES * LANE_W),
+      .DEPTH(SLICER_DEPTH)
+  ) u_slicer (
+      .clk(clk),
+      .d  (slicer_lane),
+      .q  (slicer_word)
+  );
+
+  // output select and disagreement flags
+  wire use_detector;
+  reg [DEC_WORD_W-1:0] dec_reg;
+  reg [REL_WORD_W-1:0] rel_reg;
+  reg [LANES-1:0] disagree_reg;
+
+  assign use_detector = enable_reg[LATENCY-1];
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : select
+      wire [SYM_W-1:0] slicer_dec;
+      wire [REL_W-1:0] slicer_rel;
+      wire [SYM_W-1:0] dec;
+      wire [REL_W-1:0] rel;
+
+      assign {slicer_rel, slicer_dec} = slicer_word[lane*LANE_W+:LANE_W];
+      assign dec = aligned_dec[lane*SYM_W+:SYM_W];
+      assign rel = aligned_rel[lane*REL_W+:REL_W];
+
+      always @(posedge clk) begin
+        dec_reg[lane*SYM_W+:SYM_W] <= use_detector ? dec : slicer_dec;
+        rel_reg[lane*REL_W+:REL_W] <= use_detector ? rel : slicer_rel;
+        disagree_reg[lane]         <= dec != slicer_dec;
+      end
+    end
+  endgenerate
+
+  // disagreement count, a binary adder tree padded to a power of two
+  function integer tree_levels;
+    input integer width;
+    integer depth;
+    begin
+      depth = 0;
+      while ((1 << depth) < width) begin
+        depth = depth + 1;
+      end
+      tree_levels = depth;
+    end
+  endfunction
+
+  localparam integer LEVELS = tree_levels(LANES);
+
+  genvar level;
+  genvar node;
+
+  generate
+    for (level = 0; level <= LEVELS; level = level + 1) begin : count_level
+      localparam integer NODES = 1 << (LEVELS - level);
+
+      wire [NODES*(level+1)-1:0] sums;
+
+      for (node = 0; node < NODES; node = node + 1) begin : count_node
+        if (level == 0 && node < LANES) begin : flag
+          assign sums[node] = disagree_reg[node];
+        end else if (level == 0) begin : zero
+          assign sums[node] = 1'b0;
+        end else begin : add
+          assign sums[node*(level+1)+:level+1] =
+              {1'b0, count_level[level-1].sums[2*node*level+:level]} +
+              {1'b0, count_level[level-1].sums[(2*node+1)*level+:level]};
+        end
+      end
+    end
+  endgenerate
+
+  reg [COUNT_W-1:0] count_reg;
+
+  always @(posedge clk) begin
+    count_reg <= {{(COUNT_W - LEVELS - 1) {1'b0}}, count_level[LEVELS].sums};
+  end
+
+  assign m_dec = dec_reg;
+  assign m_rel = rel_reg;
+  assign m_valid = valid_reg[LATENCY];
+  assign m_disagree = count_reg;
+
+  // a window with a single decoder never reads the word at tap 0
+  wire unused_ok;
+
+  assign unused_ok = &{1'b0, table_taps};
+
+endmodule
