@@ -8,7 +8,10 @@ reference curves that the RTL is judged against. It is written in Python with Nu
 .. code-block:: text
 
    python3 model/arx_float.py --sweep snr=15:22:0.5 --channel optical [--out ser.csv]
+   python3 model/arx_float.py --compare-detectors
+   python3 model/arx_float.py --rho-study
    python3 model/arx_float.py --check-theory
+   python3 model/arx_float.py --check-detectors
    python3 model/arx_float.py --jitter-study
    python3 model/arx_float.py --write-channels
 
@@ -17,51 +20,138 @@ Receiver algorithm
 
 The transmitter sends PRBS7, PRBS15 or PRBS31 (``--pattern``, default 31). Each pair of bits is a
 symbol, the first bit of the pair is the first bit of the Gray code, and the Gray code of the interface
-specification gives the level index. Symbols go through the channel at a fixed sampling phase, and
-white Gaussian noise is added to every baud-rate sample.
+specification gives the level index. Symbols go through the channel at the sampling phase of the
+clock loop, and white Gaussian noise is added to every baud-rate sample.
 
-The equalizer has 16 taps (c[-4] to c[11]) with the main tap pinned at 1.0. The first precursor and the
-first postcursor are held at fixed values (``--pre`` and ``--post``, default 0), as in the RTL. The
-other 13 taps, the level gain and the detector postcursor rho are found by a direct least-squares
-(MMSE) solve on a training block of 200,000 known symbols at the SNR of the point, with the target
-``E[i][j] = T[j] + rho T[i]``. The level targets T are the transmitted levels times the solved gain,
-so unequal levels keep their ratios. When the solve gives rho above 0.75, rho is clamped to 0.75 and
-the taps and gain are solved again with rho fixed. No LMS is run, so the model gives the converged
-equalizer that the RTL adaptation approaches.
+The link runs in words of ``LANES`` symbols (``--lanes``, default 144) and in adaptation windows of
+512 words. Every window is sampled at one phase, equalized with one coefficient set and sliced with
+one set of targets and rho. These are the values committed at the end of the window before, so the
+expected-value table travels with the window as the table version travels with the word in the RTL.
 
-The sampling phase is the lock point of the clock loop. The model searches the phase, within 0.45 UI
-of the table cursor, at which the mean Mueller-Muller output ``e[n] (d[n-1] - d[n+1])`` is zero with
-the equalizer solved at that phase. On the flat and postcursor channels this is the cursor. On the
-optical channel the fixed first precursor moves the lock point about 0.2 UI early, where the
-equalized first precursor is zero.
+Equalizer and adaptation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The equalizer has 16 taps (c[-4] to c[11]), and equalized lane n is sample n - 4. The taps, the four
+level targets T and the detector postcursor rho are adapted by the sign-sign LMS of the Adaptation
+section of the microarchitecture, with the same signs, pins, windows, cap, shifts, decimation and
+window rules and without quantization. One lane of each word is drawn at random (by a NumPy
+generator, not the LFSR) and moves the integrators with its slicer error e = y - E[p][d], where
+E[p][d] = T[d] + rho T[p]:
+
+.. code-block:: text
+
+   c[k] = c[k] - step_c sgn(e) sgn(x[m - k])        (k = -4 .. 11, k /= 0)
+   T[d] = T[d] + step_t sgn(e)
+   rho  = rho  + step_r sgn(e) sgn(T[p])
+
+Here x[m - k] is the sample that tap k multiplies for that lane, and sgn(x) is +1 for x >= 0. The main
+tap is held at 1.0, c[-1] and c[+1] are clamped to their windows after each sample, and so is rho to
+0 and its cap. Every sample of a window sees the values committed at its start, so the updates of a
+window are summed and kept or dropped at its end. A window is discarded, and moves nothing, when a
+level was decided fewer times than the least count among its samples or when more of its lanes
+saturated than the limit allows. A lane saturates when its sample lies outside the 8-bit ADC range (at
+or above 126.5 LSB or below -127.5 LSB, with the outer level at 96 LSB as in the testbench). The model
+does not quantize, so its published values are the integrators themselves and are not truncated.
+
+Adaptation starts with a blind phase of 8 qualifying windows (``--blind-windows``), as in the RTL. In
+a blind window the taps and targets hold, and each taken sample moves rho by its neighbouring
+equalizer outputs alone:
+
+.. code-block:: text
+
+   u   = (y[n] - rho y[n-1]) / LSB
+   rho = rho + min(2^-(12 + s) abs(u), 1/128) sgn(u) sgn(y[n-1])
+
+Here s is the blind shift (``--blind-shift``, default 5), LSB is the target LSB, and sgn(u) is 0 for
+u = 0.
+
+.. list-table:: Adaptation settings
+   :header-rows: 1
+
+   * - setting
+     - option
+     - default
+     - float step or value
+   * - tap shifts, acquisition and tracking
+     - ``--tap-shifts``
+     - 5, 8
+     - 2^-shift x 1/256
+   * - target shifts
+     - ``--level-shifts``
+     - 5, 8
+     - 2^-shift target LSB (1/32 of a level unit)
+   * - rho shifts
+     - ``--rho-shifts``
+     - 6, 9
+     - 2^-shift x 1/128
+   * - window, least count of a level, saturation limit
+     - ``--window``, ``--level-min``, ``--sat-max``
+     - 512, 32, 16,384
+     - as in the RTL
+   * - windows of c[-1] and c[+1]
+     - ``--pre-window``, ``--post-window`` (``--pre``, ``--post`` for one value)
+     - 0:0, 0:0
+     - tap units
+   * - rho cap and preset
+     - ``--rho-max``, ``--rho-preset``
+     - 0.75, 0
+     -
+   * - blind phase, windows and shift
+     - ``--blind-windows``, ``--blind-shift``
+     - 8, 5
+     - 2^-(12 + shift) per target LSB of u, at most 1/128
+   * - groups held
+     - ``--freeze``
+     - none
+     - ``taps``, ``levels``, ``rho``
+
+The clock loop is a first-order stand-in. After each window the phase moves by 0.05 UI times the
+mean timing-detector output ``e[n] (d[n-1] - d[n+1])`` of the window (``--phase-gain``), so it settles
+where that mean is zero, as the loop of the RTL does. It has no code quantization and no jitter.
+
+A link starts cold at 32 dB (``--start-snr``), as the testbench sweep does. The clock loop runs alone
+for 16,384 cycles (``--lock-cycles``), adaptation then runs 131,072 cycles at the acquisition shifts
+(``--acquisition``) and 32,768 cycles at the tracking shifts (``--settle``), and the points of a sweep
+follow in turn on the same link at the tracking shifts. Each point is counted from its first window
+(``--point-settle``, default 0). A cycle is one word. The acquisition is longer than the adaptation
+stage of the sequencer, so that all three channels have converged before counting.
+
+Presets are the reset values of the RTL (taps 0 apart from the main tap, targets -96, -32, 32 and 96
+LSB, rho 0). ``--rho-preset`` sets another rho preset, as firmware can with a force.
+
+``--equalizer solved`` replaces the adaptation by a direct least-squares solve at the lock point,
+which the clock-loop delay study below also uses.
+
+Slicer and detectors
+~~~~~~~~~~~~~~~~~~~~
 
 The slicer compares y with the thresholds ``(T[k] + T[k+1]) / 2 + rho T[p]`` for the previous
 decision p. The chain of previous decisions is resolved exactly, by a parallel prefix over the
-four-entry maps. The sequence detector is a four-state Viterbi on the E table with squared-distance
-branch metrics, run in two forms:
+four-entry maps. The sequence detector is a four-state Viterbi on the E table of each symbol's window
+with squared-distance branch metrics, and it is run in two forms:
 
 .. list-table::
    :header-rows: 1
 
    * - form
-     - acquisition
-     - decoded
-     - truncation
-     - use
+     - trellis
+     - column
    * - sliding block
-     - 12
-     - 18
-     - 12
+     - windows of 12 acquisition, 18 decided and 12 truncation symbols, each started with equal path
+       metrics and traced back from its best end state
      - ``ser_detector``, the algorithm of the RTL
-   * - long window
-     - 64
-     - 2,048
-     - 64
-     - ``ser_viterbi``, the full-length reference
+   * - full length
+     - one trellis over the whole counted run, started with equal path metrics and traced back once
+       from the best state at its end
+     - ``ser_viterbi``, the reference
 
-Both start every window with equal path metrics and decide by traceback from the best state at the
-window end. The long window stands in for a full-length Viterbi. It differs from one only where the
-survivors have not merged within 64 symbols.
+Ties go to the lowest state in both forms. The full-length detector is vectorized by cutting the
+trellis into blocks of 128 steps. The min-plus products of the blocks give the path metrics at the
+block starts, the blocks are then run again from those metrics, and the single traceback composes
+the survivor maps of the blocks. This gives the same decisions as a sequential Viterbi.
+``--check-detectors`` compares both forms with plain sequential Viterbi code on 20,011 symbols at rho
+0, 0.5 and 0.75, with a new table after each 2,100 symbols, and fails on any difference. It
+passes.
 
 Channel tables
 --------------
@@ -136,12 +226,13 @@ equal-level reference and not a bound.
 SER sweep
 ---------
 
-A sweep runs one point per SNR. A point draws symbols in batches until both the slicer and the
-detector have counted at least 400 errors or the cap (``--max-symbols``, default 4 million) is reached.
-A point that has run a quarter of its cap and is projected to reach fewer than 200 errors by the cap is
-stopped early. Points under 400 errors have ``ok`` 0 and are not used. The required SNR at SER 2e-4
-is found by linear interpolation of log10(SER) against SNR between the two usable points that bracket
-it.
+A sweep runs one point per SNR on one link. A point adds windows until both the slicer and the
+sliding-block detector have counted at least 400 errors or the cap (``--max-symbols``, default 8
+million) is reached. A column that has run a quarter of the cap and is projected to count fewer than
+200 errors by the cap stops the point once the other column is done. The full-length detector then
+runs once over all the symbols of the point. For each column the required SNR at SER 2e-4 is found by
+linear interpolation of log10(SER) against SNR between the two points around 2e-4 that counted at
+least 400 errors in that column.
 
 .. list-table:: Sweep output columns
    :header-rows: 1
@@ -150,66 +241,247 @@ it.
      - meaning
    * - ``snr_db``
      - SNR of the point, dB
-   * - ``ser_slicer``
-     - SER of the tentative decisions
-   * - ``ser_detector``
-     - SER of the 12/18/12 sliding-block detector
-   * - ``ser_viterbi``
-     - SER of the long-window Viterbi
+   * - ``ser_slicer``, ``ser_detector``, ``ser_viterbi``
+     - SER of the tentative decisions, the sliding-block detector and the full-length detector
    * - ``ser_theory``
      - 0.75 erfc(sqrt(SNR / 10))
-   * - ``errors_slicer``, ``errors_detector``
+   * - ``errors_slicer``, ``errors_detector``, ``errors_viterbi``
      - errors counted
    * - ``symbols``
      - symbols counted
-   * - ``ok``
-     - 1 when both error counts are at least 400
+   * - ``ok_slicer``, ``ok_detector``
+     - 1 when the column counted at least 400 errors
    * - ``disagree``
-     - fraction of symbols where the sliding-block and long-window decisions differ
+     - fraction of symbols where the sliding-block and full-length decisions differ
    * - ``rho``, ``phase_ui``
-     - solved rho and lock phase
+     - rho and sampling phase at the end of the point
+   * - ``discarded``
+     - adaptation windows discarded since the cold start
 
-The sweeps below were run with ``python3 model/arx_float.py --sweep snr=15:22:0.5 --channel C``
-and the default seed. Each took 3 to 5 minutes on one core. Points from 19 dB up on the flat and
-postcursor channels and from 19.5 dB up on the optical channel did not reach 400 errors within the cap
-and are not used. The sliding-block
-and long-window decisions did not differ in any point.
+The sweeps below were run with ``python3 model/arx_float.py --sweep snr=15:22:0.5 --channel C`` and
+the default seed, and with ``--lanes 72`` or ``--equalizer solved`` where the row says so. Each took
+6 to 8 minutes on one core. The points from 19 dB up on the flat channel,
+from 19.5 dB up on the postcursor channel and from 20 dB up on the optical channel count fewer than
+400 detector errors and are not used for the detector columns. The sliding-block and full-length
+decisions did not differ in any point, and no adaptation window was discarded.
 
-.. list-table:: Required SNR at SER 2e-4
+.. list-table:: Required SNR at SER 2e-4, with adaptation
    :header-rows: 1
 
    * - channel
      - detector
+     - full length
      - slicer
      - theory
      - rho
      - lock phase, UI
    * - flat
-     - 18.199 dB
-     - 18.199 dB
+     - 18.228 dB
+     - 18.228 dB
+     - 18.229 dB
      - 18.225 dB
-     - 0.000
-     - 0.000
+     - 0.001
+     - -0.001
    * - optical
-     - 18.724 dB
-     - not bracketed
+     - 18.692 dB
+     - 18.692 dB
+     - 19.500 dB
+     - 18.225 dB
+     - 0.428
+     - -0.205
+   * - optical, ``--lanes 72``
+     - 18.710 dB
+     - 18.710 dB
+     - 19.533 dB
+     - 18.225 dB
+     - 0.435
+     - -0.208
+   * - optical, ``--equalizer solved``
+     - 18.720 dB
+     - 18.720 dB
+     - 19.516 dB
      - 18.225 dB
      - 0.429
      - -0.205
    * - postcursor
-     - 18.411 dB
-     - not bracketed
+     - 18.410 dB
+     - 18.410 dB
+     - 19.424 dB
      - 18.225 dB
-     - 0.499
+     - 0.498
      - 0.001
 
-On the flat channel the model is 0.03 dB from the theory, which is within the spread of 400-error
-points. The slicer curves of the optical and postcursor channels cross 2e-4 between a usable point
-and one under 400 errors, so no value is given.
+rho and the lock phase are those at the 18.5 dB point. On the flat channel the model is 0.003 dB
+from the theory, which is within the spread of 400-error points. The optical row with 72 lanes samples
+one lane in 72 for adaptation, as the small build does, and is the reference for the small-build
+sweep. On the optical channel the adapted equalizer does as well as the direct least-squares solve,
+within the spread of the points.
 
 ``--check-theory`` was run with the default seed and passed. At 14 dB it counted 37,636 errors in 2
 million symbols against 37,502 expected (bound 871), and at 17 dB 9,316 in 8 million against 9,272
 (bound 433). Twice the formula was rejected at both SNRs.
+
+Sliding block against full length
+---------------------------------
+
+``--compare-detectors`` brings one link up per case as for a sweep, moves it to the case's SNR and
+counts 10 million symbols (``--symbols``) with adaptation running. Every decision of the
+sliding-block detector is compared with the full-length decision of the same symbol. The command
+fails when a case differs in 1 in 100,000 symbols or more. In the cap cases rho is forced to 0.75 and
+frozen while the taps and targets adapt. In the first of them c[+1] keeps its window of 0, so the
+equalized postcursor stays near 0.5 and the detector's table does not match the signal. In the second
+c[+1] may move within -0.5 to 0.5, so the equalizer raises the postcursor to rho, which is the case of
+finding R4 of the design review.
+
+.. list-table:: Sliding-block against full-length decisions, 10,026,972 symbols per case
+   :header-rows: 1
+
+   * - channel
+     - case
+     - SNR, dB
+     - rho
+     - SER sliding block
+     - SER full length
+     - SER slicer
+     - decisions that differ
+   * - flat
+     - adapted
+     - 18.2
+     - 0.001
+     - 2.12e-4
+     - 2.12e-4
+     - 2.12e-4
+     - 0
+   * - optical
+     - adapted
+     - 18.7
+     - 0.429
+     - 2.06e-4
+     - 2.06e-4
+     - 6.78e-4
+     - 0
+   * - postcursor
+     - adapted
+     - 18.4
+     - 0.499
+     - 2.11e-4
+     - 2.11e-4
+     - 1.06e-3
+     - 0
+   * - postcursor
+     - rho at the cap, c[+1] at 0
+     - 18.4
+     - 0.750
+     - 2.85e-3
+     - 2.85e-3
+     - 1.95e-2
+     - 1 (1.0e-7)
+   * - postcursor
+     - rho at the cap, c[+1] free
+     - 18.4
+     - 0.750
+     - 3.27e-4
+     - 3.27e-4
+     - 3.13e-3
+     - 0
+
+Every case is under the 1 in 100,000 of the requirements. The cases were run as
+``python3 model/arx_float.py --compare-detectors --cases flat:18.2,optical:18.7`` and
+``python3 model/arx_float.py --compare-detectors --cases
+postcursor:18.4,postcursor:18.4:cap,postcursor:18.4:cap-open``, which took 4 and 6 minutes on one
+core each. Without ``--cases`` the command runs all five.
+
+rho from a preset
+-----------------
+
+``--rho-study`` starts a link at the given SNR from a rho preset and prints rho, the phase and the
+slicer SER at intervals of 8,192 cycles while rho adapts with the rest. The clock loop runs alone for
+16,384 cycles first, the cycles below are counted from the start of adaptation, and the acquisition
+shifts hold for the first 131,072 cycles. The first two rows are the float values for the two runs of
+finding R5 of the design review, and c[+1] stays in its window of 0 in all rows.
+
+.. list-table:: rho against adaptation cycles
+   :header-rows: 1
+
+   * - channel
+     - SNR, dB
+     - preset
+     - blind windows
+     - 8,192
+     - 16,384
+     - 32,768
+     - 65,536
+     - 131,072
+     - 262,144
+     - mean of the last eighth
+   * - postcursor
+     - 18.4
+     - 0
+     - 8
+     - 0.4425
+     - 0.4767
+     - 0.4921
+     - 0.5016
+     - 0.5089
+     - 0.4986
+     - 0.4999
+   * - flat
+     - 18.2
+     - 0.25
+     - 8
+     - 0.0640
+     - 0.0150
+     - 0.0048
+     - 0.0002
+     - 0.0074
+     - 0.0003
+     - 0.0008
+   * - postcursor
+     - 32
+     - 0
+     - 8
+     - 0.4544
+     - 0.4849
+     - 0.4966
+     - 0.5010
+     - 0.5035
+     - 0.4993
+     - 0.4998
+   * - postcursor
+     - 18.4
+     - 0
+     - 0
+     - 0.0364
+     - 0.0503
+     - 0.0803
+     - 0.2363
+     - 0.5081
+     - 0.4985
+     - 0.4999
+   * - postcursor
+     - 32
+     - 0
+     - 0
+     - 0.0138
+     - 0.0089
+     - 0.0031
+     - 0.0226
+     - 0.0890
+     - 0.0831
+     - 0.0825
+
+On the postcursor channel rho reaches 0.44 by the end of the blind phase and 0.49 within 32,768
+cycles, and it settles at 0.50, the rho of the direct least-squares solve (0.499), at 18.4 dB and at
+32 dB alike. On the flat channel rho falls from 0.25 to under 0.02 within 16,384 cycles and then
+stays within 0.01 of 0. The last two rows turn the blind phase off. The decision-directed update alone
+took about 80,000 cycles at 18.4 dB, with a slicer SER near 0.38 and a phase drift of up to 0.13 UI
+until then, and at 32 dB it did not converge, leaving rho at 0.083 and the slicer SER at 0.375 after
+262,144 cycles.
+
+The first three rows were run with ``python3 model/arx_float.py --rho-study --rho-cases
+postcursor:18.4:0,flat:18.2:0.25,postcursor:32:0`` (4 minutes on one core), and the last two with
+``--rho-study --blind-windows 0 --rho-cases postcursor:18.4:0,postcursor:32:0``. Without
+``--rho-cases`` the command runs the first two rows.
 
 Clock-loop delay study
 ----------------------

@@ -270,22 +270,33 @@ def slicer(y, targets, rho, seed=0, chunk=1 << 16):
     return decisions
 
 
-def viterbi_blocks(y, expected, decoded, acquisition, truncation, chunk_blocks=1 << 15):
+def branch_tables(expected, index, positions):
+    # one 4 x 4 table, or a table per word group named by index
+    if index is None:
+        return expected
+    return expected[index[positions]]
+
+
+def viterbi_blocks(y, expected, decoded, acquisition, truncation, index=None, block_range=None,
+                   chunk_blocks=1 << 15):
     # windows of acquisition + decoded + truncation symbols, all blocks side by side
     count = len(y)
     blocks = (count - acquisition - truncation) // decoded
+    first_block, stop_block = (0, blocks) if block_range is None else block_range
+    stop_block = min(stop_block, blocks)
     first = acquisition
     decisions = np.full(count, -1, np.int8)
     window = acquisition + decoded + truncation
     offsets = np.arange(window)
-    for block_start in range(0, blocks, chunk_blocks):
-        block_ids = np.arange(block_start, min(blocks, block_start + chunk_blocks))
+    for block_start in range(first_block, stop_block, chunk_blocks):
+        block_ids = np.arange(block_start, min(stop_block, block_start + chunk_blocks))
         starts = first + block_ids * decoded - acquisition
         samples = y[starts[:, None] + offsets[None, :]]
         metrics = np.zeros((len(block_ids), 4))
         back = np.empty((window, len(block_ids), 4), np.int8)
         for step in range(window):
-            branch = (samples[:, step, None, None] - expected[None, :, :]) ** 2
+            table = branch_tables(expected, index, starts + step)
+            branch = (samples[:, step, None, None] - table) ** 2
             total = metrics[:, :, None] + branch
             back[step] = np.argmin(total, axis=1)
             metrics = np.min(total, axis=1)
@@ -299,6 +310,100 @@ def viterbi_blocks(y, expected, decoded, acquisition, truncation, chunk_blocks=1
         decoded_path = path[acquisition:acquisition + decoded].T
         positions = (first + block_ids[:, None] * decoded + np.arange(decoded)[None, :])
         decisions[positions.ravel()] = decoded_path.ravel()
+    return decisions
+
+
+def viterbi_full(y, expected, index=None, block=128, chunk_blocks=1 << 14):
+    # One trellis over the whole run with a single traceback. It is cut into blocks only to
+    # vectorize it: min-plus products of the blocks give the path metrics at every block start,
+    # each block is then run again from its own start metrics, and the traceback composes the
+    # survivor maps of the blocks.
+    count = len(y)
+    blocks = -(-count // block)
+    starts = np.arange(blocks) * block
+
+    def branch(ids, step):
+        positions = starts[ids] + step
+        inside = positions < count
+        positions = np.minimum(positions, count - 1)
+        table = branch_tables(expected, index, positions)
+        metric = (y[positions][:, None, None] - table) ** 2
+        # steps past the end have zero metrics, so they keep the best end state
+        return np.where(inside[:, None, None], metric, 0.0)
+
+    chunks = [np.arange(first, min(blocks, first + chunk_blocks))
+              for first in range(0, blocks, chunk_blocks)]
+
+    # block products
+    products = np.empty((blocks, 4, 4))
+    for ids in chunks:
+        product = branch(ids, 0)
+        for step in range(1, block):
+            product = np.min(product[:, :, :, None] + branch(ids, step)[:, None, :, :], axis=2)
+            product -= product.min(axis=(1, 2))[:, None, None]
+        products[ids] = product
+
+    # path metrics at block starts
+    entry = np.empty((blocks, 4))
+    metrics = np.zeros(4)
+    for block_id in range(blocks):
+        entry[block_id] = metrics
+        metrics = np.min(metrics[:, None] + products[block_id], axis=0)
+        metrics -= metrics.min()
+
+    # survivors inside blocks
+    back = np.empty((block, blocks, 4), np.int8)
+    final = None
+    for ids in chunks:
+        metrics = entry[ids].copy()
+        for step in range(block):
+            total = metrics[:, :, None] + branch(ids, step)
+            back[step, ids] = np.argmin(total, axis=1)
+            metrics = np.min(total, axis=1)
+            metrics -= metrics.min(axis=1)[:, None]
+        final = metrics[-1]
+
+    # survivor map of every block, from its end state to the state before it
+    maps = np.empty((blocks, 4), np.int8)
+    for ids in chunks:
+        state = np.tile(np.arange(4, dtype=np.int8), (len(ids), 1))
+        for step in range(block - 1, -1, -1):
+            state = back[step, ids[:, None], state]
+        maps[ids] = state
+
+    ends = np.empty(blocks, np.intp)
+    state = int(np.argmin(final))
+    survivor = maps.tolist()
+    for block_id in range(blocks - 1, -1, -1):
+        ends[block_id] = state
+        state = survivor[block_id][state]
+
+    # traceback inside blocks
+    decisions = np.empty(blocks * block, np.int8)
+    path = decisions.reshape(blocks, block)
+    for ids in chunks:
+        state = ends[ids]
+        for step in range(block - 1, -1, -1):
+            path[ids, step] = state
+            state = back[step, ids, state]
+    return decisions[:count]
+
+
+def viterbi_reference(y, expected, index=None):
+    # plain sequential Viterbi for the self-check
+    count = len(y)
+    metrics = np.zeros(4)
+    back = np.empty((count, 4), np.intp)
+    for step in range(count):
+        table = expected if index is None else expected[index[step]]
+        total = metrics[:, None] + (y[step] - table) ** 2
+        back[step] = np.argmin(total, axis=0)
+        metrics = np.min(total, axis=0)
+    decisions = np.empty(count, np.int8)
+    state = int(np.argmin(metrics))
+    for step in range(count - 1, -1, -1):
+        decisions[step] = state
+        state = back[step, state]
     return decisions
 
 
@@ -345,43 +450,252 @@ class Receiver:
         self.expected = expected_table(self.targets, self.rho)
 
 
-def run_point(channel, snr_db, pattern=31, cap=4000000, seed=11, pre=0.0, post=0.0,
-              long_window=(64, 2048, 64)):
-    receiver = Receiver(channel, snr_db, pre, post)
-    source = Source(pattern, seed)
-    rng = np.random.default_rng(seed + 100)
-    counts = {"symbols": 0, "slicer": 0, "detector": 0, "viterbi": 0, "disagree": 0}
-    batch = 250000
-    margin = 200
+# adaptation
+
+FREEZE_GROUPS = ("taps", "levels", "rho")
+SHIFT_LIMIT = 12
+
+
+def step_size(shift, lsb):
+    # the integrators carry 12 fraction bits, so a larger shift gives no step at all
+    return 0.0 if shift > SHIFT_LIMIT else lsb * 2.0 ** -shift
+
+
+class Adaptation:
+    # arx_adapt settings in float terms: shifts, window and counts as in the RTL, values in the
+    # model's units (taps, level units, rho)
+    def __init__(self, lanes=144, window=512, level_min=32, sat_max=16384,
+                 tap_shifts=(5, 8), level_shifts=(5, 8), rho_shifts=(6, 9),
+                 pre_window=(0.0, 0.0), post_window=(0.0, 0.0), main=1.0, rho_max=RHO_MAX,
+                 rho_preset=0.0, freeze=(), blind_windows=8, blind_shift=5, lock=16384,
+                 acquisition=131072, settle=32768, phase_gain=0.05):
+        self.lanes = lanes
+        self.window = window
+        self.level_min = level_min
+        self.sat_max = sat_max
+        self.tap_shifts = tap_shifts
+        self.level_shifts = level_shifts
+        self.rho_shifts = rho_shifts
+        self.pre_window = pre_window
+        self.post_window = post_window
+        self.main = main
+        self.rho_max = rho_max
+        self.rho_preset = rho_preset
+        self.freeze = set(freeze)
+        self.blind_windows = blind_windows
+        self.blind_shift = blind_shift
+        self.lock = lock
+        self.acquisition = acquisition
+        self.settle = settle
+        self.phase_gain = phase_gain
+
+    def windows(self, cycles):
+        return -(-cycles // self.window)
+
+
+class Link:
+    # one link from presets: clock loop alone, then adaptation, then tracking
+    def __init__(self, channel, snr_db, settings, pattern=31, seed=11):
+        self.channel = channel
+        self.settings = settings
+        self.sigma = math.sqrt(signal_power(channel) / 10 ** (snr_db / 10))
+        # one target LSB, with the outer level at 96 LSB as in the testbench
+        self.lsb = float(np.max(np.abs(channel["levels"]))) / 96.0
+        self.source = Source(pattern, seed)
+        self.noise = np.random.default_rng(seed + 100)
+        self.draw = np.random.default_rng(seed + 200)
+        first = self.source.symbols(SPAN_BEFORE + SPAN_AFTER)
+        self.behind = first[:SPAN_AFTER]
+        self.ahead = first[SPAN_AFTER:]
+        self.history = np.zeros(15)
+        self.truth = self.behind[-4:].copy()
+        self.previous = 0
+        self.phase = 0.0
+        self.coefficients = np.zeros(len(TAPS))
+        self.coefficients[MAIN] = settings.main
+        self.coefficients[MAIN - 1] = np.clip(0.0, *settings.pre_window)
+        self.coefficients[MAIN + 1] = np.clip(0.0, *settings.post_window)
+        self.targets = np.array([-96.0, -32.0, 32.0, 96.0]) * self.lsb
+        self.rho = float(np.clip(settings.rho_preset, 0.0, settings.rho_max))
+        self.tracking = False
+        self.discarded = 0
+        self.qualified = 0
+        self.last_y = 0.0
+
+    def set_snr(self, snr_db):
+        self.sigma = math.sqrt(signal_power(self.channel) / 10 ** (snr_db / 10))
+
+    def bring_up(self):
+        s = self.settings
+        for _ in range(s.windows(s.lock)):
+            self.run_window(adapt=False)
+        for _ in range(s.windows(s.acquisition)):
+            self.run_window()
+        self.tracking = True
+        for _ in range(s.windows(s.settle)):
+            self.run_window()
+
+    def run_window(self, adapt=True):
+        s = self.settings
+        count = s.window * s.lanes
+        symbols = self.source.symbols(count)
+        stream = np.concatenate([self.behind, self.ahead, symbols])
+        self.behind = stream[count:count + SPAN_AFTER]
+        self.ahead = stream[count + SPAN_AFTER:]
+        taps = integer_taps(self.channel, self.phase)
+        received = np.convolve(self.channel["levels"][stream], taps, mode="valid")[:count]
+        received += self.sigma * self.noise.standard_normal(count)
+        samples = np.concatenate([self.history, received])
+        self.history = samples[-15:]
+
+        # equalized lane j is sample j - 4 of the window, as in the RTL
+        y = np.convolve(samples, self.coefficients, mode="valid")
+        sampled = stream[SPAN_AFTER:SPAN_AFTER + count]
+        truth = np.concatenate([self.truth, sampled])[:count]
+        self.truth = sampled[-4:]
+        expected = expected_table(self.targets, self.rho)
+        decisions = slicer(y, self.targets, self.rho, seed=self.previous)
+        before = np.concatenate([[self.previous], decisions[:-1]]).astype(np.intp)
+        self.previous = int(decisions[-1])
+        errors = y - expected[before, decisions]
+
+        if adapt:
+            taken = np.arange(s.window) * s.lanes + self.draw.integers(0, s.lanes, s.window)
+            codes = received / self.lsb
+            saturated = int(np.sum((codes >= 126.5) | (codes < -127.5)))
+            previous_y = np.concatenate([[self.last_y], y[:-1]])
+            self.adapt(samples, errors[taken], before[taken], decisions[taken], taken, saturated,
+                       y[taken], previous_y[taken])
+        self.last_y = float(y[-1])
+
+        # clock loop, one step per window toward a zero mean timing-detector output
+        ted = errors[1:-1] * (decisions[:-2].astype(float) - decisions[2:])
+        self.phase += s.phase_gain * float(np.mean(ted))
+        return {"y": y, "decisions": decisions, "truth": truth, "expected": expected}
+
+    def adapt(self, samples, errors, before, decisions, taken, saturated, y, previous_y):
+        s = self.settings
+        used = np.bincount(decisions, minlength=4)
+        if used.min() < s.level_min or saturated > s.sat_max:
+            self.discarded += 1
+            return
+        blind = self.qualified < s.blind_windows
+        self.qualified += 1
+        if blind:
+            # rho alone, from neighbouring equalizer outputs, while decisions are unreliable
+            if "rho" not in s.freeze:
+                residual = (y - self.rho * previous_y) / self.lsb
+                size = np.minimum(np.abs(residual) * 2.0 ** -(12 + s.blind_shift), 1.0 / 128.0)
+                moves = size * np.sign(residual) * np.where(previous_y >= 0, 1.0, -1.0)
+                self.rho = clamped_walk(self.rho, moves, (0.0, s.rho_max))
+            return
+        gear = 1 if self.tracking else 0
+        error_sign = np.sign(errors)
+
+        # taps, sign of the error times sign of the sample the tap multiplies
+        if "taps" not in s.freeze:
+            step = step_size(s.tap_shifts[gear], 1.0 / 256.0)
+            data_sign = np.where(samples[taken[:, None] + 11 - TAPS[None, :]] >= 0, 1.0, -1.0)
+            moves = -step * error_sign[:, None] * data_sign
+            coefficients = self.coefficients + moves.sum(axis=0)
+            coefficients[MAIN] = s.main
+            for tap, window in ((MAIN - 1, s.pre_window), (MAIN + 1, s.post_window)):
+                coefficients[tap] = clamped_walk(self.coefficients[tap], moves[:, tap], window)
+            self.coefficients = coefficients
+
+        # targets and rho, with the published targets of the window
+        targets = self.targets.copy()
+        if "levels" not in s.freeze:
+            step = step_size(s.level_shifts[gear], self.lsb)
+            np.add.at(targets, decisions, step * error_sign)
+        if "rho" not in s.freeze:
+            step = step_size(s.rho_shifts[gear], 1.0 / 128.0)
+            moves = step * error_sign * np.where(self.targets[before] >= 0, 1.0, -1.0)
+            self.rho = clamped_walk(self.rho, moves, (0.0, s.rho_max))
+        self.targets = targets
+
+
+def clamped_walk(value, moves, window):
+    # the limits apply after every sample, not once per window
+    low, high = window
+    if low >= high:
+        return high
+    value = min(high, max(low, value))
+    for move in moves.tolist():
+        value = min(high, max(low, value + move))
+    return value
+
+
+def measure(link, cap, until_errors=True, batch=250000):
+    # count slicer and sliding-block errors until both reach MIN_ERRORS or the cap, then run the
+    # full-length Viterbi once over the whole run
+    window_symbols = link.settings.window * link.settings.lanes
+    ys, truths, slices, tables, detections = [], [], [], [], []
+    blocks_done = 0
+    counts = {"symbols": 0, "slicer": 0, "detector": 0}
+    target = batch
     while True:
-        data = source.symbols(batch + 2 * margin)
-        received = receive(channel, data, receiver.phase, receiver.sigma, rng)
-        y = equalize(receiver.coefficients, received)
-        sliced = slicer(y, receiver.targets, receiver.rho)
-        detected = viterbi_blocks(y, receiver.expected, 18, 12, 12)
-        acquisition, decoded, truncation = long_window
-        reference = viterbi_blocks(y, receiver.expected, decoded, acquisition, truncation)
-        span = slice(margin, margin + batch)
-        valid = (detected[span] >= 0) & (reference[span] >= 0)
-        truth = data[span][valid]
-        counts["symbols"] += int(valid.sum())
-        counts["slicer"] += int(np.sum(sliced[span][valid] != truth))
-        counts["detector"] += int(np.sum(detected[span][valid] != truth))
-        counts["viterbi"] += int(np.sum(reference[span][valid] != truth))
-        counts["disagree"] += int(np.sum(detected[span][valid] != reference[span][valid]))
-        fewest = min(counts["slicer"], counts["detector"])
-        if fewest >= MIN_ERRORS or counts["symbols"] >= cap:
+        while len(ys) * window_symbols < target:
+            result = link.run_window()
+            ys.append(result["y"])
+            truths.append(result["truth"])
+            slices.append(result["decisions"])
+            tables.append(result["expected"])
+        y = np.concatenate(ys)
+        index = np.repeat(np.arange(len(ys), dtype=np.int32), window_symbols)
+        expected = np.array(tables)
+        blocks = (len(y) - 24) // 18
+        detected = viterbi_blocks(y, expected, 18, 12, 12, index=index,
+                                  block_range=(blocks_done, blocks))
+        span = slice(12 + 18 * blocks_done, 12 + 18 * blocks)
+        truth = np.concatenate(truths)
+        sliced = np.concatenate(slices)
+        detections.append(detected[span])
+        counts["symbols"] += span.stop - span.start
+        counts["slicer"] += int(np.sum(sliced[span] != truth[span]))
+        counts["detector"] += int(np.sum(detected[span] != truth[span]))
+        blocks_done = blocks
+        if counts["symbols"] >= cap:
             break
-        # stop a point that will clearly miss the error count within the cap
-        if counts["symbols"] >= cap // 4 and fewest * cap / counts["symbols"] < MIN_ERRORS / 2:
-            break
-        rate = max(fewest, 1) / counts["symbols"]
-        needed = int(1.2 * MIN_ERRORS / rate) - counts["symbols"]
-        batch = int(min(max(needed, 250000), 1000000, cap - counts["symbols"] + 1000))
-    counts["ok"] = int(min(counts["slicer"], counts["detector"]) >= MIN_ERRORS)
-    counts["rho"] = receiver.rho
-    counts["phase"] = receiver.phase
+        if until_errors:
+            # a column is done at MIN_ERRORS, or when it will clearly miss them within the cap
+            live = [errors for errors in (counts["slicer"], counts["detector"])
+                    if errors < MIN_ERRORS and not (counts["symbols"] >= cap // 4 and errors * cap
+                                                    / counts["symbols"] < MIN_ERRORS / 2)]
+            if not live:
+                break
+            rate = max(min(live), 1) / counts["symbols"]
+            needed = int(1.2 * MIN_ERRORS / rate) - counts["symbols"]
+            step = min(max(needed, batch), 1000000, cap - counts["symbols"] + 1000)
+        else:
+            step = min(1000000, cap - counts["symbols"] + 1000)
+        target = len(y) + step
+
+    full = viterbi_full(y, expected, index=index)
+    span = slice(12, 12 + 18 * blocks_done)
+    detected = np.concatenate(detections)
+    counts["viterbi"] = int(np.sum(full[span] != truth[span]))
+    counts["disagree"] = int(np.sum(full[span] != detected))
+    counts["ok_slicer"] = int(counts["slicer"] >= MIN_ERRORS)
+    counts["ok_detector"] = int(counts["detector"] >= MIN_ERRORS)
+    counts["ok_viterbi"] = int(counts["viterbi"] >= MIN_ERRORS)
+    counts["rho"] = link.rho
+    counts["phase"] = link.phase
+    counts["discarded"] = link.discarded
     return counts
+
+
+def solved_link(channel, snr_db, settings, pattern, seed):
+    # the direct least-squares equalizer at the lock point, frozen, for comparison
+    receiver = Receiver(channel, snr_db, settings.pre_window[0], settings.post_window[0])
+    link = Link(channel, snr_db, settings, pattern, seed)
+    link.phase = receiver.phase
+    link.coefficients = receiver.coefficients.copy()
+    link.targets = receiver.targets.copy()
+    link.rho = receiver.rho
+    settings.freeze = set(FREEZE_GROUPS)
+    settings.phase_gain = 0.0
+    return link
 
 
 def theory_ser(snr_db):
@@ -409,41 +723,202 @@ def parse_range(text):
     return np.round(start + step * np.arange(count), 6)
 
 
+def adaptation_settings(args, **changes):
+    values = dict(
+        lanes=args.lanes_single, window=args.window, level_min=args.level_min,
+        sat_max=args.sat_max, tap_shifts=parse_pair(args.tap_shifts, int),
+        level_shifts=parse_pair(args.level_shifts, int), rho_shifts=parse_pair(args.rho_shifts, int),
+        pre_window=parse_window(args.pre_window, args.pre),
+        post_window=parse_window(args.post_window, args.post), rho_max=args.rho_max,
+        rho_preset=args.rho_preset, freeze=[group for group in args.freeze.split(",") if group],
+        blind_windows=args.blind_windows, blind_shift=args.blind_shift,
+        lock=args.lock_cycles, acquisition=args.acquisition, settle=args.settle,
+        phase_gain=args.phase_gain)
+    values.update(changes)
+    return Adaptation(**values)
+
+
+def parse_pair(text, kind=float):
+    values = [kind(v) for v in text.split(",")]
+    if len(values) != 2:
+        raise ValueError("expected two values, not " + text)
+    return tuple(values)
+
+
+def parse_window(text, value):
+    if text is None:
+        return (value, value)
+    low, high = (float(v) for v in text.split(":"))
+    return (low, high)
+
+
+def start_link(channel, snr_db, args, **changes):
+    # cold start at the start SNR, as the testbench sweep does, then the point's SNR
+    settings = adaptation_settings(args, **changes)
+    if args.equalizer == "solved":
+        return solved_link(channel, snr_db, settings, args.pattern, args.seed)
+    link = Link(channel, args.start_snr, settings, args.pattern, args.seed)
+    link.bring_up()
+    link.set_snr(snr_db)
+    return link
+
+
+def settle(link, cycles):
+    for _ in range(link.settings.windows(cycles)):
+        link.run_window()
+
+
 def sweep(args):
     channel = read_channel(args.channel)
     points = parse_range(args.sweep)
-    header = ("snr_db,ser_slicer,ser_detector,ser_viterbi,ser_theory,errors_slicer,"
-              "errors_detector,symbols,ok,disagree,rho,phase_ui")
+    columns = ("snr_db", "ser_slicer", "ser_detector", "ser_viterbi", "ser_theory", "errors_slicer",
+               "errors_detector", "errors_viterbi", "symbols", "ok_slicer", "ok_detector",
+               "disagree", "rho", "phase_ui", "discarded")
+    formats = ("%.2f", "%.4e", "%.4e", "%.4e", "%.4e", "%d", "%d", "%d", "%d", "%d", "%d", "%.2e",
+               "%.4f", "%.4f", "%d")
+    header = ",".join(columns)
     rows = []
-    print(header)
+    print(header, flush=True)
+    link = None
     for snr_db in points:
         began = time.time()
-        counts = run_point(channel, snr_db, pattern=args.pattern, cap=args.max_symbols,
-                           seed=args.seed, pre=args.pre, post=args.post)
+        if link is None or args.equalizer == "solved":
+            link = start_link(channel, snr_db, args)
+        link.set_snr(snr_db)
+        settle(link, args.point_settle)
+        counts = measure(link, args.max_symbols)
         symbols = counts["symbols"]
         row = (snr_db, counts["slicer"] / symbols, counts["detector"] / symbols,
                counts["viterbi"] / symbols, float(theory_ser(snr_db)), counts["slicer"],
-               counts["detector"], symbols, counts["ok"], counts["disagree"] / symbols,
-               counts["rho"], counts["phase"])
+               counts["detector"], counts["viterbi"], symbols, counts["ok_slicer"],
+               counts["ok_detector"], counts["disagree"] / symbols, counts["rho"],
+               counts["phase"], counts["discarded"])
         rows.append(row)
-        print("%.2f,%.4e,%.4e,%.4e,%.4e,%d,%d,%d,%d,%.2e,%.4f,%.4f" % row
-              + "   (%.1f s)" % (time.time() - began) * args.verbose, flush=True)
+        line = ",".join(f % v for f, v in zip(formats, row))
+        print(line + ("   (%.1f s)" % (time.time() - began) if args.verbose else ""), flush=True)
     if args.out:
         with open(args.out, "w") as handle:
             handle.write(header + "\n")
             for row in rows:
-                handle.write("%.2f,%.4e,%.4e,%.4e,%.4e,%d,%d,%d,%d,%.2e,%.4f,%.4f\n" % row)
-    good = [row for row in rows if row[8]]
-    snr = [row[0] for row in good]
+                handle.write(",".join(f % v for f, v in zip(formats, row)) + "\n")
     print("required snr at ser %.0e, from points with at least %d errors:"
           % (SER_TARGET, MIN_ERRORS))
-    for label, column in (("slicer  ", 1), ("detector", 2)):
-        value = required_snr(snr, [row[column] for row in good])
+    for label, column, ok in (("slicer  ", 1, 9), ("detector", 2, 10), ("viterbi ", 3, None)):
+        usable = [row for row in rows
+                  if (row[ok] if ok is not None else row[7] >= MIN_ERRORS)]
+        value = required_snr([row[0] for row in usable], [row[column] for row in usable])
         print("  %s %s" % (label, "not bracketed by usable points" if math.isnan(value)
                            else "%.3f dB" % value))
     print("  theory   %.3f dB"
           % optimize.brentq(lambda s: math.log10(theory_ser(s)) - math.log10(SER_TARGET), 5, 30))
     return 0
+
+
+def compare_detectors(args):
+    # sliding-block decisions against the full-length Viterbi over one long run per case
+    cases = []
+    for item in args.cases.split(","):
+        name, snr_db, *rest = item.split(":")
+        cases.append((name, float(snr_db), rest[0] if rest else ""))
+    print("%-11s %-8s %6s %6s %11s %9s %9s %9s %11s %9s" % (
+        "channel", "case", "snr", "rho", "symbols", "ser_det", "ser_full", "ser_slc",
+        "disagree", "rate"), flush=True)
+    failed = False
+    for name, snr_db, variant in cases:
+        channel = read_channel(name)
+        changes = {}
+        if variant in ("cap", "cap-open"):
+            # rho forced to its cap and held there, everything else adapting
+            changes = {"rho_preset": args.rho_max, "freeze": ["rho"]}
+            if variant == "cap-open":
+                # c(+1) free, so the equalizer can raise the postcursor to rho
+                changes["post_window"] = (-0.5, 0.5)
+        elif variant:
+            raise ValueError("unknown case " + variant)
+        began = time.time()
+        link = start_link(channel, snr_db, args, **changes)
+        settle(link, args.point_settle)
+        counts = measure(link, args.symbols, until_errors=False)
+        symbols = counts["symbols"]
+        rate = counts["disagree"] / symbols
+        print("%-11s %-8s %6.2f %6.3f %11d %9.2e %9.2e %9.2e %11d %9.2e   (%.0f s)" % (
+            name, variant or "adapted", snr_db, link.rho, symbols, counts["detector"] / symbols,
+            counts["viterbi"] / symbols, counts["slicer"] / symbols, counts["disagree"], rate,
+            time.time() - began), flush=True)
+        failed |= rate >= 1e-5
+    print("sliding block against full length:",
+          "at least one case at or above 1e-5" if failed else "every case under 1e-5")
+    return 1 if failed else 0
+
+
+def rho_study(args):
+    # rho from a preset, adapting with the rest, on the channels of the review finding
+    cases = []
+    for item in args.rho_cases.split(","):
+        name, snr_db, preset = item.split(":")
+        cases.append((name, float(snr_db), float(preset)))
+    every = args.report_cycles
+    for name, snr_db, preset in cases:
+        channel = read_channel(name)
+        settings = adaptation_settings(args, rho_preset=preset)
+        link = Link(channel, snr_db, settings, args.pattern, args.seed)
+        began = time.time()
+        print("# %s, %.2f dB, rho preset %.3f, acquisition shifts for %d cycles, tracking after"
+              % (name, snr_db, preset, settings.acquisition), flush=True)
+        print("%10s %8s %9s %9s" % ("cycles", "rho", "phase_ui", "ser_slc"), flush=True)
+        for _ in range(settings.windows(settings.lock)):
+            link.run_window(adapt=False)
+        total = settings.windows(args.rho_cycles)
+        acquisition = settings.windows(settings.acquisition)
+        errors = symbols = 0
+        last = []
+        for window in range(total):
+            link.tracking = window >= acquisition
+            result = link.run_window()
+            errors += int(np.sum(result["decisions"] != result["truth"]))
+            symbols += result["y"].size
+            if window >= total - max(1, total // 8):
+                last.append(link.rho)
+            if (window + 1) * settings.window % every == 0 or window == total - 1:
+                print("%10d %8.4f %9.4f %9.2e" % ((window + 1) * settings.window, link.rho,
+                                                link.phase, errors / symbols), flush=True)
+                errors = symbols = 0
+        print("# %s from %.3f: rho %.4f, mean of the last eighth %.4f, discarded windows %d"
+              " (%.0f s)" % (name, preset, link.rho, float(np.mean(last)), link.discarded,
+                             time.time() - began), flush=True)
+    return 0
+
+
+def check_detectors(args):
+    # the vectorized detectors against plain sequential ones on short runs
+    rng = np.random.default_rng(args.seed)
+    levels = np.array([-3.0, -1.0, 1.0, 3.0])
+    failed = False
+    for rho, sigma in ((0.0, 0.5), (0.5, 0.6), (0.75, 0.45)):
+        count = 20011
+        symbols = rng.integers(0, 4, count)
+        base = expected_table(levels, rho)
+        tables = base[None] + 0.1 * rng.standard_normal((10, 4, 4))
+        index = (np.arange(count) // 2100).astype(np.int32)
+        y = base[np.r_[0, symbols[:-1]], symbols] + sigma * rng.standard_normal(count)
+        reference = viterbi_reference(y, tables, index)
+        full = viterbi_full(y, tables, index)
+        small = viterbi_full(y, tables, index, block=7, chunk_blocks=100)
+        blocks = viterbi_blocks(y, tables, 18, 12, 12, index=index)
+        windows = 0
+        for block in range((count - 24) // 18):
+            start = 18 * block
+            decided = viterbi_reference(y[start:start + 42], tables, index[start:start + 42])
+            windows += int(np.sum(decided[12:30] != blocks[start + 12:start + 30]))
+        differ = (int(np.sum(full != reference)), int(np.sum(small != reference)), windows)
+        passed = differ == (0, 0, 0) and np.sum(reference != symbols) > 0
+        failed |= not passed
+        print("rho %.2f: full length %d and %d, sliding block %d decisions differ from the"
+              " sequential detectors (%d symbol errors), %s"
+              % (rho, differ[0], differ[1], differ[2], int(np.sum(reference != symbols)),
+                 "pass" if passed else "FAIL"))
+    print("detector check", "FAILED" if failed else "passed")
+    return 1 if failed else 0
 
 
 def check_theory(args):
@@ -757,22 +1232,63 @@ def main(argv=None):
     parser.add_argument("--sweep", help="snr=start:stop:step in dB")
     parser.add_argument("--channel", default="flat")
     parser.add_argument("--pattern", type=int, default=31, choices=(7, 15, 31))
-    parser.add_argument("--max-symbols", type=int, default=4000000)
+    parser.add_argument("--max-symbols", type=int, default=8000000)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--pre", type=float, default=0.0, help="fixed first precursor tap")
-    parser.add_argument("--post", type=float, default=0.0, help="fixed first postcursor tap")
     parser.add_argument("--out")
     parser.add_argument("--verbose", type=int, default=0)
     parser.add_argument("--check-theory", action="store_true")
-    parser.add_argument("--jitter-study", action="store_true")
-    parser.add_argument("--delays", default="4,5,6,7,8,9,10,12,16,20,24")
-    parser.add_argument("--lanes", default="144,72")
-    parser.add_argument("--study-channels", default="flat")
-    parser.add_argument("--other-delays", default="5,9")
-    parser.add_argument("--ff-delays", default="9")
-    parser.add_argument("--study-snr", default="flat=18.3,optical=18.7,postcursor=18.4")
-    parser.add_argument("--study-symbols", type=int, default=3000000)
-    parser.add_argument("--search-words", type=int, default=2000)
+    parser.add_argument("--check-detectors", action="store_true")
+    parser.add_argument("--compare-detectors", action="store_true")
+    parser.add_argument("--cases", default="flat:18.2,postcursor:18.4,optical:18.7,"
+                        "postcursor:18.4:cap,postcursor:18.4:cap-open",
+                        help="channel:snr[:cap or cap-open], comma separated")
+    parser.add_argument("--symbols", type=int, default=10000000)
+    parser.add_argument("--rho-study", action="store_true")
+    parser.add_argument("--rho-cases", default="postcursor:18.4:0,flat:18.2:0.25",
+                        help="channel:snr:rho preset, comma separated")
+    parser.add_argument("--rho-cycles", type=int, default=262144)
+    parser.add_argument("--report-cycles", type=int, default=8192)
+
+    adaptation = parser.add_argument_group("equalizer and adaptation")
+    adaptation.add_argument("--equalizer", default="adapt", choices=("adapt", "solved"))
+    adaptation.add_argument("--lanes", help="symbols per word, one sampled lane per word"
+                            " (default 144; for --jitter-study a list, default 144,72)")
+    adaptation.add_argument("--window", type=int, default=512)
+    adaptation.add_argument("--level-min", type=int, default=32)
+    adaptation.add_argument("--sat-max", type=int, default=16384)
+    adaptation.add_argument("--tap-shifts", default="5,8", help="acquisition,tracking")
+    adaptation.add_argument("--level-shifts", default="5,8", help="acquisition,tracking")
+    adaptation.add_argument("--rho-shifts", default="6,9", help="acquisition,tracking")
+    adaptation.add_argument("--pre", type=float, default=0.0, help="fixed first precursor tap")
+    adaptation.add_argument("--post", type=float, default=0.0, help="fixed first postcursor tap")
+    adaptation.add_argument("--pre-window", help="low:high window of the first precursor tap")
+    adaptation.add_argument("--post-window", help="low:high window of the first postcursor tap")
+    adaptation.add_argument("--rho-max", type=float, default=RHO_MAX)
+    adaptation.add_argument("--rho-preset", type=float, default=0.0)
+    adaptation.add_argument("--freeze", default="", help="groups held: taps,levels,rho")
+    adaptation.add_argument("--blind-windows", type=int, default=8)
+    adaptation.add_argument("--blind-shift", type=int, default=5)
+    adaptation.add_argument("--start-snr", type=float, default=32.0,
+                            help="SNR of the cold start, dB")
+    adaptation.add_argument("--lock-cycles", type=int, default=16384,
+                            help="cycles of clock loop alone")
+    adaptation.add_argument("--acquisition", type=int, default=131072,
+                            help="cycles at the acquisition shifts")
+    adaptation.add_argument("--settle", type=int, default=32768,
+                            help="cycles at the tracking shifts after the acquisition")
+    adaptation.add_argument("--point-settle", type=int, default=0,
+                            help="cycles at the tracking shifts at a point's SNR before counting")
+    adaptation.add_argument("--phase-gain", type=float, default=0.05)
+
+    study = parser.add_argument_group("clock-loop delay study")
+    study.add_argument("--jitter-study", action="store_true")
+    study.add_argument("--delays", default="4,5,6,7,8,9,10,12,16,20,24")
+    study.add_argument("--study-channels", default="flat")
+    study.add_argument("--other-delays", default="5,9")
+    study.add_argument("--ff-delays", default="9")
+    study.add_argument("--study-snr", default="flat=18.3,optical=18.7,postcursor=18.4")
+    study.add_argument("--study-symbols", type=int, default=3000000)
+    study.add_argument("--search-words", type=int, default=2000)
     args = parser.parse_args(argv)
 
     if args.write_channels:
@@ -780,8 +1296,19 @@ def main(argv=None):
         return 0
     if args.check_theory:
         return check_theory(args)
+    if args.check_detectors:
+        return check_detectors(args)
     if args.jitter_study:
+        args.lanes = args.lanes or "144,72"
         return jitter_study(args)
+    args.lanes_single = int(args.lanes or 144)
+    for group in (g for g in args.freeze.split(",") if g):
+        if group not in FREEZE_GROUPS:
+            parser.error("--freeze takes %s" % ",".join(FREEZE_GROUPS))
+    if args.compare_detectors:
+        return compare_detectors(args)
+    if args.rho_study:
+        return rho_study(args)
     if args.sweep:
         return sweep(args)
     parser.print_help()
