@@ -24,12 +24,12 @@ SHIPPED_LANES = 72 144
 # abc hangs without a usable terminal type or with a long temporary path
 TOOL_ENV = env TMPDIR=/tmp TERM=xterm
 
-.PHONY: all test lint elab mutants synth synth-unit pnr jitter-study float-sweep python-deps clean
+.PHONY: all test lint elab formal model-checks mutants synth synth-unit pnr jitter-study float-sweep python-deps clean
 .DELETE_ON_ERROR:
 
 all: test
 
-include dv/unit/unit.mk dv/harness/harness.mk
+include dv/unit/unit.mk dv/harness/harness.mk dv/model/model.mk formal/formal.mk
 
 test: test-unit test-top
 
@@ -93,6 +93,11 @@ UNIT_LANES ?= 144
 SYNTH_HIERARCHICAL ?= 0
 SYN_NAME = $(UNIT)_$(UNIT_LANES)
 SYN_WORK = $(CURDIR)/build/syn
+SYN_THREADS ?= 2
+SYN_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp TERM=xterm \
+  ARX_ROOT=$(CURDIR) ARX_UNIT=$(UNIT) ARX_LANES=$(UNIT_LANES) ARX_NAME=$(SYN_NAME) \
+  ARX_UNBUFFERED_RESET=1 SYNTH_HIERARCHICAL=$(SYNTH_HIERARCHICAL) NUM_CORES=$(SYN_THREADS) \
+  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK)
 
 synth:
 	$(MAKE) synth-unit UNIT=arx_top UNIT_LANES=144 SYNTH_HIERARCHICAL=1
@@ -101,16 +106,21 @@ synth-unit:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
 	  { echo "synth-unit: FLOW_HOME does not point to OpenROAD-flow-scripts" >&2; exit 1; }
 	rm -rf $(SYN_WORK)/*/asap7/$(SYN_NAME)
-	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp TERM=xterm \
-	  ARX_ROOT=$(CURDIR) ARX_UNIT=$(UNIT) ARX_LANES=$(UNIT_LANES) ARX_NAME=$(SYN_NAME) \
-	  ARX_UNBUFFERED_RESET=1 SYNTH_HIERARCHICAL=$(SYNTH_HIERARCHICAL) \
-	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(SYN_WORK) synth-report
+	$(SYN_FLOW) synth-report
+	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/unit_timing.tcl RUN_LOG_NAME_STEM=1_3_unit_timing
 	$(PYTHON) syn/synth_summary.py $(SYN_WORK) $(SYN_NAME)
 
 pnr:
 	@echo "pnr: unit placement and routing is not implemented yet" >&2
 	@exit 1
+
+# proofs at small sizes
+formal: formal-acs
+
+# models against theory and against each other, and the detector invariant on a short run
+model-checks: python-deps invariant-short
+	$(PYTHON) model/arx_float.py --check-theory
+	$(PYTHON) model/arx_float.py --check-detectors
 
 # studies outside CI
 python-deps:

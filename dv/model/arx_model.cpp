@@ -155,6 +155,141 @@ void Decoder::step(const uint8_t* dec, bool precode, bool bit_swap, uint8_t* bit
   previous = p;
 }
 
+int branch_metric(int y, int expected) {
+  const int difference = std::min(kDiffLimit, std::max(-kDiffLimit, y - expected));
+  return (difference * difference + 8) >> 4;
+}
+
+int margin_grade(int margin, const uint8_t threshold[3]) {
+  return (margin >= threshold[0]) + (margin >= threshold[1]) + (margin >= threshold[2]);
+}
+
+int slicer_grade(int err, const uint8_t threshold[3]) {
+  const int magnitude = std::abs(err);
+  return 3 - ((magnitude >= threshold[0]) + (magnitude >= threshold[1]) +
+              (magnitude >= threshold[2]));
+}
+
+void mlse_window(int steps, int acquire, int block, const int16_t* y,
+                 const int16_t* const* expected, const uint8_t rel_thr[3], uint8_t* dec,
+                 uint8_t* rel) {
+  std::vector<uint8_t> predecessor(size_t(steps) * kStates);
+  std::vector<int> margin(size_t(steps) * kStates);
+  int64_t metric[kStates] = {0, 0, 0, 0};
+
+  // add-compare-select, ties to the lowest predecessor
+  for (int t = 0; t < steps; ++t) {
+    int64_t next[kStates];
+    for (int j = 0; j < kStates; ++j) {
+      int64_t candidate[kStates];
+      int best = 0;
+      for (int i = 0; i < kStates; ++i) {
+        candidate[i] = metric[i] + branch_metric(y[t], expected[t][4 * i + j]);
+        if (candidate[i] < candidate[best]) best = i;
+      }
+      int64_t runner_up = -1;
+      for (int i = 0; i < kStates; ++i)
+        if (i != best && (runner_up < 0 || candidate[i] - candidate[best] < runner_up))
+          runner_up = candidate[i] - candidate[best];
+      next[j] = candidate[best];
+      predecessor[size_t(t) * kStates + j] = uint8_t(best);
+      margin[size_t(t) * kStates + j] = int(std::min<int64_t>(runner_up, kMarginLimit));
+    }
+    std::copy(next, next + kStates, metric);
+  }
+
+  // traceback from the lowest state with the least metric, the margin of step t + 1 grades step t
+  int state = 0;
+  for (int j = 1; j < kStates; ++j)
+    if (metric[j] < metric[state]) state = j;
+  for (int t = steps - 1; t > acquire; --t) {
+    if (t < acquire + block) dec[t - acquire] = uint8_t(state);
+    if (t <= acquire + block)
+      rel[t - 1 - acquire] = uint8_t(margin_grade(margin[size_t(t) * kStates + state], rel_thr));
+    state = predecessor[size_t(t) * kStates + state];
+  }
+  dec[0] = uint8_t(state);
+}
+
+void mlse_word(const MlseShape& shape, const int16_t* y_before, const int16_t expected_before[16],
+               const int16_t* y, const int16_t expected[16], const int16_t* y_after,
+               const int16_t expected_after[16], const uint8_t rel_thr[3], uint8_t* dec,
+               uint8_t* rel) {
+  const int lanes = shape.lanes();
+  const int steps = shape.steps();
+  std::vector<int16_t> window(static_cast<size_t>(steps));
+  std::vector<const int16_t*> table(static_cast<size_t>(steps));
+  for (int k = 0; k < shape.decoders; ++k) {
+    for (int t = 0; t < steps; ++t) {
+      const int n = shape.block * k - shape.acquire + t;
+      if (n < 0) {
+        window[t] = y_before[lanes + n];
+        table[t] = expected_before;
+      } else if (n >= lanes) {
+        window[t] = y_after[n - lanes];
+        table[t] = expected_after;
+      } else {
+        window[t] = y[n];
+        table[t] = expected;
+      }
+    }
+    mlse_window(steps, shape.acquire, shape.block, window.data(), table.data(), rel_thr,
+                dec + shape.block * k, rel + shape.block * k);
+  }
+}
+
+int mlse_select(int lanes, bool enable, const uint8_t* mlse_dec, const uint8_t* mlse_rel,
+                const uint8_t* slicer_dec, const int16_t* slicer_err,
+                const uint8_t slicer_rel_thr[3], uint8_t* dec, uint8_t* rel) {
+  int disagree = 0;
+  for (int n = 0; n < lanes; ++n) {
+    disagree += mlse_dec[n] != slicer_dec[n];
+    dec[n] = enable ? mlse_dec[n] : slicer_dec[n];
+    rel[n] = uint8_t(enable ? mlse_rel[n] : slicer_grade(slicer_err[n], slicer_rel_thr));
+  }
+  return disagree;
+}
+
+std::vector<uint8_t> viterbi_full(const int16_t* y, const uint8_t* bank,
+                                  const int16_t (*tables)[16], size_t count) {
+  std::vector<uint8_t> survivor(count);
+  std::vector<uint8_t> decision(count);
+  int64_t metric[kStates] = {0, 0, 0, 0};
+  for (size_t t = 0; t < count; ++t) {
+    const int16_t* expected = tables[bank[t]];
+    int64_t next[kStates];
+    uint8_t packed = 0;
+    for (int j = 0; j < kStates; ++j) {
+      int best = 0;
+      int64_t best_metric = 0;
+      for (int i = 0; i < kStates; ++i) {
+        const int64_t candidate = metric[i] + branch_metric(y[t], expected[4 * i + j]);
+        if (i == 0 || candidate < best_metric) {
+          best = i;
+          best_metric = candidate;
+        }
+      }
+      next[j] = best_metric;
+      packed = uint8_t(packed | (best << (2 * j)));
+    }
+    survivor[t] = packed;
+
+    // subtracting the least metric keeps the numbers small and changes no comparison
+    const int64_t least = *std::min_element(next, next + kStates);
+    for (int j = 0; j < kStates; ++j) metric[j] = next[j] - least;
+  }
+  if (count == 0) return decision;
+
+  int state = 0;
+  for (int j = 1; j < kStates; ++j)
+    if (metric[j] < metric[state]) state = j;
+  for (size_t t = count; t-- > 0;) {
+    decision[t] = uint8_t(state);
+    state = (survivor[t] >> (2 * state)) & 3;
+  }
+  return decision;
+}
+
 Model::Model(int lanes)
     : lanes_(lanes),
       settings_(Settings::defaults(lanes)),
@@ -163,14 +298,25 @@ Model::Model(int lanes)
       slicer_(lanes),
       final_slicer_(lanes),
       decoder_(lanes),
-      prior_settings_(Settings::defaults(lanes)) {
+      prior_settings_(Settings::defaults(lanes)),
+      detect_settings_(Settings::defaults(lanes)),
+      delivery_decoder_(lanes),
+      shape_(MlseShape::shipped(lanes)) {
   prior_.dec.assign(lanes, 0);
   prior_.err.assign(lanes, 0);
+  int16_t th[12];
+  detect_before_.y_corrected.assign(lanes, 0);
+  expected_table(settings_.level, settings_.rho, detect_before_.expected, th);
 }
 
 void Model::set(const Settings& s) {
   pending_ = s;
   has_pending_ = true;
+}
+
+void Model::commit(const Settings& s) {
+  set(s);
+  force_version_ = true;
 }
 
 void Model::expected_table(const int16_t level[kLevels], int16_t rho, int16_t E[16],
@@ -188,8 +334,13 @@ void Model::expected_table(const int16_t level[kLevels], int16_t rho, int16_t E[
 
 void Model::step(const int8_t* adc, Word& out) {
   if (has_pending_) {
+    const bool changed = !std::equal(pending_.coef, pending_.coef + kTaps, settings_.coef) ||
+                         !std::equal(pending_.level, pending_.level + kLevels, settings_.level) ||
+                         pending_.rho != settings_.rho;
+    if (changed || force_version_) version_ ^= 1;
     settings_ = pending_;
     has_pending_ = false;
+    force_version_ = false;
   }
   const Settings& s = settings_;
   out.ingress.assign(lanes_, 0);
@@ -202,6 +353,14 @@ void Model::step(const int8_t* adc, Word& out) {
   out.final_dec.clear();
   out.final_err.clear();
   out.bits.clear();
+  out.version = version_;
+  out.det_enable = s.det_enable && sequencer_enable_;
+  out.mlse_dec.clear();
+  out.mlse_rel.clear();
+  out.slicer_rel.clear();
+  out.rx_dec.clear();
+  out.rx_rel.clear();
+  out.disagree = 0;
 
   out.sat_count = ingress_word(lanes_, adc, s.offset, s.gain, out.ingress.data(), out.sat.data());
   ffe_.step(out.ingress.data(), s.coef, out.y.data());
@@ -209,6 +368,7 @@ void Model::step(const int8_t* adc, Word& out) {
   int16_t E[16];
   int16_t th[12];
   expected_table(s.level, s.rho, E, th);
+  std::copy(E, E + 16, out.expected);
   slicer_.step(out.y.data(), E, th, out.dec.data(), out.err.data(), &out.trans, &out.err_sum);
   out.ted = ted(prior_, out, out.slice_ted);
 
@@ -235,6 +395,33 @@ void Model::step(const int8_t* adc, Word& out) {
     finished_ = word;
     ted_older_ = word.ted;
     dec_older_ = word.dec.back();
+  }
+
+  // the detector completes the word before the one just finished
+  if (words_ > 1 && shape_.lanes() == lanes_) {
+    Word& word = detect_word_;
+    const Settings& ws = detect_settings_;
+    word.mlse_dec.assign(lanes_, 0);
+    word.mlse_rel.assign(lanes_, 0);
+    mlse_word(shape_, detect_before_.y_corrected.data(), detect_before_.expected,
+              word.y_corrected.data(), word.expected, finished_.y_corrected.data(),
+              finished_.expected, ws.rel_thr, word.mlse_dec.data(), word.mlse_rel.data());
+    word.slicer_rel.assign(lanes_, 0);
+    for (int n = 0; n < lanes_; ++n)
+      word.slicer_rel[n] = uint8_t(slicer_grade(word.final_err[n], ws.slicer_rel_thr));
+    word.rx_dec.assign(lanes_, 0);
+    word.rx_rel.assign(lanes_, 0);
+    word.disagree = mlse_select(lanes_, word.det_enable, word.mlse_dec.data(),
+                                word.mlse_rel.data(), word.final_dec.data(), word.final_err.data(),
+                                ws.slicer_rel_thr, word.rx_dec.data(), word.rx_rel.data());
+    word.bits.assign(lanes_, 0);
+    delivery_decoder_.step(word.rx_dec.data(), ws.precode, ws.bit_swap, word.bits.data());
+    delivered_ = word;
+    detect_before_ = word;
+  }
+  if (words_ > 0) {
+    detect_word_ = finished_;
+    detect_settings_ = prior_settings_;
   }
 
   prior_ = out;

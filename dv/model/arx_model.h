@@ -1,6 +1,7 @@
 #ifndef ARX_MODEL_H
 #define ARX_MODEL_H
 
+#include <cstddef>
 #include <cstdint>
 #include <vector>
 
@@ -12,6 +13,14 @@ constexpr int kPreTaps = 4;
 constexpr int kMainTap = 4;
 constexpr int kLevels = 4;
 constexpr int kHistory = kTaps - 1;
+
+// sequence detector
+constexpr int kStates = 4;
+constexpr int kBlock = 18;
+constexpr int kAcquire = 12;
+constexpr int kTruncate = 12;
+constexpr int kDiffLimit = 63;
+constexpr int kMarginLimit = 255;
 
 // fixed-point helpers
 int64_t saturate(int64_t value, int bits);
@@ -29,6 +38,9 @@ struct Settings {
   bool retime_enable = true;
   uint16_t retime_gain = 133;
   uint8_t retime_shift = 15;
+  bool det_enable = true;
+  uint8_t rel_thr[3] = {32, 80, 144};
+  uint8_t slicer_rel_thr[3] = {14, 22, 28};
   static Settings defaults(int lanes = 144);
 };
 
@@ -50,6 +62,19 @@ struct Word {
   std::vector<uint8_t> final_dec;
   std::vector<int16_t> final_err;
   std::vector<uint8_t> bits;
+
+  // table of the word's own settings, and the version bit that names its bank
+  int version = 0;
+  int16_t expected[16] = {};
+  bool det_enable = true;
+
+  // filled once the word after next is known, see Model::delivered()
+  std::vector<uint8_t> mlse_dec;
+  std::vector<uint8_t> mlse_rel;
+  std::vector<uint8_t> slicer_rel;
+  std::vector<uint8_t> rx_dec;
+  std::vector<uint8_t> rx_rel;
+  int disagree = 0;
 };
 
 // ingress
@@ -104,16 +129,80 @@ class Decoder {
   int lanes_;
 };
 
+// sliding-block detector geometry, shipped builds use LANES/18 decoders of 12, 18 and 12 steps
+struct MlseShape {
+  int decoders = 8;
+  int block = kBlock;
+  int acquire = kAcquire;
+  int truncate = kTruncate;
+  static MlseShape shipped(int lanes) {
+    return MlseShape{lanes / kBlock, kBlock, kAcquire, kTruncate};
+  }
+  int lanes() const { return decoders * block; }
+  int steps() const { return acquire + block + truncate; }
+};
+
+int branch_metric(int y, int expected);
+int margin_grade(int margin, const uint8_t threshold[3]);
+int slicer_grade(int err, const uint8_t threshold[3]);
+
+// One window from equal path metrics. expected[t] is the 16-entry table of step t. Writes the
+// decisions and reliabilities of steps acquire to acquire + block - 1.
+void mlse_window(int steps, int acquire, int block, const int16_t* y,
+                 const int16_t* const* expected, const uint8_t rel_thr[3], uint8_t* dec,
+                 uint8_t* rel);
+
+// Decoder output of word w from the corrected words w - 1, w and w + 1, each with its own table.
+void mlse_word(const MlseShape& shape, const int16_t* y_before, const int16_t expected_before[16],
+               const int16_t* y, const int16_t expected[16], const int16_t* y_after,
+               const int16_t expected_after[16], const uint8_t rel_thr[3], uint8_t* dec,
+               uint8_t* rel);
+
+// Source select of the delivered word and the disagreement count, which is taken in both modes.
+// Returns the disagreement count.
+int mlse_select(int lanes, bool enable, const uint8_t* mlse_dec, const uint8_t* mlse_rel,
+                const uint8_t* slicer_dec, const int16_t* slicer_err,
+                const uint8_t slicer_rel_thr[3], uint8_t* dec, uint8_t* rel);
+
+// Full-length Viterbi: one trellis over the whole run from equal path metrics, the survivor
+// predecessor of every state and step kept (2 bits each), and one traceback from the lowest state
+// with the least metric. Symbol t uses y[t] and the table tables[bank[t]]. Branch metrics and ties
+// follow the detector.
+std::vector<uint8_t> viterbi_full(const int16_t* y, const uint8_t* bank,
+                                  const int16_t (*tables)[16], size_t count);
+
 // step() fills the tentative results of the word it is given. The corrected samples, the final
 // decisions and the bits need the next word, so they complete the word before, which finished()
-// returns once two words have been stepped.
+// returns once two words have been stepped. In finished() the bits are the decoded final-slicer
+// decisions.
+//
+// The detector needs one more word of look-ahead. After step(n), delivered() returns word n - 2
+// with everything of finished() plus the detector fields: mlse_dec and mlse_rel from the decoders,
+// slicer_rel graded from final_err, disagree, and rx_dec, rx_rel and bits as the block delivers
+// them (m_rx_data and m_rx_rel), taken from the decoders when det_enable of that word is set and
+// from the final slicer otherwise. The bits of delivered() come from their own decoder over rx_dec.
+// Word 0 borrows lanes of a zero word with the reset table. has_delivered() stays false unless
+// LANES is a multiple of 18.
+//
+// det_enable of a word is Settings::det_enable and the sequencer enable given to
+// set_sequencer_enable() before the word is stepped. A caller that learns the enable later can
+// recompute rx_dec, rx_rel and bits of a delivered word with mlse_select() and a Decoder of its
+// own.
+//
+// Every set() whose taps, targets or rho differ from the settings in force inverts the version bit
+// from the word it applies to, and commit() always inverts it, as a commit does in the block.
 class Model {
  public:
   explicit Model(int lanes);
   void set(const Settings& s);
+  void commit(const Settings& s);
+  void set_sequencer_enable(bool enable) { sequencer_enable_ = enable; }
   void step(const int8_t* adc, Word& out);
   bool has_finished() const { return words_ > 1; }
   const Word& finished() const { return finished_; }
+  bool has_delivered() const { return words_ > 2 && shape_.lanes() == lanes_; }
+  const Word& delivered() const { return delivered_; }
+  int version() const { return version_; }
   static void expected_table(const int16_t level[kLevels], int16_t rho, int16_t E[16],
                              int16_t th[12]);
   int lanes() const { return lanes_; }
@@ -124,6 +213,9 @@ class Model {
   Settings settings_;
   Settings pending_;
   bool has_pending_ = false;
+  bool force_version_ = false;
+  bool sequencer_enable_ = true;
+  int version_ = 0;
   Ffe ffe_;
   Slicer slicer_;
   Slicer final_slicer_;
@@ -131,6 +223,12 @@ class Model {
   Word prior_;
   Settings prior_settings_;
   Word finished_;
+  Word detect_before_;
+  Word detect_word_;
+  Word delivered_;
+  Settings detect_settings_;
+  Decoder delivery_decoder_;
+  MlseShape shape_;
   int ted_older_ = 0;
   int dec_older_ = 0;
   long words_ = 0;

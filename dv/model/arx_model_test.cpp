@@ -413,6 +413,301 @@ void test_model() {
   expect(word.y[lanes - 1], 20, "new main tap");
 }
 
+
+// lowest-cost paths by enumeration
+struct Enumeration {
+  int steps;
+  std::vector<int> y;
+  std::vector<const int16_t*> table;
+
+  // the state before the first step is free, because every path metric starts at 0
+  long cost(const std::vector<int>& path, int last) const {
+    long total = 0;
+    for (int t = 1; t <= last; ++t)
+      total += arx::branch_metric(y[t], table[t][4 * path[t - 1] + path[t]]);
+    long first = -1;
+    for (int i = 0; i < 4; ++i) {
+      const long c = arx::branch_metric(y[0], table[0][4 * i + path[0]]);
+      if (first < 0 || c < first) first = c;
+    }
+    return total + first;
+  }
+
+  // every path of one state per step, visited as a base-4 counter
+  template <typename F>
+  void each(F visit) const {
+    std::vector<int> path(steps, 0);
+    while (true) {
+      visit(path);
+      int k = 0;
+      while (k < steps && ++path[k] == 4) path[k++] = 0;
+      if (k == steps) return;
+    }
+  }
+};
+
+void test_branch_metric() {
+  expect(arx::branch_metric(0, 0), 0, "bm 0");
+  expect(arx::branch_metric(2, 0), 0, "bm 2 rounds to 0");
+  expect(arx::branch_metric(3, 0), 1, "bm 3");
+  expect(arx::branch_metric(-3, 0), 1, "bm -3");
+  expect(arx::branch_metric(10, 0), 6, "bm 10");
+  expect(arx::branch_metric(63, 0), 248, "bm 63");
+  expect(arx::branch_metric(64, 0), 248, "bm clamps at 63");
+  expect(arx::branch_metric(511, -512), 248, "bm rails");
+  expect(arx::branch_metric(-512, 511), 248, "bm rails negative");
+
+  const uint8_t rel[3] = {32, 80, 144};
+  const int margins[7] = {0, 31, 32, 79, 80, 144, 255};
+  const int grades[7] = {0, 0, 1, 1, 2, 3, 3};
+  for (int k = 0; k < 7; ++k)
+    expect(arx::margin_grade(margins[k], rel), grades[k], "margin grade", k);
+
+  const uint8_t srel[3] = {14, 22, 28};
+  const int errors[9] = {0, 13, 14, -14, 21, 22, 27, 28, -128};
+  const int sgrades[9] = {3, 3, 2, 2, 2, 1, 1, 0, 0};
+  for (int k = 0; k < 9; ++k)
+    expect(arx::slicer_grade(errors[k], srel), sgrades[k], "slicer grade", k);
+}
+
+// short windows against enumeration, wherever the best path is unique
+void test_window_enumeration() {
+  std::mt19937 rng(11);
+  const int steps = 6, acquire = 2, block = 2;
+  int unique = 0, capped = 0;
+  for (int trial = 0; trial < 400; ++trial) {
+    int16_t tables[2][16];
+    for (int b = 0; b < 2; ++b) {
+      int16_t level[4];
+      for (int j = 0; j < 4; ++j) level[j] = int16_t(int(rng() % 400) - 200);
+      int16_t th[12];
+      arx::Model::expected_table(level, int16_t(int(rng() % 256) - 128), tables[b], th);
+    }
+    Enumeration e{steps, std::vector<int>(steps), std::vector<const int16_t*>(steps)};
+    for (int t = 0; t < steps; ++t) {
+      e.table[t] = tables[t >= 3];
+      const int mode = int(rng() % 3);
+      e.y[t] = mode == 0 ? int(rng() % 1024) - 512 : e.table[t][rng() % 16] + int(rng() % 41) - 20;
+    }
+    uint8_t thr[3] = {uint8_t(rng() % 100), uint8_t(100 + rng() % 80), uint8_t(180 + rng() % 76)};
+
+    long best = -1;
+    int ties = 0;
+    std::vector<int> best_path;
+    e.each([&](const std::vector<int>& path) {
+      const long c = e.cost(path, steps - 1);
+      if (best < 0 || c < best) {
+        best = c;
+        best_path = path;
+        ties = 0;
+      } else if (c == best) {
+        ++ties;
+      }
+    });
+    if (ties) continue;
+    ++unique;
+
+    std::vector<int16_t> y16(e.y.begin(), e.y.end());
+    uint8_t dec[2], rel[2];
+    arx::mlse_window(steps, acquire, block, y16.data(), e.table.data(), thr, dec, rel);
+
+    for (int k = 0; k < block; ++k) {
+      const int t = acquire + k;
+      expect(dec[k], best_path[t], "window decision", t);
+
+      // margin of step t + 1 into the survivor state, against every other symbol at step t
+      long into = -1, other = -1;
+      e.each([&](const std::vector<int>& path) {
+        if (path[t + 1] != best_path[t + 1]) return;
+        const long c = e.cost(path, t + 1);
+        if (path[t] == best_path[t]) {
+          if (into < 0 || c < into) into = c;
+        } else if (other < 0 || c < other) {
+          other = c;
+        }
+      });
+      const long margin = std::min(other - into, 255L);
+      capped += margin == 255;
+      expect(rel[k], arx::margin_grade(int(margin), thr), "window reliability", t);
+    }
+  }
+  expect(unique > 200, 1, "unique windows");
+  expect(capped > 0, 1, "a capped margin");
+}
+
+// full-length Viterbi against enumeration
+void test_viterbi_enumeration() {
+  std::mt19937 rng(12);
+  const int steps = 7;
+  int unique = 0;
+  for (int trial = 0; trial < 200; ++trial) {
+    int16_t tables[2][16];
+    for (int b = 0; b < 2; ++b) {
+      int16_t level[4] = {-96, -32, 32, 96};
+      int16_t th[12];
+      arx::Model::expected_table(level, int16_t(int(rng() % 200) - 100), tables[b], th);
+    }
+    Enumeration e{steps, std::vector<int>(steps), std::vector<const int16_t*>(steps)};
+    std::vector<uint8_t> bank(steps);
+    std::vector<int16_t> y16(steps);
+    for (int t = 0; t < steps; ++t) {
+      bank[t] = uint8_t(t >= 4);
+      e.table[t] = tables[bank[t]];
+      e.y[t] = e.table[t][rng() % 16] + int(rng() % 61) - 30;
+      y16[t] = int16_t(e.y[t]);
+    }
+    long best = -1;
+    int ties = 0;
+    std::vector<int> best_path;
+    e.each([&](const std::vector<int>& path) {
+      const long c = e.cost(path, steps - 1);
+      if (best < 0 || c < best) {
+        best = c;
+        best_path = path;
+        ties = 0;
+      } else if (c == best) {
+        ++ties;
+      }
+    });
+    if (ties) continue;
+    ++unique;
+    const std::vector<uint8_t> dec = arx::viterbi_full(y16.data(), bank.data(), tables, steps);
+    for (int t = 0; t < steps; ++t) expect(dec[t], best_path[t], "viterbi decision", t);
+  }
+  expect(unique > 100, 1, "unique sequences");
+}
+
+// a clean stream with a new table in every word decodes exactly, across both word edges
+void test_mlse_word() {
+  const int lanes = 72;
+  const arx::MlseShape shape = arx::MlseShape::shipped(lanes);
+  std::mt19937 rng(13);
+  const int16_t levels[3][4] = {{-96, -32, 32, 96}, {-120, -40, 30, 100}, {-80, -30, 35, 90}};
+  const int16_t rhos[3] = {64, -40, 96};
+  int16_t tables[3][16];
+  for (int v = 0; v < 3; ++v) {
+    int16_t th[12];
+    arx::Model::expected_table(levels[v], rhos[v], tables[v], th);
+  }
+  std::vector<int> symbols(3 * lanes);
+  for (int& s : symbols) s = int(rng() % 4);
+  std::vector<int16_t> y(3 * lanes);
+  for (int n = 0; n < 3 * lanes; ++n) {
+    const int before = n == 0 ? 0 : symbols[n - 1];
+    y[n] = tables[n / lanes][4 * before + symbols[n]];
+  }
+  const uint8_t thr[3] = {32, 80, 144};
+  std::vector<uint8_t> dec(lanes), rel(lanes);
+  arx::mlse_word(shape, &y[0], tables[0], &y[lanes], tables[1], &y[2 * lanes], tables[2], thr,
+                 dec.data(), rel.data());
+  for (int n = 0; n < lanes; ++n) expect(dec[n], symbols[lanes + n], "clean word", n);
+
+  // rho 0 with the reset targets: every margin on a clean path is at least one wrong symbol
+  int16_t flat[16], th[12];
+  arx::Model::expected_table(levels[0], 0, flat, th);
+  for (int n = 0; n < 3 * lanes; ++n) y[n] = flat[symbols[n]];
+  arx::mlse_word(shape, &y[0], flat, &y[lanes], flat, &y[2 * lanes], flat, thr, dec.data(),
+                 rel.data());
+  for (int n = 0; n < lanes; ++n) {
+    expect(dec[n], symbols[lanes + n], "clean flat word", n);
+    expect(rel[n], 3, "clean flat reliability", n);
+  }
+
+  // full-length Viterbi on the same clean stream
+  std::vector<uint8_t> bank(3 * lanes, 0);
+  const std::vector<uint8_t> full = arx::viterbi_full(y.data(), bank.data(), &flat, y.size());
+  for (int n = 0; n < 3 * lanes; ++n) expect(full[n], symbols[n], "clean viterbi", n);
+
+  // source select and disagreement count
+  const uint8_t mlse_dec[4] = {0, 1, 2, 3}, mlse_rel[4] = {3, 2, 1, 0};
+  const uint8_t slicer_dec[4] = {0, 2, 2, 1};
+  const int16_t slicer_err[4] = {0, -14, 28, -128};
+  const uint8_t srel[3] = {14, 22, 28};
+  uint8_t out_dec[4], out_rel[4];
+  expect(arx::mlse_select(4, true, mlse_dec, mlse_rel, slicer_dec, slicer_err, srel, out_dec,
+                          out_rel),
+         2, "disagree on");
+  for (int n = 0; n < 4; ++n) {
+    expect(out_dec[n], mlse_dec[n], "select detector", n);
+    expect(out_rel[n], mlse_rel[n], "select detector rel", n);
+  }
+  expect(arx::mlse_select(4, false, mlse_dec, mlse_rel, slicer_dec, slicer_err, srel, out_dec,
+                          out_rel),
+         2, "disagree off");
+  const int slicer_rel[4] = {3, 2, 0, 0};
+  for (int n = 0; n < 4; ++n) {
+    expect(out_dec[n], slicer_dec[n], "select slicer", n);
+    expect(out_rel[n], slicer_rel[n], "select slicer rel", n);
+  }
+}
+
+// delivered() completes word n - 2 with the records finished() gave for its neighbours
+void test_model_detector() {
+  const int lanes = 72;
+  arx::Model model(lanes);
+  const arx::MlseShape shape = arx::MlseShape::shipped(lanes);
+  std::mt19937 rng(14);
+  std::vector<int8_t> adc(lanes);
+  std::vector<arx::Word> finished;
+  std::vector<arx::Decoder> decoder(1, arx::Decoder(lanes));
+  arx::Word word;
+  arx::Settings s = arx::Settings::defaults(lanes);
+  s.rho = 48;
+  s.level[0] = -100;
+  int versions = 0, disabled = 0;
+  for (int w = 0; w < 12; ++w) {
+    if (w == 4) {
+      model.set(s);
+      ++versions;
+    }
+    if (w == 7) {
+      arx::Settings t = s;
+      t.det_enable = false;
+      t.precode = true;
+      model.set(t);
+    }
+    if (w == 9) model.commit(s);
+    for (int n = 0; n < lanes; ++n) adc[n] = int8_t(int(rng() % 200) - 100);
+    model.step(adc.data(), word);
+    expect(word.version, w >= 9 ? 0 : w >= 4 ? 1 : 0, "version", w);
+    if (model.has_finished()) finished.push_back(model.finished());
+    expect(model.has_delivered(), w >= 2, "has delivered", w);
+    if (!model.has_delivered()) continue;
+
+    const arx::Word& d = model.delivered();
+    const int index = w - 2;
+    const arx::Word& f = finished[size_t(index)];
+    expect(d.y_corrected == f.y_corrected, 1, "delivered word", index);
+    std::vector<int16_t> zero(lanes, 0);
+    int16_t reset_table[16], th[12];
+    arx::Model::expected_table(arx::Settings::defaults(lanes).level, 0, reset_table, th);
+    const int16_t* before = index ? finished[size_t(index - 1)].y_corrected.data() : zero.data();
+    const int16_t* before_table = index ? finished[size_t(index - 1)].expected : reset_table;
+    std::vector<uint8_t> dec(lanes), rel(lanes);
+    const uint8_t thr[3] = {32, 80, 144};
+    const arx::Word& next = finished[size_t(index + 1)];
+    arx::mlse_word(shape, before, before_table, f.y_corrected.data(), f.expected,
+                   next.y_corrected.data(), next.expected, thr, dec.data(), rel.data());
+    int disagree = 0;
+    for (int n = 0; n < lanes; ++n) {
+      expect(d.mlse_dec[n], dec[n], "model detector", n);
+      expect(d.mlse_rel[n], rel[n], "model reliability", n);
+      const bool on = d.det_enable;
+      expect(d.rx_dec[n], on ? dec[n] : f.final_dec[n], "delivered decision", n);
+      disagree += dec[n] != f.final_dec[n];
+    }
+    expect(d.disagree, disagree, "disagree", index);
+    expect(d.det_enable, !(index >= 7 && index < 9), "det_enable", index);
+    disabled += !d.det_enable;
+
+    // bits decode the delivered decisions in order
+    std::vector<uint8_t> bits(lanes);
+    decoder[0].step(d.rx_dec.data(), index >= 7 && index < 9, false, bits.data());
+    expect(d.bits == bits, 1, "delivered bits", index);
+  }
+  expect(versions == 1 && disabled == 2, 1, "model detector stimulus");
+}
+
 }  // namespace
 
 int main() {
@@ -425,6 +720,11 @@ int main() {
   test_retime();
   test_model();
   test_model_retime();
+  test_branch_metric();
+  test_window_enumeration();
+  test_viterbi_enumeration();
+  test_mlse_word();
+  test_model_detector();
   std::printf("%s model checks: %d, failures: %d\n", failures ? "FAIL" : "PASS", checks, failures);
   return failures ? 1 : 0;
 }

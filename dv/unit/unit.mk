@@ -1,8 +1,10 @@
 UNIT_DIR := $(BUILD_DIR)/unit
-UNIT_BENCHES := ffe slicer ingress retime seq decode cdr
+# every detector decoder is the same, and the 144-lane detector bench takes about half an hour to
+# compile, so the detector bench runs at 72 and 18 lanes with the small build only
+UNIT_BENCHES := ffe slicer ingress retime seq decode cdr $(if $(filter small,$(BUILD)),mlse)
 UNIT_REDUCED := 18
 # the reduced size is the same in both builds, so it runs with the small build only
-UNIT_REDUCED_BENCHES := $(if $(filter small,$(BUILD)),ffe slicer)
+UNIT_REDUCED_BENCHES := $(if $(filter small,$(BUILD)),ffe slicer mlse)
 UNIT_SEEDS := 1 2 3
 UNIT_CYCLES := 3000
 # the clock-loop bench draws its control phases slowly, and 3,000 cycles leave some seeds short of
