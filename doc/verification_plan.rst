@@ -40,6 +40,15 @@ its results by the documented latencies.
    * - decoder
      - ``Decoder``: precoder inverse, Gray code, bit swap
      - the last final decision
+   * - sequence detector
+     - ``branch_metric``, ``mlse_window`` (one window from equal metrics, traceback and margins),
+       ``mlse_word`` (the decoders of a word from its two neighbours), ``mlse_select`` (source,
+       slicer-mode reliability, disagreement count)
+     - the corrected words and tables of both neighbours
+   * - full-length Viterbi
+     - ``viterbi_full``: one trellis over a whole run with the detector's branch metric and ties, a
+       2-bit predecessor per state and symbol, one traceback from the best final state
+     - none
 
 ``Model`` chains the stages. ``Model::set`` takes a ``Settings`` that applies from the next step, and
 ``Settings::defaults(LANES)`` holds the reset values of the specification's Settings table. Every
@@ -49,8 +58,18 @@ the bits of a word need the first decision and the detector sum of the next word
 into the record of the word before, which ``finished`` returns after the next step. The first word
 starts from a zero history, zero detector sums and a previous decision of 0.
 
-The sequence detector, the loop filter, the sequencer, adaptation and calibration are not modelled,
-because the specification does not define them yet.
+The sequence detector needs one more word of look-ahead. After step n, ``delivered`` returns word
+n - 2 with the decoders' decisions and reliabilities, the slicer-mode reliabilities, the
+disagreement count, and the decisions, reliabilities and bits that the block delivers. The bits of
+``delivered`` are decoded from the delivered decisions, while those of ``finished`` stay the decoded
+final-slicer decisions. Every word keeps the expected-value table of its own settings and the
+version bit, which a ``set`` that changes the taps, the targets or rho inverts, as does every
+``commit``. Word 0 takes its lanes before lane 0 from a zero word with the reset table. The
+detector enable of a word is ``det_enable`` of its settings and the sequencer enable last given to
+``set_sequencer_enable``.
+
+The loop filter, the sequencer, adaptation and calibration are not modelled, because the
+specification does not define them yet.
 
 ``dv/model/arx_model_test.cpp`` checks the model against cases worked by hand from the formulas. It
 is built and run first by ``make test-unit``.
@@ -80,6 +99,14 @@ is built and run first by ``make test-unit``.
        giving exactly two wrong data symbols, also across a word boundary
    * - detector
      - lane n credited to slice (n - 4) mod 36, lane ``LANES`` - 1 taken from the previous word
+   * - sequence detector
+     - branch metric rounding and the clamp at 63, reliability grades on each threshold and the
+       magnitude 128 of an error of -128, 400 windows of 6 steps (2, 2, 2) with two tables against
+       enumeration of every path wherever the best path is unique (decisions and margins, capped
+       margins included), the full-length Viterbi against enumeration over 7 symbols, a clean word
+       with a different table in each of the three words, the source select in both modes, and
+       ``delivered`` against ``mlse_word`` on the ``finished`` records through a version change, a
+       commit and two words with the detector disabled and precoding on
    * - timing correction
      - rounding and clamp of the estimate, clamp and floor of the correction table, the neighbours
        of lanes 0 and ``LANES`` - 1, a clean signal left unchanged, and the word that ``finished``
@@ -109,6 +136,13 @@ word tells them apart. The specification does not say at which word a change of 
 takes effect, or what a reset does to the words inside ``arx_retime``, so that bench compares a word
 only when its settings were steady from two words before it until its result and no reset fell in
 that span.
+
+The detector testbench compares ``m_dec``, ``m_rel`` and ``m_disagree`` of every word from the
+second on, valid or not and in reset too, because the delay lines, the metric pipeline and the output
+registers load in every cycle. ``s_version`` changes as often as every word, and a bank of
+``expected`` is rewritten only when no word has named it for 40 cycles and is not named again for
+8 cycles, which the table stage's drain of 64 cycles allows. Both threshold sets are sampled with
+the word, and the bench changes them as often as every cycle.
 
 The sequencer testbench keeps a cycle-by-cycle reference of ``arx_seq`` and compares ``m_state``,
 every enable, ``hold``, ``restart``, ``lock_loss``, ``link_up`` and both counts after every edge. A
@@ -170,6 +204,18 @@ edge t are compared with the word presented at edge t, and ``m_valid`` with ``s_
    * -
      - ``m_valid``
      - ``s_valid`` at edge t - 7, with ``rst_n`` high at every edge from t - 7 to t
+   * - ``arx_mlse``
+     - ``m_dec``, ``m_rel``
+     - the word w sampled at edge t - 24, detected with the words sampled at edges t - 25 and
+       t - 23, each with the bank of ``expected`` that its ``s_version`` names, and with ``s_dec``
+       and ``s_err`` presented at edge t - 22 and ``enable``, ``cfg_rel_thr`` and
+       ``cfg_slicer_rel_thr`` at edge t - 24
+   * -
+     - ``m_valid``
+     - ``s_valid`` at edge t - 24, with ``rst_n`` high at every edge from t - 24 to t
+   * -
+     - ``m_disagree``
+     - the word sampled at edge t - 25
 
 .. list-table:: Stimulus
    :header-rows: 1
@@ -210,6 +256,16 @@ edge t are compared with the word presented at edge t, and ``m_valid`` with ``s_
        transition counts on the threshold, below it or at random. ``enable``, ``track`` and
        ``restart`` at random, quiet phases without transitions for the lock detector, and a push
        off frequency while the lock is held. Reset pulses of 3 to 6 cycles.
+   * - ``arx_mlse``
+     - y on a path through the current table with noise of 0, 4, 12 or 30, uniform, half at the
+       rails, or bursts of whole words at one rail. Banks from sorted or unsorted targets with any
+       rho, reset-like targets with rho at its cap of 96, 16 random entries, or targets and rho at
+       the rails. ``s_dec`` on the path with 0, 2 or 10 % of the lanes redrawn, ``s_err`` small,
+       uniform or at the rails. ``s_version`` steady or changed every 1, 3 or 5 words, ``enable``
+       steady or toggled with probability 0.3 or 1 per word, ``s_valid`` with probability 1, 0.8 or
+       0.3, both threshold sets redrawn with probability 0, 0.01 or 0.3 per cycle (unsorted, 0 and
+       255 included). The first 100 cycles are noiseless on the capped table. Reset pulses as for
+       ``arx_ffe``.
    * - ``arx_decode``
      - Uniform symbols or one level for whole words. ``cfg_precode``, ``cfg_bit_swap``, ``s_valid``
        and ``link_up`` drawn in every cycle with probabilities that change every 100 cycles. Reset
@@ -241,15 +297,131 @@ edge t are compared with the word presented at edge t, and ``m_valid`` with ``s_
      - 20 slew-clamped steps, 5 code wraps, saturation of R and of F, 50 unqualified words, 50
        updates with a nonzero D, 100 updates with each gain set, 20 held cycles, two rises and one
        fall of ``m_freq_lock``, two restarts, two reset pulses, five gain changes
+   * - ``arx_mlse``
+     - every word from the second compared, a quarter of the words valid, 20 version changes, 4 bank
+       rewrites, a word on the capped table, 10 enable changes with words in both modes, 20 threshold
+       changes, two reset pulses, samples at both rails, differences clamped at both ends, words with and without
+       disagreements, every reliability grade
    * - ``arx_decode``
      - a quarter of the words valid, 100 precoded and 100 swapped words, 10 valid words dropped by
        ``link_up``, a precoder sum that wraps, two reset pulses
 
 ``make test-unit BUILD=small`` and ``make test-unit BUILD=large`` build the model test and every
-bench for the ``LANES`` of the build. The small build also builds the equalizer and slicer benches
-for 18 lanes, where the equalizer is a single lane group. Each bench runs on seeds 1, 2 and 3 for
+bench for the ``LANES`` of the build. The small build also builds the equalizer, slicer and detector
+benches for 18 lanes, where the equalizer is a single lane group and the detector has one decoder. Each bench runs on seeds 1, 2 and 3 for
 3,000 cycles, and the clock-loop bench for 10,000.
 Builds and logs are kept in ``build/<build>/unit``.
+
+Detector invariant
+------------------
+
+The sliding-block decisions must differ from a full-length Viterbi in under 1 in 100,000 symbols at
+operating SNR. ``arx_invariant`` (``dv/model``) checks this on the bit-exact model. It makes ADC
+samples as the top-level testbench does, from the channel table scaled so that the main cursor of the
+outer level is 96 LSB, with white Gaussian noise, rounding and clipping to 8 bits, but at a fixed
+sampling phase and without jitter. The samples pass through the whole model chain of the large build
+(144 lanes, timing correction at its reset settings), and the decisions that the decoders give for
+the corrected words are compared with ``viterbi_full`` run once over the same corrected samples.
+Word 0 and the last two words are not compared.
+
+The model has no adaptation, so each case uses fixed taps and targets from a least-squares solve in
+double precision on 200,000 training symbols at the SNR of the case, for the target
+T[d[n]] + rho T[d[n-1]] with T the channel levels times a solved gain. The main tap is pinned at 1.0
+and the first precursor at 0. The first postcursor is held at 0 while rho is solved, as in the float
+model, and is left free when rho is fixed, because only it can add the postcursor that the fixed rho
+asks for. Taps and targets are rounded to their formats and rho to its code. The program prints the
+taps, targets and rho of every case. The SNR and the sampling phase of each channel are those of the
+float model at a detector SER of 2e-4.
+
+.. list-table:: Cases
+   :header-rows: 1
+
+   * - case
+     - channel
+     - SNR
+     - phase
+     - rho
+   * - ``flat``
+     - flat
+     - 18.2 dB
+     - 0
+     - solved
+   * - ``postcursor``
+     - postcursor
+     - 18.4 dB
+     - 0
+     - solved
+   * - ``optical``
+     - optical
+     - 18.7 dB
+     - -0.205 UI
+     - solved
+   * - ``postcursor_rho_cap``
+     - postcursor
+     - 18.4 dB
+     - 0
+     - code 96 (0.75), the cap
+   * - ``postcursor_rho_above_cap``
+     - postcursor
+     - 18.4 dB
+     - 0
+     - code 127, run only when named
+
+A case passes when its disagreement rate is below 1e-5 over at least the requested number of symbols
+and its detector SER lies between 2e-5 and 2e-3, within a factor of ten of the operating point. A
+case that cannot run, such as one with a missing channel table or a singular solve, fails, and the
+program exits non-zero on any failure.
+
+``make invariant`` runs the four default cases with 10 million symbols each, outside CI. The run
+allows at most 99 disagreements per case, so a true rate of 1.17e-5 or more fails with probability
+0.95. ``make invariant-short`` runs ``optical`` and ``postcursor_rho_cap`` with 1 million symbols
+each and allows at most 9. It fails a true rate of 1.6e-5 or more with probability 0.95, so it
+catches a detector that is clearly off, but only the full run tests the bound itself.
+
+.. list-table:: ``make invariant``, 10,000,080 symbols per case, seed 1
+   :header-rows: 1
+
+   * - case
+     - disagreements
+     - rate
+     - detector SER
+     - final slicer SER
+     - result
+   * - ``flat``
+     - 0
+     - 0
+     - 2.25e-4
+     - 2.25e-4
+     - pass
+   * - ``postcursor``
+     - 0
+     - 0
+     - 5.81e-4
+     - 1.99e-3
+     - pass
+   * - ``optical``
+     - 0
+     - 0
+     - 2.47e-4
+     - 7.65e-4
+     - pass
+   * - ``postcursor_rho_cap``
+     - 0
+     - 0
+     - 7.81e-4
+     - 4.85e-3
+     - pass
+   * - ``postcursor_rho_above_cap``
+     - 1,992
+     - 1.99e-4
+     - 2.22e-3
+     - 1.76e-2
+     - fail, as expected above the cap
+
+No case at or below the cap showed a disagreement, which bounds the rate below 3e-7 at 95 %
+confidence for each. On the postcursor channel the detector SER is about three times the float
+model's at the same SNR. The largest noiseless samples of that channel are 144 LSB, which the 8-bit
+ADC clips at 127, and the float model does not clip.
 
 Top-level testbench
 -------------------
@@ -303,8 +475,11 @@ Alignment
 ~~~~~~~~~
 
 The testbench follows the latencies of the interface specification (section Latency) and of the
-microarchitecture (section Observation points). Lane n of every internal word is ADC sample n - 4, so
-the testbench reads each word a fixed number of cycles after the ADC word it came from.
+microarchitecture (sections Observation points and Sequence detector). Lane n of every internal word
+is ADC sample n - 4, so the testbench reads each word a fixed number of cycles after the ADC word it
+came from. The detector samples the corrected word one edge after ``retime_y`` holds it and delivers
+it 24 edges later, and the decoder adds one edge. Until the design file list holds the detector, the
+final slicer's decisions are decoded instead.
 
 .. list-table::
    :header-rows: 1
@@ -319,15 +494,18 @@ the testbench reads each word a fixed number of cycles after the ADC word it cam
      - 11
    * - ``final_dec``
      - 13
-   * - ``m_rx_data``
+   * - ``m_rx_data`` and ``m_rx_rel``, with the detector
+     - 37
+   * - ``m_rx_data``, without the detector
      - 14
 
-When ``m_rx_valid`` rises, the delivered word is matched against the transmitted stream at every
-offset within four symbols of the one that the sampling phase predicts. The best offset is kept for
-the whole valid run if it has at most half the word wrong and at most half as many errors as the
-next best offset. Because the offset is fixed until the next loss event, a lost, repeated or slipped
-symbol shows up as a run of errors, and a valid word with more than half its symbols wrong fails the
-run as a slip.
+The symbol that a lane carries is set by the sampling phase of its word, which the testbench knows,
+rounded to the nearest symbol. When ``m_rx_valid`` rises, the delivered word is compared with the
+transmitted stream at that symbol and at the latency above, and no other offset or latency is tried.
+More than a quarter of the word wrong fails the run. The failure report then gives the latency at
+which ``m_rx_data`` and ``slicer_dec`` do match, for diagnosis only. Because the offset is fixed
+until the next loss event, a lost, repeated or slipped symbol shows up as a run of errors, and a
+valid word with more than half its symbols wrong fails the run as a slip.
 
 Checks in every run
 ~~~~~~~~~~~~~~~~~~~
@@ -350,24 +528,48 @@ Checks in every run
      - every symbol of every valid word equals the transmitted data symbol, counted as symbol and bit
        errors; a test states how many errors it allows
    * - code slew
-     - successive values of ``m_pi_code`` differ by at most 4 codes, except while ``rx_rst_n`` is in
-       effect
+     - successive values of ``m_pi_code`` differ by at most 4 codes, except in the initial reset and
+       for the step to 0 when an ``rx_rst_n`` pulse is seen
    * - watchdog
      - ``m_rx_valid`` is never low for longer than the stated number of cycles
    * - simulator
      - an assertion failure, a crash or a time-out fails the test
 
 The slicer SER is counted at ``final_dec`` and the tentative SER at ``slicer_dec``, both against the
-transmitted line levels, and the delivered SER and BER at ``m_rx_data`` against the transmitted data.
+transmitted line levels. The detector SER and the BER are counted at ``m_rx_data`` against the
+transmitted data, so they measure whichever source delivers the word.
 The eye histogram is computed by the testbench from ``ffe_y`` grouped by transmitted level. The
 simulation time is kept in ps, so an assertion message at time t refers to rx_clk cycle t / 2711.
+
+Model replay
+~~~~~~~~~~~~
+
+With ``--check-model`` the bit-exact model is stepped with the ADC word of edge t after the nets of
+edge t have been read, and every change of the settings is replayed to it first. A commit
+(``adapt_commit`` high after edge t) is sampled at edge t + 1 and applies from the word that the
+equalizer samples at edge t + 2, which is the ADC word of edge t, so the taps, targets and rho of
+``adapt_coef``, ``adapt_level`` and ``adapt_rho`` go to ``Model::commit`` before that word. The
+ingress corrects the word of edge t with the offset and gain presented at edge t + 1, which are
+``ingress_offset`` and ``ingress_gain`` after edge t, and a change of them goes to ``Model::set``
+before the same word. While a reset is in effect and until its release has been seen, the model is
+rebuilt with the reset settings, because the block returns to them. The comparison therefore holds
+exactly with adaptation and calibration running.
+
+The harness reads ``adapt_commit``, ``adapt_coef``, ``adapt_level``, ``adapt_rho``,
+``ingress_offset``, ``ingress_gain`` and ``table_version`` only when the public-signal list of the
+harness (``dv/harness/arx_top.vlt``) names them, and a run that needs a unit or observation point that the build lacks stops with
+a "cannot run" message and fails. ``table_version`` must be 0 after every reset and invert at every
+commit edge, and ``adapt_commit`` is never high in two cycles in a row.
 
 Top-level tests
 ---------------
 
 ``make test-top BUILD=small`` and ``make test-top BUILD=large`` build ``arx_sim`` once and run every
 test of the top-level test list in ``dv/tests/cases`` on its fixed seed. Each test is one run of
-``arx_sim`` from cold start, and the log of each test is kept in the build folder. Unless stated,
+``arx_sim`` from cold start, and the log of each test is kept in the build folder. The tests run in
+parallel, as many at a time as ``TOP_JOBS`` (by default the number of processors), and a test that
+runs longer than ``TOP_TIMEOUT`` seconds (900 by default) is stopped and fails. The results are
+printed in the order of the test names, with a summary line at the end. Unless stated,
 the flat channel is used at an SNR of 32 dB with a frequency offset of +150 ppm, and the test allows
 no delivered error.
 
@@ -390,9 +592,11 @@ no delivered error.
      - 720,000 symbols of PRBS7 without gap or error across at least three wraps of the phase code.
    * - model_match
      - 14
-     - At 18 dB, with offsets and skews, ``ffe_y``, ``retime_y`` and ``m_rx_data`` equal the
-       bit-exact model on every lane of every word from lock on (432,000 symbols). The model is fed
-       the same ADC words from the first cycle and holds the reset settings.
+     - At 18 dB, with offsets and skews, ``ffe_y``, ``retime_y``, ``m_rx_data`` and ``m_rx_rel``
+       equal the bit-exact model on every lane of every word from lock on (432,000 symbols). The
+       model is fed the same ADC words from the first cycle and holds the reset settings, with the
+       detector enabled, which is the source of every valid word. Without the detector
+       ``m_rx_rel`` must be zero.
    * - signal_loss
      - 15
      - ``sig_det`` falls and the signal is removed for 1,000 cycles. ``m_rx_valid`` must fall within
@@ -414,14 +618,62 @@ no delivered error.
        symbol is wrong, at the injected position, with at most two bit errors.
    * - reset_rx
      - 19
-     - ``rx_rst_n`` is pulsed low for 8 cycles in mid-traffic. ``m_pi_code`` must go to 0 in one step
-       and hold 0 from the third cycle of the pulse until its end, ``m_rx_valid`` must be low from the
-       third cycle, the link must relock and the data must be free of errors. An APB read starts in
-       the first pclk cycle after ``rx_rst_n`` rises.
+     - ``rx_rst_n`` falls after edge r and is held low for 8 cycles in mid-traffic. ``m_pi_code``
+       may move within the slew limit until edge r + 2, must step to 0 at once at edge r + 2 or
+       r + 3 and must hold 0 up to edge r + 9, the last edge before the release can be seen.
+       ``m_rx_valid`` must be low over the same edges from r + 3, the link must relock and the data
+       must be free of errors. An APB read starts in the first pclk cycle after ``rx_rst_n`` rises.
    * - reset_p
      - 20
      - ``presetn`` is pulsed low for 8 pclk cycles in mid-traffic. The link must keep running with no
        valid gap and no error. An APB read starts in the first pclk cycle after ``presetn`` rises.
+   * - cold_flat_plus, cold_flat_minus, cold_postcursor_plus, cold_postcursor_minus,
+       cold_optical_plus, cold_optical_minus
+     - 31 to 36
+     - Cold start on each channel at +150 and -150 ppm (PRBS31 and PRBS15) with slice offsets up to
+       6 LSB, gains within 5 percent and skews up to 0.05 UI. The link must pass the detector stage
+       and reach data valid within 60,000 cycles with the detector in the design, then deliver
+       288,000 symbols without error, compared with the model as in model_match.
+   * - single_level_top, single_level_inner
+     - 37, 38
+     - A single-level run of 8,000 cycles at the top level (+150 ppm) and at an inner level
+       (-150 ppm). Besides the rules of single_level, the taps, targets and rho of every commit, the
+       ingress offsets and gains and the skew trims must keep the values they have 1,024 cycles into
+       the run until its end. The 1,024 cycles let an adaptation window that began before the run
+       close.
+   * - commit_traffic
+     - 39
+     - 720,000 symbols of PRBS31 with adaptation committing, at least 8 commits while valid, no gap
+       and no error, compared with the model.
+   * - commit_wrap_plus, commit_wrap_minus
+     - 40, 41
+     - A phase wrap on the edge that samples a commit, at +150 and -150 ppm with PRBS7, then no gap
+       and no error. The first run finds the first commit 1,500 cycles after data valid. Further
+       runs from the same seed ramp an extra transmitter phase in over 512 cycles, starting 1,024
+       cycles before that commit, and correct it by a secant on the code until the code wraps at
+       the commit edge (at most eight runs). The runs agree up to the ramp, so the commit stays on
+       its edge. The last run is checked in full and fails without the coincidence.
+   * - skew_alternate
+     - 42
+     - Skews of +0.05 UI on even and -0.05 UI on odd slices at 18.42 dB, 0.2 dB above the SNR at
+       which theory gives SER 2e-4. At the end every slice's skew plus its trim, less the mean over
+       the slices, must be within 4 codes. The detector SER of 3,000,000 symbols counted from
+       10,000 cycles after data valid must be at most 2e-4. The trims are still settling in the
+       first of those cycles, which are therefore not counted.
+   * - trim_centre
+     - 43
+     - Background calibration over 1,440,000 symbols at 25 dB with offsets, gains and skews. While
+       valid, no trim may reach -31 or 30, the limits that calibration keeps it within, and at
+       least one trim must move after data valid. The mean trim must be below one code in every
+       cycle in which the trims have not changed for four cycles. A re-centring follows a step
+       two cycles after it, so the mean can pass one code for those cycles.
+
+A build without the sequence detector stops the six cold starts at once with a "cannot run"
+message.
+
+``make test-top-long`` runs the longer runs of ``dv/tests/cases/top_long.txt`` in the same way,
+outside CI, with a time-out of 7,200 s: a single-level run of 60,000 cycles, trim centring over
+40,000,000 symbols and the alternating skews over 20,000,000 symbols at -150 ppm.
 
 Every APB read in these tests must complete within 4 wait cycles with ``s_apb_pslverr`` high and
 ``s_apb_prdata`` zero, which is the response of the interface specification while the register file
@@ -471,9 +723,21 @@ Each cover point is reported by a line of the ``arx_sim`` output and is reached 
    * - one injected line-symbol error
      - data error note
      - injected_error
-   * - model comparison of ``ffe_y``, ``retime_y`` and ``m_rx_data``
+   * - model comparison of ``ffe_y``, ``retime_y``, ``m_rx_data`` and ``m_rx_rel``
      - words compared
      - model_match
+   * - coefficient commit while valid
+     - commits while valid
+     - commit_traffic
+   * - phase wrap on a commit edge, both directions
+     - phase wraps on a commit edge
+     - commit_wrap_plus, commit_wrap_minus
+   * - adaptation and calibration frozen through a single-level run
+     - single-level note
+     - single_level_top, single_level_inner
+   * - skew trims converged on alternating skews
+     - skew note
+     - skew_alternate
 
 Corners not yet testable
 ------------------------
@@ -484,21 +748,12 @@ Corners not yet testable
 
    * - corner
      - reason
-   * - coefficient commit in mid-traffic, and a phase wrap in the same cycle as a commit
-     - No commit can be driven from the top until the register file or adaptation exists.
    * - injected error with precoding on (paired symbol errors)
      - ``precode`` can only be set through the register file, which is not built. ``arx_sim``
        refuses ``--precode on``.
-   * - detector SER, sliding-block decisions against full-length Viterbi
-     - The sequence detector is not built. ``arx_sim`` says so in place of the detector SER.
-   * - offset, gain and skew correction at cold start
-     - Interleave calibration is not built, so the offsets and skews of the cold-start tests are
-       applied and not corrected. The tests use an SNR at which the flat channel works without them.
-   * - adaptation freeze in a single-level run, tap and level adaptation
-     - Adaptation is not built. The active coefficients stay at their reset values.
    * - final taps, per-level histograms and counters read through the registers
-     - The register file and the monitors are not built. ``arx_sim`` prints the reset taps and its own
-       eye histogram.
+     - The register file and the monitors are not built. ``arx_sim`` prints the taps, targets and
+       rho of the last commit seen at the observation points, and its own eye histogram.
    * - register writes and shadow commits under traffic, a reset of either domain during a commit,
        interrupts
      - The register file is not built, so every access completes with an error response.
@@ -511,8 +766,8 @@ Measurements
 ``make sweep BUILD=small`` runs ``arx_sim --sweep snr=15:22:0.5 --channel flat`` and writes the
 SER-against-SNR curve to ``build/small/ser_flat.csv``. The link is started cold once at 32 dB and the
 points then run in turn on the same link, each counting only the words generated at its own SNR.
-A point is used when it has counted at least 400 errors of ``final_dec`` within its cap of 4,000,000
-symbols.
+A point is used when it has counted at least 400 symbol errors of ``m_rx_data`` within its cap of
+4,000,000 symbols, and the file also holds the final slicer and tentative SER of the same words.
 The first point that does not reach 400 errors is kept in the file as capped and not used, and the
 points above it are not run. The file also holds the theoretical SER of the flat channel,
 0.75 erfc(sqrt(SNR/10)). The required SNR at SER 2e-4 is interpolated in log SER between the two
@@ -546,14 +801,6 @@ specification. The test is written when its unit is built.
      - postcursor channel from a rho preset of 0 reaches the float model's rho, and the flat channel
        from a preset of 0.25 returns to about 0
      - adaptation
-   * - R6, R7
-     - flat channel with skews alternating between even and odd slices up to 0.05 UI: trims converge,
-       their mean stays within one code and none reaches a rail in a long run
-     - interleave calibration
-   * - S2
-     - single-level run of 1,000 cycles with calibration on, followed by data: offsets, gains and
-       trims unchanged across the run and no error after it
-     - interleave calibration
    * - R8, S4
      - reset of each domain alone after an odd and an even number of commits and during a commit,
        with the settings in force checked unchanged, and an access in the first cycle after each reset

@@ -736,10 +736,11 @@ void Link::replay(const Observed& seen) {
     std::copy(seen.coef, seen.coef + 16, replay_.coef);
     std::copy(seen.level, seen.level + 4, replay_.level);
     replay_.rho = seen.rho;
-    model_->commit(replay_);
-    changed = false;
+    changed = true;
   }
 #endif
+  // set() takes a commit exactly, because words of either version see the same table whenever a
+  // commit repeats the settings in force
   if (changed) model_->set(replay_);
 
   WordInfo& info = word(cycle_);
