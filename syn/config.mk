@@ -8,10 +8,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export DESIGN_NAME = $(ARX_UNIT)
 export DESIGN_NICKNAME = $(ARX_NAME)
 export VERILOG_TOP_PARAMS = LANES $(ARX_LANES)
-# a unit reads its own folder and the common cells, the top reads the whole list
-ARX_LIST = $(shell grep -v '^+' $(ARX_ROOT)/rtl/arx_rx.f)
-ARX_UNIT_DIR = rtl/$(patsubst arx_%,%,$(ARX_UNIT))
-ARX_SOURCES = $(if $(filter arx_top,$(ARX_UNIT)),$(ARX_LIST),$(filter rtl/common/% $(ARX_UNIT_DIR)/%,$(ARX_LIST)))
+# Every run reads the whole design list and the frontend elaborates only what the top instantiates,
+# so a unit can use modules from other folders.
+ARX_SOURCES = $(filter %.v %.sv,$(shell cat $(ARX_ROOT)/rtl/arx_rx.f))
 export VERILOG_FILES = $(addprefix $(ARX_ROOT)/,$(ARX_SOURCES))
 export VERILOG_INCLUDE_DIRS = $(ARX_ROOT)/rtl/include
 export SDC_FILE = $(ARX_ROOT)/syn/constraint.sdc
@@ -22,6 +21,8 @@ export SYNTH_SLANG_ARGS = --unroll-limit=1000000
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 export SYNTH_HIERARCHICAL ?= 0
+# instances of one module and parameter set share one synthesized body
+export SYNTH_CANONICALIZE_TCL = $(ARX_ROOT)/syn/merge_copies.tcl
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55

@@ -61,10 +61,15 @@ foreach {clock period inputs outputs} [list rx_clk $rx_period $rx_inputs $rx_out
 }
 
 # The reset nets are unbuffered before placement, so a synthesis-only run times the data pins and
-# leaves the reset ports to the placed design.
+# leaves the reset ports to the placed design. At the top the reset reaches the units from the
+# last stage of its synchronizer, so paths from the synchronizer registers are left out as well.
 if {[info exists ::env(ARX_UNBUFFERED_RESET)] && $::env(ARX_UNBUFFERED_RESET) eq "1"} {
   set reset_ports [get_ports -quiet {rst_n rx_rst_n presetn}]
   if {[llength $reset_ports] > 0} {
     set_false_path -from $reset_ports
+  }
+  set reset_cells [get_cells -quiet {u_rx_reset_sync* u_p_reset_sync*}]
+  if {[llength $reset_cells] > 0} {
+    set_false_path -from $reset_cells
   }
 }

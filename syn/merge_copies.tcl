@@ -1,0 +1,23 @@
+# The frontend gives every instance its own module, so the lane groups of the equalizer and the
+# two slicers would be synthesized once per instance. Modules with the same netlist are merged
+# here, and the kept module takes the definition name when it is the only body of its definition.
+set merge_dump $::env(OBJECTS_DIR)/merge_copies.rtlil
+yosys write_rtlil $merge_dump
+set merge_script [file join [file dirname [info script]] merge_copies.py]
+set merge_classes [exec $::env(PYTHON_EXE) $merge_script $merge_dump]
+file delete $merge_dump
+
+foreach merge_class [split $merge_classes "\n"] {
+  set merge_names [lassign $merge_class merge_target]
+  set merge_first [lindex $merge_names 0]
+  if {$merge_first ne $merge_target} {
+    yosys rename $merge_first $merge_target
+  }
+  foreach merge_name $merge_names {
+    yosys chtype -map $merge_name $merge_target
+  }
+  puts "merge_copies: $merge_target kept for [llength $merge_names] instance bodies"
+}
+
+# drop the copies that are no longer instantiated
+yosys hierarchy -top $::env(DESIGN_NAME)
