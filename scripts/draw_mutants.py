@@ -180,7 +180,7 @@ def lint(root, unit, files, replace=None):
         top = (root / f"rtl/{unit}/arx_{unit}.v").read_text()
         size = ["-GLANES=36"] if re.search(r"parameter\s+integer\s+LANES\b", top) else []
         command = [
-            "verilator", "--lint-only", "-Wall", f"-I{root / 'rtl/include'}",
+            "verilator", "--lint-only", "-Wall", "--assert", f"-I{root / 'rtl/include'}",
             "--top-module", f"arx_{unit}", *size, *copies,
         ]
         result = subprocess.run(command, capture_output=True, text=True)
@@ -208,6 +208,7 @@ def main():
     parser = argparse.ArgumentParser(description="draw one-line RTL faults into the mutant table")
     parser.add_argument("--root", default=".")
     parser.add_argument("--files", default="rtl/arx_rx.f")
+    parser.add_argument("--checkers", default="rtl/arx_sva.f")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--control", type=int, help="rows in control logic, half of --count by default")
@@ -251,6 +252,10 @@ def main():
             unit_sources = [f for f in files if f.startswith(f"rtl/{unit}/")]
             lint_files = [f for f in (root / arguments.files).read_text().split()
                           if f.startswith("rtl/common/")] + unit_sources
+            # a signal that only the bound checker reads is unused without it
+            if (root / arguments.checkers).exists():
+                lint_files += [f for f in (root / arguments.checkers).read_text().split()
+                               if pathlib.PurePosixPath(f).name.startswith(f"arx_{unit}_")]
             if unit not in baselines:
                 baselines[unit] = lint(root, unit, lint_files)
             base_code, base_messages = baselines[unit]
