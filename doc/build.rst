@@ -36,8 +36,21 @@ Targets
    * - ``test``
      - Runs ``test-unit`` and ``test-top`` for the selected build. The unit testbenches (equalizer,
        slicer, ingress, timing correction, sequencer, decoder and clock loop) run at ``LANES`` on
-       three seeds, the equalizer and slicer benches also at 18 lanes in the small build, and the
-       top-level cases run ``arx_sim`` from the case list in ``dv/tests/cases``.
+       three seeds, the detector bench at 72 lanes in the small build only, the equalizer, slicer and
+       detector benches also at 18 lanes in the small build, and the top-level cases run ``arx_sim``
+       from ``dv/tests/cases/top_tests.txt`` in parallel, ``TOP_JOBS`` at a time (default the number
+       of processors), each with a time-out of ``TOP_TIMEOUT`` seconds (900) that fails the case.
+   * - ``test-top-long``
+     - Runs the cases of ``dv/tests/cases/top_long.txt``, which are too long for CI.
+   * - ``formal``
+     - Proves the add-compare-select step of the detector at two states with SymbiYosys
+       (``formal-acs``). A task that does not end in PASS fails the target.
+   * - ``model-checks``
+     - Checks the float model against theory and its two detectors against each other, and runs the
+       short case of the detector invariant (``invariant-short``).
+   * - ``invariant``
+     - Runs the detector invariant, sliding block against full-length Viterbi on the bit-exact model,
+       with 10 million symbols per case. Outside CI.
    * - ``lint``
      - Runs Verilator ``--lint-only -Wall`` and slang on ``arx_top`` with both file lists, once for
        each shipped build (72 and 144 lanes). Any warning fails the target.
@@ -165,10 +178,9 @@ The table is committed before any run. A row leaves it only when it does not bui
 gone, and later draws only append rows. A later draw that replaces rows of one class sets the number
 of control rows with ``--control`` and uses a seed of its own.
 
-Each row is judged by the unit testbench of its unit. In this revision 29 rows are in CI: 27 are
-killed and two survivors are waived as equivalent, with the reason in their row. Row M15 of the
-sequencer survives its testbench and stays out of CI until a directed test exists, as its note and
-the known-issues list say.
+Each row is judged by the unit testbench of its unit, or by a top-level case of ``arx_sim`` for the
+units without a testbench of their own (table stage, adaptation, calibration). The ``ci`` column
+and the note of each row give its state in this revision.
 
 ``scripts/run_mutants.py`` first builds and runs every distinct test on an unmutated copy and stops
 when one of them fails. It then builds each mutant's test in the mutant's own copy and runs it once.
@@ -185,8 +197,12 @@ Synthesis
 
 Synthesis uses OpenROAD-flow-scripts from ``$FLOW_HOME`` with the ASAP7 platform, configured by
 ``syn/config.mk`` and constrained by ``syn/constraint.sdc``. The configuration reads the RTL with the
-slang frontend. A unit reads its own folder and ``rtl/common`` from the design list, and ``arx_top``
-reads the whole list. The flow's default adder map is disabled and timing is reported at the slow
+slang frontend. Every run reads the whole design list, and only the modules below the chosen top are
+elaborated. The frontend gives every instance a module of its own, so before synthesis
+``syn/merge_copies.tcl`` merges modules whose netlists are identical, and with
+``SYNTH_HIERARCHICAL=1`` each repeated module (an equalizer lane group, a detector decoder, a
+calibration slice) is synthesized once. Modules under the platform's ``SYNTH_MINIMUM_KEEP_SIZE`` are
+flattened into their parent. The flow's default adder map is disabled and timing is reported at the slow
 corner (WC), with the fast corner (BC) used for hold.
 
 .. list-table:: Constraints
@@ -207,11 +223,16 @@ corner (WC), with the fast corner (BC) used for hold.
 
 rx_clk and pclk are declared asynchronous, because they meet only inside the synchronizer and
 handshake wrappers. ``make synth-unit`` and ``make synth`` set ``ARX_UNBUFFERED_RESET``, which makes
-the reset ports false paths. The reset nets are not buffered before placement, so a synthesis-only
-run times the data pins and leaves the reset ports to the placed design.
+the reset ports and the paths from the reset synchronizer registers false paths. The reset nets are
+not buffered before placement, so a synthesis-only run times the data pins and leaves the reset
+network to the placed design.
 
-``syn/synth_summary.py`` reads the flow's reports and prints the cell count, the area, the worst setup
-and hold slack and the critical path.
+After the flow's report, ``syn/unit_timing.tcl`` writes ``synth_units.rpt`` with the cells, endpoints,
+failing endpoints, worst setup slack and worst path of every instance of the top.
+``syn/synth_summary.py`` reads the reports and prints the design figures and the per-unit table. It
+fails when a report or a section is missing, when the unit cells do not add up to the total, or when
+the worst unit slack differs from the design's. ``SYN_THREADS`` (2) sets the thread count of the
+timing steps.
 
 Results
 -------

@@ -108,9 +108,8 @@ Ports
      - pclk
      - interrupt, active high, level
 
-Outputs that are not yet driven by their owning unit hold fixed values: ``m_skew_trim`` is zero,
-``m_rx_rel`` is zero, ``irq`` is low, and every APB access completes in its first access cycle with
-``s_apb_pslverr`` high and ``s_apb_prdata`` zero. The known-issues list names these units.
+Until the register file is built, ``irq`` is low and every APB access completes in its first access
+cycle with ``s_apb_pslverr`` high and ``s_apb_prdata`` zero.
 
 Word and lane conventions
 -------------------------
@@ -146,6 +145,22 @@ sends level P[n] = (G[n] - P[n-1]) mod 4, where G[n] is the Gray-coded level ind
 receiver recovers G[n] = (d[n] + d[n-1]) mod 4 from its decisions d. The previous decision of lane 0
 is lane ``LANES`` - 1 of the previous word, whether or not that word was valid. A single wrong line
 symbol therefore gives two wrong data symbols.
+
+Detector and reliability
+------------------------
+
+From the detector stage of the sequencer on, the decisions on ``m_rx_data`` come from the sequence
+detector, and before it from the final slicer. The ``det_enable`` setting (reset 1) can keep the final
+slicer as the source in every stage. Both sources have the same latency and the source changes between
+two words, so a change in traffic makes no gap, loss or duplicate. The precoder inverse and the bit
+order work in the same way on either source.
+
+``m_rx_rel`` gives the reliability of each symbol in four grades, 0 the least reliable. From the
+detector it is the add-compare-select margin on the survivor path at the step that decided the
+symbol, graded by three programmed thresholds. From the final slicer it is graded from the magnitude
+of the slicer error by three other thresholds, so a sample near a decision threshold is graded low.
+The section on the sequence detector in the microarchitecture document gives both formulas and the
+reset thresholds.
 
 Phase interpolator and skew trims
 ---------------------------------
@@ -193,16 +208,19 @@ Latency
      - corrected word in its register
      - 8
    * - corrected word
-     - final decisions in their register
+     - final slicer decisions in their register
      - 2
-   * - final decisions
+   * - corrected word
+     - detector decisions and reliabilities in their register
+     - 25
+   * - detector output
      - ``m_rx_data`` after decoding
      - 1
    * - ``s_adc_data`` sampled at edge k
-     - ``m_rx_data`` after edge k + 14
-     - 14
+     - ``m_rx_data`` after edge k + 37
+     - 37
 
-The sequence detector will add its own latency when it is built.
+The latency is the same whether the detector or the final slicer delivers the word.
 
 Resets
 ------
@@ -221,33 +239,34 @@ rises. The reset input must be held low for at least four cycles of its clock.
      - The sequencer returns to signal detect, ``m_rx_valid`` is low while in reset and until the
        link reaches data valid again, ``m_pi_code`` returns to 0 in one step (a step of up to 32
        codes, larger than the slew limit), the clock loop's frequency and phase accumulators clear,
-       the active equalizer coefficients return to the main tap 1.0 and all other taps 0, the ADC word
-       is ignored, and every counter of the rx_clk domain clears. pclk-domain state is unchanged.
+       the active equalizer coefficients return to the main tap 1.0 and all other taps 0, both table
+       banks return to the reset targets and rho, the ingress offsets return to 0, the gains to 1.0
+       and ``m_skew_trim`` to 0, the ADC word is ignored, and every counter of the rx_clk domain
+       clears. pclk-domain state is unchanged.
    * - ``presetn``
      - Every APB access is refused while in reset (``s_apb_pready`` is low). rx_clk-domain state is
        unchanged, and the link keeps running with the settings it has.
 
 A soft relock through the sequencer keeps the phase code and moves it only within the slew limit.
 
-Rules for the units still to be built
--------------------------------------
+Settings and calibration in traffic
+-----------------------------------
 
-The following rules bind the units that are not built yet. They are stated here so that the testbench
-and the model can be written ahead of the units.
+Settings that act on one word together reach it together. A commit of adapted taps, targets and rho
+takes effect between two words, and the first word equalized with the new taps is also the first
+word sliced and detected with the new targets and rho. Every word carries a one-bit table version for
+this, and the detector keeps the old and new expected-value tables until the words of the old
+version have left it. A further commit is not accepted until then. Interleave calibration changes the
+ingress offsets and gains and the skew trims between words. A window of calibration or adaptation in
+which a level is under-represented or saturation is excessive is discarded and changes nothing, so a
+long single-level run leaves every correction, trim, tap, target and rho unchanged. None of these
+updates makes a gap, loss or duplicate.
 
-Settings that act on one word together must reach it together. When a commit changes the equalizer
-taps and the level targets or rho in the same set, the first word equalized with the new taps is also
-the first word sliced and detected with the new targets. The detector carries a one-bit table version
-with every word and keeps the old and new expected-value tables until the words of the old version
-have left it. A further change of targets or rho is not accepted until then.
+Rule for the register file
+--------------------------
 
-Interleave calibration accumulates its offset, gain and skew estimates over windows. A window in which
-any level is used by fewer symbols than a programmed count, or in which the saturation count exceeds
-a programmed limit, is discarded and leaves every correction and trim unchanged. A long single-level
-run therefore never moves the corrections.
-
-A reset of one clock domain alone never changes the settings in force in the other domain. A pclk
-reset is sent to the rx_clk domain as a link-down request. The rx_clk end stops taking sets, aligns
-its last-seen toggles and acknowledges, and only then do the pclk shadow registers and outgoing
-toggles return to their reset values. A request in flight when either end resets completes with
-PSLVERR.
+The register file is not built yet. A reset of one clock domain alone will never change the settings
+in force in the other domain. A pclk reset is sent to the rx_clk domain as a link-down request. The
+rx_clk end stops taking sets, aligns its last-seen toggles and acknowledges, and only then do the
+pclk shadow registers and outgoing toggles return to their reset values. A request in flight when
+either end resets completes with PSLVERR.

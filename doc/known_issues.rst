@@ -13,31 +13,22 @@ Features not yet built
 
    * - item
      - reason and effect
-   * - sequence detector (arx_mlse)
-     - Not built. The final slicer delivers the decisions, ``m_rx_rel`` is zero, and no detector
-       SER is measured. The invariants against a full-length Viterbi and the path-metric assertion
-       have not run.
-   * - adaptation (arx_adapt)
-     - Not built. The equalizer keeps its reset taps, the level targets and rho keep their reset
-       values, and no coefficient commit happens in the running block. The optical and postcursor
-       channels therefore do not reach data valid (the sequencer waits in phase lock), and the
-       customer's optical ``arx_sim`` command reports no lock.
-   * - interleave calibration (arx_tical)
-     - Not built. Ingress offsets and gains stay at zero and 1.0, and ``m_skew_trim`` is zero. The
-       calibration stage completes after its programmed minimum time.
    * - monitors (arx_mon)
-     - Not built. The PRBS checkers, histograms, SNR estimate and counters are missing. ``arx_sim``
-       computes the eye histogram in the testbench and says so.
+     - Not built. The PRBS checkers, histograms, SNR estimate and counters are missing, and the
+       detector's disagreement count and the ingress saturation count have no consumer yet.
+       ``arx_sim`` computes the eye histogram in the testbench and says so.
    * - registers and interrupts (arx_csr)
      - Not built. Every APB access completes with PSLVERR, ``irq`` is low, and every setting is at
-       its reset value. Precoding and bit swap cannot be enabled, and the taps cannot be read.
+       its reset value. Precoding and bit swap cannot be enabled, the detector cannot be disabled,
+       and freeze and force of the adaptation groups are tied off, so no preset of rho can be made
+       at the top.
    * - register header for software
      - Not written, because the register map does not exist yet.
-   * - ``make pnr``, ``make synth`` of the whole block
-     - ``make pnr`` fails with a message. ``make synth`` is written but has not been run.
-   * - coverage and formal targets
-     - Not part of CI yet, because not every unit runs at the top level. The bound checkers carry
-       single-expression forms for the proof tools, and no proof has been run in CI.
+   * - ``make pnr``
+     - Fails with a message.
+   * - coverage target
+     - Not part of CI yet, because the monitors and the register file are not at the top. The
+       ``formal`` target holds only the proof of the add-compare-select step.
 
 Top-level corners not yet testable
 ----------------------------------
@@ -48,16 +39,18 @@ Top-level corners not yet testable
 
    * - corner
      - reason
-   * - coefficient commit in traffic, and a phase wrap in the same cycle as a commit
-     - Needs adaptation or the register file to drive commits. The equalizer unit testbench covers
-       commits, back-to-back commits and a commit in every cycle.
    * - single injected error with precoding on
      - Needs the register file to enable precoding. The decoder formula is checked by its bound
-       checker and by the model.
+       checker, its unit testbench and the model.
    * - reset of either domain during a register commit, and an access in the first cycle after each
        reset to a register
      - Needs the register file. The access after each reset is tested against the present response
        (PSLVERR, or PREADY low during a pclk reset).
+   * - R5 from a preset (flat channel from rho 0.25)
+     - Needs a force of rho through the register file. The postcursor case from rho 0 needs no preset.
+   * - S5 with a force of taps and targets together
+     - Needs the register file. Commits of adapted taps, targets and rho in traffic are replayed to
+       the model and match it exactly (``commit_traffic``, ``commit_wrap_plus``, ``commit_wrap_minus``).
 
 Targets and tests
 -----------------
@@ -68,39 +61,45 @@ Targets and tests
 
    * - item
      - reason and state
+   * - cold start on the optical and strong-postcursor channels (``cold_optical_*``,
+       ``cold_postcursor_*``)
+     - Fails in both builds: no data valid within 60,000 cycles. In the small build both channels
+       stay in FFE adaptation until its timeout, because no lock-monitor window reaches the lock
+       threshold, and the sequence restarts. In the large build the postcursor channel at +150 ppm
+       does not reach frequency lock. The tests stay in the suite as known failures.
    * - accuracy on the optical channel (within 0.3 dB of the float model)
-     - Not measured. Without adaptation the equalizer cannot open the optical eye.
-   * - detector invariants (sliding block against full-length Viterbi, path-metric spread)
-     - Not run, the detector is not built. The float model's full-length reference is a
-       long-window Viterbi (64, 2,048, 64), not a true full-length one.
-   * - mutant M15 of arx_seq
-     - Survives the sequencer testbench. The fault moves the lock monitor's window mean only for
-       windows under 16 cycles and means within 15/16 LSB below a threshold, which the random
-       stimulus does not reach. It needs a directed test and stays out of ``make mutants`` until then.
-       Two other sequencer mutants (M09, M22) are waived as equivalent, with the reasons in the table.
+     - Not measured, because the optical channel does not reach data valid.
+   * - jitter target on the optical and strong-postcursor channels
+     - Not measured, for the same reason. The flat channel meets it (README).
+   * - long single-level run (``single_level_long``, 60,000 cycles, outside CI)
+     - Fails. The clock loop holds its frequency, but the residual frequency error of about 0.1 ppm
+       moves the sampling phase by 0.34 UI in the small build and 0.95 UI in the large build over
+       the run, against the test's bound of 0.25 UI, and symbol errors follow. The 8,000-cycle
+       runs in CI pass.
+   * - detector area
+     - One decoder synthesized flat is 294,024 cells (an earlier compare form), so eight decoders come
+       to about 2.3 M cells, above the plan's 0.6 to 1.5 M. The 144-lane synthesis of arx_mlse ran
+       out of memory and has no figure.
    * - equalizer area
-     - The 18-lane synthesis (``make synth-unit UNIT=arx_ffe UNIT_LANES=18 SYNTH_HIERARCHICAL=1``)
-       gives 101,781 cells, which projects to about 0.8 M cells at 144 lanes, above the plan's 0.25
-       to 0.45 M. The 144-lane synthesis did not finish in 50 minutes.
-   * - slicer area
-     - One slicer is 221,128 cells at 144 lanes (``make synth-unit UNIT=arx_slicer``), and the data
-       path has two (tentative and final), above the plan's 0.2 M cells for all units other than
-       the detector and the equalizer.
-   * - timing figures of arx_slicer and arx_cdr
-     - Taken on revisions before their last changes (the slicer's statistics stage and the clock
-       loop's frequency detector). They have not been repeated.
-   * - frequency lock on a run of words without transitions
-     - A run in which every word fails the transition count leaves the frequency still, and the
-       frequency-lock detector can report lock during it.
-   * - phase lock before adaptation on channels with strong ISI
-     - The lock threshold of 12 LSB of mean error is above what an unequalized optical or postcursor
-       channel reaches, so phase lock times out on those channels until adaptation exists.
-   * - testbench check of the phase code during an rx_clk reset
-     - The check that ``m_pi_code`` stays at 0 starts one cycle after ``rx_rst_n`` falls and does not
-       allow for the two-flop reset synchronizer. It passes with the present gains, and with a larger
-       frequency-detector gain it failed on one seed although the design behaved as specified.
-   * - CI time
-     - ``bash .ci/run`` in a clean clone took 7 minutes 18 seconds on an 8-core machine (29 minutes of
-       processor time), within the ten-minute aim there. It was not timed on a 2-core machine, where
-       the processor time suggests well over ten minutes.
-
+     - The 18-lane synthesis gives 101,781 cells, which projects to about 0.8 M cells at 144 lanes,
+       above the plan's 0.25 to 0.45 M.
+   * - calibration area
+     - arx_tical is 161,411 cells at 144 lanes, most of the plan's 0.2 M cells for all units other
+       than the detector and the equalizer. The two slicers add 2 x 170,932 cells.
+   * - 144-lane detector testbench
+     - Not in CI, because it takes about half an hour to compile. The detector testbench runs at 72
+       and 18 lanes, and the detector runs at 144 lanes in every large-build top-level test with
+       its checkers on and ``model_match`` comparing its output exactly.
+   * - detector invariant in CI
+     - ``make model-checks`` runs one million symbols on two cases and allows at most 9
+       disagreements, so it catches a true rate of 1.6e-5 or more with 95 percent probability. The
+       bound of 1 in 100,000 itself is shown by ``make invariant`` (10 million symbols per case),
+       which is outside CI.
+   * - formal proof of the four-state ACS step
+     - The proof covers the step at two states, as the requirements ask. The four-state step was
+       undecided after ten minutes and is not in the target.
+   * - ``make synth`` of the whole block
+     - See the build document for the state of the hierarchical synthesis of the large build.
+   * - CI time on a 2-core machine
+     - Not measured. ``.ci/run`` now compiles the detector in three simulator builds, and its time on
+       an 8-core machine is in the build document.

@@ -7,17 +7,17 @@ calibration) changes only between words.
 
 .. code-block:: text
 
-   s_adc_data -> ingress -> ffe ---+--------------> retime -> slicer -> [mlse] -> decode -> m_rx_data
-                    ^        ^      |                   ^   ^    (final)                   m_rx_rel
-                    |        |      +-> slicer --+------+   |                              m_rx_valid
-                 [tical]  [adapt]    (tentative) |          |
-                                                 +-> cdr ---+ TED
-                                                      |
-                                                      +--> m_pi_code
+   s_adc_data -> ingress -> ffe ---+--------------> retime -+-> slicer --+-> mlse -> decode -> m_rx_data
+                    ^        ^      |                 ^     |   (final)  |                    m_rx_rel
+                    |        |      +-> slicer --+----+     +------------+                    m_rx_valid
+                  tical    adapt     (tentative) |    |
+                    ^        ^                   +-> cdr --> m_pi_code
+                    |        +--- table stage (targets, rho, expected values, two banks)
+                    +--> m_skew_trim
    sig_det -> sync -> seq (stage enables, link_up) --> every loop
 
-Units in brackets are not built yet. Until they are, the top drives their outputs with the reset
-values listed under `Settings`_.
+Every setting that the register file will drive is held at its reset value by the top until the
+register file is built. `Settings`_ lists them.
 
 Formats
 -------
@@ -117,6 +117,10 @@ itself still uses the old set. All 16 taps change at the same edge. On reset the
 main tap 256 (1.0) and zero elsewhere. ``coef_active`` shows the active set, so it changes after the
 edge that samples the commit.
 
+The equalizer also keeps the table version, a bit that is inverted at every commit edge and travels
+with each word to ``m_version``. A word carries the version that was current when the equalizer
+sampled it, so the words that use the new coefficients are exactly the words with the new version.
+
 The active set is kept in three registers that load together: the coefficients shown on
 ``coef_active``, their radix-4 Booth digits and a correction word. The recoding of the shadow set and
 the sum behind its correction word are done before the commit edge, so a commit adds no cycle. Digit i
@@ -142,33 +146,27 @@ edge k.
      - samples ``LANES`` - 15 to ``LANES`` - 1 of the word, used by the next word
    * - stage 1
      - edge k
-     - the 81 rows of every lane reduced to four by eight compressor levels, the valid flag
+     - the 81 rows of every lane reduced to four by eight compressor levels, the valid flag, the
+       version
    * - output
      - edge k + 1
-     - ``m_data`` after the last two compressor levels, the adder, rounding and ``sat_10``, and
-       ``m_valid``
+     - ``m_data`` after the last two compressor levels, the adder, rounding and ``sat_10``,
+       ``m_valid`` and ``m_version``
 
 The history register loads in every cycle, whatever ``s_valid`` and ``rst_n``, so lanes 0 to 14 of a
-word always reach back into the word sampled one edge before. ``LANES`` must be at least 15. Only the
-active set and the two valid flags are reset. The history, stage 1 and output data registers are not.
+word always reach back into the word sampled one edge before. ``LANES`` must be at least 15. Only
+the active set, the version and the two valid flags are reset, the active set to the reset set and
+the version to 0. The history, stage 1 and output registers are not, including the version bits
+beside the data.
 The lanes are built in identical groups, each the largest number of lanes up to nine that divides
 ``LANES``, so that synthesis can build one group and repeat it.
 
 Slicer
 ------
 
-From the four level targets T[0..3] and rho the slicer forms, in a registered stage:
-
-.. code-block:: text
-
-   shift[i]    = (rho T[i] + 64) >>> 7                  (i = 0 .. 3)
-   E[i][j]     = sat_10(T[j] + shift[i])                (i, j = 0 .. 3)
-   theta[k]    = (T[k] + T[k+1]) >>> 1                  (k = 0 .. 2)
-   th[i][k]    = theta[k] + shift[i]                    (11 bits, not saturated)
-
-A change of T or rho presented at edge k is used for the word that the slicer samples at edge k + 1
-and later, and ``m_expected`` shows the same table. For a lane with equalized value y and previous
-decision p, the decision and error are:
+The slicer takes E and th from the table stage and uses, for every word, the bank named by the
+word's version (see `Table stage and settings versions`_). For a lane with equalized value y and
+previous decision p, the decision and error are:
 
 .. code-block:: text
 
@@ -182,16 +180,15 @@ seeded with the last decision of the previous word.
 
 Per word, the slicer also counts transitions, the number of lanes n with d[n] different from d[n-1]
 (lane 0 compared with the previous word), and the error sum, the sum of abs(e) over the word.
-Decisions, errors, the valid flag and the expected-value table come out of the second register stage.
-The transition count and the error sum come one stage later, so in any cycle they describe the word
-that was on ``m_dec`` in the cycle before.
+Decisions, errors, the valid flag and the version come out of the second register stage. The
+transition count and the error sum come one stage later, so in any cycle they describe the word that
+was on ``m_dec`` in the cycle before.
 
 The decision d counts the thresholds that lie below y, which defines it for targets in any order. The
 magnitude abs(e) of an error of -128 is 128. The sums are exact: ``m_trans`` (9 bits) reaches at most
 ``LANES`` and ``m_err_sum`` (16 bits) at most 128 ``LANES``, which is 18,432 in the large build.
 
-The slicer has a table register and three register stages. The rows below are for a word that the
-slicer samples at edge k + 1.
+The rows below are for a word that the slicer samples at edge k.
 
 .. list-table:: Slicer registers
    :header-rows: 1
@@ -199,38 +196,35 @@ slicer samples at edge k + 1.
    * - register
      - loaded at
      - contents
-   * - table
-     - edge k
-     - E (16 x 10 bits) and th (12 x 11 bits), from T and rho presented at edge k
    * - stage 1
-     - edge k + 1
-     - four candidate decisions and y per lane, a copy of E, the valid flag
+     - edge k
+     - four candidate decisions and y per lane, ``s_version``, the valid flag
    * - stage 2
-     - edge k + 2
-     - ``m_dec`` and ``m_err`` per lane, ``m_expected``, the seed, ``m_valid``
+     - edge k + 1
+     - ``m_dec`` and ``m_err`` per lane, the seed, ``m_valid``, ``m_version``
    * - stage 3
-     - edge k + 3
+     - edge k + 2
      - ``m_trans``, ``m_err_sum``
 
-The table stage holds the multiply rho T[i] with its rounding constant and one add. The shift and the
-shifted thresholds are 11 bits wide and never overflow, because the shift lies in -511 to 512. Stage 1
-holds the twelve compares of every lane against the shared thresholds and the count of their results.
-Each lane then carries a map from the previous symbol to its decision, four entries of two bits.
+Stage 1 selects the thresholds of the word's bank from ``threshold`` as presented at edge k and holds
+the twelve compares of every lane against them and the count of their results. Each lane then
+carries a map from the previous symbol to its decision, four entries of two bits.
 
 Stage 2 resolves the chain with a Kogge-Stone prefix. At level s (counted from 0) the map of lane n is
 composed with the map of lane n - 2^s, and after ceil(log2 ``LANES``) levels lane n holds the map
 from the seed to d[n]. That is 8 levels of 4:1 multiplexers of 2-bit values in the large build and 7
 in the small build. The seed is lane ``LANES`` - 1 of the stage 2 decision register, and it selects
-one entry of every lane's map. In parallel with the prefix, every lane forms its four candidate errors
-y - E[p][d_p] from the stage 1 copy of E, and the resolved decision of the previous lane selects one
-of them. Stage 3 forms abs(e) of every lane from ``m_err`` and sums the magnitudes and the transition
-flags in two balanced adder trees.
+one entry of every lane's map. In parallel with the prefix, every lane selects its four candidate
+expected values E[p][d_p] from ``expected`` as presented at edge k + 1, in the bank named by the
+stage 1 version. The resolved decision of the previous lane then selects one of them, and a single
+11-bit subtract and clamp per lane forms e.
 
-``m_expected`` is the stage 2 copy of the table and shows the table used for the errors beside it. T
-and rho presented at edge k appear on ``m_expected`` after edge k + 2.
+Stage 3 sums the transition flags and the error magnitudes in balanced adder trees. The magnitude
+is summed as the low seven bits of e, inverted when e is negative, and the count of negative lanes is
+added at the root, which gives abs(e) without an increment per lane.
 
-Only the two valid flags are reset. The table, the lane registers, the seed and the statistics are
-datapath registers without reset. Words pass through the slicer in every cycle, in reset too, and
+Only the two valid flags are reset. The lane registers, the seed, the version bits and the statistics
+are datapath registers without reset. Words pass through the slicer in every cycle, in reset too, and
 every word is resolved with the last decision of the word before it, valid or not. Only the first
 word after power-up has an undefined seed. It passes during the power-up reset, with ``m_valid`` low.
 
@@ -340,9 +334,8 @@ Kd is about 360 per code in the large build and about 180 in the small build on 
 levels at -96, -32, 32 and 96. With the nine cycles of loop delay the proportional loop alone is stable
 for a gain below 2 sin(pi / 34), about 0.18. The reset value kp = 12 gives 0.088 in the large build,
 where the phase margin is about 45 degrees, and 0.044 in the small build, where kp = 11 gives the same
-bandwidth. The integral gain Kd 2^-ki is 0.0027 for ki = 17 during acquisition and half that for
-ki = 18 in tracking, which puts the integral zero at 0.03 and 0.015 rad per cycle, well below the
-crossover. Acquisition must reach 150 ppm, which is 1.38 codes per cycle in the large build and 0.69
+bandwidth. The integral gain Kd 2^-ki is 0.0014 for ki = 18 in both gears, which puts the integral
+zero at 0.015 rad per cycle, well below the crossover. Acquisition must reach 150 ppm, which is 1.38 codes per cycle in the large build and 0.69
 in the small build. Both are inside the range of F and the slew limit of 4 codes per cycle.
 
 .. list-table:: Clock loop settings
@@ -353,19 +346,19 @@ in the small build. Both are inside the range of F and the slew limit of 4 codes
      - reset
    * - ``cfg_kp_acq``, ``cfg_ki_acq``
      - proportional and integral shifts while ``track`` is low
-     - 12, 17
+     - 12, 18
    * - ``cfg_kp_trk``, ``cfg_ki_trk``
      - proportional and integral shifts while ``track`` is high
      - 12, 18
    * - ``cfg_kf_acq``
      - frequency-detector shift while ``track`` is low
-     - 3
+     - 0
    * - ``cfg_min_trans``
      - least transition count of a word that updates the loop
      - 8
    * - ``cfg_flock_win``
      - frequency-lock window, 2^(``cfg_flock_win`` + 4) cycles
-     - 4 (256 cycles)
+     - 5 (512 cycles)
    * - ``cfg_flock_thr``
      - frequency-lock threshold, units of 2^-12 code per cycle
      - 128
@@ -402,32 +395,45 @@ follow either. The detector's own delay lies outside the phase loop and does not
 stability.
 
 D is in the units of F. On the flat channel of the large build the cross product averages a few
-10^5 per word at 150 ppm, where F must reach 1.38 x 2^24. With the reset shift of 3, F settles
-within about 900 cycles of the start of frequency acquisition. A shift of 4 still locks at 18.5 dB
-but can take up to about 39,000 cycles.
+10^5 per word at 150 ppm, where F must reach 1.38 x 2^24.
 
 D is added only while ``track`` is low, so the detector has no effect on the locked loop. The
-detector is four times weaker in the small build, because K and b both scale with ``LANES``, but
-there the proportional-integral loop pulls in by itself.
+detector is four times weaker in the small build, because K and b both scale with ``LANES``.
+
+While the phase slips, the mean of the TED over one UI is not zero on the optical and
+strong-postcursor channels, because their pulses are not symmetric. With rho at 0 it is about
++0.5 per lane on the optical channel and +0.9 on the strong-postcursor channel, which pushes F
+upwards whatever the sign of the offset. The integral path therefore runs F away from the line rate
+at +150 ppm, and the detector, whose mean there is about 1/7 of its flat-channel value, must be
+strong enough to win. The reset shift of 0 with ki = 18 in acquisition pulls in all three channels
+at ±150 ppm in both builds. The constant part of the TED telescopes in D, so the detector itself
+has no such bias.
 
 Frequency lock
 ~~~~~~~~~~~~~~
 
-The frequency-lock detector sums F over windows of 2^(``cfg_flock_win`` + 4) cycles, counting only
-cycles with ``enable`` high, and takes the window mean with a shift. Only the window sum waits for
-``enable``. The mean, the compare and the flag of a window that has ended go on while ``enable`` is
-low. At the end of every window the
-mean is compared with the mean of the window before (0 for the first window after a restart or a
-reset). A window is quiet when the two means differ by less than ``cfg_flock_thr`` x 2^12 in units of
+The frequency-lock detector sums F over windows of 2^(``cfg_flock_win`` + 4) counted cycles and
+takes the window mean with a shift. A cycle is counted when ``enable`` is high and its word meets
+``cfg_min_trans`` (the qualifier g of the loop filter). Only the window sum waits for counted cycles.
+The mean, the compare and the flag of a window that has ended go on in any cycle. At the end of every
+window the mean is compared with the mean of the window before (0 for the first window after a
+restart or a reset). A window is quiet when the two means differ by less than ``cfg_flock_thr`` x 2^12 in units of
 F. ``m_freq_lock`` rises at the end of a quiet window that follows another quiet window, and falls at
 the end of a window that is not quiet. When cycle k is the last cycle of a window, ``m_freq_lock``
 changes at edge k + 2. The reset threshold of 128 is 1/32 code per cycle, about 3.4 ppm in the large build.
+The reset window is 512 cycles because F can drift slowly while the phase still slips, and windows of
+256 cycles then see two quiet windows in a row long before F is near the line rate.
 
 Means are compared rather than end values because sinusoidal jitter swings F. The jitter tone of the
-requirements goes through about two periods in a 256-cycle window, so the window mean cancels most of
-the swing that an end value would show. Note that a change of ``cfg_flock_win`` while ``enable`` is high gives
-one window with a meaningless mean, and that a run of words that all fail ``cfg_min_trans`` leaves F
-still and can report lock.
+requirements goes through about four periods in a 512-cycle window of the large build, so the window mean cancels most of
+the swing that an end value would show. A word with too few transitions leaves F still, so it is
+evidence neither for nor against lock. A run of such words therefore freezes the window and leaves
+``m_freq_lock`` as it was, and a window completes only with 2^(``cfg_flock_win`` + 4) words that
+updated the loop. Note that a change of ``cfg_flock_win`` while ``enable`` is high gives one window
+with a meaningless mean.
+
+The qualifier is also driven on ``m_ted_update`` beside ``m_ted``, for the sequencer's phase-lock
+test. It is combinational from ``s_trans`` and ``cfg_min_trans``.
 
 Sequencer
 ---------
@@ -461,19 +467,21 @@ high in its own stage and every later stage and changes at the same edge as the 
      - ``en_cdr``
    * - phase lock
      - 3
-     - a lock-monitor window ends with a mean below ``cfg_lock_thr``
+     - a lock-monitor window ends steady (every word updated the clock loop and the mean timing-detector
+       sum is inside ``cfg_ted_thr``)
      - ``cfg_timeout_plock``
-     - ``cdr_track``
+     - ``cdr_track``, ``en_skew``
    * - FFE adaptation
      - 4
-     - the stage has lasted ``cfg_adapt_min`` cycles
+     - the stage has lasted ``cfg_adapt_min`` cycles and the latest lock-monitor window of the stage
+       ended with a mean error below ``cfg_lock_thr``
      - ``cfg_timeout_adapt``
      - ``en_adapt``
    * - detector enable
      - 5
      - the stage has lasted ``cfg_det_min`` cycles
      - ``cfg_timeout_det``
-     - ``en_det``
+     - ``en_det``, ``adapt_track``
    * - data valid
      - 6
      - never
@@ -488,9 +496,11 @@ calibration, ``restart`` is high for the first cycle there, and ``timeout_count`
 restart pulse tells the loop owners to reload their presets. A timeout of 0 times out in the first
 cycle of the stage. An exit condition met in the same cycle as a timeout wins.
 
-Calibration and adaptation are not built yet. Until they are, ``cal_done`` is tied high and the
-minimum times of calibration and adaptation are placeholders that stand in for convergence. They are
-programmed times, and reaching the next stage says nothing about a converged unit.
+``cal_done`` comes from interleave calibration (see `Interleave calibration`_). ``cfg_adapt_min``
+keeps the adaptation stage open past the blind phase, so that the taps and targets adapt before the
+error level is judged. ``adapt_track`` selects the tracking
+gear of adaptation from the detector stage on, and ``en_skew`` starts skew calibration at phase
+lock.
 
 Lock monitor
 ~~~~~~~~~~~~
@@ -508,11 +518,35 @@ divide:
 
 Because the thresholds are integers, m compared with ``cfg_lock_thr`` x ``LANES`` gives exactly the
 comparison of the true mean with ``cfg_lock_thr``/16 LSB. ``LANES`` is a parameter of arx_seq and the
-product is a constant multiply. When cycle k is the last cycle of a window, its result can move the
-stage at edge k + 2, so phase lock lasts at least 2^``cfg_lock_win`` + 2 cycles.
+product is a constant multiply.
 
-In phase lock a window with the lock found moves the link to FFE adaptation. In data valid a window
-with the lock lost is a lock loss: the link returns to frequency acquisition, ``lock_loss`` is high
+The same windows add the signed word sum of the timing detector (``ted``, the clock loop's
+``m_ted``) and record whether every word of the window had ``ted_update`` high:
+
+.. code-block:: text
+
+   t = (T << 4) >>> cfg_lock_win                 (T the signed window sum, 37 bits)
+   steady  when every word had ted_update, and -cfg_ted_thr x LANES < t < cfg_ted_thr x LANES
+
+The result of a window (lock found, lock lost, steady) holds until the next window ends or the stage
+changes, and a stage change clears it. When cycle k is the last cycle of a window, its result can move
+the stage at edge k + 2, so phase lock lasts at least 2^``cfg_lock_win`` + 2 cycles.
+
+In phase lock a steady window moves the link to FFE adaptation. Before adaptation the error level says
+little about phase, because an unequalized optical or strong-postcursor channel keeps the mean abs(e)
+far above any usable threshold. Once the loop holds phase, the integral path drives the mean detector
+output to zero on every channel, and a loop that still slips or pulls shows a mean of one sign. A word
+that fails ``cfg_min_trans`` gives no evidence, so it spoils its window. The reset threshold of 32 is
+2 per lane, which on the flat channel is about 0.8 code (1/80 UI) of mean phase error, well above the
+residual of the jitter tone of the requirements over a 512-cycle window. On the three channels the
+large and small builds passed phase lock within about 500 cycles of frequency lock with the reset
+settings (``arx_sim --trace``, 18.5 dB, ±150 ppm). The exception is the large build on the
+strong-postcursor channel at +150 ppm, which does not reach frequency lock with rho at its reset value
+of 0, so it never enters phase lock.
+
+In adaptation the stage ends when ``cfg_adapt_min`` has passed and the latest window of the stage had
+the lock found, so the link reaches data valid only with an open eye. In data valid a window with the
+lock lost is a lock loss: the link returns to frequency acquisition, ``lock_loss`` is high
 for one cycle, ``relock_count`` counts up and ``link_up`` falls at the same edge. There is no restart
 pulse, so the adapted state is kept. If ``freq_lock`` is still high the link passes straight on to
 phase lock.
@@ -535,7 +569,8 @@ loss. Signal loss takes priority over every other event of the same cycle.
    * - ``m_state``
      - stage code
      - 0
-   * - ``en_cal``, ``en_cdr``, ``cdr_track``, ``en_adapt``, ``en_det``, ``link_up``
+   * - ``en_cal``, ``en_cdr``, ``cdr_track``, ``en_skew``, ``en_adapt``, ``adapt_track``,
+       ``en_det``, ``link_up``
      - stage enables as in the stage table
      - 0
    * - ``hold``
@@ -568,11 +603,11 @@ more.
      - cycles of ``sig_det`` high before calibration
      - 256
    * - ``cfg_cal_min``
-     - least calibration time, a placeholder
+     - least calibration time
      - 256
    * - ``cfg_adapt_min``
-     - adaptation time, a placeholder
-     - 1,024
+     - least adaptation time, longer than the blind phase of adaptation
+     - 12,288
    * - ``cfg_det_min``
      - detector pipeline fill
      - 64
@@ -600,6 +635,9 @@ more.
    * - ``cfg_unlock_thr``
      - lock-loss threshold, 1/16 LSB
      - 240 (15 LSB)
+   * - ``cfg_ted_thr``
+     - phase-lock limit of the mean timing-detector sum per lane, 1/16 of its unit
+     - 32 (2 per lane)
 
 Timing correction
 -----------------
@@ -626,20 +664,22 @@ means early sampling, and the slope of the equalized signal at lane n is about T
 per UI, so the correction adds a positive multiple of TED times that slope. t is the estimated
 sampling error in units of about 1/256 UI.
 
-The final decisions come from a second slicer that takes y' and the same targets and rho. The first
+The final decisions come from a second slicer that takes y' and the same table stage. The first
 slicer keeps feeding the clock loop, so the loop never sees its own correction.
 
-arx_retime samples y of word w at edge f. The decisions of the same word arrive two cycles later
-(edge f + 2), and TED(w) one cycle after that (edge f + 3). y' of word w is in the output register
-after edge f + 7. The valid flag travels with the samples.
+arx_retime samples y and the version of word w at edge f. The decisions of the same word arrive two
+cycles later (edge f + 2), and TED(w) one cycle after that (edge f + 3). y' of word w is in the
+output register after edge f + 7. The valid flag and the version travel with the samples.
 
 The reset values are g = round(133 x 144 / ``LANES``), limited to 1023 for reduced sizes below 19
 lanes, and s = 15, from a detector gain of about
 21,000 per UI per word in the large build on the flat channel (about 330 per code).
 
-Word w uses the ``level``, ``enable``, ``cfg_gain`` and ``cfg_shift`` presented at edge f + 4, the
-edge that samples TED(w + 1). A change presented at edge k therefore applies first to the word
-sampled at edge k - 4, and every word sees one set of settings.
+Word w uses the targets T of the bank named by its own version, and ``enable``, ``cfg_gain`` and
+``cfg_shift``, all as presented at edge f + 4, the edge that samples TED(w + 1). A change of
+``enable``, ``cfg_gain`` or ``cfg_shift`` presented at edge k therefore applies first to the word
+sampled at edge k - 4, and every word sees one set of settings. The targets of a bank are stable
+while words of its version are in flight, so the word gets the targets committed with its version.
 
 The unit has four arithmetic stages behind the input delay lines. The rows below are for word w.
 
@@ -651,7 +691,7 @@ The unit has four arithmetic stages behind the input delay lines. The rows below
      - contents
    * - y delay line
      - edges f to f + 6
-     - y (``LANES`` x 10 bits), seven words deep
+     - y (``LANES`` x 10 bits) and its version, seven words deep
    * - decision delay line
      - edges f + 2 to f + 6
      - d (``LANES`` x 2 bits), five words deep, and lane ``LANES`` - 1 of word w - 1 at edge f + 6
@@ -669,7 +709,7 @@ The unit has four arithmetic stages behind the input delay lines. The rows below
      - c (16 x 8 bits)
    * - output
      - edge f + 7
-     - ``m_data``, ``m_valid``
+     - ``m_data``, ``m_valid``, ``m_version``
 
 S(w) is never registered. TED(w + 1) arrives at the edge that needs S(w) g, so S(w) g is formed as
 the sum of two products, which is exact because both are. The estimate stage holds that 30-bit add,
@@ -678,32 +718,63 @@ and the four diagonal entries are constant 0. The output stage holds, per lane, 
 table by (d[n-1], d[n+1]), an 11-bit add and the clamp. With ``enable`` low the select result is
 bypassed, so ``m_data`` is y delayed by eight edges.
 
-Only the eight valid flags are reset, to 0. The delay lines, the arithmetic stages and ``m_data`` load
-in every cycle, in reset too. The data of word w depend only on inputs presented at edges f to
+Only the eight valid flags are reset, to 0. The delay lines, including the version bits, the
+arithmetic stages and ``m_data`` load in every cycle, in reset too. The data of word w depend only on inputs presented at edges f to
 f + 4, so a word that leaves with ``m_valid`` high never depends on state from before a reset.
 
 Table stage and settings versions
 ---------------------------------
 
 The level targets and rho reach every consumer through one shared table stage (arx_table). It holds
-two banks, each with its own T[0..3], rho, expected values E and shifted thresholds th, formed by the
-formulas of the slicer section. Bank b of a bus sits above bank 1 - b in the bus order, so bank 0 is
-in the low half. A one-bit table version travels with every word from the equalizer on, and every
+two banks, each with its own T[0..3] and rho, and forms for both banks, one edge after they are
+loaded:
+
+.. code-block:: text
+
+   shift[i]    = (rho T[i] + 64) >>> 7                  (i = 0 .. 3)
+   E[i][j]     = sat_10(T[j] + shift[i])                (i, j = 0 .. 3)
+   theta[k]    = (T[k] + T[k+1]) >>> 1                  (k = 0 .. 2)
+   th[i][k]    = theta[k] + shift[i]                    (11 bits, not saturated)
+
+The shift and the shifted thresholds never overflow 11 bits, because the shift lies in -511 to 512.
+Bank b is element b of every two-bank bus (``m_level``, ``m_expected``, ``m_threshold``), so bank 0
+is in the low half. A one-bit table version travels with every word from the equalizer on, and every
 consumer (both slicers, the timing correction and the detector) takes the bank named by the version
 of the word in hand.
 
-A commit is one cycle with ``commit`` high. It loads the shadow coefficients into the equalizer and,
-at the same edge, the presented T and rho into the bank that is not current, and both the equalizer
-and the table stage invert their version bit at that edge. The derived E and th of the new bank are
-registered one edge later, which is before the first word with the new version reaches a slicer.
-Every word that the equalizer samples after the commit edge therefore carries the new version and
-uses the new taps, targets and rho together.
+A commit is a cycle with ``commit`` high while ``m_ready`` is high. At the commit edge the equalizer
+loads the shadow coefficients, the table stage loads the presented T and rho into the bank that is
+not current, and both invert their version bit. E and th of the new bank are registered one edge
+later, which is before the first word with the new version reaches a slicer. Every word that the
+equalizer samples after the commit edge therefore carries the new version and uses the new taps,
+targets and rho together.
 
-The old bank stays in use until every word of the old version has left the detector. The table stage
-drops ``m_ready`` at the commit edge and raises it again ``ARX_TABLE_DRAIN`` (64) cycles later. A
-commit is accepted only while ``m_ready`` is high, and the top presents it to the equalizer and the
-table stage together, so neither can take a commit that the other refuses. After reset both banks
-hold the reset targets and rho, both version bits are 0 and ``m_ready`` is high.
+The old bank stays in use until every word of the old version has left the detector. ``m_ready``
+falls at the commit edge and rises again exactly ``ARX_TABLE_DRAIN`` (64) edges later. The table
+stage ignores ``commit`` while ``m_ready`` is low, and the top presents a commit to the equalizer
+only while ``m_ready`` is high, so neither can take a commit that the other refuses.
+
+.. list-table:: Table stage registers
+   :header-rows: 1
+
+   * - register
+     - reset
+     - contents
+   * - banks
+     - reset targets and rho in both
+     - T and rho of each bank (``m_level``), loaded at an accepted commit
+   * - version
+     - 0
+     - ``m_version``, the bank of the last commit
+   * - drain
+     - ``m_ready`` high, count 0
+     - ``m_ready`` and a 6-bit count of the cycles left
+   * - tables
+     - none
+     - E (16 x 10 bits) and th (12 x 11 bits) of both banks, loaded in every cycle
+
+The path into the tables register holds the 8 x 10-bit multiply rho T[i], its rounding add, one
+more add and the clamp.
 
 Sequence detector
 -----------------
@@ -761,7 +832,8 @@ reliability is taken from the final slicer error e of the lane:
 
 with s0, s1 and s2 the 8-bit ``cfg_slicer_rel_thr`` fields (reset 14, 22 and 28). The enable is the
 sequencer's detector enable and the ``det_enable`` setting, sampled with the word at the detector
-input. The decoders run in both modes, so a change of source switches between two streams that are
+input. ``cfg_rel_thr`` and ``cfg_slicer_rel_thr`` are sampled with the word in the same way, so every
+lane of a word uses the thresholds presented at edge g. The decoders run in both modes, so a change of source switches between two streams that are
 already aligned and makes no gap, loss or duplicate. The disagreement count of a word is the number
 of its lanes where the decoders' decision differs from the final slicer's decision, in both modes.
 
@@ -779,11 +851,617 @@ of its lanes where the decoders' decision differs from the final slicer's decisi
    * - ``m_disagree`` of word w
      - g + 25
 
+Each decoder is a pipeline of 21 stages, and stage s holds steps 2s and 2s + 1. The samples reach
+the decoders through one delay line per lane, which keeps the 10-bit sample only as long as the last
+step that reads it. Beside the lines, a tap register per delay holds the expected-value table of the
+bank named by the version of the word at that delay. Tap d is loaded at edge g + d from ``expected``
+as it is at that edge, so a bank must not change while a word of its version is in the detector.
+The drain time of the table stage covers this.
+
+Stage s forms the sixteen branch metrics of each of its two steps from tap s and registers them at
+edge g + s + 1. Its two add-compare-select steps follow in the next cycle and load the path-metric
+register at edge g + s + 2. A step forms the four 10-bit candidate sums of a state and compares
+them in six pairs, each by the sign bit of the 10-bit difference of two sums. The winner has no
+candidate ahead of it and the runner-up has exactly
+one, counting ties in favour of the lower index. Both are selected with one-hot multiplexers. The
+margin of the first step is formed in the same stage. The runner-up of the second step is registered,
+and its margin is formed in the next stage, so no margin lies on the compare path.
+
+Survivors use a traceback. Steps 13 to 30 each store the predecessor and the reliability of all four
+states, and the store is delayed to the end of the window. Two survivor pointers run through the
+later steps. For every state, pointer A holds the state of its survivor at step 30 and pointer B the
+state at step 21. After step 41 the best state selects both pointers, and two chains of nine 4:1
+selects trace s_29 to s_21 and s_20 to s_12 in parallel. The best state is ranked by the same compare
+circuit with all branch metrics zero.
+
+.. list-table:: Detector registers, word w in the input register at edge g
+   :header-rows: 1
+
+   * - register
+     - loaded at
+     - contents
+   * - sample lines
+     - edges g to g + 20
+     - per lane, the 10-bit sample for as many words as its last step needs
+   * - word settings
+     - edges g to g + 24
+     - version, enable, valid and both threshold sets, each as deep as its last use
+   * - expected-value taps
+     - edge g + d, d = 0 to 20
+     - the 16 x 10-bit table of the bank named by the version of the word at tap d
+   * - branch metrics, stage s
+     - edge g + s + 1
+     - 2 x 16 x 8 bits
+   * - path metrics, stage s
+     - edge g + s + 2
+     - 4 x 10 bits after step 2s + 1
+   * - runner-up, stage s
+     - edge g + s + 2
+     - 4 x 10 bits, the runner-up candidates of step 2s + 1
+   * - survivor store
+     - edges g + s + 2 to g + 22
+     - per step 13 to 30, a 2-bit predecessor and a 2-bit reliability for every state. The
+       reliability of an odd step is formed one stage later.
+   * - survivor pointers
+     - edge g + s + 2
+     - 2 x 4 x 2 bits, from steps 21 and 30 on
+   * - decoder output
+     - edge g + 23
+     - 18 decisions and reliabilities per decoder
+   * - final slicer line
+     - edges g + 2 to g + 23
+     - per lane, the decision and the reliability from abs(e)
+   * - output
+     - edge g + 24
+     - ``m_dec``, ``m_rel``, ``m_valid`` and one disagreement flag per lane
+   * - disagreement count
+     - edge g + 25
+     - ``m_disagree``, summed from the flags by an adder tree
+
 Only the valid flags are reset. The delay lines, the metric pipeline and the output registers load in
-every cycle, in reset too.
+every cycle, in reset too. The metrics of a stage depend only on the inputs of the last s + 2 edges,
+because every window starts from zero metrics.
 
 Sizes below the shipped builds take the parameters ``DECODERS``, ``BLOCK``, ``ACQ`` and ``TRUNC``.
-The shipped builds use ``LANES``/18 decoders with 18, 12 and 12.
+The shipped builds use ``LANES``/18 decoders with 18, 12 and 12. A reduced size must satisfy
+``LANES`` = ``DECODERS`` x ``BLOCK``, ``BLOCK`` and ``TRUNC`` of at least 2, ``ACQ`` and ``TRUNC`` of at
+most ``LANES``, and a window of at most 42 steps. A shorter window is padded with registers after the
+decoders to the same latency of 24 cycles.
+
+Adaptation
+----------
+
+arx_adapt adapts the 16 equalizer taps, the four level targets and rho by decimated sign-sign LMS.
+In every cycle it samples one lane of the word entering the equalizer, waits for the tentative
+slicer's decision and error of that lane and moves its integrators by one step. Updates are gathered
+over windows, and a window that qualifies is kept and committed to the equalizer and the table stage
+together. Each adaptation stage begins with a blind phase, in which rho is acquired from the
+equalizer output alone and the taps and targets hold. The decision-directed updates take over when
+the blind phase ends.
+
+Lane sampling
+~~~~~~~~~~~~~
+
+The lane is drawn by a 31-bit Fibonacci LFSR with the polynomial x^31 + x^28 + 1. One step of the
+state s shifts in the bit s[30] xor s[27] at the bottom (s' = {s[29:0], s[30] ^ s[27]}). The state is
+the seed 0x2545F491 after reset and advances 16 steps at every edge, in reset too. At every edge the
+lane register loads
+
+.. code-block:: text
+
+   L = (r LANES) >> 16                  (r = s[15:0] of the state before the edge)
+
+so every lane is drawn with a probability within 0.3 percent of 1/``LANES`` and the 16 bits of
+successive draws do not overlap. L held in the cycle that ends with edge a is the lane of the word
+that the unit samples on ``s_data`` at edge a.
+
+For that word the unit captures the signs of the 16 input samples x[L - 15] to x[L] at edge a, where
+an index below 0 is a sample of the word sampled at edge a - 1. With the lane convention of the
+equalizer these are the samples that output lane L multiplies, and coefficient element i (tap
+i - 4) multiplies x[L - i]. The sign of a sample is sgn(x) = +1 for x >= 0 and -1 for x < 0.
+
+The tentative slicer's decision and error of the word arrive on ``s_dec`` and ``s_err`` at edge
+a + 4, after the two stages of the equalizer and the two of the slicer. The parameter
+``ERR_LATENCY`` (4, at least 2) sets this distance. At edge a + 4 the unit registers e and d of lane
+L and the previous decision p, which is lane L - 1, or lane ``LANES`` - 1 of the word on ``s_dec`` at
+edge a + 3 when L is 0. The sample is valid when ``s_valid`` was high at edge a. The update is made at
+edge a + 5.
+
+The equalizer output of the word arrives on ``s_y`` two edges before its decisions, at edge
+a + ``ERR_LATENCY`` - 2 (a + 2). At that edge the unit registers y[L] and y[L - 1], where y[-1] is
+lane ``LANES`` - 1 of the word on ``s_y`` one edge earlier. The blind update of the sample is made at
+the same edge a + 5 as the decision-directed update.
+
+Updates
+~~~~~~~
+
+Every integrator has 12 fractional bits below the published value (``ARX_ADAPT_FRAC``). The published
+value is the integrator truncated, P = I >>> 12. The step of a group is
+
+.. code-block:: text
+
+   step = 4096 >> shift      (0 for a shift above 12)
+
+with the tracking shift of the group when ``track`` is high and the acquisition shift otherwise. With
+sgn(e) = +1, 0 or -1 for a positive, zero or negative error, a taken sample outside the blind phase
+moves the working integrators as follows:
+
+.. code-block:: text
+
+   C[i] = C[i] - step_c sgn(e) sgn(x[L - i])     (i = 0 .. 15, i /= 4)
+   T[d] = T[d] + step_t sgn(e)
+   R    = R    + step_r sgn(e) sgn(T[p])
+
+Here C[i] is coefficient element i, T[d] the target of the decided level and R the rho integrator.
+sgn(T[p]) is +1 when the published target T[p] is 0 or more, else -1. A sample with e = 0 moves
+nothing. These are the gradient signs of e^2 for e = y - E[p][d] and E[p][d] = T[d] + rho T[p]. The
+error falls as a tap moves against sgn(e) sgn(x), as T[d] moves with sgn(e), and as rho moves with
+sgn(e) sgn(T[p]). A sample with p = d also scales the target term by 1 + rho, which keeps its sign
+because rho is never negative.
+
+A sample is taken at an edge where ``enable`` is high and the sample is valid. ``enable``,
+``track``, the shifts, ``cfg_freeze`` and the window settings act at the edge of the update.
+
+Every result is limited, in integrator units, as below. The limits are applied at every edge to both
+the working and the kept set, so a change of a window or the cap presented at edge k holds on the
+published values from edge k + 1 on, with or without an update.
+
+.. list-table:: Integrator limits
+   :header-rows: 1
+
+   * - integrator
+     - width
+     - range of the published value
+   * - C[i], i /= 3, 4, 5, and T[0 .. 3]
+     - 22 bits
+     - -512 to 511, saturating
+   * - C[3], tap -1
+     - 22 bits
+     - ``cfg_pre_min`` to ``cfg_pre_max``
+   * - C[5], tap +1
+     - 22 bits
+     - ``cfg_post_min`` to ``cfg_post_max``
+   * - R
+     - 20 bits
+     - 0 to ``cfg_rho_max``, read as unsigned and limited to 127
+
+The bounds of C[3] and C[5] are exactly their min x 4096 and max x 4096. When a min is above its
+max, the max wins and the tap is held at the max. The main tap is not an integrator. Element 4 of
+``m_coef`` is ``cfg_main`` registered at the edge before, so it is pinned.
+
+The targets are not kept in order. Each target settles on the median of the samples decided at its
+own level, and those samples lie between the thresholds on either side of it, so targets that start
+in order stay in order. A window in which a level is missing is discarded, which keeps a target from
+being pulled across a neighbour.
+
+Windows
+~~~~~~~
+
+Updates go to the working set, and the published values come from the kept set. A window holds
+``cfg_window`` taken samples. It counts the taken samples of every decided level (n[0..3], samples
+with e = 0 included) and adds ``s_sat_count`` into S at every edge with ``enable`` high. The window
+ends at the edge of its last sample, and that sample is included in the update, in n and in S. A
+``cfg_window`` of 0 or 1 ends a window at every sample. The window qualifies when
+
+.. code-block:: text
+
+   n[j] >= cfg_level_min for every j     and     S <= cfg_sat_max
+
+S stops counting once it reaches 65,536, which is above every setting of ``cfg_sat_max``.
+
+At the end of a window, every group that is not frozen copies its working set into the kept set when
+the window qualifies, and reloads its working set from the kept set when it does not. A frozen group
+always reloads. ``m_frozen`` shows whether the last window was discarded, and ``m_discard_count``
+counts the discarded windows, saturating at 65,535. A long run of one level therefore moves nothing,
+however long it lasts. This holds in the blind phase too, because its windows are counted and
+qualified in the same way.
+
+While ``enable`` is low no sample is taken, the kept set holds, the working set is reloaded from it
+and n and S clear. A window in progress when ``enable`` falls is abandoned without a count, and the
+next window starts with the first sample after ``enable`` rises.
+
+Blind phase
+~~~~~~~~~~~
+
+On a channel whose first postcursor is about half the cursor, rho at 0 leaves an ISI larger than
+half the level spacing. The tentative decisions are then wrong so often that the decision-directed
+rho update has no net pull. The blind phase acquires rho without decisions, from the correlation of
+neighbouring equalizer outputs, and opens the eye far enough for the decision-directed update to
+finish.
+
+A window is blind when fewer than ``cfg_blind_windows`` qualifying windows have ended since
+``enable`` rose. ``m_blind`` is high while the current window is blind. The count clears while
+``enable`` is low, so every adaptation stage starts with a blind phase, and a ``cfg_blind_windows``
+of 0 turns the phase off. With the reset settings the phase lasts 8 windows of 512 samples, at least
+4,096 cycles.
+
+In a blind window the taps and the targets take no update, because the decisions are not yet
+reliable. Every taken sample moves R by the blind rule, whatever its error:
+
+.. code-block:: text
+
+   z = 128 y[L] - rho y[L - 1]                  (20 bits, exact)
+   m = min(abs(z) >> cfg_blind_shift, 4096)
+   R = R + m sgn(z) sgn(y[L - 1])
+
+Here rho is the published value ``m_rho`` in the cycle before edge a + 3, read as unsigned. sgn(y)
+is +1 for y >= 0 and -1 otherwise, and a sample with z = 0 moves nothing. The step m is a magnitude,
+limited to one published LSB, and R is limited to 0 and the cap as in every other update. m is
+formed with ``cfg_blind_shift`` as presented at edge a + 4, one edge before the update. In real
+terms rho moves by 2^-(12 + ``cfg_blind_shift``) (y[L] - rho y[L - 1]) sgn(y[L - 1]) per sample,
+with y in equalizer LSB.
+
+The rule settles where z is uncorrelated with the sign of y[L - 1], at
+
+.. code-block:: text
+
+   rho = E[y[n] sgn(y[n-1])] / E[abs(y[n-1])]
+
+which is 0 on the flat channel and somewhat below the true first postcursor otherwise (about 0.41
+for a postcursor of 0.5 with white data and no clipping). The magnitude of z is used, not only its
+sign. With an open PAM4 eye the sign of z seldom depends on rho, so a sign-sign rule moves very
+slowly near the flat channel's optimum. The loop time constant at the reset shift is about 1,600
+samples.
+
+The windows, their qualification, freeze, force and commit work as in the decision-directed phase. A
+blind window that qualifies is committed, and the commit carries the unchanged taps and targets with
+the new rho. A force during the blind phase loads its group and the phase goes on from the forced
+value.
+
+Freeze and force
+~~~~~~~~~~~~~~~~
+
+Bits 0, 1 and 2 of ``cfg_freeze`` and ``cfg_force`` name the taps, the targets and rho. A frozen group
+takes no update, and at every window end its working set is reloaded from the kept set, so updates
+made before the freeze in the same window are dropped.
+
+A force is a one-cycle request. At the edge where bit g of ``cfg_force`` is high, both sets of group g
+load the forced value (``cfg_force_coef``, ``cfg_force_level`` or ``cfg_force_rho``) with a zero
+fraction, and a commit is requested. The force wins over an update, a window end, a freeze and
+``enable`` low at the same edge, and it acts while ``enable`` is low. Firmware can preset rho this way
+for a channel class before the adaptation stage. The limits win over the forced value. Element 4 of
+``cfg_force_coef`` is ignored, C[3] and C[5] are clamped to their windows and rho to 0 and the cap.
+
+Commit
+~~~~~~
+
+A commit is requested at the end of every qualifying window unless all three groups are frozen, and
+by every force. ``m_commit`` is high in a cycle where ``commit_ready`` is high and a request is
+pending, where a window request counts only while ``enable`` is high and a force request counts
+always. The requests clear at the commit edge, and a request made at that same edge stays pending.
+Because ``commit_ready`` falls at the commit edge, ``m_commit`` is never high for two cycles in a row.
+
+A commit carries ``m_coef``, ``m_level`` and ``m_rho`` of the commit cycle, which are the published
+values of all three groups, so the taps, targets and rho reach the same word. The harness replays
+every commit with these values to the model.
+
+Pipeline and registers
+~~~~~~~~~~~~~~~~~~~~~~
+
+The rows below are for the word that the unit samples on ``s_data`` at edge a.
+
+.. list-table:: Adaptation registers
+   :header-rows: 1
+
+   * - register
+     - loaded at
+     - contents
+   * - LFSR and lane
+     - every edge
+     - s (31 bits), L for the word at the next edge
+   * - sign window
+     - edge a
+     - 16 signs of lane L, L and the valid flag, and the signs of samples ``LANES`` - 15 to
+       ``LANES`` - 1 for the next word
+   * - sign delay
+     - edges a + 1 to a + 3
+     - the sign window, L and the valid flag
+   * - equalizer lanes
+     - edge a + 2
+     - y[L], y[L - 1], and lane ``LANES`` - 1 of the word for the next word
+   * - blind product
+     - edge a + 3
+     - rho y[L - 1] (19 bits), y[L] and the sign of y[L - 1]
+   * - sample
+     - edge a + 4
+     - sign and zero flag of e, d, p, the 16 signs, the valid flag, and sgn(z) sgn(y[L - 1]) and m
+   * - working and kept sets
+     - edge a + 5
+     - C[i] (15 x 22 bits), T (4 x 22 bits), R (20 bits), each twice
+   * - window
+     - edge a + 5
+     - sample count, n[0..3] and S, the discard count, ``m_frozen``, the commit requests and the
+       count of blind windows
+   * - bounds and main tap
+     - every edge
+     - windows of C[3] and C[5], the rho cap and ``cfg_main``
+
+The working and kept sets, the window state, the requests, the status outputs and the LFSR are
+reset. The sign window, the delay, the sample registers, the equalizer lanes, the blind product and
+the bounds are not, apart from their valid flags. The LANES:1 selects of the sign window, the sample
+and the equalizer lanes are each in a stage of their own, and the update stage is one lane wide.
+
+After reset both sets hold the reset values (taps 0 except the pinned main tap, targets -96, -32, 32
+and 96, rho 0), no request is pending and ``m_commit`` is low.
+
+.. list-table:: Adaptation ports beside the data
+   :header-rows: 1
+
+   * - port
+     - meaning
+   * - ``s_data``, ``s_valid``
+     - ingress word, the equalizer input
+   * - ``s_dec``, ``s_err``
+     - tentative slicer decisions and errors, ``ERR_LATENCY`` edges after ``s_data``
+   * - ``s_y``
+     - equalizer output word, ``ERR_LATENCY`` - 2 edges after ``s_data``
+   * - ``s_sat_count``
+     - ingress saturation count
+   * - ``enable``
+     - the sequencer's ``en_adapt``
+   * - ``track``
+     - the sequencer's ``adapt_track``, so the steps gear down from the detector stage on
+   * - ``commit_ready``
+     - the table stage's ``m_ready``
+   * - ``m_coef``, ``m_level``, ``m_rho``
+     - published taps, targets and rho, in the bus order of the formats above
+   * - ``m_commit``
+     - commit of all three, to the equalizer and the table stage at the same edge
+   * - ``m_frozen``, ``m_discard_count``
+     - last window discarded, number of discarded windows
+   * - ``m_blind``
+     - the current window is blind
+
+.. list-table:: Adaptation settings
+   :header-rows: 1
+
+   * - port
+     - meaning
+     - reset
+   * - ``cfg_main``
+     - main tap
+     - 256 (1.0)
+   * - ``cfg_pre_min``, ``cfg_pre_max``
+     - window of tap -1
+     - 0, 0
+   * - ``cfg_post_min``, ``cfg_post_max``
+     - window of tap +1
+     - 0, 0
+   * - ``cfg_rho_max``
+     - rho cap
+     - 96 (0.75)
+   * - ``cfg_tap_shift_acq``, ``cfg_tap_shift_trk``
+     - tap step shifts
+     - 5, 8
+   * - ``cfg_level_shift_acq``, ``cfg_level_shift_trk``
+     - target step shifts
+     - 5, 8
+   * - ``cfg_rho_shift_acq``, ``cfg_rho_shift_trk``
+     - rho step shifts
+     - 6, 9
+   * - ``cfg_blind_shift``
+     - shift of the blind rho step
+     - 5
+   * - ``cfg_blind_windows``
+     - qualifying windows of the blind phase (8 bits)
+     - 8
+   * - ``cfg_window``
+     - taken samples per window
+     - 512
+   * - ``cfg_level_min``
+     - least count of every level in a window
+     - 32
+   * - ``cfg_sat_max``
+     - largest saturation sum of a window
+     - 16,384
+   * - ``cfg_freeze``, ``cfg_force``
+     - freeze and force of taps, targets and rho (bits 0, 1, 2)
+     - 0, 0
+   * - ``cfg_force_coef``, ``cfg_force_level``, ``cfg_force_rho``
+     - forced values
+     - the reset values
+
+A window of 512 samples holds about 128 samples of every level, far above the least count of 32, and
+gives a commit about every 512 cycles, well above the drain time of the table stage. At the
+acquisition shifts one window moves a tap by at most 1/16, a target by at most 4 LSB and rho by at
+most 1/16. At an SNR of 18 dB the mean of the sign products changes by about 0.03 per tap LSB of
+error, 0.09 per target LSB and 0.05 per rho LSB, so near the optimum every loop corrects about half
+of its error or less in one window and does not ring. The tracking shifts are three steps finer and
+leave a jitter of well under one LSB. The saturation sum of the postcursor channel at unit gain is
+about 13 percent of the samples, 9,800 per window in the large build. The reset limit of 16,384 is
+22 percent of the samples of a large-build window and 44 percent in the small build, so it passes
+that channel. A test of saturation bursts on the flat channel can set a lower limit.
+
+The blind phase of 8 windows at a shift of 5 is about 2.5 time constants, so rho ends it close to
+the blind value from any start. On the strong-postcursor channel that leaves a residual ISI well
+inside the eye, and the decision-directed update then takes rho on to the first postcursor. A preset
+by a force is not needed, and the blind phase starts from it when one is made. The taps start only
+after the blind phase, so the adaptation stage of the sequencer must last longer than it.
+
+Interleave calibration
+----------------------
+
+arx_tical estimates the offset, gain and timing skew of each of the 36 ADC slices in the background.
+It drives the ingress offsets and gains and the skew trims ``m_skew_trim``. Lane n of the ingress
+output word belongs to slice n mod 36, so a slice contributes P = ``LANES``/36 samples to every word
+(4 in the large build, 2 in the small build). P is taken as a power of two, and other multiples of 36
+scale the loop gains.
+
+Windows
+~~~~~~~
+
+The unit runs while ``enable`` is high and ``hold`` is low. It works in windows of
+2^(``cfg_window`` + 4) running cycles, and when it stops, the window in progress is dropped and every
+correction and trim holds. Over a window it forms, per slice, the sum S_x of the samples, the sum S_a
+of their magnitudes (the magnitude of -128 is 128) and the number of samples in each of four coarse
+bins. With T = ``cfg_target_mag``, a sample x falls in:
+
+.. code-block:: text
+
+   bin 0   x < -T
+   bin 1   -T <= x < 0
+   bin 2   0 <= x < T
+   bin 3   x >= T
+
+For PAM4 levels at -3T/2, -T/2, T/2 and 3T/2, whose mean magnitude is T, the bin edges lie midway
+between the levels. The window also adds ``s_sat_count``, which arrives one cycle after its word, and
+the per-slice sums are registered once, so both describe the same words.
+
+A window is discarded when any bin of any slice holds fewer than ``cfg_level_min`` samples, or when
+the saturation sum exceeds ``cfg_sat_max``. A discarded window changes no offset, gain or trim, counts
+for neither settling nor skew, and adds one to ``m_discard_count``. A long single-level run therefore
+moves nothing.
+
+Offset and gain
+~~~~~~~~~~~~~~~
+
+Let n = ``cfg_window`` + 4 + log2 P, the log2 of the samples of one slice in a window, and
+round(v, k) = ((v >>> (k - 1)) + 1) >>> 1, which divides by 2^k and rounds halves up. At the end of a
+window that is not discarded, every slice is updated by:
+
+.. code-block:: text
+
+   so      = cfg_offset_shift + a
+   sg      = cfg_gain_shift + a                 (a = 2 while m_cal_done is high, else 0)
+   do      = round(S_x, n - 2 + so)
+   dg      = round((T << n) - S_a, n - 2 + sg)
+   offset' = sat_10(offset + clamp(do, -16, 16))
+   gain'   = min(max(gain + clamp(dg, -16, 16), 0), 1023)
+
+S_x and (T << n) - S_a are the offset and the magnitude error of the window mean in units of
+2^(n - 2), which is 1/4 LSB at the ingress output. The offset loop therefore has a gain of 2^-so per
+window. At a gain near 1.0 and T = 64 the gain loop has about 2^-(sg + 1), because a gain code moves
+the mean magnitude by T/512. The offset is driven to a zero mean and the mean magnitude to T, so the
+ingress also acts as a digital gain control. The clamp of 16 codes (4 LSB of offset, 3 percent of
+gain) bounds the effect of a window that mixes a single-level run with traffic and still qualifies,
+so the levels stay in their bins and later windows qualify again.
+
+The data pattern dominates the noise of the estimates. With equiprobable PAM4 data at T = 64, the
+window mean of one slice has a standard deviation of about 72/sqrt(2^n) LSB, 1.6 LSB for the
+2,048 samples of the reset window in the large build. The tracking shift a of 2 lowers the loop gains
+once the first convergence is over.
+
+When cycle k is the last cycle of a window, the sums are captured at edge k, the magnitude error at
+edge k + 1 and the clamped steps at edge k + 2, and the corrections change at edge k + 3. The ingress
+applies the offset and gain present in a cycle to the whole word, so an update falls between two words
+and causes no gap, loss or duplicate.
+
+Offset and gain have settled after four windows in a row in which every slice had abs(do) and
+abs(dg), taken before the clamp, no larger than ``cfg_settle_step``. A discarded window neither counts
+nor breaks the run. When the fourth such window ends in cycle k, ``m_cal_done`` rises at edge k + 4. ``m_cal_done`` then stays high until ``enable`` falls, ``restart`` or reset. With
+``cfg_freeze[0]`` set, offsets and gains hold and ``m_cal_done`` is high.
+
+Skew
+~~~~
+
+The clock loop's per-slice detector sums (``s_slice_ted``, each credited to the slice whose error it
+uses) are added over the same windows. While ``skew_enable`` is high, every window that is not
+discarded adds its sums to interval sums I_s (36 bits, saturating). After ``cfg_skew_interval`` such
+windows (one when the setting is 0) the mean across slices is removed and each trim moves by at most
+one code:
+
+.. code-block:: text
+
+   D_s  = 36 I_s - (I_0 + I_1 + ... + I_35)
+   step = +1 when D_s >= 2^cfg_skew_shift, -1 when D_s <= -2^cfg_skew_shift, else 0
+   t_s' = min(max(t_s + step, -31), 30)
+
+A positive detector sum means early sampling, and a positive trim delays the slice by t/512 UI, so a
+slice above the mean is delayed. The common part of the sums belongs to the clock loop and is
+removed. Trims are kept off the 6-bit rails -32 and 31.
+
+Independent steps would let the mean trim wander, so the trims are re-centred. When the sum of the
+36 trims is 36 or more, every trim steps down by one code, and when it is -36 or less every trim
+steps up by one code (each still limited to -31 and 30). The clock loop absorbs the common step of
+1/512 UI. A re-centring waits until the sum describes the present trims, which is two cycles after
+the last change, and never falls in the same cycle as a step, so a trim changes by at most one code in
+any cycle and takes at most one step per interval.
+
+When cycle k is the last cycle of the window that ends an interval, the trims step at edge k + 5. The
+reset shift of 14 puts the dead zone near 0.7 trim code for one 512-cycle window in the large build,
+from a detector gain of about 0.31 per sample and trim code on the flat channel. ``skew_enable`` low
+holds the trims and starts a new interval, and ``cfg_freeze[1]`` holds the trims, re-centring
+included.
+
+Control
+~~~~~~~
+
+``hold`` or ``enable`` low stops the windows and holds every correction and trim. ``restart`` returns
+the offsets to 0, the gains to 512 (1.0) and the trims to 0, clears ``m_cal_done`` and starts a new
+window. Reset does the same and also clears ``m_discard_count``. At the top, ``enable`` is the
+sequencer's ``en_cal``, ``skew_enable`` its ``en_skew``, and ``hold`` and ``restart`` its outputs of
+the same names. Window sums, estimates and snapshots are datapath registers without reset.
+
+.. list-table:: Interleave calibration ports
+   :header-rows: 1
+
+   * - port
+     - width
+     - meaning
+   * - ``s_data``
+     - 8 x ``LANES``
+     - ingress output word
+   * - ``s_sat_count``
+     - 9
+     - ingress saturation count, one cycle after its word
+   * - ``s_slice_ted``
+     - 13 x 36
+     - per-slice detector sums of the clock loop
+   * - ``enable``, ``skew_enable``, ``hold``, ``restart``
+     - 1 each
+     - sequencer controls
+   * - ``m_offset``, ``m_gain``
+     - 10 x 36 each
+     - ingress corrections of slice s in bits [10s+9:10s]
+   * - ``m_skew_trim``
+     - 6 x 36
+     - skew trims
+   * - ``m_cal_done``
+     - 1
+     - offset and gain have settled
+   * - ``m_discard_count``
+     - 16
+     - discarded windows, saturating
+
+.. list-table:: Interleave calibration settings
+   :header-rows: 1
+
+   * - port
+     - meaning
+     - reset
+   * - ``cfg_window``
+     - window of 2^(``cfg_window`` + 4) cycles, 4 bits
+     - 5 (512 cycles)
+   * - ``cfg_level_min``
+     - least samples per bin and slice in a window, 16 bits
+     - 96
+   * - ``cfg_sat_max``
+     - most saturated samples in a window, 16 bits
+     - 8,192
+   * - ``cfg_target_mag``
+     - mean magnitude T, LSB, 8 bits
+     - 64
+   * - ``cfg_offset_shift``, ``cfg_gain_shift``
+     - loop gain shifts, 5 bits each
+     - 1, 1
+   * - ``cfg_settle_step``
+     - largest step of a settled window, codes, 8 bits
+     - 16
+   * - ``cfg_skew_interval``
+     - windows per skew interval, 16 bits
+     - 1
+   * - ``cfg_skew_shift``
+     - skew dead zone 2^``cfg_skew_shift``, 5 bits
+     - 14
+   * - ``cfg_freeze``
+     - bit 0 holds offsets and gains, bit 1 holds trims
+     - 0
+
+The reset bin minimum is 3/8 of the expected share of a bin in the small build (256 samples) and
+3/16 in the large build (512). The saturation limit is 11 percent of the samples of a window in the
+large build and 22 percent in the small build. Calibration starts before the clock loop, and a
+raised-cosine signal at levels of 32 and 96 LSB sampled at a drifting phase clips in 2 to 5 percent
+of its samples, so the limit only rejects gross overload.
 
 Loop latency
 ------------
@@ -812,27 +1490,24 @@ reaches the code register at edge m + 9. The loop therefore has nine cycles of d
 Settings
 --------
 
-Until the register file is built, the top drives every setting with its reset value.
+Until the register file is built, the top drives every setting of the units with the reset value
+given in the unit's own section. The settings below have no section of their own.
 
 .. list-table::
    :header-rows: 1
 
    * - setting
      - reset value
-   * - level targets T[0..3]
-     - -96, -32, 32, 96
-   * - rho
-     - 0
-   * - ingress offset, every slice
-     - 0
-   * - ingress gain, every slice
-     - 512 (1.0)
-   * - shadow coefficients
-     - main tap 256, others 0, never committed
    * - ``precode``, ``bit_swap``
      - 0, 0
+   * - ``det_enable``
+     - 1
    * - timing correction ``enable``, ``cfg_gain``, ``cfg_shift``
      - 1, round(133 x 144 / ``LANES``) limited to 1023 (133 large, 266 small), 15
+   * - adaptation ``cfg_freeze``, ``cfg_force``
+     - 0, 0
+   * - calibration ``cfg_freeze``
+     - 0
 
 Observation points
 ------------------
@@ -861,3 +1536,13 @@ They are part of the specification.
      - sequencer stage
    * - ``cdr_freq``
      - clock-loop frequency accumulator
+   * - ``ingress_offset``, ``ingress_gain``
+     - offsets and gains in force at the ingress (36 x 10 bits each)
+   * - ``adapt_commit``
+     - accepted commit, high for one cycle
+   * - ``adapt_coef``, ``adapt_level``, ``adapt_rho``
+     - taps, targets and rho presented with the commit
+   * - ``adapt_blind``
+     - the adaptation window in progress is in the decision-free phase of rho
+   * - ``table_version``
+     - version bit of the newest table bank

@@ -64,12 +64,12 @@
 
 // clock loop and sequencer reset values
 `define ARX_CDR_KP_ACQ_RST 5'd12
-`define ARX_CDR_KI_ACQ_RST 5'd17
+`define ARX_CDR_KI_ACQ_RST 5'd18
 `define ARX_CDR_KP_TRK_RST 5'd12
 `define ARX_CDR_KI_TRK_RST 5'd18
-`define ARX_CDR_KF_ACQ_RST 5'd3
+`define ARX_CDR_KF_ACQ_RST 5'd0
 `define ARX_CDR_MIN_TRANS_RST 9'd8
-`define ARX_CDR_FLOCK_WIN_RST 4'd4
+`define ARX_CDR_FLOCK_WIN_RST 4'd5
 `define ARX_CDR_FLOCK_THR_RST 16'd128
 `define ARX_SEQ_SIGDET_MIN_RST 16'd256
 `define ARX_SEQ_CAL_MIN_RST 16'd256

@@ -255,6 +255,9 @@ module arx_top #(
   );
 
   // adaptation, settings at their reset values until the register file exists
+  //
+  // Adaptation runs before data valid, when the pipeline valid flag is still low, so every word is
+  // offered to it and the sequencer's en_adapt decides which are taken.
   wire [`ARX_TAPS*`ARX_COEF_W-1:0] adapt_force_coef;
   wire [`ARX_LEVELS*`ARX_LEVEL_W-1:0] adapt_force_level;
   wire adapt_frozen;
@@ -275,7 +278,7 @@ module arx_top #(
       .clk                (rx_clk),
       .rst_n              (rx_rst_sync_n),
       .s_data             (ingress_data),
-      .s_valid            (ingress_valid),
+      .s_valid            (1'b1),
       .s_dec              (slicer_dec),
       .s_err              (slicer_err),
       .s_y                (ffe_y),
