@@ -760,6 +760,57 @@ Corners not yet testable
    * - lock-loss detection by the lock monitor
      - No test provokes a lock loss other than by signal loss, reset or saturation.
 
+Mutants of the new units
+------------------------
+
+The rows of the detector are judged by its 72-lane testbench with seed 1 and 3,000 cycles. The
+table stage, the adaptation and the interleave calibration have no testbench of their own, so their
+rows are judged by a top-level case of the small build that runs the mutated logic. A mutant copy of
+``arx_sim`` takes 3 to 8 minutes to compile, so these rows stay out of ``make mutants``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - unit
+     - test
+     - result
+   * - M23, M34, M35
+     - arx_table
+     - ``model_match``
+     - killed by the table checker
+   * - M36
+     - arx_mlse
+     - detector testbench
+     - survives, equivalent and waived
+   * - M38
+     - arx_mlse
+     - detector testbench
+     - survives, equivalent (not waived, both waivers are taken)
+   * - M37
+     - arx_mlse
+     - detector testbench
+     - killed
+   * - M39
+     - arx_adapt
+     - ``model_match``
+     - survives, ``cfg_force`` is tied to zero at the top
+   * - M40
+     - arx_adapt
+     - ``model_match``
+     - survives, no case bounds rho or the SER at 18 dB
+   * - M41
+     - arx_tical
+     - ``cold_flat_plus``
+     - killed by the calibration checker
+   * - M42
+     - arx_tical
+     - ``cold_flat_plus``
+     - survives, and survives ``trim_centre``
+
+Rows M23 and M34 were drawn in the slicer's former table file. They now point at the same sums in
+``arx_table`` with their original operators.
+
 Measurements
 ------------
 
