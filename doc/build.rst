@@ -237,67 +237,96 @@ timing steps.
 Results
 -------
 
-The run times below were measured on an 8-core host shared with other jobs, on the RTL of this
-landing before it was committed. ``make test``, ``make mutants`` and the whole of ``.ci/run`` were
-not timed.
+The figures below were measured on an 8-core host shared with other jobs. ``make synth`` ran on a copy
+of the design taken before the table stage, the detector, adaptation and calibration were at the top,
+and took about 97 minutes (67 in Yosys). Its fastest rx_clk period is 2,143 ps, and no unit has a
+negative setup slack. The worst path runs from the tentative slicer's decisions into the clock loop's
+timing detector.
 
-.. list-table:: Run times
-   :header-rows: 1
-
-   * - command
-     - time
-   * - ``make lint``
-     - 14 s
-   * - ``make elab``
-     - 7 min 17 s
-
-.. list-table:: Synthesis at the slow corner (``make synth-unit UNIT=<unit> UNIT_LANES=144``)
+.. list-table:: ``make synth``, large build, slow corner, per unit of ``arx_top``
    :header-rows: 1
 
    * - unit
      - cells
-     - area, um²
      - worst setup slack, ps
-     - critical path
-   * - ``arx_cdr``
-     - 30,608
-     - 3,576
-     - +224
-     - ``s_err`` input through the detector tree into the word total register (41 cells)
-   * - ``arx_slicer``
-     - 221,128
-     - 24,069
-     - +790
-     - ``level`` input into the expected-value table register (34 cells)
-   * - ``arx_decode``
-     - 3,046
-     - 468
-     - +1,899
-     - ``cfg_precode`` input into the output register (7 cells)
-   * - ``arx_ffe`` at 18 lanes
-     - 101,781
-     - 13,532
-     - +1,179
-     - ``s_data`` input into the stage 1 compressor register (19 cells)
+   * - ``u_ffe``
+     - 796,409
+     - +1,509
+   * - ``u_slicer``, ``u_slicer_final``
+     - 192,646 each
+     - +1,132, +1,134
+   * - ``u_ingress``
+     - 139,235
+     - +1,370
+   * - ``u_retime``
+     - 62,737
+     - +1,166
+   * - ``u_cdr``
+     - 35,323
+     - +568
+   * - ``u_decode``
+     - 2,887
+     - +2,326
+   * - ``u_seq``
+     - 2,046
+     - +1,884
+   * - top-level cells
+     - 263
+     - +2,061
+   * - whole block
+     - 1,424,192
+     - +568
 
-The slack includes the input delay of 20 % of the period. The slicer was synthesized before its last
-change in this landing, and the clock loop before the change that followed its first version. The
-yosys step took 6 minutes for ``arx_cdr`` and 34 minutes for ``arx_slicer`` on
-the shared host. The 144-lane equalizer was stopped in technology mapping after about 50 minutes, so
-the equalizer was timed at a reduced size of 18 lanes (two lane groups) with
-``make synth-unit UNIT=arx_ffe UNIT_LANES=18 SYNTH_HIERARCHICAL=1``, which took 16 minutes. Its
-fastest clock is 1.53 ns, but its cell count per lane projects to about 0.8 M cells at 144 lanes,
-above the plan's 0.25 to 0.45 M. ``make synth`` (the whole large build) was not run.
+.. list-table:: Unit synthesis at the slow corner
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - worst setup slack, ps
+     - run
+   * - ``arx_ffe`` at 144 lanes
+     - 791,324
+     - +1,224
+     - ``make synth-unit UNIT=arx_ffe UNIT_LANES=144 SYNTH_HIERARCHICAL=1``
+   * - ``arx_slicer`` at 144 lanes
+     - 170,932
+     - +833
+     - ``make synth-unit UNIT=arx_slicer UNIT_LANES=144``
+   * - ``arx_table``
+     - 9,078
+     - +1,399
+     - ``make synth-unit UNIT=arx_table``
+   * - ``arx_tical`` at 144 lanes
+     - 161,411
+     - +577
+     - the ``synth-unit`` recipe in a separate folder
+   * - ``arx_adapt`` at 144 lanes
+     - 23,236
+     - +996
+     - the ``synth-unit`` recipe in a separate folder
+   * - one detector stage (two ACS steps) in a register wrapper
+     - 11,593
+     - +1,142
+     - the ``synth-unit`` recipe in a separate folder
+   * - one detector decoder in a register wrapper, earlier compare form
+     - 294,024
+     - +982
+     - the ``synth-unit`` recipe in a separate folder
+
+The synthesis of ``arx_mlse`` at 144 lanes stopped when the host ran out of memory, so the detector
+has no figure of its own. A ``make synth`` of a later copy, with the detector, adaptation and
+calibration at the top, had not finished when this revision was committed.
 
 Continuous integration
 ----------------------
 
 CI runs ``bash .ci/run`` in a fresh clone, with an empty ``HOME`` and no standard input. The script
-installs make, g++, pip, coreutils and ccache through apt when they are missing, fails when Verilator 5.052,
-slang or Yosys is missing, installs SciPy through pip and then runs:
+installs make, g++, pip, coreutils and ccache through apt when they are missing, fails when Verilator
+5.052, slang, Yosys, SymbiYosys or Yices is missing, installs SciPy through pip and then runs:
 
 .. code-block:: sh
 
-   make lint && make test BUILD=small && make test BUILD=large && make elab && make mutants
+   make lint && make test BUILD=small && make test BUILD=large && make elab && make formal \
+     && make model-checks && make mutants
 
 Each step prints its own time, and the run fails at the first step that fails.

@@ -32,7 +32,10 @@ whether that test or run has been done on the design as it stands.
      - Branch metrics registered one stage ahead, 8-bit branch metrics, six parallel compares per
        state, or the two-step look-ahead form.
      - synthesis of one decoder stage at the slow corner, then ``make synth``
-     - not run, the detector is not built
+     - run: one decoder stage of two steps synthesized at the slow corner inside a register wrapper
+       (the ``synth-unit`` recipe in a separate folder), 11,593 cells and +1,142 ps, and one whole
+       decoder, 294,024 cells and +982 ps (an earlier compare form), so two sequential steps close
+       without the look-ahead form; ``make synth`` with the detector has not finished
    * - R3
      - The path-metric width rule was one bit short: two candidates can differ by twice the largest
        branch metric, so a difference of 25,345 wraps and the worse path survives while the spread
@@ -41,27 +44,35 @@ whether that test or run has been done on the design as it stands.
      - Width chosen so that twice the largest branch metric is below half the modulo range, and every
        compare is asserted.
      - directed saturation burst with rho at its cap, assertions on in every test
-     - not run, the detector is not built
+     - run: the stage checkers assert the spread and every candidate difference on every step of
+       every decoder in the detector testbench (rails, saturation bursts and rho at its cap among its
+       phases) and in every top-level test; ``make formal`` proves the step at two states. A
+       top-level burst with rho forced to its cap waits for the register file
    * - R4
      - Sliding-block decisions stop matching full-length Viterbi above rho of about 0.78.
      - high
      - rho is clamped to a programmed maximum (reset 0.75) in the RTL and the float model.
      - invariant run on the strong-postcursor channel with rho at its cap
-     - not run, the detector and adaptation are not built
+     - run: ``make invariant`` gives 0 disagreements in 10 million symbols with rho at its cap on the
+       strong-postcursor channel, and 0 on the three channels at their adapted rho
    * - R5
      - rho and the FFE tap c(+1) follow almost the same sign statistic, so their split follows the
        presets.
      - high
      - c(+1) is held in a programmed window like c(-1), so rho owns the first postcursor.
      - postcursor channel from rho preset 0, flat channel from preset 0.25
-     - not run, adaptation is not built
+     - partly run: in the float model (``--rho-study``) rho reaches 0.50 from 0 on the postcursor
+       channel and returns within 0.01 of 0 from 0.25 on the flat channel. In the RTL a decision-free
+       start lets rho reach about 0.43 on the optical channel from 0 (``cold_optical_*``). The flat
+       case from a preset waits for the register file, which is needed to force rho
    * - R6
      - The classic Mueller-Muller product mixes slices s and s-1, so a skew alternating between even
        and odd slices is never trimmed.
      - high
      - The product e[n](d[n-1] - d[n+1]) is credited to the slice of its error.
      - flat channel with alternating skew of up to 0.05 UI, trims converging
-     - not run, calibration is not built; the per-slice sums are in the RTL and the bit-exact model
+     - run: ``skew_alternate`` in both builds and ``skew_alternate_long`` (``make test-top-long``,
+       small build) converge the trims and meet the SER bound from 10,000 cycles after data valid
    * - R7
      - With independent one-code steps the mean skew trim random-walks to the rails, and offsets and
        gains measured against the all-slice mean drift the same way.
@@ -69,7 +80,8 @@ whether that test or run has been done on the design as it stands.
      - Trims are re-centred when their mean reaches one code, offset is referenced to zero and gain to
        a programmed mean magnitude.
      - long background-calibration run with trim mean and extremes checked
-     - not run, calibration is not built
+     - run: ``trim_centre`` in both builds and ``trim_centre_long`` (40 million symbols, small build)
+       keep the mean trim within one code and every trim off the rails
    * - R8
      - Toggle handshakes break on a reset of one end alone (a pclk reset after an odd number of commits
        commits reset values, an rx_clk reset takes a resting toggle for a request).
@@ -87,7 +99,9 @@ whether that test or run has been done on the design as it stands.
      - Area table corrected, repeated modules synthesized once, arx_ffe and arx_mlse take reduced-size
        parameters for layout.
      - ``make synth`` on the large build, ``make pnr`` on the small build unit by unit
-     - partly run: ``make synth-unit`` of arx_ffe at 18 lanes, arx_slicer, arx_cdr and arx_decode at 144 lanes; ``make synth`` and ``make pnr`` not run
+     - partly run: ``make synth`` of the large build before the detector, adaptation and calibration
+       were added, 1,424,192 cells and +568 ps, with the equalizer lane groups synthesized once; the
+       detector is far above the plan (one decoder about 290,000 cells); ``make pnr`` not run
    * - R10
      - An rx_clk reset alone returns the phase code to its reset value, a step of up to 32 codes.
      - medium
@@ -109,7 +123,8 @@ whether that test or run has been done on the design as it stands.
      - Calibration estimates are accumulated per window and a window is discarded when a level is
        under-represented or saturation is excessive. The same rule applies to skew.
      - single-level run of 1,000 cycles followed by data, with calibration on
-     - not run, calibration is not built
+     - run: ``single_level_top`` and ``single_level_inner`` (8,000-cycle runs) leave every offset,
+       gain, trim, tap, target and rho unchanged in both builds
    * - S3
      - Neither the equalized timing path nor the short ingress-output detector reaches the five cycles
        of delay that the jitter target needs.
@@ -132,4 +147,6 @@ whether that test or run has been done on the design as it stands.
      - The target and rho change is aligned with the first word equalized by the new taps, and the
        detector carries a table version with each word and keeps both tables until the old words drain.
      - forced change of taps and targets together with adaptation frozen, compared with the model
-     - not run, forces and the detector are not built
+     - partly run: adapted commits of taps, targets and rho in traffic are replayed to the model and
+       match it exactly at the equalizer, the timing correction and the detector (``commit_traffic``,
+       ``commit_wrap_*``). A force waits for the register file

@@ -76,6 +76,16 @@ Targets and tests
        moves the sampling phase by 0.34 UI in the small build and 0.95 UI in the large build over
        the run, against the test's bound of 0.25 UI, and symbol errors follow. The 8,000-cycle
        runs in CI pass.
+   * - mutants M38, M39, M40 and M42
+     - Survive their tests and stay out of ``make mutants``. M38 (detector traceback default) is
+       equivalent by reasoning, but both waivers are taken (M22, M36) and no equivalence proof has
+       been run. M39 (adaptation force request) cannot be seen at the top while the force inputs are
+       tied off. M40 (decision-free rho step) moves rho to about 0.39 on the flat channel and raises
+       the detector SER to about 3e-2 at 18 dB, which no case bounds at present. M42 (calibration trim
+       re-centring sum) passes every top-level case that was tried. Each needs a sharper test.
+   * - mutants of the table stage, adaptation and calibration in CI
+     - Their rows are judged by top-level cases, and a mutant copy of ``arx_sim`` takes 3 to 8
+       minutes to compile, so M23, M34, M35 and M41 (all killed) are outside ``make mutants``.
    * - detector area
      - One decoder synthesized flat is 294,024 cells (an earlier compare form), so eight decoders come
        to about 2.3 M cells, above the plan's 0.6 to 1.5 M. The 144-lane synthesis of arx_mlse ran

@@ -6,13 +6,15 @@ with a 53.125 Gb/s small build at 72 samples per cycle. It is written in Verilog
 with a C++ Verilator testbench, a bit-exact C++ model and a NumPy/SciPy floating-point model.
 
 ```
- s_adc_data --> ingress --> ffe --+--------------------> retime --> slicer --> decode --> m_rx_data
-                                  |                        ^  ^    (final)               m_rx_rel
-                                  +--> slicer ---+---------+  |                          m_rx_valid
-                                     (tentative) |            | TED
-                                                 +--> cdr ----+--> m_pi_code
+ s_adc_data --> ingress --> ffe --+--------------------> retime --+--> slicer --+--> mlse --> decode --> m_rx_data
+                  ^          ^    |                        ^      |   (final)   |                       m_rx_rel
+                  |          |    +--> slicer ---+---------+      +-------------+                       m_rx_valid
+                tical      adapt     (tentative) |         | TED
+                  |          |                   +--> cdr -+--> m_pi_code
+                  |          +--> table stage (targets, rho, two banks) --> slicers, retime, mlse
+                  +--> m_skew_trim
  sig_det --> sync --> seq (stage enables, link_up) --> every loop
- APB4 (pclk) --> registers, not built yet                          m_skew_trim, irq (fixed)
+ APB4 (pclk) --> registers, not built yet                                                    irq (low)
 ```
 
 ## Features
@@ -20,50 +22,49 @@ with a C++ Verilator testbench, a bit-exact C++ model and a NumPy/SciPy floating
 | feature | state |
 |---|---|
 | per-slice offset and gain correction, saturation flags and count (arx_ingress) | built |
-| 16-tap FFE, shared Booth recoding, carry-save trees, double-buffered coefficients (arx_ffe) | built |
-| slicer with adaptive-target tables and speculative one-tap feedback resolved by a parallel prefix (arx_slicer) | built |
-| Mueller-Muller clock recovery with per-slice sums, PI loop filter, slew limit, frequency lock (arx_cdr) | built |
+| background offset, gain and skew calibration with windows discarded on single-level runs, re-centred trims (arx_tical) | built |
+| 16-tap FFE, shared Booth recoding, carry-save trees, double-buffered coefficients, settings version per word (arx_ffe) | built |
+| one table stage of targets, rho and expected values in two banks, so settings reach a word together (arx_table) | built |
+| slicer with adaptive targets and speculative one-tap feedback resolved by a parallel prefix (arx_slicer) | built |
+| sliding-block Viterbi detector, 4 states, 12/18/12 windows, modulo path metrics, reliability from the ACS margin (arx_mlse) | built |
+| Mueller-Muller clock recovery with per-slice sums, PI loop filter, slew limit, frequency detector and lock (arx_cdr) | built |
 | feed-forward timing correction of each word by its own measured timing error (arx_retime) | built |
+| sign-sign LMS of taps, targets and rho, pinned main tap, c(-1) and c(+1) windows, rho cap, decision-free start of rho, freeze windows (arx_adapt) | built |
 | precoder inverse, Gray decode, bit order (arx_decode) | built |
 | bring-up sequencer with timeouts, lock monitor, relock and signal-loss handling (arx_seq) | built |
-| sequence detector (arx_mlse) | not built |
-| adaptation (arx_adapt), interleave calibration (arx_tical) | not built |
-| monitors (arx_mon), APB4 registers and interrupts (arx_csr) | not built |
+| monitors (arx_mon), APB4 registers and interrupts (arx_csr), register header | not built |
 
-Until adaptation, calibration and the registers exist, every setting is at its reset value. The
-block therefore works on the flat channel only, and the APB port refuses every access with PSLVERR.
-The known-issues list (`doc/known_issues.rst`) has every missing feature, failing test and missed
-target.
+Until the register file exists, every setting is at its reset value, precoding cannot be enabled and
+the APB port refuses every access with PSLVERR. The known-issues list (`doc/known_issues.rst`) has
+every missing feature, failing test and missed target.
 
 ## Measured results
 
-Figures were measured on the RTL of this revision with the make target named beside them. The
-requirements give the targets.
+Figures were measured on the RTL of this revision unless the row says otherwise, with the make target
+named beside them. The requirements give the targets. SER is that of the delivered data
+(`m_rx_data`, decided by the sequence detector) against the transmitted symbols.
 
 | target | required | measured | make target |
 |---|---|---|---|
-| SNR at SER 2e-4, flat channel, small build, against theory 0.75 erfc(sqrt(SNR/10)) | within 0.2 dB | 18.279 dB, +0.054 dB | `make sweep BUILD=small` |
-| SNR at SER 2e-4, optical channel, against the float model | within 0.3 dB | not measured, adaptation is not built | |
-| SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm, against no jitter (flat, 18.3 dB) | at most 2 | 1.75 large, 1.53 small | `make jitter BUILD=large`, `make jitter BUILD=small` |
-| cold start to data valid (flat, random phase, ±150 ppm, offsets up to 6 LSB, skews up to 0.05 UI) | 60,000 cycles | 3,671 to 4,695 cycles | `make test` (cold-start cases) |
-| bits per cycle from data valid on, no gap, loss or duplicate across phase wraps | 288 large, 144 small | 288 and 144, no error in 720,000 symbols with more than three wraps | `make test` (`prbs_wraps`) |
-| equalizer, corrected word and decoded bits against the bit-exact model | exact | exact | `make test` (`model_match` and unit testbenches) |
-| float model, SNR at SER 2e-4 with the detector | reference | flat 18.199 dB, optical 18.724 dB, postcursor 18.411 dB | `make float-sweep CHANNEL=<channel>` |
-
-The cold-start figure includes calibration and adaptation stages that end after programmed minimum
-times, because those units are not built.
+| SNR at SER 2e-4, flat channel, small build, against theory 0.75 erfc(sqrt(SNR/10)) | within 0.2 dB | 18.381 dB, +0.156 dB (revision before the acquisition settings of this revision) | `make sweep BUILD=small` |
+| SNR at SER 2e-4, optical channel, against the float model | within 0.3 dB | not measured | |
+| SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm, against no jitter (flat, 18.3 dB) | at most 2 | 1.20 small, 1.53 large (revision before the acquisition settings of this revision) | `make jitter BUILD=small`, `make jitter BUILD=large` |
+| cold start to data valid with the detector on (random phase, ±150 ppm, offsets up to 6 LSB, gain spread, skews up to 0.05 UI) | 60,000 cycles | see the build document for the run of this revision | `make test` (`cold_*` cases) |
+| bits per cycle from data valid on, no gap, loss or duplicate across phase wraps, commits and calibration updates | 288 large, 144 small | met in every top-level case, including a phase wrap forced onto a commit edge | `make test` (`prbs_wraps`, `commit_*`) |
+| equalizer, corrected word, detector output and decoded bits against the bit-exact model, with every commit and calibration update replayed | exact | exact | `make test` (`model_match`, `commit_traffic` and unit testbenches) |
+| sliding-block decisions against a full-length Viterbi on the model, 10 million symbols per case | under 1e-5 | 0 on flat, postcursor, optical and postcursor with rho at its cap | `make invariant` |
+| float model, SNR at SER 2e-4 with adaptation and the detector | reference | flat 18.228 dB, optical 18.692 dB, postcursor 18.410 dB | `make float-sweep CHANNEL=<channel>` |
 
 | unit, slow corner (ASAP7 WC, 2.711 ns) | cells | worst setup slack | make target |
 |---|---|---|---|
-| arx_ffe at 18 lanes | 101,781 | +1,179 ps | `make synth-unit UNIT=arx_ffe UNIT_LANES=18 SYNTH_HIERARCHICAL=1` |
-| arx_slicer at 144 lanes | 221,128 | +790 ps | `make synth-unit UNIT=arx_slicer UNIT_LANES=144` |
-| arx_cdr at 144 lanes | 30,608 | +224 ps | `make synth-unit UNIT=arx_cdr UNIT_LANES=144` |
-| arx_decode at 144 lanes | 3,046 | +1,899 ps | `make synth-unit UNIT=arx_decode UNIT_LANES=144` |
+| arx_top at 144 lanes, before the table stage, detector, adaptation and calibration | 1,424,192 | +568 ps | `make synth` |
+| arx_ffe at 144 lanes | 791,324 | +1,224 ps | `make synth-unit UNIT=arx_ffe UNIT_LANES=144 SYNTH_HIERARCHICAL=1` |
+| arx_slicer at 144 lanes | 170,932 | +833 ps | `make synth-unit UNIT=arx_slicer UNIT_LANES=144` |
+| arx_table | 9,078 | +1,399 ps | `make synth-unit UNIT=arx_table` |
+| arx_tical at 144 lanes | 161,411 | +577 ps | `make synth-unit UNIT=arx_tical UNIT_LANES=144` |
+| arx_adapt at 144 lanes | 23,236 | +996 ps | `make synth-unit UNIT=arx_adapt UNIT_LANES=144` |
 
-The slicer and clock-loop figures were taken on revisions before their last changes, the equalizer
-at 144 lanes did not finish synthesis within 50 minutes, and `make synth` of the whole block has not
-been run. `doc/build.rst` gives the details.
-
+The per-unit table of the whole-block run and the detector figures are in `doc/build.rst`.
 
 ## Running
 
@@ -72,22 +73,23 @@ CI runs `bash .ci/run`, which installs what it needs and then runs the test comm
 ```
 jobs=$(nproc)
 make -j"$jobs" lint && make -j"$jobs" test BUILD=small && make -j"$jobs" test BUILD=large \
-  && make -j"$jobs" elab && make mutants MUTANT_JOBS="$jobs"
+  && make -j"$jobs" elab && make formal && make model-checks && make mutants MUTANT_JOBS="$jobs"
 ```
 
 The simulator built by `make test` runs one link from cold start:
 
 ```
-./build/large/arx_sim --channel flat --snr 18.5 --ppm 150 --sj 0.2,20000 --pattern prbs31 --precode off --symbols 4000000 --seed 7
+./build/large/arx_sim --channel optical --snr 18.5 --ppm 150 --sj 0.2,20000 --pattern prbs31 --precode off --symbols 4000000 --seed 7
 ./build/small/arx_sim --sweep snr=15:22:0.5 --channel flat --out ser.csv
 python3 model/arx_float.py --sweep snr=15:22:0.5 --channel optical
 ```
 
 `--precode on` is refused, because precoding is enabled through the registers. Other targets are
-`make sweep`, `make jitter`, `make jitter-study`, `make float-sweep CHANNEL=<channel>`,
-`make synth-unit UNIT=<unit> UNIT_LANES=<n>` and `make synth`.
+`make sweep`, `make jitter`, `make test-top-long`, `make invariant`, `make jitter-study`,
+`make float-sweep CHANNEL=<channel>`, `make synth-unit UNIT=<unit> UNIT_LANES=<n>` and `make synth`.
 `make pnr` is not implemented yet and fails. Tools: Verilator 5.052, slang, Yosys with read_slang,
-Python 3 with NumPy and SciPy, and OpenROAD-flow-scripts with the ASAP7 platform for synthesis.
+SymbiYosys with Yices, Python 3 with NumPy and SciPy, and OpenROAD-flow-scripts with the ASAP7
+platform for synthesis.
 
 ## Layout
 
@@ -95,7 +97,8 @@ Python 3 with NumPy and SciPy, and OpenROAD-flow-scripts with the ASAP7 platform
 |---|---|
 | `rtl/` | RTL, one folder per unit, `rtl/arx_rx.f` and `rtl/arx_sva.f` file lists, bound checkers in `rtl/sva/` |
 | `dv/` | testbench harness, bit-exact model, unit testbenches, mutant table, test cases in `dv/tests/cases/` |
+| `formal/` | proof of the detector's add-compare-select step |
 | `model/` | floating-point model |
 | `doc/` | specification (`interface.rst`), microarchitecture, float model, verification plan, design review, build, known issues |
-| `syn/` | elaboration script, synthesis configuration and constraints |
+| `syn/` | elaboration script, synthesis configuration, constraints and report scripts |
 | `scripts/` | mutant draw and run scripts |
