@@ -47,9 +47,10 @@ test-top-long: $(BUILD_DIR)/arx_sim
 	bash $(HARNESS_DIR)/run_top.sh $(BUILD_DIR)/arx_sim $(BUILD) $(TOP_LONG_CASES) \
 		$(HARNESS_DIR)/xfail.txt $(BUILD_DIR)/top_long $(TOP_JOBS) $(TOP_LONG_TIMEOUT)
 
+# SER curve of one channel, flat unless CHANNEL names another
 sweep: $(BUILD_DIR)/arx_sim
-	$(BUILD_DIR)/arx_sim --sweep snr=15:22:0.5 --channel flat --seed 1 \
-		--out $(BUILD_DIR)/ser_flat.csv
+	$(BUILD_DIR)/arx_sim --sweep snr=15:22:0.5 --channel $(CHANNEL) --seed 1 \
+		--out $(BUILD_DIR)/ser_$(CHANNEL).csv
 
 # jitter target of the requirements: detector SER with the tone against the same link without it
 JITTER_RUN = --channel flat --snr 18.3 --ppm 150 --pattern prbs31 --symbols 3000000 --seed 11
