@@ -24,7 +24,10 @@ whether that test or run has been done on the design as it stands.
      - The timing path is pipelined to nine cycles including the interpolator model. The float model
        measures the jitter SER ratio against loop delay before the loop is tuned.
      - ``make jitter-study``; ``arx_sim --sj 0.2,20000 --ppm 150`` against the jitter-free run
-     - run: ``make jitter-study`` gives a ratio of 4.0 at nine cycles in the large build, and the RTL with timing correction measures 1.75 large and 1.53 small with ``make jitter``
+     - run: ``make jitter-study`` gives a ratio of 4.0 at nine cycles in the large build. At the
+       detector output the RTL with timing correction measures 1.50 on the flat channel in the small
+       build and 1.53 in the large build (``make jitter``), but 2.57 on the optical and 2.94 on the
+       strong-postcursor channel in the small build, which miss the target
    * - R2
      - A four-way ACS step with its branch metric computed in the same stage does not fit two steps in
        2.71 ns.
@@ -131,7 +134,7 @@ whether that test or run has been done on the design as it stands.
      - high
      - Feed-forward timing correction: each word is corrected by its own measured residual timing error before the final decisions, outside the loop, so it costs latency but no loop delay. Large-build frequency acquisition got a rotational frequency detector, because the nine-cycle loop alone pulls in only about 110 ppm.
      - ``make jitter-study``
-     - run: ratio 1.75 large and 1.53 small with ``make jitter``, against 4.0 for the loop alone in the float model
+     - run: flat-channel ratio 1.53 large and 1.50 small with ``make jitter``, against 4.0 for the loop alone in the float model; the optical and strong-postcursor channels miss (R1)
    * - S4
      - A pclk reset alone resets the outgoing request toggle, so after an odd number of commits the
        rx_clk end sees a change and loads the shadow set at its defaults.

@@ -61,21 +61,29 @@ Targets and tests
 
    * - item
      - reason and state
-   * - cold start on the optical and strong-postcursor channels (``cold_optical_*``,
+   * - cold start on the optical and strong-postcursor channels, large build (``cold_optical_*``,
        ``cold_postcursor_*``)
-     - Fails in both builds: no data valid within 60,000 cycles. In the small build both channels
-       stay in FFE adaptation until its timeout, because no lock-monitor window reaches the lock
-       threshold, and the sequence restarts. In the large build the postcursor channel at +150 ppm
-       does not reach frequency lock. The tests stay in the suite as known failures.
+     - Listed as known-failing for the large build, because the acquisition settings of this revision
+       were checked on the small build only, where all six cold starts pass. A large-build pass is
+       reported as such and does not fail CI.
    * - accuracy on the optical channel (within 0.3 dB of the float model)
-     - Not measured, because the optical channel does not reach data valid.
+     - Missed in the small build: about 19.08 dB at SER 2e-4 against 18.710 dB for the float model
+       with the same lane sampling, +0.37 dB (``make sweep BUILD=small CHANNEL=optical``). The point
+       above 2e-4 reached 395 errors in its symbol cap, so the figure is interpolated. The loss
+       against the float model has not been broken down. The large build was not measured.
    * - jitter target on the optical and strong-postcursor channels
-     - Not measured, for the same reason. The flat channel meets it (README).
+     - Missed in the small build: the detector SER ratio with the tone is 2.57 on the optical
+       channel and 2.94 on the strong-postcursor channel at 19.0 dB, 3 million symbols each (flat
+       1.50). The timing correction was tuned on the flat channel. The large build was not measured.
+   * - strong-postcursor channel below 19 dB
+     - The harness ADC clips this channel (its largest noiseless samples are about 144 LSB against
+       the 8-bit limit of 127), and the float model does not clip, so its SER is about three times
+       the float model's at the same SNR. No target names this channel's accuracy.
    * - long single-level run (``single_level_long``, 60,000 cycles, outside CI)
-     - Fails. The clock loop holds its frequency, but the residual frequency error of about 0.1 ppm
-       moves the sampling phase by 0.34 UI in the small build and 0.95 UI in the large build over
-       the run, against the test's bound of 0.25 UI, and symbol errors follow. The 8,000-cycle
-       runs in CI pass.
+     - Fails. The clock loop holds its frequency, but its residual frequency error of about 0.1 ppm
+       moves the sampling phase by 0.34 to 0.95 UI over the run (0.77 UI in the last small-build
+       run, ``make test-top-long``), against the test's bound of 0.25 UI. Symbol errors and a word
+       slip follow, which is data corruption. The 8,000-cycle runs in CI pass.
    * - mutants M38, M39, M40 and M42
      - Survive their tests and stay out of ``make mutants``. M38 (detector traceback default) is
        equivalent by reasoning, but both waivers are taken (M22, M36) and no equivalence proof has
@@ -109,7 +117,10 @@ Targets and tests
      - The proof covers the step at two states, as the requirements ask. The four-state step was
        undecided after ten minutes and is not in the target.
    * - ``make synth`` of the whole block
-     - See the build document for the state of the hierarchical synthesis of the large build.
+     - Run on a copy taken before the table stage, the detector, adaptation and calibration reached
+       the top (build document). A run on a later copy with those units ended in technology mapping
+       without a result, so the detector has no synthesized figure at 144 lanes and the figures of
+       this revision are unit figures.
    * - CI time on a 2-core machine
      - Not measured. ``.ci/run`` now compiles the detector in three simulator builds, and its time on
        an 8-core machine is in the build document.
