@@ -61,11 +61,11 @@ Targets and tests
 
    * - item
      - reason and state
-   * - cold start on the optical and strong-postcursor channels, large build (``cold_optical_*``,
-       ``cold_postcursor_*``)
-     - Listed as known-failing for the large build, because the acquisition settings of this revision
-       were checked on the small build only, where all six cold starts pass. A large-build pass is
-       reported as such and does not fail CI.
+   * - cold start on the strong-postcursor channel, large build (``cold_postcursor_*``)
+     - Fails: no data valid within 60,000 cycles at +150 and -150 ppm. The acquisition settings of
+       this revision were tuned on the small build, where all six cold starts pass, and the optical
+       channel passes in the large build too. The cause in the large build has not been traced. The
+       two cases stay in the suite as known failures.
    * - accuracy on the optical channel (within 0.3 dB of the float model)
      - Missed in the small build: about 19.08 dB at SER 2e-4 against 18.710 dB for the float model
        with the same lane sampling, +0.37 dB (``make sweep BUILD=small CHANNEL=optical``). The point

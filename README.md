@@ -50,7 +50,7 @@ named beside them. The requirements give the targets. SER is that of the deliver
 | SNR at SER 2e-4, optical channel, small build, against the float model (18.710 dB with one lane in 72 sampled) | within 0.3 dB | about 19.08 dB, +0.37 dB, missed (interpolated between 19.0 dB and a 19.5 dB point that reached 395 errors in its 4 million symbols) | `make sweep BUILD=small CHANNEL=optical` |
 | SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm, against no jitter, small build, 3 million symbols | at most 2 | flat (18.3 dB) 1.50, optical (19.0 dB) 2.57 missed, postcursor (19.0 dB) 2.94 missed | `make jitter BUILD=small` for flat, the same runs with `--channel` for the others |
 | SER ratio under the same jitter, large build, flat | at most 2 | 1.53 (revision before the acquisition settings of this revision) | `make jitter BUILD=large` |
-| cold start to data valid with the detector on (random phase, ±150 ppm, offsets up to 6 LSB, gain spread, skews up to 0.05 UI), small build | 60,000 cycles | 17,267 to 20,339 cycles on the flat, optical and strong-postcursor channels | `make test BUILD=small` (`cold_*` cases) |
+| cold start to data valid with the detector on (random phase, ±150 ppm, offsets up to 6 LSB, gain spread, skews up to 0.05 UI) | 60,000 cycles | small build: 17,267 to 20,339 cycles on the flat, optical and strong-postcursor channels; large build: 17,779 to 18,803 on flat and optical, and no data valid on the strong-postcursor channel (known issue) | `make test` (`cold_*` cases) |
 | bits per cycle from data valid on, no gap, loss or duplicate across phase wraps, commits and calibration updates | 288 large, 144 small | met in every top-level case, including a phase wrap forced onto a commit edge | `make test` (`prbs_wraps`, `commit_*`) |
 | equalizer, corrected word, detector output and decoded bits against the bit-exact model, with every commit and calibration update replayed | exact | exact | `make test` (`model_match`, `commit_traffic` and unit testbenches) |
 | sliding-block decisions against a full-length Viterbi on the model, 10 million symbols per case | under 1e-5 | 0 on flat, postcursor, optical and postcursor with rho at its cap | `make invariant` |
