@@ -330,3 +330,11 @@ installs make, g++, pip, coreutils and ccache through apt when they are missing,
      && make model-checks && make mutants
 
 Each step prints its own time, and the run fails at the first step that fails.
+
+A run of ``bash .ci/run`` in a clean clone with an empty ``HOME`` on the 8-core host took 35 minutes
+(2,101 s, 149 minutes of processor time), above the aim of about 30 minutes. The steps took: lint
+160 s, test of the small build 485 s, test of the large build 867 s, elab 134 s, formal 16 s,
+model-checks 18 s and mutants 421 s. The clone was taken before the last change of the mutant table,
+and its mutants step failed on M36 and M38, which the table now waives as equivalent (M36) and keeps
+out of CI (M38). The compilation of the three simulator builds that hold the detector takes most of
+the time. The run was not repeated on the final revision, and it was not timed on a 2-core machine.

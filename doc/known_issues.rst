@@ -121,6 +121,6 @@ Targets and tests
        the top (build document). A run on a later copy with those units ended in technology mapping
        without a result, so the detector has no synthesized figure at 144 lanes and the figures of
        this revision are unit figures.
-   * - CI time on a 2-core machine
-     - Not measured. ``.ci/run`` now compiles the detector in three simulator builds, and its time on
-       an 8-core machine is in the build document.
+   * - CI time
+     - ``.ci/run`` took 35 minutes on the 8-core host, above the aim of about 30 minutes, mostly in
+       compiling the simulator builds that hold the detector. It was not timed on a 2-core machine.
