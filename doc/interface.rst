@@ -108,8 +108,6 @@ Ports
      - pclk
      - interrupt, active high, level
 
-Until the register file is built, ``irq`` is low and every APB access completes in its first access
-cycle with ``s_apb_pslverr`` high and ``s_apb_prdata`` zero.
 
 Word and lane conventions
 -------------------------
@@ -262,11 +260,1064 @@ which a level is under-represented or saturation is excessive is discarded and c
 long single-level run leaves every correction, trim, tap, target and rho unchanged. None of these
 updates makes a gap, loss or duplicate.
 
-Rule for the register file
---------------------------
+Registers
+---------
 
-The register file is not built yet. A reset of one clock domain alone will never change the settings
-in force in the other domain. A pclk reset is sent to the rx_clk domain as a link-down request. The
-rx_clk end stops taking sets, aligns its last-seen toggles and acknowledges, and only then do the
-pclk shadow registers and outgoing toggles return to their reset values. A request in flight when
-either end resets completes with PSLVERR.
+The register file is an APB4 slave on pclk. Settings are written into pclk shadow registers, grouped
+into seven sets, and reach the rx_clk domain only when a write of ``COMMIT`` sends them. Every field
+of every set named in one ``COMMIT`` write takes effect at the same rx_clk edge, and the settings in
+force are held in the rx_clk domain until the next commit or an rx_clk reset. A read of a setting
+returns the shadow register, which is not necessarily the value in force. Status and counters are
+read from a snapshot that ``COMMAND.SNAPSHOT`` takes at one rx_clk edge, so the registers of one
+snapshot are coherent. Per-slice values and histogram bins are read through ``IND_ADDR`` and
+``IND_DATA``. The C header ``sw/arx_rx_regs.h`` gives every address, field and reset value below.
+
+Transfers
+~~~~~~~~~
+
+Every register is 32 bits wide at a word address, and ``s_apb_paddr`` [1:0] are ignored.
+``s_apb_pprot`` is ignored, so every access is allowed whatever its protection type. A write changes
+only the bytes whose ``s_apb_pstrb`` bit is set, and for ``COMMIT``, ``COMMAND`` and ``INT_STATUS`` a
+bit in a byte without its strobe is taken as 0. Reads of write-only registers return 0, and writes to
+read-only registers are ignored. Both complete without error.
+
+.. list-table:: Completion of a transfer
+   :header-rows: 1
+   :widths: 35 65
+
+   * - access
+     - completion
+   * - an address with no register
+     - first access cycle, ``s_apb_pslverr`` high, ``s_apb_prdata`` 0
+   * - every other register except the three below
+     - first access cycle, no error
+   * - write of ``COMMIT`` or ``COMMAND`` with at least one bit set
+     - ``s_apb_pready`` stays low until the rx_clk domain has taken the request
+   * - read of ``IND_DATA``
+     - ``s_apb_pready`` stays low until the rx_clk domain has returned the value
+   * - one of the last two while the rx_clk domain is in reset, or when an rx_clk reset begins before
+       the request is answered
+     - ``s_apb_pslverr`` high, ``s_apb_prdata`` 0, and nothing of the request is in force
+   * - read of ``IND_DATA`` with a ``SPACE`` of 3 or above 7, or a slice ``INDEX`` above 35
+     - first access cycle, ``s_apb_pslverr`` high, ``s_apb_prdata`` 0
+
+A transfer that waits on the rx_clk domain completes within 12 pclk cycles plus 12 rx_clk cycles of
+its first access cycle. A write of ``COMMIT`` or ``COMMAND`` with no bit set completes in its first
+access cycle and does nothing.
+
+Sets, commands and snapshots
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bit s of ``COMMIT`` sends set s (``CTRL`` 0, ``CDR`` 1, ``SEQ`` 2, ``ADAPT`` 3, ``FORCE`` 4, ``CAL`` 5,
+``MON`` 6). Because the write holds the bus until the rx_clk domain has taken the sets, no shadow
+register can change while its set is in flight. A set that is not named keeps the values in force.
+
+``COMMAND.SNAPSHOT`` copies every register from ``ST_LINK`` to ``SNR_SUM`` at one rx_clk edge.
+The snapshot registers are reset by ``presetn`` to 0 and keep the last snapshot through an rx_clk
+reset. ``COMMAND.CLEAR_COUNTERS`` clears the five ``CNT_`` counters at one rx_clk edge.
+``COMMAND.CLEAR_HIST`` clears every bin of the four histograms, which takes 256 rx_clk cycles in which
+no sample is counted. When one write names both, the snapshot holds the counts from before the
+clear. The ``ST_EVENTS`` and ``ST_DISCARDS`` counts clear only on an rx_clk reset. Every ``CNT_``
+counter stops at 2^32 - 1.
+
+The adaptation groups follow ``ADAPT_CTRL``. A group with its ``FREEZE`` bit set keeps its values. A
+group with its ``FORCE`` bit set takes the ``FORCE`` set values through the same commit path as
+adapted values, at the next word boundary where the table stage is ready, and keeps requesting commits
+while the bit stays set, so that the forced values stay in force. A force wins over an adaptation
+update of the same group in the same window. Clearing the ``FORCE`` bit lets the group adapt on from
+the forced value.
+
+Indirect access
+~~~~~~~~~~~~~~~
+
+A read of ``IND_DATA`` fetches the item that ``IND_ADDR`` selects at one rx_clk edge. Slice offsets are
+10-bit two's complement with LSB 1/4, gains are unsigned with LSB 1/512 and trims are 6-bit two's
+complement, each sign-extended to 32 bits. A histogram bin is a 32-bit count that stops at 2^32 - 1.
+A histogram read takes the RAM in place of one update, so one sample is not counted. Its value
+includes every update written before it. A read during a clear returns 0 for bins already cleared and
+the old count for the others.
+
+Histograms and monitors
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every other rx_clk cycle one lane of the corrected word, in a pseudo-random order, is added to the
+histogram of its final-slicer decision. The bin of a sample y (10-bit) is (y >> 2) + 128, so bin b
+holds samples from 4b - 512 to 4b - 509. Updates are made in every word with the final slicer's
+valid flag set, unless ``MON_CTRL.HIST_FREEZE`` is set or a clear is running. Two updates of one bin
+in a row are both counted.
+
+The PRBS checker works on the bit stream of ``m_rx_data`` in transmitted order (bit 2n+1 of symbol n
+first with ``BIT_SWAP`` clear, bit 2n first with it set). For the pattern of ``MON_CTRL.PRBS_SEL``
+with polynomial x^k + x^j + 1 (PRBS7 7 and 6, PRBS15 15 and 14, PRBS31 31 and 28), bit n of the
+stream is flagged when b[n] xor b[n-k] xor b[n-j] is 1, with the earlier bits taken from the
+previous valid word. A single wrong bit therefore raises three flags. The checker locks after 16
+valid words in a row without a flag and unlocks after 16 valid words in a row each with at least one
+flag, and it is unlocked while ``m_rx_valid`` is low. ``CNT_PRBS_ERR`` adds the flags of every valid
+word that starts with the checker locked, and ``CNT_WORDS`` counts valid words.
+
+``CNT_SAT`` adds the ingress saturation count of every word, in every stage. The ``SATURATION``
+interrupt is raised by a word with more than ``MON_THR.SAT_THR`` saturated samples. ``CNT_DISAGREE``
+adds the detector's disagreement count of every valid word. ``CNT_PSEUDO_ERR`` adds, for every valid
+word, the lanes whose final-slicer error magnitude is ``MON_THR.PE_THR`` or more. ``SNR_SUM`` is the
+sum of e^2 over the last complete window of 2^``SNR_WINDOW`` samples of the final-slicer error e,
+one pseudo-randomly chosen lane of every valid word. With level targets T0 to T3, the SNR at the
+decision point is (T0^2 + T1^2 + T2^2 + T3^2) / 4 divided by ``SNR_SUM`` / 2^``SNR_WINDOW``.
+
+Interrupts
+~~~~~~~~~~
+
+.. list-table:: Interrupt sources, each a sticky bit of ``INT_STATUS``
+   :header-rows: 1
+   :widths: 20 80
+
+   * - bit
+     - set by
+   * - ``LOCK_LOSS``
+     - the sequencer leaving data valid on lock loss
+   * - ``SATURATION``
+     - a word with more than ``SAT_THR`` saturated ingress samples
+   * - ``SIGNAL_LOSS``
+     - a fall of the synchronized ``sig_det``
+   * - ``TIMEOUT``
+     - a sequencer stage timeout
+   * - ``RX_RESET``
+     - the rx_clk domain leaving reset, including the first reset after power-up
+
+An event in the rx_clk domain sets its bit within 12 pclk cycles plus 12 rx_clk cycles. A bit stays
+set until a write of 1 clears it, and an event in the same cycle as the clear leaves the bit set.
+``irq`` is high while any bit of ``INT_STATUS`` is set with its ``INT_ENABLE`` bit, one pclk cycle
+after the bits that cause it.
+
+Resets
+~~~~~~
+
+A reset of one domain alone never changes the settings in force in the other. The toggle
+handshakes of commits, commands, indirect reads and events survive a reset of either end, and their
+synchronizer flops are not reset.
+
+.. list-table:: Register file on a reset of one domain
+   :header-rows: 1
+   :widths: 20 80
+
+   * - reset
+     - effect
+   * - ``presetn``
+     - ``s_apb_pready`` is low during the reset. The pclk end sends a link-down request to the
+       rx_clk domain, which stops taking requests, aligns its last-seen toggles with the pclk end and
+       acknowledges. Only then do the shadow registers, ``INT_STATUS``, ``INT_ENABLE``,
+       ``IND_ADDR``, the snapshot registers and the outgoing toggles return to their reset values,
+       and ``s_apb_pready`` stays low until the link is up again, at most 12 pclk cycles plus 12
+       rx_clk cycles after ``presetn`` is released. The settings in force, the link and the rx_clk
+       counters are unchanged. rx_clk must be running for a pclk reset to complete.
+   * - ``rx_rst_n``
+     - The settings in force return to their reset values, and the rx_clk end of every handshake
+       reloads its last-seen toggle from the synchronized toggle of the pclk end, so a resting toggle
+       is never taken as a new request. A request that waits on the rx_clk domain when its reset
+       begins, or that starts during it, completes with PSLVERR. The shadow registers are unchanged,
+       so software restores the link by committing every set again. ``LINK.RX_READY`` is low from the
+       reset until the rx_clk domain takes requests again, and ``INT_STATUS.RX_RESET`` is set when it
+       leaves reset.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - requests
+     - outcome
+   * - clear of an ``INT_STATUS`` bit and a new event of that bit in the same cycle
+     - the bit stays set
+   * - ``CLEAR_COUNTERS`` and an increment at the same edge
+     - the counter reads 0 after that edge, and the word of that edge is not counted
+   * - histogram read and an update of the same bin
+     - the read takes the update's RAM slot, and the value read includes every earlier update
+   * - force and adaptation of the same group
+     - the force wins
+   * - write of a setting and a commit of its set
+     - cannot meet, because a commit holds the bus until its set is taken
+   * - ``SNAPSHOT`` and a counter increment at the same edge
+     - the snapshot holds the count before that edge's increment
+   * - two sets in one ``COMMIT`` write
+     - both take effect at the same rx_clk edge
+   * - a commit and an adaptation commit of taps, targets and rho
+     - the order is free, and each reaches the words after it whole
+
+Register map
+~~~~~~~~~~~~
+
+.. register tables begin, generated by sw/gen_regs.py from sw/regmap.tsv
+
+.. list-table:: Block, commit, interrupts and indirect access
+   :header-rows: 1
+   :widths: 10 16 16 8 7 13 30
+
+   * - address
+     - register
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x000
+     - ``ID``
+     - ``VALUE``
+     - 31:0
+     - RO
+     - 0x41525831
+     - block identifier, ASCII "ARX1"
+   * - 0x004
+     - ``BUILD``
+     - ``LANES``
+     - 8:0
+     - RO
+     - 144 (large), 72 (small)
+     - symbols per word
+   * -
+     -
+     - ``DECODERS``
+     - 15:12
+     - RO
+     - 8 (large), 4 (small)
+     - sliding-block decoders
+   * - 0x008
+     - ``COMMIT``
+     - ``SETS``
+     - 6:0
+     - WO
+     - 0
+     - write 1 to send set s (bit s) to the rx_clk domain, all sets of one write in the same cycle
+   * - 0x00C
+     - ``COMMAND``
+     - ``SNAPSHOT``
+     - 0
+     - WO
+     - 0
+     - capture every status and counter register at once
+   * -
+     -
+     - ``CLEAR_COUNTERS``
+     - 1
+     - WO
+     - 0
+     - clear the monitor counters
+   * -
+     -
+     - ``CLEAR_HIST``
+     - 2
+     - WO
+     - 0
+     - clear the four histograms
+   * - 0x010
+     - ``INT_STATUS``
+     - ``LOCK_LOSS``
+     - 0
+     - W1C
+     - 0
+     - the link left data valid on lock loss
+   * -
+     -
+     - ``SATURATION``
+     - 1
+     - W1C
+     - 0
+     - a word held more saturated samples than SAT_THR
+   * -
+     -
+     - ``SIGNAL_LOSS``
+     - 2
+     - W1C
+     - 0
+     - sig_det fell
+   * -
+     -
+     - ``TIMEOUT``
+     - 3
+     - W1C
+     - 0
+     - a sequencer stage timed out
+   * -
+     -
+     - ``RX_RESET``
+     - 4
+     - W1C
+     - 0
+     - the rx_clk domain was reset, and every set must be committed again
+   * - 0x014
+     - ``INT_ENABLE``
+     - ``ENABLE``
+     - 4:0
+     - RW
+     - 0
+     - interrupt enable, one bit for each bit of INT_STATUS
+   * - 0x018
+     - ``LINK``
+     - ``RX_READY``
+     - 0
+     - RO
+     - 0
+     - the rx_clk domain is out of reset and takes commits and commands
+   * - 0x020
+     - ``IND_ADDR``
+     - ``INDEX``
+     - 7:0
+     - RW
+     - 0
+     - slice (0 to 35) or histogram bin (0 to 255)
+   * -
+     -
+     - ``SPACE``
+     - 11:8
+     - RW
+     - 0
+     - 0 slice offset, 1 slice gain, 2 slice skew trim, 4 to 7 histogram of level 0 to 3
+   * - 0x024
+     - ``IND_DATA``
+     - ``VALUE``
+     - 31:0
+     - RO
+     - 0
+     - value at IND_ADDR, sign-extended for offsets and trims, read from the rx_clk domain
+
+.. list-table:: Control set (set 0)
+   :header-rows: 1
+   :widths: 10 16 16 8 7 13 30
+
+   * - address
+     - register
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x040
+     - ``CTRL``
+     - ``PRECODE``
+     - 0
+     - RW
+     - 0
+     - undo the 1/(1+D) mod 4 precoder
+   * -
+     -
+     - ``BIT_SWAP``
+     - 1
+     - RW
+     - 0
+     - exchange the two bits of every symbol
+   * -
+     -
+     - ``DET_ENABLE``
+     - 2
+     - RW
+     - 1
+     - the sequence detector delivers from its stage on
+   * -
+     -
+     - ``RETIME_ENABLE``
+     - 3
+     - RW
+     - 1
+     - feed-forward timing correction
+   * - 0x044
+     - ``RETIME``
+     - ``GAIN``
+     - 9:0
+     - RW
+     - 133 (large), 266 (small)
+     - timing-correction gain
+   * -
+     -
+     - ``SHIFT``
+     - 20:16
+     - RW
+     - 15
+     - timing-correction shift
+   * - 0x048
+     - ``REL_THR``
+     - ``THR0``
+     - 7:0
+     - RW
+     - 32
+     - detector margin threshold of grade 1
+   * -
+     -
+     - ``THR1``
+     - 15:8
+     - RW
+     - 80
+     - detector margin threshold of grade 2
+   * -
+     -
+     - ``THR2``
+     - 23:16
+     - RW
+     - 144
+     - detector margin threshold of grade 3
+   * - 0x04C
+     - ``SREL_THR``
+     - ``THR0``
+     - 7:0
+     - RW
+     - 14
+     - slicer error magnitude that lowers the grade from 3
+   * -
+     -
+     - ``THR1``
+     - 15:8
+     - RW
+     - 22
+     - slicer error magnitude that lowers the grade from 2
+   * -
+     -
+     - ``THR2``
+     - 23:16
+     - RW
+     - 28
+     - slicer error magnitude that lowers the grade from 1
+
+.. list-table:: Clock-loop set (set 1)
+   :header-rows: 1
+   :widths: 10 16 16 8 7 13 30
+
+   * - address
+     - register
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x060
+     - ``CDR_GAIN``
+     - ``KP_ACQ``
+     - 4:0
+     - RW
+     - 12
+     - proportional gain shift, acquisition
+   * -
+     -
+     - ``KI_ACQ``
+     - 12:8
+     - RW
+     - 18
+     - integral gain shift, acquisition
+   * -
+     -
+     - ``KP_TRK``
+     - 20:16
+     - RW
+     - 12
+     - proportional gain shift, tracking
+   * -
+     -
+     - ``KI_TRK``
+     - 28:24
+     - RW
+     - 18
+     - integral gain shift, tracking
+   * - 0x064
+     - ``CDR_FREQ``
+     - ``KF_ACQ``
+     - 4:0
+     - RW
+     - 0
+     - frequency-detector gain shift, 0 disables it
+   * -
+     -
+     - ``FLOCK_WIN``
+     - 11:8
+     - RW
+     - 5
+     - frequency-lock window, log2 cycles
+   * -
+     -
+     - ``FLOCK_THR``
+     - 31:16
+     - RW
+     - 128
+     - frequency-lock threshold
+   * - 0x068
+     - ``CDR_TRANS``
+     - ``MIN_TRANS``
+     - 8:0
+     - RW
+     - 8
+     - fewest transitions of a word that updates the loop
+
+.. list-table:: Sequencer set (set 2)
+   :header-rows: 1
+   :widths: 10 16 16 8 7 13 30
+
+   * - address
+     - register
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x080
+     - ``SEQ_MIN0``
+     - ``SIGDET_MIN``
+     - 15:0
+     - RW
+     - 256
+     - cycles of signal detect before calibration
+   * -
+     -
+     - ``CAL_MIN``
+     - 31:16
+     - RW
+     - 256
+     - shortest calibration stage
+   * - 0x084
+     - ``SEQ_MIN1``
+     - ``ADAPT_MIN``
+     - 15:0
+     - RW
+     - 12288
+     - shortest adaptation stage
+   * -
+     -
+     - ``DET_MIN``
+     - 31:16
+     - RW
+     - 64
+     - shortest detector stage
+   * - 0x088
+     - ``SEQ_TIMEOUT0``
+     - ``CAL``
+     - 15:0
+     - RW
+     - 6000
+     - calibration timeout
+   * -
+     -
+     - ``FACQ``
+     - 31:16
+     - RW
+     - 12000
+     - frequency-acquisition timeout
+   * - 0x08C
+     - ``SEQ_TIMEOUT1``
+     - ``PLOCK``
+     - 15:0
+     - RW
+     - 4000
+     - phase-lock timeout
+   * -
+     -
+     - ``ADAPT``
+     - 31:16
+     - RW
+     - 28000
+     - adaptation timeout
+   * - 0x090
+     - ``SEQ_TIMEOUT2``
+     - ``DET``
+     - 15:0
+     - RW
+     - 2000
+     - detector-stage timeout
+   * - 0x094
+     - ``SEQ_LOCK``
+     - ``LOCK_WIN``
+     - 3:0
+     - RW
+     - 9
+     - lock-monitor window, log2 cycles
+   * -
+     -
+     - ``TED_THR``
+     - 31:16
+     - RW
+     - 32
+     - clock-loop steadiness threshold of phase lock
+   * - 0x098
+     - ``SEQ_THR``
+     - ``LOCK_THR``
+     - 15:0
+     - RW
+     - 192
+     - error-sum threshold of lock
+   * -
+     -
+     - ``UNLOCK_THR``
+     - 31:16
+     - RW
+     - 240
+     - error-sum threshold of lock loss
+
+.. list-table:: Adaptation set (set 3)
+   :header-rows: 1
+   :widths: 10 16 16 8 7 13 30
+
+   * - address
+     - register
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x0A0
+     - ``ADAPT_CTRL``
+     - ``FREEZE``
+     - 2:0
+     - RW
+     - 0
+     - freeze taps (bit 0), targets (bit 1), rho (bit 2)
+   * -
+     -
+     - ``FORCE``
+     - 6:4
+     - RW
+     - 0
+     - hold taps (bit 4), targets (bit 5), rho (bit 6) at the force values
+   * - 0x0A4
+     - ``ADAPT_MAIN``
+     - ``MAIN``
+     - 9:0
+     - RW
+     - 256
+     - pinned main tap
+   * - 0x0A8
+     - ``ADAPT_PRE``
+     - ``MIN``
+     - 9:0
+     - RW
+     - 0
+     - lower limit of c(-1)
+   * -
+     -
+     - ``MAX``
+     - 25:16
+     - RW
+     - 0
+     - upper limit of c(-1)
+   * - 0x0AC
+     - ``ADAPT_POST``
+     - ``MIN``
+     - 9:0
+     - RW
+     - 0
+     - lower limit of c(+1)
+   * -
+     -
+     - ``MAX``
+     - 25:16
+     - RW
+     - 0
+     - upper limit of c(+1)
+   * - 0x0B0
+     - ``ADAPT_RHO``
+     - ``MAX``
+     - 7:0
+     - RW
+     - 96
+     - cap of rho
+   * - 0x0B4
+     - ``ADAPT_SHIFT0``
+     - ``TAP_ACQ``
+     - 4:0
+     - RW
+     - 5
+     - tap step shift, acquisition
+   * -
+     -
+     - ``TAP_TRK``
+     - 12:8
+     - RW
+     - 8
+     - tap step shift, tracking
+   * -
+     -
+     - ``LEVEL_ACQ``
+     - 20:16
+     - RW
+     - 5
+     - target step shift, acquisition
+   * -
+     -
+     - ``LEVEL_TRK``
+     - 28:24
+     - RW
+     - 8
+     - target step shift, tracking
+   * - 0x0B8
+     - ``ADAPT_SHIFT1``
+     - ``RHO_ACQ``
+     - 4:0
+     - RW
+     - 6
+     - rho step shift, acquisition
+   * -
+     -
+     - ``RHO_TRK``
+     - 12:8
+     - RW
+     - 9
+     - rho step shift, tracking
+   * -
+     -
+     - ``BLIND_SHIFT``
+     - 20:16
+     - RW
+     - 5
+     - rho step shift, decision-free start
+   * -
+     -
+     - ``BLIND_WINDOWS``
+     - 31:24
+     - RW
+     - 8
+     - windows of the decision-free start
+   * - 0x0BC
+     - ``ADAPT_WINDOW``
+     - ``WINDOW``
+     - 15:0
+     - RW
+     - 512
+     - adaptation window, sampled symbols
+   * -
+     -
+     - ``LEVEL_MIN``
+     - 31:16
+     - RW
+     - 32
+     - fewest samples of each level in a kept window
+   * - 0x0C0
+     - ``ADAPT_SAT``
+     - ``SAT_MAX``
+     - 15:0
+     - RW
+     - 16384
+     - most saturated samples in a kept window
+
+.. list-table:: Force set (set 4)
+   :header-rows: 1
+   :widths: 10 16 16 8 7 13 30
+
+   * - address
+     - register
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x100 to 0x13C
+     - ``FORCE_TAP`` n
+     - ``VALUE``
+     - 9:0
+     - RW
+     - 0
+     - force value of tap n (n = 0 is c(-4), the main tap n = 4 is pinned by ADAPT_MAIN)
+   * - 0x140 to 0x14C
+     - ``FORCE_LEVEL`` n
+     - ``VALUE``
+     - 9:0
+     - RW
+     - -96, -32, 32, 96
+     - force value of target n
+   * - 0x150
+     - ``FORCE_RHO``
+     - ``VALUE``
+     - 7:0
+     - RW
+     - 0
+     - force value of rho
+
+.. list-table:: Calibration set (set 5)
+   :header-rows: 1
+   :widths: 10 16 16 8 7 13 30
+
+   * - address
+     - register
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x180
+     - ``CAL_CTRL``
+     - ``FREEZE``
+     - 1:0
+     - RW
+     - 0
+     - freeze offset and gain (bit 0), skew (bit 1)
+   * -
+     -
+     - ``WINDOW``
+     - 7:4
+     - RW
+     - 5
+     - calibration window, log2 of 16 cycles
+   * - 0x184
+     - ``CAL_LEVEL``
+     - ``LEVEL_MIN``
+     - 15:0
+     - RW
+     - 96
+     - fewest samples of each level in a kept window
+   * -
+     -
+     - ``SAT_MAX``
+     - 31:16
+     - RW
+     - 8192
+     - most saturated samples in a kept window
+   * - 0x188
+     - ``CAL_GAIN``
+     - ``TARGET_MAG``
+     - 7:0
+     - RW
+     - 64
+     - target mean magnitude
+   * -
+     -
+     - ``OFFSET_SHIFT``
+     - 12:8
+     - RW
+     - 1
+     - offset step shift
+   * -
+     -
+     - ``GAIN_SHIFT``
+     - 20:16
+     - RW
+     - 1
+     - gain step shift
+   * -
+     -
+     - ``SETTLE_STEP``
+     - 31:24
+     - RW
+     - 16
+     - largest step of a settled window
+   * - 0x18C
+     - ``CAL_SKEW``
+     - ``INTERVAL``
+     - 15:0
+     - RW
+     - 1
+     - skew interval, windows
+   * -
+     -
+     - ``SHIFT``
+     - 20:16
+     - RW
+     - 14
+     - skew estimate shift
+
+.. list-table:: Monitor set (set 6)
+   :header-rows: 1
+   :widths: 10 16 16 8 7 13 30
+
+   * - address
+     - register
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x1C0
+     - ``MON_CTRL``
+     - ``PRBS_SEL``
+     - 1:0
+     - RW
+     - 2
+     - checker pattern, 0 PRBS7, 1 PRBS15, 2 PRBS31
+   * -
+     -
+     - ``HIST_FREEZE``
+     - 4
+     - RW
+     - 0
+     - stop histogram updates
+   * -
+     -
+     - ``SNR_WINDOW``
+     - 12:8
+     - RW
+     - 16
+     - SNR window, log2 samples (8 to 24)
+   * - 0x1C4
+     - ``MON_THR``
+     - ``PE_THR``
+     - 7:0
+     - RW
+     - 24
+     - slicer error magnitude that counts a pseudo-error
+   * -
+     -
+     - ``SAT_THR``
+     - 24:16
+     - RW
+     - 0
+     - saturated samples of a word above which SATURATION is raised
+
+.. list-table:: Status and counters, read from the last snapshot
+   :header-rows: 1
+   :widths: 10 16 16 8 7 13 30
+
+   * - address
+     - register
+     - field
+     - bits
+     - access
+     - reset
+     - meaning
+   * - 0x200
+     - ``ST_LINK``
+     - ``STATE``
+     - 2:0
+     - RO
+     - 0
+     - sequencer stage
+   * -
+     -
+     - ``LINK_UP``
+     - 4
+     - RO
+     - 0
+     - data valid
+   * -
+     -
+     - ``FREQ_LOCK``
+     - 5
+     - RO
+     - 0
+     - frequency lock
+   * -
+     -
+     - ``CAL_DONE``
+     - 6
+     - RO
+     - 0
+     - offset and gain settled
+   * -
+     -
+     - ``ADAPT_FROZEN``
+     - 7
+     - RO
+     - 0
+     - the last adaptation window was discarded
+   * -
+     -
+     - ``ADAPT_BLIND``
+     - 8
+     - RO
+     - 0
+     - rho is in its decision-free start
+   * -
+     -
+     - ``PRBS_LOCK``
+     - 9
+     - RO
+     - 0
+     - PRBS checker locked
+   * -
+     -
+     - ``PI_CODE``
+     - 21:16
+     - RO
+     - 0
+     - phase-interpolator code
+   * - 0x204
+     - ``ST_FREQ``
+     - ``FREQ``
+     - 27:0
+     - RO
+     - 0
+     - frequency accumulator, two's complement
+   * - 0x208
+     - ``ST_RHO``
+     - ``RHO``
+     - 7:0
+     - RO
+     - 0
+     - rho of the last commit, two's complement
+   * - 0x210 to 0x21C
+     - ``ST_LEVEL`` n
+     - ``VALUE``
+     - 9:0
+     - RO
+     - 0
+     - target n of the last commit, two's complement
+   * - 0x220 to 0x25C
+     - ``ST_TAP`` n
+     - ``VALUE``
+     - 9:0
+     - RO
+     - 0
+     - active tap n, two's complement
+   * - 0x260
+     - ``ST_EVENTS``
+     - ``TIMEOUTS``
+     - 15:0
+     - RO
+     - 0
+     - stage timeouts since rx_clk reset
+   * -
+     -
+     - ``RELOCKS``
+     - 31:16
+     - RO
+     - 0
+     - relocks since rx_clk reset
+   * - 0x264
+     - ``ST_DISCARDS``
+     - ``ADAPT``
+     - 15:0
+     - RO
+     - 0
+     - discarded adaptation windows since rx_clk reset
+   * -
+     -
+     - ``CAL``
+     - 31:16
+     - RO
+     - 0
+     - discarded calibration windows since rx_clk reset
+   * - 0x270
+     - ``CNT_WORDS``
+     - ``VALUE``
+     - 31:0
+     - RO
+     - 0
+     - valid words on m_rx_data
+   * - 0x274
+     - ``CNT_PRBS_ERR``
+     - ``VALUE``
+     - 31:0
+     - RO
+     - 0
+     - PRBS error flags while locked
+   * - 0x278
+     - ``CNT_SAT``
+     - ``VALUE``
+     - 31:0
+     - RO
+     - 0
+     - saturated ingress samples
+   * - 0x27C
+     - ``CNT_DISAGREE``
+     - ``VALUE``
+     - 31:0
+     - RO
+     - 0
+     - symbols where detector and final slicer differ
+   * - 0x280
+     - ``CNT_PSEUDO_ERR``
+     - ``VALUE``
+     - 31:0
+     - RO
+     - 0
+     - slicer errors of magnitude PE_THR or more
+   * - 0x284
+     - ``SNR_SUM``
+     - ``VALUE``
+     - 31:0
+     - RO
+     - 0
+     - sum of squared slicer errors over the last SNR window
+
+.. register tables end
