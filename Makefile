@@ -36,9 +36,13 @@ test: test-unit test-top
 # lint
 LINT_VERILATOR = $(addprefix lint-verilator-,$(SHIPPED_LANES))
 LINT_SLANG = $(addprefix lint-slang-,$(SHIPPED_LANES))
-.PHONY: $(LINT_VERILATOR) $(LINT_SLANG)
+.PHONY: $(LINT_VERILATOR) $(LINT_SLANG) lint-regmap
 
-lint: $(LINT_VERILATOR) $(LINT_SLANG)
+lint: $(LINT_VERILATOR) $(LINT_SLANG) lint-regmap
+
+# the header, the RTL constants and the register tables are generated from one table
+lint-regmap:
+	$(PYTHON) sw/gen_regs.py --check
 
 $(LINT_VERILATOR): lint-verilator-%:
 	$(VERILATOR) --lint-only -Wall --assert --top-module arx_top -GLANES=$* \
