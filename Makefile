@@ -119,7 +119,7 @@ pnr:
 	@exit 1
 
 # proofs at small sizes
-formal: formal-acs
+formal: formal-acs formal-seq
 
 # models against theory and against each other, and the detector invariant on a short run
 model-checks: python-deps invariant-short

@@ -18,6 +18,7 @@ module arx_seq_sva (
     input logic                    lock_loss,
     input logic                    phase_found,
     input logic                    error_low,
+    input logic [`ARX_TIMER_W-1:0] cfg_sigdet_min,
     input logic [`ARX_TIMER_W-1:0] cfg_timeout_cal,
     input logic [`ARX_TIMER_W-1:0] cfg_timeout_facq,
     input logic [`ARX_TIMER_W-1:0] cfg_timeout_plock,
@@ -42,32 +43,48 @@ module arx_seq_sva (
   logic [`ARX_EVENT_W-1:0] prev_relock_count_reg;
   logic                    prev_phase_found_reg;
   logic                    prev_error_low_reg;
-  logic [   5*TIMER_W-1:0] prev_timeouts_reg;
+  logic                    prev_en_adapt_reg;
+  logic [   6*TIMER_W-1:0] prev_limits_reg;
   logic [       TIMER_W:0] stay_reg;
   logic                    changed_reg;
+  logic                    gap_reg;
 
-  logic [   5*TIMER_W-1:0] timeouts;
+  logic [   6*TIMER_W-1:0] limits;
   logic                    checked;
   logic                    entry;
   logic [       TIMER_W:0] stay;
   logic                    changed;
+  logic                    gap;
   logic                    timed;
   logic [     TIMER_W-1:0] timeout;
+  logic [       TIMER_W:0] bound;
 
-  assign timeouts = {
-    cfg_timeout_det, cfg_timeout_adapt, cfg_timeout_plock, cfg_timeout_facq, cfg_timeout_cal
+  assign limits = {
+    cfg_sigdet_min,
+    cfg_timeout_det,
+    cfg_timeout_adapt,
+    cfg_timeout_plock,
+    cfg_timeout_facq,
+    cfg_timeout_cal
   };
   assign checked = reset_seen_reg && prev_rst_n_reg;
 
   // cycles since the current stage was entered, a timeout re-entering calibration included
-  assign entry = state != prev_state_reg || restart;
+  assign entry = state != prev_state_reg || restart || !prev_rst_n_reg;
   assign stay = entry ? '0 : (&stay_reg ? stay_reg : stay_reg + 1'b1);
-  assign changed = !entry && (changed_reg || timeouts != prev_timeouts_reg);
+  assign changed = !entry && (changed_reg || limits != prev_limits_reg);
+
+  // sig_det low in an earlier cycle of the stage
+  assign gap = !entry && (gap_reg || !prev_sig_det_reg);
 
   always_comb begin
     timed   = 1'b1;
     timeout = cfg_timeout_cal;
     case (state)
+      `ARX_ST_SIGDET: begin
+        timed   = !gap;
+        timeout = cfg_sigdet_min;
+      end
       `ARX_ST_CAL:   timeout = cfg_timeout_cal;
       `ARX_ST_FACQ:  timeout = cfg_timeout_facq;
       `ARX_ST_PLOCK: timeout = cfg_timeout_plock;
@@ -76,6 +93,9 @@ module arx_seq_sva (
       default:       timed = 1'b0;
     endcase
   end
+
+  // a limit of 0 still gives the stage its first cycle
+  assign bound = timeout == '0 ? (TIMER_W + 1)'(1) : {1'b0, timeout};
 
   always_ff @(posedge clk) begin
     started_reg            <= 1'b1;
@@ -86,9 +106,11 @@ module arx_seq_sva (
     prev_relock_count_reg  <= relock_count;
     prev_phase_found_reg   <= phase_found;
     prev_error_low_reg     <= error_low;
-    prev_timeouts_reg      <= timeouts;
+    prev_en_adapt_reg      <= en_adapt;
+    prev_limits_reg        <= limits;
     stay_reg               <= stay;
     changed_reg            <= changed;
+    gap_reg                <= gap;
     if (!rst_n) begin
       reset_seen_reg <= 1'b1;
     end
@@ -106,6 +128,7 @@ module arx_seq_sva (
   logic relock_counted;
   logic plock_exit_ok;
   logic adapt_exit_ok;
+  logic adapt_entry_ok;
 
   assign forward = prev_state_reg < `ARX_ST_VALID && state == prev_state_reg + 1'b1;
   assign back_to_cal = restart && state == `ARX_ST_CAL && prev_state_reg >= `ARX_ST_CAL &&
@@ -126,7 +149,11 @@ module arx_seq_sva (
   assign adapt_exit_ok = !(prev_state_reg == `ARX_ST_ADAPT && state == `ARX_ST_DET) ||
       prev_error_low_reg;
 
-  assign progress_ok = !timed || changed || stay <= {1'b0, timeout};
+  // adaptation starts only where a steady window leaves phase lock
+  assign adapt_entry_ok = !en_adapt || prev_en_adapt_reg ||
+      (prev_state_reg == `ARX_ST_PLOCK && prev_phase_found_reg);
+
+  assign progress_ok = !timed || changed || stay < bound;
 
   assign timeout_counted = !restart || timeout_count == prev_timeout_count_reg + 1'b1 ||
       &timeout_count;
@@ -135,16 +162,43 @@ module arx_seq_sva (
 
 `ifdef FORMAL
   // one-expression forms for the proof tools
+  stage_order :
   assert property (@(posedge clk) !checked || move_ok);
+
+  stage_enables :
   assert property (@(posedge clk) !reset_seen_reg || enables_ok);
+
+  adapt_late :
   assert property (@(posedge clk) !en_adapt || state >= `ARX_ST_ADAPT);
+
+  link_only_valid :
   assert property (@(posedge clk) !link_up || state == `ARX_ST_VALID);
+
+  signal_loss_drops :
   assert property (@(posedge clk) !checked || prev_sig_det_reg || (hold && !link_up && !en_cal));
+
+  hold_follows :
+  assert property (@(posedge clk) !checked || !prev_sig_det_reg || !hold);
+
+  stage_progress :
   assert property (@(posedge clk) !checked || progress_ok);
+
+  timeouts_counted :
   assert property (@(posedge clk) !checked || timeout_counted);
+
+  relocks_counted :
   assert property (@(posedge clk) !checked || relock_counted);
+
+  phase_lock_exit :
   assert property (@(posedge clk) !checked || plock_exit_ok);
+
+  adapt_exit :
   assert property (@(posedge clk) !checked || adapt_exit_ok);
+
+  adapt_entry :
+  assert property (@(posedge clk) !checked || adapt_entry_ok);
+
+  reset_state :
   assert property (@(posedge clk)
       !started_reg || prev_rst_n_reg || (state == `ARX_ST_SIGDET && timeout_count == '0));
 `else
@@ -172,6 +226,9 @@ module arx_seq_sva (
 
   adapt_exit :
   assert property (@(posedge clk) checked |-> adapt_exit_ok);
+
+  adapt_entry :
+  assert property (@(posedge clk) checked |-> adapt_entry_ok);
 
   stage_progress :
   assert property (@(posedge clk) checked |-> progress_ok);
@@ -211,6 +268,7 @@ bind arx_seq arx_seq_sva u_arx_seq_sva (
     .lock_loss        (lock_loss),
     .phase_found      (phase_found),
     .error_low        (below_lock_reg),
+    .cfg_sigdet_min   (cfg_sigdet_min),
     .cfg_timeout_cal  (cfg_timeout_cal),
     .cfg_timeout_facq (cfg_timeout_facq),
     .cfg_timeout_plock(cfg_timeout_plock),
