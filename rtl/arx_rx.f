@@ -1,7 +1,7 @@
 +incdir+rtl/include
 rtl/common/arx_sync.v
 rtl/common/arx_reset_sync.v
-rtl/ingress/arx_ingress_count.v
+rtl/common/arx_count.v
 rtl/ingress/arx_ingress.v
 rtl/ffe/arx_ffe_csa_tree.v
 rtl/ffe/arx_ffe_group.v

@@ -99,7 +99,7 @@ module arx_ingress #(
   end
 
   // saturation count, one cycle behind m_sat
-  arx_ingress_count #(
+  arx_count #(
       .WIDTH  (LANES),
       .COUNT_W(`ARX_COUNT_W)
   ) u_count (

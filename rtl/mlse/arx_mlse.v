@@ -309,48 +309,20 @@ module arx_mlse #(
     end
   endgenerate
 
-  // disagreement count, a binary adder tree padded to a power of two
-  function integer tree_levels;
-    input integer width;
-    integer depth;
-    begin
-      depth = 0;
-      while ((1 << depth) < width) begin
-        depth = depth + 1;
-      end
-      tree_levels = depth;
-    end
-  endfunction
+  // disagreement count
+  wire [COUNT_W-1:0] count_next;
+  reg  [COUNT_W-1:0] count_reg;
 
-  localparam integer LEVELS = tree_levels(LANES);
-
-  genvar level;
-  genvar node;
-
-  generate
-    for (level = 0; level <= LEVELS; level = level + 1) begin : count_level
-      localparam integer NODES = 1 << (LEVELS - level);
-
-      wire [NODES*(level+1)-1:0] sums;
-
-      for (node = 0; node < NODES; node = node + 1) begin : count_node
-        if (level == 0 && node < LANES) begin : flag
-          assign sums[node] = disagree_reg[node];
-        end else if (level == 0) begin : zero
-          assign sums[node] = 1'b0;
-        end else begin : add
-          assign sums[node*(level+1)+:level+1] =
-              {1'b0, count_level[level-1].sums[2*node*level+:level]} +
-              {1'b0, count_level[level-1].sums[(2*node+1)*level+:level]};
-        end
-      end
-    end
-  endgenerate
-
-  reg [COUNT_W-1:0] count_reg;
+  arx_count #(
+      .WIDTH  (LANES),
+      .COUNT_W(COUNT_W)
+  ) u_count (
+      .flags(disagree_reg),
+      .count(count_next)
+  );
 
   always @(posedge clk) begin
-    count_reg <= {{(COUNT_W - LEVELS - 1) {1'b0}}, count_level[LEVELS].sums};
+    count_reg <= count_next;
   end
 
   assign m_dec = dec_reg;

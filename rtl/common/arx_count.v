@@ -1,4 +1,4 @@
-module arx_ingress_count #(
+module arx_count #(
     parameter integer WIDTH   = 144,
     parameter integer COUNT_W = 9
 ) (
