@@ -2,6 +2,8 @@
 rtl/common/arx_sync.v
 rtl/common/arx_reset_sync.v
 rtl/common/arx_count.v
+rtl/common/arx_handshake_src.v
+rtl/common/arx_handshake_dst.v
 rtl/ingress/arx_ingress.v
 rtl/ffe/arx_ffe_csa_tree.v
 rtl/ffe/arx_ffe_group.v
@@ -26,4 +28,7 @@ rtl/mlse/arx_mlse_acs.v
 rtl/mlse/arx_mlse_stage.v
 rtl/mlse/arx_mlse_decoder.v
 rtl/mlse/arx_mlse.v
+rtl/csr/arx_csr_apb.v
+rtl/csr/arx_csr_rx.v
+rtl/csr/arx_csr.v
 rtl/top/arx_top.v

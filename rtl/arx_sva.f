@@ -10,3 +10,4 @@ rtl/sva/arx_tical_sva.sv
 rtl/sva/arx_adapt_sva.sv
 rtl/sva/arx_mlse_stage_sva.sv
 rtl/sva/arx_mlse_sva.sv
+rtl/sva/arx_csr_sva.sv
