@@ -1,9 +1,10 @@
 +incdir+rtl/include
 rtl/common/arx_sync.v
 rtl/common/arx_reset_sync.v
-rtl/common/arx_count.v
 rtl/common/arx_handshake_src.v
 rtl/common/arx_handshake_dst.v
+rtl/common/arx_count.v
+rtl/common/arx_ram_sp.v
 rtl/ingress/arx_ingress.v
 rtl/ffe/arx_ffe_csa_tree.v
 rtl/ffe/arx_ffe_group.v
@@ -28,6 +29,11 @@ rtl/mlse/arx_mlse_acs.v
 rtl/mlse/arx_mlse_stage.v
 rtl/mlse/arx_mlse_decoder.v
 rtl/mlse/arx_mlse.v
+rtl/mon/arx_mon_counter.v
+rtl/mon/arx_mon_prbs.v
+rtl/mon/arx_mon_hist.v
+rtl/mon/arx_mon_stats.v
+rtl/mon/arx_mon.v
 rtl/csr/arx_csr_apb.v
 rtl/csr/arx_csr_rx.v
 rtl/csr/arx_csr.v

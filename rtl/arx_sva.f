@@ -10,4 +10,5 @@ rtl/sva/arx_tical_sva.sv
 rtl/sva/arx_adapt_sva.sv
 rtl/sva/arx_mlse_stage_sva.sv
 rtl/sva/arx_mlse_sva.sv
+rtl/sva/arx_mon_sva.sv
 rtl/sva/arx_csr_sva.sv

@@ -24,5 +24,11 @@ export SYNTH_HIERARCHICAL ?= 0
 # instances of one module and parameter set share one synthesized body
 export SYNTH_CANONICALIZE_TCL = $(ARX_ROOT)/syn/merge_copies.tcl
 
+# histogram RAMs, one-port macros of the platform
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55

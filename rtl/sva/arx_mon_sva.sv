@@ -1,0 +1,222 @@
+`include "arx_defs.vh"
+
+module arx_mon_sva #(
+    parameter int LANES = 144
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      s_valid,
+    input logic                      clear_counters,
+    input logic                      hist_rd_req,
+    input logic                      hist_rd_valid,
+    input logic [              31:0] hist_rd_data,
+    input logic                      m_prbs_lock,
+    input logic [              31:0] m_word_count,
+    input logic [              31:0] m_prbs_err_count,
+    input logic [              31:0] m_sat_count,
+    input logic [              31:0] m_disagree_count,
+    input logic [              31:0] m_pe_count,
+    input logic                      m_hist_busy,
+    input logic [   `ARX_LEVELS-1:0] ram_enable,
+    input logic [   `ARX_LEVELS-1:0] ram_write,
+    input logic [               7:0] ram_addr,
+    input logic [              31:0] ram_wdata,
+    input logic [`ARX_LEVELS*32-1:0] ram_rdata,
+    input logic                      take_read,
+    input logic                      take_update,
+    input logic                      write_back,
+    input logic                      clear_write,
+    input logic [    `ARX_SYM_W-1:0] answer_level
+);
+
+  localparam int LEVELS = `ARX_LEVELS;
+  localparam int COUNTERS = 5;
+  localparam int HISTORY = 3;
+  localparam int RUN_LOCK = 16;
+  localparam int ANSWER_LIMIT = 8;
+  localparam logic [31:0] COUNT_MAX = '1;
+
+  // checks start at the first reset, because the state before it is arbitrary
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_reg = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen_reg <= 1'b1;
+    end
+  end
+
+  // history, bit i sampled i + 1 edges before the current one
+  logic [HISTORY-1:0] rst_history_reg;
+  logic [        1:0] valid_history_reg;
+  logic               armed;
+
+  always_ff @(posedge clk) begin
+    rst_history_reg   <= {rst_history_reg[HISTORY-2:0], rst_n};
+    valid_history_reg <= {valid_history_reg[0], s_valid};
+  end
+
+  assign armed = rst_n & reset_seen_reg & (&rst_history_reg);
+
+  // histogram ram, one access source per cycle
+  a_one_access :
+  assert property (@(posedge clk) disable iff (!armed) $onehot0(
+      {take_read, take_update, write_back, clear_write}
+  ));
+
+  a_no_update_in_clear :
+  assert property (@(posedge clk) disable iff (!armed) m_hist_busy |-> !take_update && !write_back);
+
+  // an update writes the word read in the cycle before, incremented and saturated
+  logic [LEVELS-1:0] enable_past_reg;
+  logic [LEVELS-1:0] write_past_reg;
+  logic [       7:0] addr_past_reg;
+  logic [       1:0] take_read_history_reg;
+  logic [      31:0] answer_expected_reg;
+  logic              write_ok;
+
+  always_ff @(posedge clk) begin
+    enable_past_reg <= ram_enable;
+    write_past_reg <= ram_write;
+    addr_past_reg <= ram_addr;
+    take_read_history_reg <= {take_read_history_reg[0], take_read};
+    answer_expected_reg <= ram_rdata[answer_level*32+:32];
+  end
+
+  always_comb begin
+    logic [31:0] current;
+    write_ok = 1'b1;
+    for (int level = 0; level < LEVELS; level++) begin
+      current = ram_rdata[level*32+:32];
+      if (ram_write[level] && !clear_write) begin
+        if (!enable_past_reg[level] || write_past_reg[level] || addr_past_reg != ram_addr) begin
+          write_ok = 1'b0;
+        end
+        if (ram_wdata != (current == COUNT_MAX ? COUNT_MAX : current + 32'd1)) write_ok = 1'b0;
+      end
+    end
+  end
+
+  a_write_after_read :
+  assert property (@(posedge clk) disable iff (!armed) write_ok);
+
+  a_clear_writes_zero :
+  assert property (@(posedge clk) disable iff (!armed)
+      clear_write |-> (&ram_write) && (&ram_enable) && ram_wdata == '0);
+
+  // host reads
+  a_answer_source :
+  assert property (@(posedge clk) disable iff (!armed) hist_rd_valid == take_read_history_reg[1]);
+
+  a_answer_data :
+  assert property (@(posedge clk) disable iff (!armed) hist_rd_valid |-> hist_rd_data == answer_expected_reg);
+
+  int answer_wait_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || hist_rd_valid) begin
+      answer_wait_reg <= 0;
+    end else if (hist_rd_req || answer_wait_reg != 0) begin
+      answer_wait_reg <= answer_wait_reg + 1;
+    end
+  end
+
+  a_answer_time :
+  assert property (@(posedge clk) disable iff (!armed) answer_wait_reg <= ANSWER_LIMIT);
+
+  // counters step up, stop at the maximum and clear
+  logic [31:0] count_past_reg [COUNTERS];
+  logic        clear_past_reg;
+  logic        counters_ok;
+
+  always_ff @(posedge clk) begin
+    count_past_reg <= '{m_word_count, m_prbs_err_count, m_sat_count, m_disagree_count, m_pe_count};
+    clear_past_reg <= clear_counters;
+  end
+
+  always_comb begin
+    logic [31:0] now[COUNTERS];
+    int step_max[COUNTERS];
+    now = '{m_word_count, m_prbs_err_count, m_sat_count, m_disagree_count, m_pe_count};
+    step_max = '{1, 2 * LANES, (1 << `ARX_COUNT_W) - 1, (1 << `ARX_COUNT_W) - 1, LANES};
+    counters_ok = 1'b1;
+    for (int i = 0; i < COUNTERS; i++) begin
+      if (clear_past_reg) begin
+        if (now[i] != '0) counters_ok = 1'b0;
+      end else begin
+        if (now[i] < count_past_reg[i]) counters_ok = 1'b0;
+        if (count_past_reg[i] == COUNT_MAX && now[i] != COUNT_MAX) counters_ok = 1'b0;
+        if (longint'(now[i]) - longint'(count_past_reg[i]) > longint'(step_max[i]))
+          counters_ok = 1'b0;
+      end
+    end
+  end
+
+  a_counters :
+  assert property (@(posedge clk) disable iff (!armed) counters_ok);
+
+  a_counters_reset :
+  assert property (@(posedge clk) !rst_n |=> m_word_count == '0 && m_prbs_err_count == '0 &&
+      m_sat_count == '0 && m_disagree_count == '0 && m_pe_count == '0);
+
+  // lock follows the words two cycles late
+  int   valid_run_reg;
+  int   valid_run_past_reg;
+  int   lock_age_reg;
+  logic lock_past_reg;
+
+  always_ff @(posedge clk) begin
+    valid_run_reg <= !s_valid ? 0 : (valid_run_reg < RUN_LOCK ? valid_run_reg + 1 : RUN_LOCK);
+    valid_run_past_reg <= valid_run_reg;
+    lock_past_reg <= m_prbs_lock;
+    lock_age_reg <= m_prbs_lock != lock_past_reg ? 0 : (lock_age_reg < RUN_LOCK ? lock_age_reg + 1 : RUN_LOCK);
+  end
+
+  a_lock_after_run :
+  assert property (@(posedge clk) disable iff (!armed)
+      m_prbs_lock && !lock_past_reg |-> valid_run_past_reg >= RUN_LOCK);
+
+  a_unlock_without_valid :
+  assert property (@(posedge clk) disable iff (!armed) !valid_history_reg[1] |-> !m_prbs_lock);
+
+  a_unlock_after_run :
+  assert property (@(posedge clk) disable iff (!armed)
+      !m_prbs_lock && lock_past_reg && lock_age_reg < RUN_LOCK - 1 |-> !valid_history_reg[1]);
+
+  a_count_while_locked :
+  assert property (@(posedge clk) disable iff (!armed)
+      m_prbs_err_count != count_past_reg[1] && !clear_past_reg |-> $past(
+      m_prbs_lock, 2
+  ));
+
+endmodule
+
+bind arx_mon arx_mon_sva #(
+    .LANES(LANES)
+) u_arx_mon_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s_valid         (s_valid),
+    .clear_counters  (clear_counters),
+    .hist_rd_req     (hist_rd_req),
+    .hist_rd_valid   (hist_rd_valid),
+    .hist_rd_data    (hist_rd_data),
+    .m_prbs_lock     (m_prbs_lock),
+    .m_word_count    (m_word_count),
+    .m_prbs_err_count(m_prbs_err_count),
+    .m_sat_count     (m_sat_count),
+    .m_disagree_count(m_disagree_count),
+    .m_pe_count      (m_pe_count),
+    .m_hist_busy     (m_hist_busy),
+    .ram_enable      (ram_enable),
+    .ram_write       (ram_write),
+    .ram_addr        (ram_addr),
+    .ram_wdata       (ram_wdata),
+    .ram_rdata       (ram_rdata),
+    .take_read       (u_hist.take_read),
+    .take_update     (u_hist.take_update),
+    .write_back      (u_hist.write_back),
+    .clear_write     (u_hist.clear_write),
+    .answer_level    (u_hist.answer_level_reg)
+);
