@@ -1,6 +1,6 @@
 set rx_period 2711
 set p_period 10000
-set p_pattern {presetn s_apb_* irq}
+set p_pattern {presetn p_rst_n s_apb_* irq}
 
 # rx_clk at the top, clk on a unit
 if {[llength [get_ports -quiet rx_clk]] > 0} {
@@ -13,7 +13,8 @@ create_clock -name rx_clk -period $rx_period [get_ports $rx_port]
 set has_pclk [expr {[llength [get_ports -quiet pclk]] > 0}]
 if {$has_pclk} {
   create_clock -name pclk -period $p_period [get_ports pclk]
-  # the two domains meet only inside the synchronizer and handshake wrappers
+  # The domains meet at synchronizer inputs and at buses that a handshake holds stable for at least
+  # two cycles of the receiving clock (shadow sets, snapshots, indirect data), so both are cut.
   set_clock_groups -asynchronous -group rx_clk -group pclk
 }
 
@@ -64,7 +65,7 @@ foreach {clock period inputs outputs} [list rx_clk $rx_period $rx_inputs $rx_out
 # leaves the reset ports to the placed design. At the top the reset reaches the units from the
 # last stage of its synchronizer, so paths from the synchronizer registers are left out as well.
 if {[info exists ::env(ARX_UNBUFFERED_RESET)] && $::env(ARX_UNBUFFERED_RESET) eq "1"} {
-  set reset_ports [get_ports -quiet {rst_n rx_rst_n presetn}]
+  set reset_ports [get_ports -quiet {rst_n rx_rst_n presetn p_rst_n}]
   if {[llength $reset_ports] > 0} {
     set_false_path -from $reset_ports
   }

@@ -31,10 +31,6 @@ module arx_top #(
   localparam integer Y_BITS = LANES * `ARX_Y_W;
   localparam integer SYM_BITS = LANES * `ARX_SYM_W;
   localparam integer ERR_BITS = LANES * `ARX_ERR_W;
-  localparam integer RETIME_GAIN_SCALED = (133 * 144 + LANES / 2) / LANES;
-  localparam integer RETIME_GAIN_MAX = (1 << `ARX_RETIME_GAIN_W) - 1;
-  localparam integer RETIME_GAIN_RST =
-      (RETIME_GAIN_SCALED > RETIME_GAIN_MAX) ? RETIME_GAIN_MAX : RETIME_GAIN_SCALED;
 
   // resets and synchronizers
   wire rx_rst_sync_n;
@@ -61,30 +57,85 @@ module arx_top #(
       .q  (sig_det_sync)
   );
 
-  // settings at their reset values until the register file exists
+  // settings in force, from the register file
+  wire cfg_precode;
+  wire cfg_bit_swap;
+  wire cfg_det_enable;
+  wire cfg_retime_enable;
+  wire [`ARX_RETIME_GAIN_W-1:0] cfg_retime_gain;
+  wire [`ARX_SHIFT_W-1:0] cfg_retime_shift;
+  wire [3*`ARX_MARGIN_W-1:0] cfg_rel_thr;
+  wire [3*`ARX_MARGIN_W-1:0] cfg_slicer_rel_thr;
+  wire [`ARX_SHIFT_W-1:0] cfg_kp_acq;
+  wire [`ARX_SHIFT_W-1:0] cfg_ki_acq;
+  wire [`ARX_SHIFT_W-1:0] cfg_kp_trk;
+  wire [`ARX_SHIFT_W-1:0] cfg_ki_trk;
+  wire [`ARX_SHIFT_W-1:0] cfg_kf_acq;
+  wire [3:0] cfg_flock_win;
+  wire [`ARX_TIMER_W-1:0] cfg_flock_thr;
+  wire [`ARX_COUNT_W-1:0] cfg_min_trans;
+  wire [`ARX_TIMER_W-1:0] cfg_sigdet_min;
+  wire [`ARX_TIMER_W-1:0] cfg_cal_min;
+  wire [`ARX_TIMER_W-1:0] cfg_adapt_min;
+  wire [`ARX_TIMER_W-1:0] cfg_det_min;
+  wire [`ARX_TIMER_W-1:0] cfg_timeout_cal;
+  wire [`ARX_TIMER_W-1:0] cfg_timeout_facq;
+  wire [`ARX_TIMER_W-1:0] cfg_timeout_plock;
+  wire [`ARX_TIMER_W-1:0] cfg_timeout_adapt;
+  wire [`ARX_TIMER_W-1:0] cfg_timeout_det;
+  wire [3:0] cfg_lock_win;
+  wire [`ARX_ERRSUM_W-1:0] cfg_lock_thr;
+  wire [`ARX_ERRSUM_W-1:0] cfg_unlock_thr;
+  wire [`ARX_ERRSUM_W-1:0] cfg_ted_thr;
+  wire [2:0] cfg_adapt_freeze;
+  wire [2:0] cfg_adapt_force;
+  wire [`ARX_COEF_W-1:0] cfg_main;
+  wire [`ARX_COEF_W-1:0] cfg_pre_min;
+  wire [`ARX_COEF_W-1:0] cfg_pre_max;
+  wire [`ARX_COEF_W-1:0] cfg_post_min;
+  wire [`ARX_COEF_W-1:0] cfg_post_max;
+  wire [`ARX_RHO_W-1:0] cfg_rho_max;
+  wire [`ARX_SHIFT_W-1:0] cfg_tap_shift_acq;
+  wire [`ARX_SHIFT_W-1:0] cfg_tap_shift_trk;
+  wire [`ARX_SHIFT_W-1:0] cfg_level_shift_acq;
+  wire [`ARX_SHIFT_W-1:0] cfg_level_shift_trk;
+  wire [`ARX_SHIFT_W-1:0] cfg_rho_shift_acq;
+  wire [`ARX_SHIFT_W-1:0] cfg_rho_shift_trk;
+  wire [`ARX_SHIFT_W-1:0] cfg_blind_shift;
+  wire [`ARX_BLIND_W-1:0] cfg_blind_windows;
+  wire [`ARX_TIMER_W-1:0] cfg_adapt_window;
+  wire [`ARX_TIMER_W-1:0] cfg_adapt_level_min;
+  wire [`ARX_TIMER_W-1:0] cfg_adapt_sat_max;
+  wire [`ARX_TAPS*`ARX_COEF_W-1:0] cfg_force_coef;
+  wire [`ARX_LEVELS*`ARX_LEVEL_W-1:0] cfg_force_level;
+  wire [`ARX_RHO_W-1:0] cfg_force_rho;
+  wire [1:0] cfg_cal_freeze;
+  wire [3:0] cfg_cal_window;
+  wire [`ARX_TIMER_W-1:0] cfg_cal_level_min;
+  wire [`ARX_TIMER_W-1:0] cfg_cal_sat_max;
+  wire [7:0] cfg_target_mag;
+  wire [`ARX_SHIFT_W-1:0] cfg_offset_shift;
+  wire [`ARX_SHIFT_W-1:0] cfg_gain_shift;
+  wire [7:0] cfg_settle_step;
+  wire [`ARX_TIMER_W-1:0] cfg_skew_interval;
+  wire [`ARX_SHIFT_W-1:0] cfg_skew_shift;
+  wire [1:0] cfg_prbs_sel;
+  wire cfg_hist_freeze;
+  wire [4:0] cfg_snr_window;
+  wire [7:0] cfg_pe_thr;
+  wire [`ARX_COUNT_W-1:0] cfg_sat_thr;
+  wire cmd_clear_counters;
+  wire cmd_clear_hist;
+
+  // calibration outputs
   wire [`ARX_SLICES*`ARX_OFFSET_W-1:0] ingress_offset;
   wire [`ARX_SLICES*`ARX_GAIN_W-1:0] ingress_gain;
+
+  // adaptation outputs
   wire [`ARX_TAPS*`ARX_COEF_W-1:0] adapt_coef;
   wire adapt_request;
   wire [`ARX_LEVELS*`ARX_LEVEL_W-1:0] adapt_level;
   wire [`ARX_RHO_W-1:0] adapt_rho;
-  wire cfg_precode;
-  wire cfg_bit_swap;
-  wire cfg_retime_enable;
-  wire [`ARX_RETIME_GAIN_W-1:0] cfg_retime_gain;
-  wire [`ARX_SHIFT_W-1:0] cfg_retime_shift;
-  wire cfg_det_enable;
-  wire [3*`ARX_MARGIN_W-1:0] cfg_rel_thr;
-  wire [3*`ARX_MARGIN_W-1:0] cfg_slicer_rel_thr;
-
-  assign cfg_precode = 1'b0;
-  assign cfg_bit_swap = 1'b0;
-  assign cfg_retime_enable = 1'b1;
-  assign cfg_retime_gain = RETIME_GAIN_RST[`ARX_RETIME_GAIN_W-1:0];
-  assign cfg_retime_shift = `ARX_RETIME_SHIFT_RST;
-  assign cfg_det_enable = 1'b1;
-  assign cfg_rel_thr = {`ARX_REL_THR2_RST, `ARX_REL_THR1_RST, `ARX_REL_THR0_RST};
-  assign cfg_slicer_rel_thr = {`ARX_SREL_THR2_RST, `ARX_SREL_THR1_RST, `ARX_SREL_THR0_RST};
 
   // sequencer
   wire [`ARX_STATE_W-1:0] seq_state;
@@ -118,19 +169,19 @@ module arx_top #(
       .ted              (cdr_ted),
       .ted_update       (cdr_ted_update),
       .err_sum          (slicer_err_sum),
-      .cfg_sigdet_min   (`ARX_SEQ_SIGDET_MIN_RST),
-      .cfg_cal_min      (`ARX_SEQ_CAL_MIN_RST),
-      .cfg_adapt_min    (`ARX_SEQ_ADAPT_MIN_RST),
-      .cfg_det_min      (`ARX_SEQ_DET_MIN_RST),
-      .cfg_timeout_cal  (`ARX_SEQ_TIMEOUT_CAL_RST),
-      .cfg_timeout_facq (`ARX_SEQ_TIMEOUT_FACQ_RST),
-      .cfg_timeout_plock(`ARX_SEQ_TIMEOUT_PLOCK_RST),
-      .cfg_timeout_adapt(`ARX_SEQ_TIMEOUT_ADAPT_RST),
-      .cfg_timeout_det  (`ARX_SEQ_TIMEOUT_DET_RST),
-      .cfg_lock_win     (`ARX_SEQ_LOCK_WIN_RST),
-      .cfg_lock_thr     (`ARX_SEQ_LOCK_THR_RST),
-      .cfg_unlock_thr   (`ARX_SEQ_UNLOCK_THR_RST),
-      .cfg_ted_thr      (`ARX_SEQ_TED_THR_RST),
+      .cfg_sigdet_min   (cfg_sigdet_min),
+      .cfg_cal_min      (cfg_cal_min),
+      .cfg_adapt_min    (cfg_adapt_min),
+      .cfg_det_min      (cfg_det_min),
+      .cfg_timeout_cal  (cfg_timeout_cal),
+      .cfg_timeout_facq (cfg_timeout_facq),
+      .cfg_timeout_plock(cfg_timeout_plock),
+      .cfg_timeout_adapt(cfg_timeout_adapt),
+      .cfg_timeout_det  (cfg_timeout_det),
+      .cfg_lock_win     (cfg_lock_win),
+      .cfg_lock_thr     (cfg_lock_thr),
+      .cfg_unlock_thr   (cfg_unlock_thr),
+      .cfg_ted_thr      (cfg_ted_thr),
       .m_state          (seq_state),
       .en_cal           (seq_en_cal),
       .en_cdr           (seq_en_cdr),
@@ -254,22 +305,13 @@ module arx_top #(
       .m_err_sum(slicer_err_sum)
   );
 
-  // adaptation, settings at their reset values until the register file exists
+  // adaptation
   //
   // Adaptation runs before data valid, when the pipeline valid flag is still low, so every word is
   // offered to it and the sequencer's en_adapt decides which are taken.
-  wire [`ARX_TAPS*`ARX_COEF_W-1:0] adapt_force_coef;
-  wire [`ARX_LEVELS*`ARX_LEVEL_W-1:0] adapt_force_level;
   wire adapt_frozen;
   wire adapt_blind;
   wire [`ARX_EVENT_W-1:0] adapt_discard_count;
-
-  assign adapt_force_coef = {
-    {(`ARX_TAPS - `ARX_MAIN_TAP - 1) * `ARX_COEF_W{1'b0}},
-    `ARX_COEF_MAIN_RST,
-    {`ARX_MAIN_TAP * `ARX_COEF_W{1'b0}}
-  };
-  assign adapt_force_level = {`ARX_LEVEL3_RST, `ARX_LEVEL2_RST, `ARX_LEVEL1_RST, `ARX_LEVEL0_RST};
 
   arx_adapt #(
       .LANES      (LANES),
@@ -286,28 +328,28 @@ module arx_top #(
       .enable             (seq_en_adapt),
       .track              (seq_adapt_track),
       .commit_ready       (table_ready),
-      .cfg_main           (`ARX_COEF_MAIN_RST),
-      .cfg_pre_min        (`ARX_PRE_MIN_RST),
-      .cfg_pre_max        (`ARX_PRE_MAX_RST),
-      .cfg_post_min       (`ARX_POST_MIN_RST),
-      .cfg_post_max       (`ARX_POST_MAX_RST),
-      .cfg_rho_max        (`ARX_RHO_MAX_RST),
-      .cfg_tap_shift_acq  (`ARX_TAP_SHIFT_ACQ_RST),
-      .cfg_tap_shift_trk  (`ARX_TAP_SHIFT_TRK_RST),
-      .cfg_level_shift_acq(`ARX_LEVEL_SHIFT_ACQ_RST),
-      .cfg_level_shift_trk(`ARX_LEVEL_SHIFT_TRK_RST),
-      .cfg_rho_shift_acq  (`ARX_RHO_SHIFT_ACQ_RST),
-      .cfg_rho_shift_trk  (`ARX_RHO_SHIFT_TRK_RST),
-      .cfg_blind_shift    (`ARX_BLIND_SHIFT_RST),
-      .cfg_blind_windows  (`ARX_BLIND_WINDOWS_RST),
-      .cfg_window         (`ARX_ADAPT_WINDOW_RST),
-      .cfg_level_min      (`ARX_ADAPT_LEVEL_MIN_RST),
-      .cfg_sat_max        (`ARX_ADAPT_SAT_MAX_RST),
-      .cfg_freeze         (3'b000),
-      .cfg_force          (3'b000),
-      .cfg_force_coef     (adapt_force_coef),
-      .cfg_force_level    (adapt_force_level),
-      .cfg_force_rho      (`ARX_RHO_RST),
+      .cfg_main           (cfg_main),
+      .cfg_pre_min        (cfg_pre_min),
+      .cfg_pre_max        (cfg_pre_max),
+      .cfg_post_min       (cfg_post_min),
+      .cfg_post_max       (cfg_post_max),
+      .cfg_rho_max        (cfg_rho_max),
+      .cfg_tap_shift_acq  (cfg_tap_shift_acq),
+      .cfg_tap_shift_trk  (cfg_tap_shift_trk),
+      .cfg_level_shift_acq(cfg_level_shift_acq),
+      .cfg_level_shift_trk(cfg_level_shift_trk),
+      .cfg_rho_shift_acq  (cfg_rho_shift_acq),
+      .cfg_rho_shift_trk  (cfg_rho_shift_trk),
+      .cfg_blind_shift    (cfg_blind_shift),
+      .cfg_blind_windows  (cfg_blind_windows),
+      .cfg_window         (cfg_adapt_window),
+      .cfg_level_min      (cfg_adapt_level_min),
+      .cfg_sat_max        (cfg_adapt_sat_max),
+      .cfg_freeze         (cfg_adapt_freeze),
+      .cfg_force          (cfg_adapt_force),
+      .cfg_force_coef     (cfg_force_coef),
+      .cfg_force_level    (cfg_force_level),
+      .cfg_force_rho      (cfg_force_rho),
       .m_coef             (adapt_coef),
       .m_level            (adapt_level),
       .m_rho              (adapt_rho),
@@ -333,14 +375,14 @@ module arx_top #(
       .enable       (seq_en_cdr & ~seq_hold),
       .track        (seq_cdr_track),
       .restart      (seq_restart),
-      .cfg_kp_acq   (`ARX_CDR_KP_ACQ_RST),
-      .cfg_ki_acq   (`ARX_CDR_KI_ACQ_RST),
-      .cfg_kp_trk   (`ARX_CDR_KP_TRK_RST),
-      .cfg_ki_trk   (`ARX_CDR_KI_TRK_RST),
-      .cfg_kf_acq   (`ARX_CDR_KF_ACQ_RST),
-      .cfg_min_trans(`ARX_CDR_MIN_TRANS_RST),
-      .cfg_flock_win(`ARX_CDR_FLOCK_WIN_RST),
-      .cfg_flock_thr(`ARX_CDR_FLOCK_THR_RST),
+      .cfg_kp_acq   (cfg_kp_acq),
+      .cfg_ki_acq   (cfg_ki_acq),
+      .cfg_kp_trk   (cfg_kp_trk),
+      .cfg_ki_trk   (cfg_ki_trk),
+      .cfg_kf_acq   (cfg_kf_acq),
+      .cfg_min_trans(cfg_min_trans),
+      .cfg_flock_win(cfg_flock_win),
+      .cfg_flock_thr(cfg_flock_thr),
       .m_pi_code    (m_pi_code),
       .m_slice_ted  (cdr_slice_ted),
       .m_ted        (cdr_ted),
@@ -412,16 +454,16 @@ module arx_top #(
       .skew_enable      (seq_en_skew),
       .hold             (seq_hold),
       .restart          (seq_restart),
-      .cfg_window       (`ARX_TICAL_WINDOW_RST),
-      .cfg_level_min    (`ARX_TICAL_LEVEL_MIN_RST),
-      .cfg_sat_max      (`ARX_TICAL_SAT_MAX_RST),
-      .cfg_target_mag   (`ARX_TICAL_TARGET_MAG_RST),
-      .cfg_offset_shift (`ARX_TICAL_OFFSET_SHIFT_RST),
-      .cfg_gain_shift   (`ARX_TICAL_GAIN_SHIFT_RST),
-      .cfg_settle_step  (`ARX_TICAL_SETTLE_STEP_RST),
-      .cfg_skew_interval(`ARX_TICAL_SKEW_INTERVAL_RST),
-      .cfg_skew_shift   (`ARX_TICAL_SKEW_SHIFT_RST),
-      .cfg_freeze       (2'b00),
+      .cfg_window       (cfg_cal_window),
+      .cfg_level_min    (cfg_cal_level_min),
+      .cfg_sat_max      (cfg_cal_sat_max),
+      .cfg_target_mag   (cfg_target_mag),
+      .cfg_offset_shift (cfg_offset_shift),
+      .cfg_gain_shift   (cfg_gain_shift),
+      .cfg_settle_step  (cfg_settle_step),
+      .cfg_skew_interval(cfg_skew_interval),
+      .cfg_skew_shift   (cfg_skew_shift),
+      .cfg_freeze       (cfg_cal_freeze),
       .m_offset         (ingress_offset),
       .m_gain           (ingress_gain),
       .m_skew_trim      (m_skew_trim),
@@ -472,44 +514,208 @@ module arx_top #(
       .m_valid     (m_rx_valid)
   );
 
-  // outputs of units not built yet
-  assign irq = 1'b0;
+  // targets and rho of the last commit, for status
+  reg [`ARX_LEVELS*`ARX_LEVEL_W-1:0] committed_level_reg;
+  reg [`ARX_RHO_W-1:0] committed_rho_reg;
 
-  // every access is refused until the register file exists, and none is taken during reset
-  assign s_apb_pready = p_rst_sync_n;
-  assign s_apb_pslverr = 1'b1;
-  assign s_apb_prdata = 32'd0;
+  always @(posedge rx_clk) begin
+    if (!rx_rst_sync_n) begin
+      committed_level_reg <= {`ARX_LEVEL3_RST, `ARX_LEVEL2_RST, `ARX_LEVEL1_RST, `ARX_LEVEL0_RST};
+      committed_rho_reg   <= `ARX_RHO_RST;
+    end else if (adapt_commit) begin
+      committed_level_reg <= adapt_level;
+      committed_rho_reg   <= adapt_rho;
+    end
+  end
 
-  // nets kept for the units that will consume them
+  // monitors
+  wire hist_rd_req;
+  wire [1:0] hist_rd_level;
+  wire [7:0] hist_rd_bin;
+  wire hist_rd_valid;
+  wire [31:0] hist_rd_data;
+  wire mon_prbs_lock;
+  wire [31:0] mon_word_count;
+  wire [31:0] mon_prbs_err_count;
+  wire [31:0] mon_sat_count;
+  wire [31:0] mon_disagree_count;
+  wire [31:0] mon_pe_count;
+  wire [31:0] mon_snr_sum;
+  wire mon_sat_event;
+  wire mon_hist_busy;
+
+  arx_mon #(
+      .LANES(LANES)
+  ) u_mon (
+      .clk             (rx_clk),
+      .rst_n           (rx_rst_sync_n),
+      .s_data          (m_rx_data),
+      .s_valid         (m_rx_valid),
+      .s_y             (retime_y),
+      .s_y_valid       (retime_valid),
+      .s_dec           (final_dec),
+      .s_err           (final_err),
+      .s_dec_valid     (final_valid),
+      .s_sat_count     (ingress_sat_count),
+      .s_disagree      (mlse_disagree),
+      .s_disagree_valid(mlse_valid),
+      .cfg_bit_swap    (cfg_bit_swap),
+      .cfg_prbs_sel    (cfg_prbs_sel),
+      .cfg_hist_freeze (cfg_hist_freeze),
+      .cfg_snr_window  (cfg_snr_window),
+      .cfg_pe_thr      (cfg_pe_thr),
+      .cfg_sat_thr     (cfg_sat_thr),
+      .clear_counters  (cmd_clear_counters),
+      .clear_hist      (cmd_clear_hist),
+      .hist_rd_req     (hist_rd_req),
+      .hist_rd_level   (hist_rd_level),
+      .hist_rd_bin     (hist_rd_bin),
+      .hist_rd_valid   (hist_rd_valid),
+      .hist_rd_data    (hist_rd_data),
+      .m_prbs_lock     (mon_prbs_lock),
+      .m_word_count    (mon_word_count),
+      .m_prbs_err_count(mon_prbs_err_count),
+      .m_sat_count     (mon_sat_count),
+      .m_disagree_count(mon_disagree_count),
+      .m_pe_count      (mon_pe_count),
+      .m_snr_sum       (mon_snr_sum),
+      .m_sat_event     (mon_sat_event),
+      .m_hist_busy     (mon_hist_busy)
+  );
+
+  // register file
+  arx_csr #(
+      .LANES(LANES)
+  ) u_csr (
+      .pclk               (pclk),
+      .p_rst_n            (p_rst_sync_n),
+      .rx_clk             (rx_clk),
+      .rx_rst_n           (rx_rst_sync_n),
+      .s_apb_psel         (s_apb_psel),
+      .s_apb_penable      (s_apb_penable),
+      .s_apb_pwrite       (s_apb_pwrite),
+      .s_apb_paddr        (s_apb_paddr),
+      .s_apb_pwdata       (s_apb_pwdata),
+      .s_apb_pstrb        (s_apb_pstrb),
+      .s_apb_pprot        (s_apb_pprot),
+      .s_apb_prdata       (s_apb_prdata),
+      .s_apb_pready       (s_apb_pready),
+      .s_apb_pslverr      (s_apb_pslverr),
+      .irq                (irq),
+      .cfg_precode        (cfg_precode),
+      .cfg_bit_swap       (cfg_bit_swap),
+      .cfg_det_enable     (cfg_det_enable),
+      .cfg_retime_enable  (cfg_retime_enable),
+      .cfg_retime_gain    (cfg_retime_gain),
+      .cfg_retime_shift   (cfg_retime_shift),
+      .cfg_rel_thr        (cfg_rel_thr),
+      .cfg_slicer_rel_thr (cfg_slicer_rel_thr),
+      .cfg_kp_acq         (cfg_kp_acq),
+      .cfg_ki_acq         (cfg_ki_acq),
+      .cfg_kp_trk         (cfg_kp_trk),
+      .cfg_ki_trk         (cfg_ki_trk),
+      .cfg_kf_acq         (cfg_kf_acq),
+      .cfg_flock_win      (cfg_flock_win),
+      .cfg_flock_thr      (cfg_flock_thr),
+      .cfg_min_trans      (cfg_min_trans),
+      .cfg_sigdet_min     (cfg_sigdet_min),
+      .cfg_cal_min        (cfg_cal_min),
+      .cfg_adapt_min      (cfg_adapt_min),
+      .cfg_det_min        (cfg_det_min),
+      .cfg_timeout_cal    (cfg_timeout_cal),
+      .cfg_timeout_facq   (cfg_timeout_facq),
+      .cfg_timeout_plock  (cfg_timeout_plock),
+      .cfg_timeout_adapt  (cfg_timeout_adapt),
+      .cfg_timeout_det    (cfg_timeout_det),
+      .cfg_lock_win       (cfg_lock_win),
+      .cfg_lock_thr       (cfg_lock_thr),
+      .cfg_unlock_thr     (cfg_unlock_thr),
+      .cfg_ted_thr        (cfg_ted_thr),
+      .cfg_adapt_freeze   (cfg_adapt_freeze),
+      .cfg_adapt_force    (cfg_adapt_force),
+      .cfg_main           (cfg_main),
+      .cfg_pre_min        (cfg_pre_min),
+      .cfg_pre_max        (cfg_pre_max),
+      .cfg_post_min       (cfg_post_min),
+      .cfg_post_max       (cfg_post_max),
+      .cfg_rho_max        (cfg_rho_max),
+      .cfg_tap_shift_acq  (cfg_tap_shift_acq),
+      .cfg_tap_shift_trk  (cfg_tap_shift_trk),
+      .cfg_level_shift_acq(cfg_level_shift_acq),
+      .cfg_level_shift_trk(cfg_level_shift_trk),
+      .cfg_rho_shift_acq  (cfg_rho_shift_acq),
+      .cfg_rho_shift_trk  (cfg_rho_shift_trk),
+      .cfg_blind_shift    (cfg_blind_shift),
+      .cfg_blind_windows  (cfg_blind_windows),
+      .cfg_adapt_window   (cfg_adapt_window),
+      .cfg_adapt_level_min(cfg_adapt_level_min),
+      .cfg_adapt_sat_max  (cfg_adapt_sat_max),
+      .cfg_force_coef     (cfg_force_coef),
+      .cfg_force_level    (cfg_force_level),
+      .cfg_force_rho      (cfg_force_rho),
+      .cfg_cal_freeze     (cfg_cal_freeze),
+      .cfg_cal_window     (cfg_cal_window),
+      .cfg_cal_level_min  (cfg_cal_level_min),
+      .cfg_cal_sat_max    (cfg_cal_sat_max),
+      .cfg_target_mag     (cfg_target_mag),
+      .cfg_offset_shift   (cfg_offset_shift),
+      .cfg_gain_shift     (cfg_gain_shift),
+      .cfg_settle_step    (cfg_settle_step),
+      .cfg_skew_interval  (cfg_skew_interval),
+      .cfg_skew_shift     (cfg_skew_shift),
+      .cfg_prbs_sel       (cfg_prbs_sel),
+      .cfg_hist_freeze    (cfg_hist_freeze),
+      .cfg_snr_window     (cfg_snr_window),
+      .cfg_pe_thr         (cfg_pe_thr),
+      .cfg_sat_thr        (cfg_sat_thr),
+      .cmd_clear_counters (cmd_clear_counters),
+      .cmd_clear_hist     (cmd_clear_hist),
+      .st_state           (seq_state),
+      .st_link_up         (seq_link_up),
+      .st_freq_lock       (cdr_freq_lock),
+      .st_cal_done        (tical_cal_done),
+      .st_adapt_frozen    (adapt_frozen),
+      .st_adapt_blind     (adapt_blind),
+      .st_prbs_lock       (mon_prbs_lock),
+      .st_pi_code         (m_pi_code),
+      .st_freq            (cdr_freq),
+      .st_rho             (committed_rho_reg),
+      .st_level           (committed_level_reg),
+      .st_coef            (coef_active),
+      .st_timeout_count   (seq_timeout_count),
+      .st_relock_count    (seq_relock_count),
+      .st_adapt_discard   (adapt_discard_count),
+      .st_cal_discard     (tical_discard_count),
+      .st_word_count      (mon_word_count),
+      .st_prbs_err_count  (mon_prbs_err_count),
+      .st_sat_count       (mon_sat_count),
+      .st_disagree_count  (mon_disagree_count),
+      .st_pe_count        (mon_pe_count),
+      .st_snr_sum         (mon_snr_sum),
+      .st_offset          (ingress_offset),
+      .st_gain            (ingress_gain),
+      .st_trim            (m_skew_trim),
+      .ev_lock_loss       (seq_lock_loss),
+      .ev_saturation      (mon_sat_event),
+      .sig_det            (sig_det_sync),
+      .hist_rd_req        (hist_rd_req),
+      .hist_rd_level      (hist_rd_level),
+      .hist_rd_bin        (hist_rd_bin),
+      .hist_rd_valid      (hist_rd_valid),
+      .hist_rd_data       (hist_rd_data)
+  );
+
+  // nets with no consumer
   wire unused_ok;
 
   assign unused_ok = &{1'b0,
-                       s_apb_psel,
-                       s_apb_penable,
-                       s_apb_pwrite,
-                       s_apb_paddr,
-                       s_apb_pwdata,
-                       s_apb_pstrb,
-                       s_apb_pprot,
-                       seq_lock_loss,
-                       tical_discard_count,
-                       adapt_frozen,
-                       adapt_blind,
-                       adapt_discard_count,
-                       seq_timeout_count,
-                       seq_relock_count,
                        ingress_sat,
-                       coef_active,
                        table_version,
                        slicer_version,
-                       cdr_ted,
-                       cdr_freq,
-                       slicer_valid,
                        final_version,
-                       final_valid,
-                       mlse_disagree,
                        final_trans,
                        final_err_sum,
-                       seq_state};
+                       slicer_valid,
+                       mon_hist_busy};
 
 endmodule
