@@ -302,8 +302,10 @@ read-only registers are ignored. Both complete without error.
      - first access cycle, ``s_apb_pslverr`` high, ``s_apb_prdata`` 0
 
 A transfer that waits on the rx_clk domain completes within 12 pclk cycles plus 12 rx_clk cycles of
-its first access cycle. A write of ``COMMIT`` or ``COMMAND`` with no bit set completes in its first
-access cycle and does nothing.
+its first access cycle. At 100 MHz and 368.9 MHz a commit and a slice read take 3 wait cycles and a
+histogram read 4 or 5. A histogram read that gets no answer from the monitors within 15 rx_clk
+cycles completes with PSLVERR, so the bus cannot hang. A write of ``COMMIT`` or ``COMMAND`` with no
+bit set completes in its first access cycle and does nothing.
 
 Sets, commands and snapshots
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -362,6 +364,10 @@ word, the lanes whose final-slicer error magnitude is ``MON_THR.PE_THR`` or more
 sum of e^2 over the last complete window of 2^``SNR_WINDOW`` samples of the final-slicer error e,
 one pseudo-randomly chosen lane of every valid word. With level targets T0 to T3, the SNR at the
 decision point is (T0^2 + T1^2 + T2^2 + T3^2) / 4 divided by ``SNR_SUM`` / 2^``SNR_WINDOW``.
+``SNR_SUM`` stops at 2^32 - 1, is not cleared by ``CLEAR_COUNTERS``, and a change of
+``SNR_WINDOW`` starts a new window. ``PRBS_SEL`` 3 selects PRBS31. A commit that changes
+``BIT_SWAP`` can raise flags in one word. An rx_clk reset clears the histograms, so they read 0 and
+count nothing for 256 cycles after it.
 
 Interrupts
 ~~~~~~~~~~
@@ -383,7 +389,10 @@ Interrupts
    * - ``RX_RESET``
      - the rx_clk domain leaving reset, including the first reset after power-up
 
-An event in the rx_clk domain sets its bit within 12 pclk cycles plus 12 rx_clk cycles. A bit stays
+An event in the rx_clk domain sets its bit within 12 pclk cycles plus 12 rx_clk cycles. Events
+during a pclk reset are kept in the rx_clk domain and set their bits once the link is up again.
+``TIMEOUT`` follows the sequencer's timeout count, so no timeout is reported once that count has
+stopped at 65,535. A bit stays
 set until a write of 1 clears it, and an event in the same cycle as the clear leaves the bit set.
 ``irq`` is high while any bit of ``INT_STATUS`` is set with its ``INT_ENABLE`` bit, one pclk cycle
 after the bits that cause it.

@@ -1487,27 +1487,69 @@ Loop latency
 A step of ``m_pi_code`` after edge m changes the word sampled at edge m + 2, whose detector sum
 reaches the code register at edge m + 9. The loop therefore has nine cycles of delay.
 
-Settings
+Register file
+-------------
+
+The register file is split at the clock boundary. ``arx_csr_apb`` on pclk holds the shadow sets,
+``INT_STATUS``, ``INT_ENABLE``, ``IND_ADDR`` and the snapshot copies, decodes every transfer and drives
+``irq`` from a register. ``arx_csr_rx`` on rx_clk holds the settings in force and the snapshot capture
+registers, muxes the per-slice values and asks the monitors for histogram bins. Every setting of the
+units comes from ``arx_csr_rx``, and its reset value is the one given in the unit's own section and
+in the register map.
+
+Three toggle handshakes run from pclk to rx_clk (``arx_handshake_src`` and ``arx_handshake_dst``):
+commands, indirect reads and events. A request toggles the source's request register, the
+destination compares the synchronized toggle with its last-seen register and answers by copying it
+into its acknowledge register together with an ``ok`` bit, and the source takes the answer when the
+synchronized acknowledge equals its request. The command request carries the commit mask and the
+command bits. In the cycle that takes it, every named set is copied from the pclk shadow registers
+into the registers in force, the snapshot capture registers load, and the command pulses leave one
+cycle later. The shadow registers cannot move meanwhile, because the APB transfer that started the
+request waits with PREADY low until the answer. The event loop requests again as soon as each answer
+is in. Its rx_clk end ORs the events of every cycle into an accumulator and hands over and clears the
+accumulator in the same cycle, so no event is lost, and the accumulator leaves reset with
+``RX_RESET`` set.
+
+While its reset is asserted, the rx_clk end keeps every last-seen and acknowledge register equal to
+the synchronized request with ``ok`` low, so a resting toggle is never taken and every request is
+answered with an error. On a pclk reset, ``arx_csr_apb`` raises a link-down level, and the rx_clk end
+answers it by aligning in the same way. The pclk end then clears its toggles and registers, and drops
+the link-down level only after every acknowledge has come back equal to its cleared toggle, so the
+rx_clk end has seen the cleared toggles before it takes requests again, whatever the clock ratio.
+Transfers wait with PREADY low until the link is up. The synchronizer flops are not reset.
+
+Monitors
 --------
 
-Until the register file is built, the top drives every setting of the units with the reset value
-given in the unit's own section. The settings below have no section of their own.
+``arx_mon`` takes the delivered word, the corrected word with the final slicer's decisions and
+errors two cycles later, the ingress saturation count and the detector's disagreement count.
 
-.. list-table::
+.. list-table:: Monitor outputs, for a word sampled at edge k
    :header-rows: 1
 
-   * - setting
-     - reset value
-   * - ``precode``, ``bit_swap``
-     - 0, 0
-   * - ``det_enable``
-     - 1
-   * - timing correction ``enable``, ``cfg_gain``, ``cfg_shift``
-     - 1, round(133 x 144 / ``LANES``) limited to 1023 (133 large, 266 small), 15
-   * - adaptation ``cfg_freeze``, ``cfg_force``
-     - 0, 0
-   * - calibration ``cfg_freeze``
-     - 0
+   * - output
+     - changes at
+   * - ``m_word_count``, ``m_sat_event``
+     - k
+   * - ``m_prbs_lock``, ``m_sat_count``, ``m_disagree_count``
+     - k + 1
+   * - ``m_prbs_err_count``, ``m_pe_count``
+     - k + 2
+   * - ``m_snr_sum``
+     - k + 2 after the last sample of a window
+
+The PRBS checker forms the flags of a word in one XOR level from the word and the last 31 bits of
+the previous valid word, and counts them with the shared flag-count cell (``arx_count``), as the
+pseudo-error count does. Every counter is a 32-bit saturating counter with a clear
+(``arx_mon_counter``).
+
+Each histogram is a 256 x 32 one-port RAM behind ``arx_ram_sp``, which maps to the ASAP7 macro
+``fakeram7_256x32`` in synthesis and is a behavioural model in simulation. An update reads its bin in
+one slot and writes the incremented count in the next, and updates start every other cycle, so a
+second update of the same bin always reads the first one's result and no bypass is needed. A
+histogram read from the register file takes the slot of one update and answers two or three cycles
+after its request. A clear writes 0 to one bin in every cycle for 256 cycles, and a read during it
+pauses the clear for one cycle. An rx_clk reset starts a clear, because the RAMs are not reset.
 
 Observation points
 ------------------
