@@ -1,7 +1,7 @@
 UNIT_DIR := $(BUILD_DIR)/unit
 # every detector decoder is the same, and the 144-lane detector bench takes about half an hour to
 # compile, so the detector bench runs at 72 and 18 lanes with the small build only
-UNIT_BENCHES := ffe slicer ingress retime seq decode cdr $(if $(filter small,$(BUILD)),mlse)
+UNIT_BENCHES := ffe slicer ingress retime seq decode cdr csr $(if $(filter small,$(BUILD)),mlse)
 UNIT_REDUCED := 18
 # the reduced size is the same in both builds, so it runs with the small build only
 UNIT_REDUCED_BENCHES := $(if $(filter small,$(BUILD)),ffe slicer mlse)
@@ -10,6 +10,8 @@ UNIT_CYCLES := 3000
 # the clock-loop bench draws its control phases slowly, and 3,000 cycles leave some seeds short of
 # its coverage goals at 144 lanes
 UNIT_CYCLES_CDR := 10000
+# pclk cycles of the register-file bench, split over four clock ratios
+UNIT_CYCLES_CSR := 40000
 UNIT_RUNS := $(foreach b,$(UNIT_BENCHES),$(b)_$(LANES)) $(foreach b,$(UNIT_REDUCED_BENCHES),$(b)_$(UNIT_REDUCED))
 UNIT_RTL := $(filter-out +%,$(shell cat $(RTL_F)))
 UNIT_SVA := $(wildcard $(SVA_F))
@@ -21,7 +23,7 @@ UNIT_EXTRA ?=
 # lint has its own target, so warnings here do not stop a functional run
 UNIT_VFLAGS = $(VFLAGS_COMMON) -Wno-fatal --cc --exe --build -j 2 $(UNIT_EXTRA) \
 	-f $(RTL_F) $(if $(UNIT_SVA),-f $(SVA_F)) \
-	-CFLAGS -I$(abspath dv/model) -CFLAGS -I$(abspath dv/unit) \
+	-CFLAGS -I$(abspath dv/model) -CFLAGS -I$(abspath dv/unit) -CFLAGS -I$(abspath sw) \
 	$(abspath dv/model/arx_model.cpp)
 
 .PHONY: test-unit
@@ -35,7 +37,7 @@ test-unit: $(UNIT_DIR)/arx_model_test $(foreach r,$(UNIT_RUNS),$(UNIT_DIR)/$(r)/
 	  for s in $(UNIT_SEEDS); do \
 	    log=$(UNIT_DIR)/$${r}_seed$$s.log; \
 	    cycles=$(UNIT_CYCLES); \
-	    case $$r in cdr_*) cycles=$(UNIT_CYCLES_CDR) ;; esac; \
+	    case $$r in cdr_*) cycles=$(UNIT_CYCLES_CDR) ;; csr_*) cycles=$(UNIT_CYCLES_CSR) ;; esac; \
 	    $(UNIT_DIR)/$$r/arx_$${r%_*}_tb +verilator+rand+reset+2 +verilator+seed+$$s \
 	      --seed $$s --cycles $$cycles > $$log 2>&1 || { tail -n 20 $$log; exit 1; }; \
 	    tail -n 1 $$log; \
@@ -48,7 +50,8 @@ $(UNIT_DIR)/arx_model_test: dv/model/arx_model_test.cpp $(UNIT_MODEL)
 	$(UNIT_CXX) -O2 -std=c++17 -Wall -Wextra -Idv/model -o $@ dv/model/arx_model_test.cpp dv/model/arx_model.cpp
 
 define UNIT_BENCH_RULE
-$(UNIT_DIR)/$(1)_%/arx_$(1)_tb: dv/unit/arx_$(1)_tb.cpp dv/unit/arx_unit_bench.h $(UNIT_MODEL) $(UNIT_RTL) $(UNIT_SVA_RTL) $(RTL_F)
+$(UNIT_DIR)/$(1)_%/arx_$(1)_tb: dv/unit/arx_$(1)_tb.cpp dv/unit/arx_unit_bench.h $(wildcard dv/unit/arx_$(1)_model.h) \
+		$(if $(filter csr,$(1)),sw/arx_rx_regs.h) $(UNIT_MODEL) $(UNIT_RTL) $(UNIT_SVA_RTL) $(RTL_F)
 	@mkdir -p $$(@D)
 	$(VERILATOR) $(UNIT_VFLAGS) --top-module arx_$(1) -GLANES=$$* -CFLAGS -DARX_LANES=$$* \
 		$(abspath dv/unit/arx_$(1)_tb.cpp) --Mdir $$(@D) -o arx_$(1)_tb > $$(@D).build.log 2>&1 \
