@@ -427,6 +427,13 @@ synchronizer flops are not reset.
        reset until the rx_clk domain takes requests again, and ``INT_STATUS.RX_RESET`` is set when it
        leaves reset.
 
+The rx_clk end sees a reset through the reset synchronizer, so the settings in force take their reset
+values at the first rx_clk edge that samples the synchronized reset low. A request set up within a few
+cycles of the end of an rx_clk reset can complete either way, and after a PSLVERR nothing of it is in
+force. An event that has not reached ``INT_STATUS`` when either domain is reset can be lost. After an
+rx_clk reset ``RX_RESET`` reports it, and an event that occurs during a pclk reset is delivered once
+the link is up.
+
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
