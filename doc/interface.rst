@@ -759,6 +759,13 @@ Register map
      - RW
      - 8
      - fewest transitions of a word that updates the loop
+   * -
+     -
+     - ``HOLD_SHIFT``
+     - 19:16
+     - RW
+     - 12
+     - time constant of the held frequency, log2 qualified words
 
 .. list-table:: Sequencer set (set 2)
    :header-rows: 1

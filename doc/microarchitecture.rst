@@ -285,18 +285,20 @@ ki the tracking gains when ``track`` is high and the acquisition gains otherwise
    g     = 1 if s_trans >= cfg_min_trans, else 0
    P     = g sat_32((TED << 24) >>> kp)
    F'    = sat_28(F + g ((TED << 24) >>> ki) + a D)
-   A     = R + P + F                              (34 bits, exact)
+   V     = H >>> n if track is high and g is 0, else F
+   A     = R + P + V                              (34 bits, exact)
    i     = A >>> 24
    step  = min(max(i, -4), 4)
    R'    = sat_32(A - (step << 24))
    code' = (code + step) mod 64
 
-Here a is 1 while ``track`` is low and 0 otherwise, and D is the term of the `Frequency detector`_.
-R keeps the fraction of a code that the interpolator cannot take, and also any part of a larger step
-that the slew limit holds back, so a step is delayed and never lost. The saturation of R at 128 codes
-is reached only when the demand exceeds the slew limit for a long time. A word with fewer transitions
-than ``cfg_min_trans`` gives no detector update, but F is still added to the phase, so the code keeps
-following the frequency offset through a long single-level run.
+Here a is 1 while ``track`` is low and 0 otherwise, D is the term of the `Frequency detector`_ and
+H >>> n is the long-term mean of F described in `Frequency hold`_. R keeps the fraction of a code
+that the interpolator cannot take, and also any part of a larger step that the slew limit holds
+back, so a step is delayed and never lost. The saturation of R at 128 codes is reached only when the
+demand exceeds the slew limit for a long time. A word with fewer transitions than ``cfg_min_trans``
+gives no detector update. While tracking, such a word advances the phase by the mean of F, so the
+code keeps following the frequency offset through a long single-level run.
 
 .. list-table:: Loop filter registers
    :header-rows: 1
@@ -313,6 +315,12 @@ following the frequency offset through a long single-level run.
    * - F, frequency accumulator (``m_freq``)
      - 28-bit two's complement, code per cycle with 24 fractional bits, saturating at 8 codes
      - 0
+   * - H, hold accumulator
+     - 43-bit two's complement, F scaled by 2^n
+     - 0
+   * - n, hold shift in use
+     - 4-bit unsigned
+     - ``cfg_hold_shift``
 
 .. list-table:: Loop filter control, in order of priority
    :header-rows: 1
@@ -320,14 +328,14 @@ following the frequency offset through a long single-level run.
    * - condition at the edge
      - effect
    * - ``rst_n`` low
-     - code, R and F are 0, the lock detector is cleared
+     - code, R, F and H are 0, n takes ``cfg_hold_shift``, the lock detector is cleared
    * - ``restart`` high
-     - R and F are 0, the code holds, the lock detector and the frequency detector's qualifier are
-       cleared
+     - R, F and H are 0, n takes ``cfg_hold_shift``, the code holds, the lock detector and the
+       frequency detector's qualifier are cleared
    * - ``enable`` low
-     - code, R, F and the window sum of the lock detector hold
+     - code, R, F, H, n and the window sum of the lock detector hold
    * - otherwise
-     - code, R and F are updated as above
+     - code, R, F and H are updated as above and in `Frequency hold`_
 
 The gains are shifts, so the loop gain per code of phase error is the detector gain Kd times 2^-kp.
 Kd is about 360 per code in the large build and about 180 in the small build on the flat channel with
@@ -362,6 +370,9 @@ in the small build. Both are inside the range of F and the slew limit of 4 codes
    * - ``cfg_flock_thr``
      - frequency-lock threshold, units of 2^-12 code per cycle
      - 128
+   * - ``cfg_hold_shift``
+     - time constant of the mean of F, 2^(``cfg_hold_shift``) qualified words while ``track`` is high
+     - 12
 
 Frequency detector
 ~~~~~~~~~~~~~~~~~~
@@ -434,6 +445,38 @@ with a meaningless mean.
 
 The qualifier is also driven on ``m_ted_update`` beside ``m_ted``, for the sequencer's phase-lock
 test. It is combinational from ``s_trans`` and ``cfg_min_trans``.
+
+Frequency hold
+~~~~~~~~~~~~~~
+
+F is not a clean measure of the line rate. The integral path also carries the low-frequency part of
+the detector noise, so F wanders around the line rate by about 0.1 ppm rms on the flat channel of
+the small build. Through a run of words without updates the phase would move by the error of F at
+the start of the run times the length of the run, about 0.45 UI rms over 60,000 cycles. Such words
+therefore advance the phase by a long-term mean of F instead.
+
+The hold accumulator H is a first-order low-pass of F with a time constant of 2^n qualified words.
+It holds the mean scaled by 2^n, so that the floor of the shift leaves no dead band and the update is
+one three-operand add:
+
+.. code-block:: text
+
+   M  = H >>> n
+   H' = F << cfg_hold_shift, n' = cfg_hold_shift     while track is low
+   H' = H + F - M                                    while track is high and g is 1
+   H' = H                                            while track is high and g is 0
+
+H uses F before the word's own update. While ``track`` is low, H follows F and n follows
+``cfg_hold_shift``, so the mean starts from F when the loop enters tracking. n is held while
+``track`` is high because H is scaled by it, so a change of ``cfg_hold_shift`` takes effect at the
+next acquisition. With n held, M never leaves the range of F and H cannot overflow. n = 0 makes M
+the F of the last qualified word.
+
+The mean drives the phase only while ``track`` is high and only on words without an update, so
+acquisition, the frequency detector and jitter tracking are unchanged. A run leaves F as it is, and
+the loop resumes with the F it had before the run. The mean must forget the F it started from, so
+the tracking time ahead of a long run must be several time constants. The reset shift of 12 gives a
+time constant of 4,096 qualified words, and the adaptation stage alone lasts at least 12,288 cycles.
 
 Sequencer
 ---------

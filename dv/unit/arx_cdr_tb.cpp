@@ -39,6 +39,7 @@ struct Config {
   int min_trans = 8;
   int flock_win = 0;
   int flock_thr = 128;
+  int hold_shift = 12;
 };
 
 struct Inputs {
@@ -55,6 +56,7 @@ struct Coverage {
   long clamped_steps = 0, wraps = 0, phase_saturations = 0, freq_saturations = 0;
   long unqualified = 0, detector_terms = 0, tracking = 0, acquiring = 0, held = 0;
   long lock_rises = 0, lock_falls = 0, restarts = 0, lock_held_runs = 0;
+  long mean_advances = 0, tracking_shift_changes = 0;
 };
 
 class Cdr {
@@ -66,11 +68,16 @@ class Cdr {
   int64_t phase = 0;
   int64_t freq = 0;
   bool lock = false;
+  // long-term mean of freq, scaled by 2^hold_shift
+  int64_t hold = 0;
+  int hold_shift = 0;
 
-  void reset_loop() {
+  void reset_loop(const Config& cfg) {
     code = 0;
     phase = 0;
     freq = 0;
+    hold = 0;
+    hold_shift = cfg.hold_shift;
     clear_lock();
     clear_detector();
   }
@@ -126,12 +133,14 @@ class Cdr {
     prev_qualified_ = qualified;
 
     if (rst) {
-      reset_loop();
+      reset_loop(cfg);
       return;
     }
     if (in.restart) {
       phase = 0;
       freq = 0;
+      hold = 0;
+      hold_shift = cfg.hold_shift;
       clear_lock();
       clear_detector();
       ++cov.restarts;
@@ -153,7 +162,10 @@ class Cdr {
     const int64_t proportional = g * saturate(shift_right(scaled, kp), 32);
     const int64_t freq_sum = freq + g * shift_right(scaled, ki) + a * d_old;
     const int64_t freq_next = saturate(freq_sum, kFreqW);
-    const int64_t accumulated = phase + proportional + freq;
+    // a word without an update is advanced by the mean while tracking
+    const int64_t mean = shift_right(hold, hold_shift);
+    const bool by_mean = in.track && !qualified;
+    const int64_t accumulated = phase + proportional + (by_mean ? mean : freq);
     const int64_t integer = shift_right(accumulated, kFrac);
     const int64_t step = std::min<int64_t>(std::max<int64_t>(integer, -kSlew), kSlew);
     const int64_t phase_next = saturate(accumulated - step * (int64_t(1) << kFrac), 32);
@@ -167,7 +179,15 @@ class Cdr {
     cov.detector_terms += a && d_old != 0;
     cov.tracking += in.track;
     cov.acquiring += !in.track;
+    cov.mean_advances += by_mean && mean != freq;
+    cov.tracking_shift_changes += in.track && cfg.hold_shift != hold_shift;
 
+    if (!in.track) {
+      hold = freq * (int64_t(1) << cfg.hold_shift);
+      hold_shift = cfg.hold_shift;
+    } else if (qualified) {
+      hold += freq - mean;
+    }
     code = code_next;
     phase = phase_next;
     freq = freq_next;
@@ -293,6 +313,7 @@ int main(int argc, char** argv) {
       cfg.ki_trk = pick_shift(random);
       cfg.kf_acq = random.chance(0.5) ? random.range(0, 6) : random.range(0, 31);
       cfg.min_trans = random.chance(0.15) ? 0 : random.range(1, kLanes);
+      cfg.hold_shift = random.chance(0.3) ? random.range(0, 1) * 15 : random.range(0, 15);
       ++gain_changes;
     }
 
@@ -350,6 +371,7 @@ int main(int argc, char** argv) {
     dut->cfg_min_trans = uint16_t(cfg.min_trans);
     dut->cfg_flock_win = uint8_t(cfg.flock_win);
     dut->cfg_flock_thr = uint16_t(cfg.flock_thr);
+    dut->cfg_hold_shift = uint8_t(cfg.hold_shift);
     dut->clk = 1;
     dut->eval();
 
@@ -387,11 +409,15 @@ int main(int argc, char** argv) {
   report.require(cov.lock_rises >= 2 && cov.lock_falls >= 1, "frequency lock rising and falling");
   report.require(cov.restarts >= 2 && resets >= 2 && gain_changes >= 5, "restarts, resets and gain changes");
   report.require(cov.lock_held_runs >= 2, "runs without detector updates over two lock windows");
+  report.require(cov.mean_advances >= 50 && cov.tracking_shift_changes >= 20,
+                 "phase advanced by the mean and hold shifts changed while tracking");
   std::printf(
       "PASS arx_cdr lanes=%d seed=%u cycles=%d clamped=%ld wraps=%ld phase_sat=%ld freq_sat=%ld "
-      "unqualified=%ld detector_terms=%ld lock_rises=%ld lock_falls=%ld held_runs=%ld restarts=%ld resets=%d\n",
+      "unqualified=%ld detector_terms=%ld lock_rises=%ld lock_falls=%ld held_runs=%ld restarts=%ld resets=%d "
+      "mean_advances=%ld\n",
       kLanes, options.seed, cycles, cov.clamped_steps, cov.wraps, cov.phase_saturations, cov.freq_saturations,
-      cov.unqualified, cov.detector_terms, cov.lock_rises, cov.lock_falls, cov.lock_held_runs, cov.restarts, resets);
+      cov.unqualified, cov.detector_terms, cov.lock_rises, cov.lock_falls, cov.lock_held_runs, cov.restarts, resets,
+      cov.mean_advances);
   dut->final();
   return 0;
 }

@@ -75,6 +75,7 @@ std::vector<CfgPort> cfg_ports() {
       CFG(CDR_FREQ, FLOCK_WIN, cfg_flock_win),
       CFG(CDR_FREQ, FLOCK_THR, cfg_flock_thr),
       CFG(CDR_TRANS, MIN_TRANS, cfg_min_trans),
+      CFG(CDR_TRANS, HOLD_SHIFT, cfg_hold_shift),
       CFG(SEQ_MIN0, SIGDET_MIN, cfg_sigdet_min),
       CFG(SEQ_MIN0, CAL_MIN, cfg_cal_min),
       CFG(SEQ_MIN1, ADAPT_MIN, cfg_adapt_min),

@@ -20,6 +20,7 @@ module arx_cdr #(
     input  wire [                `ARX_COUNT_W-1:0] cfg_min_trans,
     input  wire [                             3:0] cfg_flock_win,
     input  wire [                `ARX_TIMER_W-1:0] cfg_flock_thr,
+    input  wire [       `ARX_CDR_HOLD_SHIFT_W-1:0] cfg_hold_shift,
     output wire [                 `ARX_CODE_W-1:0] m_pi_code,
     output wire [`ARX_SLICES*`ARX_SLICE_TED_W-1:0] m_slice_ted,
     output wire [                  `ARX_TED_W-1:0] m_ted,
@@ -50,6 +51,8 @@ module arx_cdr #(
   localparam integer PRODUCT_W = TED_W + ERRSUM_W + 1;
   localparam integer FD_W = PRODUCT_W + 1;
   localparam integer SUM_W = SHIFTED_W + 2;
+  localparam integer HOLD_SHIFT_W = `ARX_CDR_HOLD_SHIFT_W;
+  localparam integer HOLD_W = FREQ_W + (1 << HOLD_SHIFT_W) - 1;
 
   wire signed [        TED_W-1:0] ted;
 
@@ -59,6 +62,9 @@ module arx_cdr #(
   reg signed  [      PHASE_W-1:0] residual_next;
   reg signed  [       FREQ_W-1:0] freq_reg;
   reg signed  [       FREQ_W-1:0] freq_next;
+  reg signed  [       HOLD_W-1:0] hold_acc_reg;
+  reg signed  [       HOLD_W-1:0] hold_acc_next;
+  reg         [ HOLD_SHIFT_W-1:0] hold_shift_reg;
 
   reg         [FLOCK_TIMER_W-1:0] flock_timer_reg;
   reg signed  [  FLOCK_SUM_W-1:0] flock_acc_reg;
@@ -160,13 +166,33 @@ module arx_cdr #(
       freq_fits ? freq_sum[FREQ_W-1:0]
                 : {freq_sum[SUM_W-1], {(FREQ_W - 1) {~freq_sum[SUM_W-1]}}};
 
+  // long-term mean of F
+  wire hold_load = enable && !track;
+  wire signed [HOLD_W-1:0] freq_wide = {{(HOLD_W - FREQ_W) {freq_reg[FREQ_W-1]}}, freq_reg};
+  wire signed [HOLD_W-1:0] hold_mean_wide = hold_acc_reg >>> hold_shift_reg;
+  wire signed [FREQ_W-1:0] hold_mean = hold_mean_wide[FREQ_W-1:0];
+
+  // words without an update take the mean, because F carries the wander of the integral path and a
+  // long run would integrate the error it had at the start
+  wire signed [FREQ_W-1:0] advance = (update || !track) ? freq_reg : hold_mean;
+
+  always @(*) begin
+    if (!track) begin
+      hold_acc_next = freq_wide <<< cfg_hold_shift;
+    end else if (update) begin
+      hold_acc_next = hold_acc_reg + freq_wide - hold_mean_wide;
+    end else begin
+      hold_acc_next = hold_acc_reg;
+    end
+  end
+
   // phase accumulator and slew clamp
   wire signed [ACC_W-1:0] acc = $signed(
       {{2{residual_reg[PHASE_W-1]}}, residual_reg}
   ) + $signed(
       {{2{prop[PHASE_W-1]}}, prop}
   ) + $signed(
-      {{(ACC_W - FREQ_W) {freq_reg[FREQ_W-1]}}, freq_reg}
+      {{(ACC_W - FREQ_W) {advance[FREQ_W-1]}}, advance}
   );
   wire signed [ACC_INT_W-1:0] acc_int = acc[ACC_W-1:FRAC];
   wire above = acc_int > STEP_UP;
@@ -193,13 +219,24 @@ module arx_cdr #(
       code_reg     <= {CODE_W{1'b0}};
       residual_reg <= {PHASE_W{1'b0}};
       freq_reg     <= {FREQ_W{1'b0}};
+      hold_acc_reg <= {HOLD_W{1'b0}};
     end else if (restart) begin
       residual_reg <= {PHASE_W{1'b0}};
       freq_reg     <= {FREQ_W{1'b0}};
+      hold_acc_reg <= {HOLD_W{1'b0}};
     end else if (enable) begin
       code_reg     <= code_next;
       residual_reg <= residual_next;
       freq_reg     <= freq_next;
+      hold_acc_reg <= hold_acc_next;
+    end
+  end
+
+  // the accumulator holds the mean scaled by its own shift, so the shift may change only where the
+  // accumulator is cleared or loaded
+  always @(posedge clk) begin
+    if (!rst_n || restart || hold_load) begin
+      hold_shift_reg <= cfg_hold_shift;
     end
   end
 

@@ -35,6 +35,7 @@ module arx_csr #(
     output wire                           [3:0] cfg_flock_win,
     output wire              [`ARX_TIMER_W-1:0] cfg_flock_thr,
     output wire              [`ARX_COUNT_W-1:0] cfg_min_trans,
+    output wire     [`ARX_CDR_HOLD_SHIFT_W-1:0] cfg_hold_shift,
     output wire              [`ARX_TIMER_W-1:0] cfg_sigdet_min,
     output wire              [`ARX_TIMER_W-1:0] cfg_cal_min,
     output wire              [`ARX_TIMER_W-1:0] cfg_adapt_min,
@@ -272,7 +273,9 @@ module arx_csr #(
             address = `ARX_REG_CDR_TRANS;
             set = `ARX_SET_CDR;
             bits = field(`ARX_CDR_MIN_TRANS_RST, `ARX_F_CDR_TRANS_MIN_TRANS_LSB,
-                         `ARX_F_CDR_TRANS_MIN_TRANS_W);
+                         `ARX_F_CDR_TRANS_MIN_TRANS_W) |
+                field(`ARX_CDR_HOLD_SHIFT_RST, `ARX_F_CDR_TRANS_HOLD_SHIFT_LSB,
+                      `ARX_F_CDR_TRANS_HOLD_SHIFT_W);
           end
           SEQ_MIN0: begin
             address = `ARX_REG_SEQ_MIN0;
@@ -729,6 +732,8 @@ module arx_csr #(
       setting[CDR_FREQ][`ARX_F_CDR_FREQ_FLOCK_THR_LSB+:`ARX_F_CDR_FREQ_FLOCK_THR_W];
   assign cfg_min_trans =
       setting[CDR_TRANS][`ARX_F_CDR_TRANS_MIN_TRANS_LSB+:`ARX_F_CDR_TRANS_MIN_TRANS_W];
+  assign cfg_hold_shift =
+      setting[CDR_TRANS][`ARX_F_CDR_TRANS_HOLD_SHIFT_LSB+:`ARX_F_CDR_TRANS_HOLD_SHIFT_W];
 
   assign cfg_sigdet_min =
       setting[SEQ_MIN0][`ARX_F_SEQ_MIN0_SIGDET_MIN_LSB+:`ARX_F_SEQ_MIN0_SIGDET_MIN_W];

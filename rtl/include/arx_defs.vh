@@ -38,6 +38,7 @@
 `define ARX_SHIFT_W 5
 `define ARX_FREQ_W 28
 `define ARX_LOOP_FRAC 24
+`define ARX_CDR_HOLD_SHIFT_W 4
 
 // sequencer configuration
 `define ARX_STATE_W 3
@@ -71,6 +72,7 @@
 `define ARX_CDR_MIN_TRANS_RST 9'd8
 `define ARX_CDR_FLOCK_WIN_RST 4'd5
 `define ARX_CDR_FLOCK_THR_RST 16'd128
+`define ARX_CDR_HOLD_SHIFT_RST 4'd12
 `define ARX_SEQ_SIGDET_MIN_RST 16'd256
 `define ARX_SEQ_CAL_MIN_RST 16'd256
 `define ARX_SEQ_ADAPT_MIN_RST 16'd12288

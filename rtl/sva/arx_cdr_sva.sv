@@ -1,43 +1,54 @@
 `include "arx_defs.vh"
 
-module arx_cdr_sva (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   enable,
-    input logic                   restart,
-    input logic                   track,
-    input logic                   update,
-    input logic [           18:0] flock_timer,
-    input logic [`ARX_CODE_W-1:0] code,
-    input logic [`ARX_FREQ_W-1:0] freq,
-    input logic                   freq_lock
+module arx_cdr_sva #(
+    parameter integer HOLD_W = `ARX_FREQ_W + (1 << `ARX_CDR_HOLD_SHIFT_W) - 1
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             enable,
+    input logic                             restart,
+    input logic                             track,
+    input logic                             update,
+    input logic [                     18:0] flock_timer,
+    input logic [          `ARX_CODE_W-1:0] code,
+    input logic [          `ARX_FREQ_W-1:0] freq,
+    input logic                             freq_lock,
+    input logic [`ARX_CDR_HOLD_SHIFT_W-1:0] cfg_hold_shift,
+    input logic [`ARX_CDR_HOLD_SHIFT_W-1:0] hold_shift,
+    input logic [               HOLD_W-1:0] hold_acc
 );
 
   // history kept by the checker so that the formal forms need no $past
   // the two flags start cleared at time zero because they describe the checker, not the design
   /* verilator lint_off PROCASSINIT */
-  logic                   started_reg = 1'b0;
-  logic                   reset_seen_reg = 1'b0;
+  logic                             started_reg = 1'b0;
+  logic                             reset_seen_reg = 1'b0;
   /* verilator lint_on PROCASSINIT */
-  logic                   prev_rst_n_reg;
-  logic                   prev_enable_reg;
-  logic                   prev_restart_reg;
-  logic                   prev_track_reg;
-  logic                   prev_update_reg;
-  logic [`ARX_CODE_W-1:0] prev_code_reg;
-  logic [`ARX_FREQ_W-1:0] prev_freq_reg;
-  logic [           18:0] prev_flock_timer_reg;
+  logic                             prev_rst_n_reg;
+  logic                             prev_enable_reg;
+  logic                             prev_restart_reg;
+  logic                             prev_track_reg;
+  logic                             prev_update_reg;
+  logic [          `ARX_CODE_W-1:0] prev_code_reg;
+  logic [          `ARX_FREQ_W-1:0] prev_freq_reg;
+  logic [                     18:0] prev_flock_timer_reg;
+  logic [`ARX_CDR_HOLD_SHIFT_W-1:0] prev_cfg_hold_shift_reg;
+  logic [`ARX_CDR_HOLD_SHIFT_W-1:0] prev_hold_shift_reg;
+  logic [               HOLD_W-1:0] prev_hold_acc_reg;
 
   always_ff @(posedge clk) begin
-    started_reg          <= 1'b1;
-    prev_rst_n_reg       <= rst_n;
-    prev_enable_reg      <= enable;
-    prev_restart_reg     <= restart;
-    prev_track_reg       <= track;
-    prev_update_reg      <= update;
-    prev_code_reg        <= code;
-    prev_freq_reg        <= freq;
-    prev_flock_timer_reg <= flock_timer;
+    started_reg             <= 1'b1;
+    prev_rst_n_reg          <= rst_n;
+    prev_enable_reg         <= enable;
+    prev_restart_reg        <= restart;
+    prev_track_reg          <= track;
+    prev_update_reg         <= update;
+    prev_code_reg           <= code;
+    prev_freq_reg           <= freq;
+    prev_flock_timer_reg    <= flock_timer;
+    prev_cfg_hold_shift_reg <= cfg_hold_shift;
+    prev_hold_shift_reg     <= hold_shift;
+    prev_hold_acc_reg       <= hold_acc;
     if (!rst_n) begin
       reset_seen_reg <= 1'b1;
     end
@@ -55,6 +66,22 @@ module arx_cdr_sva (
   assign checked = reset_seen_reg && prev_rst_n_reg;
   assign idle_tracking = prev_enable_reg && !prev_restart_reg && prev_track_reg && !prev_update_reg;
 
+  // hold accumulator, loaded from F while acquiring and scaled by the shift it was loaded with
+  logic signed [HOLD_W-1:0] prev_freq_wide;
+  logic signed [HOLD_W-1:0] hold_seed;
+  logic signed [HOLD_W-1:0] hold_mean;
+  logic                     hold_loaded;
+  logic                     hold_shift_still;
+  logic                     hold_fits;
+
+  assign prev_freq_wide = HOLD_W'($signed(prev_freq_reg));
+  assign hold_seed = prev_freq_wide <<< prev_cfg_hold_shift_reg;
+  assign hold_mean = $signed(hold_acc) >>> hold_shift;
+  assign hold_loaded = $signed(hold_acc) == hold_seed && hold_shift == prev_cfg_hold_shift_reg;
+  assign hold_shift_still = prev_restart_reg || (prev_enable_reg && !prev_track_reg) ||
+      hold_shift == prev_hold_shift_reg;
+  assign hold_fits = hold_mean == HOLD_W'($signed(hold_mean[`ARX_FREQ_W-1:0]));
+
   // a word without a detector update leaves the frequency-lock window where it was
   assign flock_still = (prev_enable_reg && prev_update_reg) || prev_restart_reg ||
       flock_timer == prev_flock_timer_reg;
@@ -66,11 +93,17 @@ module arx_cdr_sva (
   assert property (@(posedge clk)
       !checked || prev_enable_reg || prev_restart_reg || freq == prev_freq_reg);
   assert property (@(posedge clk)
-      !checked || !prev_restart_reg || (freq == '0 && !freq_lock && code == prev_code_reg));
+      !checked || !prev_restart_reg || (freq == '0 && !freq_lock && code == prev_code_reg &&
+      hold_acc == '0));
   assert property (@(posedge clk)
-      !started_reg || prev_rst_n_reg || (code == '0 && freq == '0 && !freq_lock));
+      !started_reg || prev_rst_n_reg || (code == '0 && freq == '0 && !freq_lock && hold_acc == '0));
   assert property (@(posedge clk) !checked || !idle_tracking || freq == prev_freq_reg);
   assert property (@(posedge clk) !checked || flock_still);
+  assert property (@(posedge clk)
+      !checked || prev_restart_reg || !prev_enable_reg || prev_track_reg || hold_loaded);
+  assert property (@(posedge clk) !checked || !idle_tracking || hold_acc == prev_hold_acc_reg);
+  assert property (@(posedge clk) !checked || hold_shift_still);
+  assert property (@(posedge clk) !checked || hold_fits);
 `else
   // concurrent forms
   slew_limit :
@@ -85,10 +118,12 @@ module arx_cdr_sva (
 
   restart_clears :
   assert property (@(posedge clk)
-      checked && prev_restart_reg |-> freq == '0 && !freq_lock && code == prev_code_reg);
+      checked && prev_restart_reg |-> freq == '0 && !freq_lock && code == prev_code_reg &&
+      hold_acc == '0);
 
   reset_values :
-  assert property (@(posedge clk) started_reg && !prev_rst_n_reg |-> code == '0 && freq == '0 && !freq_lock);
+  assert property (@(posedge clk)
+      started_reg && !prev_rst_n_reg |-> code == '0 && freq == '0 && !freq_lock && hold_acc == '0);
 
   // the frequency detector must stay out of tracking
   tracking_freq_quiet :
@@ -97,6 +132,21 @@ module arx_cdr_sva (
   flock_counts_updates :
   assert property (@(posedge clk) checked |-> flock_still);
 
+  // while acquiring, the mean starts again from F
+  hold_load :
+  assert property (@(posedge clk)
+      checked && prev_enable_reg && !prev_restart_reg && !prev_track_reg |-> hold_loaded);
+
+  hold_idle_still :
+  assert property (@(posedge clk) checked && idle_tracking |-> hold_acc == prev_hold_acc_reg);
+
+  hold_shift_held :
+  assert property (@(posedge clk) checked |-> hold_shift_still);
+
+  // the mean must fit F, which holds only while the shift is the one the accumulator was loaded with
+  hold_mean_fits :
+  assert property (@(posedge clk) checked |-> hold_fits);
+
   code_known :
   assert property (@(posedge clk) reset_seen_reg |-> !$isunknown(code) && !$isunknown(freq_lock));
 `endif
@@ -104,14 +154,17 @@ module arx_cdr_sva (
 endmodule
 
 bind arx_cdr arx_cdr_sva u_arx_cdr_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .enable     (enable),
-    .restart    (restart),
-    .track      (track),
-    .update     (update),
-    .flock_timer(flock_timer_reg),
-    .code       (code_reg),
-    .freq       (freq_reg),
-    .freq_lock  (flock_lock_reg)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .enable        (enable),
+    .restart       (restart),
+    .track         (track),
+    .update        (update),
+    .flock_timer   (flock_timer_reg),
+    .code          (code_reg),
+    .freq          (freq_reg),
+    .freq_lock     (flock_lock_reg),
+    .cfg_hold_shift(cfg_hold_shift),
+    .hold_shift    (hold_shift_reg),
+    .hold_acc      (hold_acc_reg)
 );

@@ -74,6 +74,7 @@ module arx_top #(
   wire [3:0] cfg_flock_win;
   wire [`ARX_TIMER_W-1:0] cfg_flock_thr;
   wire [`ARX_COUNT_W-1:0] cfg_min_trans;
+  wire [`ARX_CDR_HOLD_SHIFT_W-1:0] cfg_hold_shift;
   wire [`ARX_TIMER_W-1:0] cfg_sigdet_min;
   wire [`ARX_TIMER_W-1:0] cfg_cal_min;
   wire [`ARX_TIMER_W-1:0] cfg_adapt_min;
@@ -366,29 +367,30 @@ module arx_top #(
   arx_cdr #(
       .LANES(LANES)
   ) u_cdr (
-      .clk          (rx_clk),
-      .rst_n        (rx_rst_sync_n),
-      .s_dec        (slicer_dec),
-      .s_err        (slicer_err),
-      .s_trans      (slicer_trans),
-      .s_err_sum    (slicer_err_sum),
-      .enable       (seq_en_cdr & ~seq_hold),
-      .track        (seq_cdr_track),
-      .restart      (seq_restart),
-      .cfg_kp_acq   (cfg_kp_acq),
-      .cfg_ki_acq   (cfg_ki_acq),
-      .cfg_kp_trk   (cfg_kp_trk),
-      .cfg_ki_trk   (cfg_ki_trk),
-      .cfg_kf_acq   (cfg_kf_acq),
-      .cfg_min_trans(cfg_min_trans),
-      .cfg_flock_win(cfg_flock_win),
-      .cfg_flock_thr(cfg_flock_thr),
-      .m_pi_code    (m_pi_code),
-      .m_slice_ted  (cdr_slice_ted),
-      .m_ted        (cdr_ted),
-      .m_freq       (cdr_freq),
-      .m_freq_lock  (cdr_freq_lock),
-      .m_ted_update (cdr_ted_update)
+      .clk           (rx_clk),
+      .rst_n         (rx_rst_sync_n),
+      .s_dec         (slicer_dec),
+      .s_err         (slicer_err),
+      .s_trans       (slicer_trans),
+      .s_err_sum     (slicer_err_sum),
+      .enable        (seq_en_cdr & ~seq_hold),
+      .track         (seq_cdr_track),
+      .restart       (seq_restart),
+      .cfg_kp_acq    (cfg_kp_acq),
+      .cfg_ki_acq    (cfg_ki_acq),
+      .cfg_kp_trk    (cfg_kp_trk),
+      .cfg_ki_trk    (cfg_ki_trk),
+      .cfg_kf_acq    (cfg_kf_acq),
+      .cfg_min_trans (cfg_min_trans),
+      .cfg_flock_win (cfg_flock_win),
+      .cfg_flock_thr (cfg_flock_thr),
+      .cfg_hold_shift(cfg_hold_shift),
+      .m_pi_code     (m_pi_code),
+      .m_slice_ted   (cdr_slice_ted),
+      .m_ted         (cdr_ted),
+      .m_freq        (cdr_freq),
+      .m_freq_lock   (cdr_freq_lock),
+      .m_ted_update  (cdr_ted_update)
   );
 
   // timing correction and final decisions
@@ -618,6 +620,7 @@ module arx_top #(
       .cfg_flock_win      (cfg_flock_win),
       .cfg_flock_thr      (cfg_flock_thr),
       .cfg_min_trans      (cfg_min_trans),
+      .cfg_hold_shift     (cfg_hold_shift),
       .cfg_sigdet_min     (cfg_sigdet_min),
       .cfg_cal_min        (cfg_cal_min),
       .cfg_adapt_min      (cfg_adapt_min),
