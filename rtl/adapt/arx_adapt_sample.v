@@ -23,19 +23,6 @@ module arx_adapt_sample #(
     output wire [      `ARX_ADAPT_FRAC:0] m_blind_step
 );
 
-  function automatic integer log2_ceil;
-    input integer value;
-    integer remaining;
-    begin
-      log2_ceil = 0;
-      remaining = value - 1;
-      while (remaining > 0) begin
-        log2_ceil = log2_ceil + 1;
-        remaining = remaining >>> 1;
-      end
-    end
-  endfunction
-
   localparam integer SAMPLE_W = `ARX_SAMPLE_W;
   localparam integer SYM_W = `ARX_SYM_W;
   localparam integer ERR_W = `ARX_ERR_W;
@@ -43,7 +30,7 @@ module arx_adapt_sample #(
   localparam integer HISTORY = `ARX_TAPS - 1;
   localparam integer LFSR_W = 31;
   localparam integer DRAW_W = 16;
-  localparam integer LANE_W = log2_ceil(LANES);
+  localparam integer LANE_W = $clog2(LANES);
   localparam integer PRODUCT_W = DRAW_W + LANE_W;
   localparam integer DELAY = ERR_LATENCY - 1;
   localparam integer Y_W = `ARX_Y_W;

@@ -18,19 +18,6 @@ module arx_slicer #(
     output wire [                                       `ARX_ERRSUM_W-1:0] m_err_sum
 );
 
-  function automatic integer log2_ceil;
-    input integer value;
-    integer remaining;
-    begin
-      log2_ceil = 0;
-      remaining = value - 1;
-      while (remaining > 0) begin
-        log2_ceil = log2_ceil + 1;
-        remaining = remaining >>> 1;
-      end
-    end
-  endfunction
-
   localparam integer LEVELS = `ARX_LEVELS;
   localparam integer BOUNDS = `ARX_LEVELS - 1;
   localparam integer LEVEL_W = `ARX_LEVEL_W;
@@ -45,7 +32,7 @@ module arx_slicer #(
   localparam integer ERRSUM_W = `ARX_ERRSUM_W;
   localparam integer TABLE_W = LEVELS * LEVELS * LEVEL_W;
   localparam integer THRESH_TABLE_W = LEVELS * BOUNDS * THRESH_W;
-  localparam integer SPANS = log2_ceil(LANES);
+  localparam integer SPANS = $clog2(LANES);
   localparam integer LEAVES = 1 << SPANS;
   localparam integer LAST = LANES - 1;
 

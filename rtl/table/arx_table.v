@@ -13,19 +13,6 @@ module arx_table (
     output wire [`ARX_BANKS*`ARX_LEVELS*(`ARX_LEVELS-1)*`ARX_THRESH_W-1:0] m_threshold
 );
 
-  function automatic integer log2_ceil;
-    input integer value;
-    integer remaining;
-    begin
-      log2_ceil = 0;
-      remaining = value - 1;
-      while (remaining > 0) begin
-        log2_ceil = log2_ceil + 1;
-        remaining = remaining >>> 1;
-      end
-    end
-  endfunction
-
   localparam integer BANKS = `ARX_BANKS;
   localparam integer LEVELS = `ARX_LEVELS;
   localparam integer BOUNDS = `ARX_LEVELS - 1;
@@ -39,7 +26,7 @@ module arx_table (
   localparam integer TABLE_W = LEVELS * LEVELS * LEVEL_W;
   localparam integer THRESH_TABLE_W = LEVELS * BOUNDS * THRESH_W;
   localparam integer DRAIN = `ARX_TABLE_DRAIN;
-  localparam integer DRAIN_W = log2_ceil(DRAIN);
+  localparam integer DRAIN_W = $clog2(DRAIN);
   localparam signed [PRODUCT_W-1:0] ROUND = 1 << (RHO_FRAC - 1);
   localparam [SET_W-1:0] LEVEL_RESET = {
     `ARX_LEVEL3_RST, `ARX_LEVEL2_RST, `ARX_LEVEL1_RST, `ARX_LEVEL0_RST
