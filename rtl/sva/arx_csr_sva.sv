@@ -59,6 +59,7 @@ module arx_csr_sva #(
   /* verilator lint_off PROCASSINIT */
   logic p_seen_reg = 1'b0;
   logic rx_seen_reg = 1'b0;
+  logic rx_settled_reg = 1'b0;
   /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge pclk) begin
@@ -71,6 +72,11 @@ module arx_csr_sva #(
     if (!rx_rst_n) begin
       rx_seen_reg <= 1'b1;
     end
+  end
+
+  // the first reset edge itself can still move registers from their arbitrary state
+  always_ff @(posedge rx_clk) begin
+    rx_settled_reg <= rx_seen_reg;
   end
 
   // pclk history
@@ -292,7 +298,7 @@ module arx_csr_sva #(
       (ev_ack_ok == prev_ev_ok_reg || ev_ack_toggle != prev_ev_ack_reg));
 
   data_holds :
-  assert property (@(posedge rx_clk) rx_seen_reg |->
+  assert property (@(posedge rx_clk) rx_settled_reg |->
       (ind_data == prev_ind_data_reg || ind_ack_toggle != prev_ind_ack_reg) &&
       (ev_data == prev_ev_data_reg || ev_ack_toggle != prev_ev_ack_reg) &&
       (snapshot == prev_snapshot_reg || cmd_ack_toggle != prev_cmd_ack_reg));
