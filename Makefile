@@ -29,7 +29,7 @@ TOOL_ENV = env TMPDIR=/tmp TERM=xterm
 
 all: test
 
-include dv/unit/unit.mk dv/harness/harness.mk dv/model/model.mk formal/formal.mk
+include dv/unit/unit.mk dv/harness/harness.mk dv/model/model.mk formal/formal.mk dv/coverage.mk
 
 test: test-unit test-top
 
@@ -119,7 +119,7 @@ pnr:
 	@exit 1
 
 # proofs at small sizes
-formal: formal-acs formal-seq
+formal: formal-acs formal-seq formal-csr
 
 # models against theory and against each other, and the detector invariant on a short run
 model-checks: python-deps invariant-short

@@ -6,7 +6,7 @@ reach
 [options]
 order: mode prove
 progress: mode prove
-progress: depth 16
+progress: depth 40
 reach: mode cover
 reach: depth 40
 

@@ -41,7 +41,7 @@ module arx_seq_formal (
 
   // short limits keep the stage timers within reach of induction
 `ifdef SHORT_LIMITS
-  localparam [`ARX_TIMER_W-1:0] LIMIT_MAX = 6;
+  localparam [`ARX_TIMER_W-1:0] LIMIT_MAX = 30;
 
   always @* begin
     assume (cfg_sigdet_min <= LIMIT_MAX);

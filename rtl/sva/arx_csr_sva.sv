@@ -273,6 +273,50 @@ module arx_csr_sva #(
   commit_atomic :
   assert property (@(posedge rx_clk) rx_seen_reg |-> &settings_ok);
 
+  // the same rule seen from the handshake: a move of the settings is a whole commit of a pending
+  // request, an answer with ok has every named set in force, and a refusal leaves none of it
+  logic                  prev_rx_req_reg;
+  logic                  landed_reg;
+  logic                  rx_pending;
+  logic                  moved;
+  logic                  answered;
+  logic                  landed;
+  logic [SHADOWS-1:0]    word_whole;
+  logic [SHADOWS-1:0]    word_sent;
+
+  always_comb begin
+    for (int entry = 0; entry < SHADOWS; entry++) begin
+      logic [31:0] mask;
+      logic [31:0] now_value;
+      logic        named;
+      mask = SHADOW_MASK[entry*32+:32];
+      now_value = active[entry*32+:32] & mask;
+      named = prev_sets[SHADOW_SET[entry*3+:3]];
+      word_sent[entry] = !named || now_value == (prev_rx_shadow_reg[entry*32+:32] & mask);
+      word_whole[entry] = named ? word_sent[entry] :
+          now_value == (prev_active_reg[entry*32+:32] & mask);
+    end
+  end
+
+  assign rx_pending = prev_rx_req_reg != prev_cmd_ack_reg;
+  assign moved = ((active ^ prev_active_reg) & SHADOW_MASK) != '0;
+  assign answered = cmd_ack_toggle != prev_cmd_ack_reg;
+  assign landed = rx_checked && rx_pending && !flush && (landed_reg || moved);
+
+  always_ff @(posedge rx_clk) begin
+    prev_rx_req_reg <= cmd_req_toggle;
+    landed_reg      <= landed;
+  end
+
+  commit_whole :
+  assert property (@(posedge rx_clk) rx_checked && moved |-> rx_pending && &word_whole);
+
+  commit_answered :
+  assert property (@(posedge rx_clk) rx_checked && answered && cmd_ack_ok |-> &word_sent);
+
+  commit_refused :
+  assert property (@(posedge rx_clk) rx_checked && answered && !cmd_ack_ok |-> !landed);
+
   command_pulses :
   assert property (@(posedge rx_clk) rx_checked |->
       cmd_clear_counters == (prev_take_reg &&
