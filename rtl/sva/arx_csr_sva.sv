@@ -55,21 +55,27 @@ module arx_csr_sva #(
 
   localparam int COMMAND_BASE = `ARX_SETS;
 
-  // checks start at the first reset of each domain, because the state before it is arbitrary
+  // Checks start at the first reset of each domain, because the state before it is arbitrary. A
+  // reset counts once it has been seen at two edges, because a synchronizer that powers up at
+  // random can pulse its output low for one edge before the reset input reaches it.
   /* verilator lint_off PROCASSINIT */
   logic p_seen_reg = 1'b0;
   logic rx_seen_reg = 1'b0;
   logic rx_settled_reg = 1'b0;
+  logic p_low_reg = 1'b0;
+  logic rx_low_reg = 1'b0;
   /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge pclk) begin
-    if (!p_rst_n) begin
+    p_low_reg <= !p_rst_n;
+    if (!p_rst_n && p_low_reg) begin
       p_seen_reg <= 1'b1;
     end
   end
 
   always_ff @(posedge rx_clk) begin
-    if (!rx_rst_n) begin
+    rx_low_reg <= !rx_rst_n;
+    if (!rx_rst_n && rx_low_reg) begin
       rx_seen_reg <= 1'b1;
     end
   end
