@@ -464,7 +464,8 @@ the bit-exact model, never from the design.
        eight cycles of their own clock at the start, ``sig_det`` high unless a signal-loss event is
        scheduled
    * - APB
-     - idle, except for one read in the first pclk cycle after each reset pulse ends
+     - an APB4 master on pclk that runs the firmware sequences of the next section, one transfer at
+       a time, with every address and field taken from the register header
 
 A run starts cold: random interpolator phase, random initial state of every register
 (``--x-initial unique`` at build time and a seeded random reset at run time), and the stated
@@ -538,8 +539,84 @@ Checks in every run
 The slicer SER is counted at ``final_dec`` and the tentative SER at ``slicer_dec``, both against the
 transmitted line levels. The detector SER and the BER are counted at ``m_rx_data`` against the
 transmitted data, so they measure whichever source delivers the word.
-The eye histogram is computed by the testbench from ``ffe_y`` grouped by transmitted level. The
-simulation time is kept in ps, so an assertion message at time t refers to rx_clk cycle t / 2711.
+The eye histogram is read from the block's histograms. The simulation time is kept in ps, so an
+assertion message at time t refers to rx_clk cycle t / 2711.
+
+Firmware and register checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench reaches the block only through ``sw/arx_rx_regs.h``. The header gives every address,
+field mask and reset value, so no address or field is written down twice. After ``presetn`` rises
+the testbench brings the link up as firmware would.
+
+.. list-table:: Bring-up
+   :header-rows: 1
+   :widths: 30 70
+
+   * - step
+     - check
+   * - read ``ID`` and ``BUILD``
+     - the identifier, ``LANES`` and ``DECODERS`` of the build from the header
+   * - read ``LINK`` until ``RX_READY``
+     - at most 64 reads
+   * - read ``INT_STATUS``, clear it, read it again
+     - ``RX_RESET`` set after power-up and clear after the write
+   * - write every register of the seven sets, read each back
+     - the value written, from the reset values and the options (``--precode``, ``--bit-swap``,
+       ``--det-enable``, the PRBS pattern, ``--sat-threshold``, ``--force-rho``)
+   * - ``COMMIT`` with all seven bits
+     - no error, and the control set is then in force for the data check and the model
+   * - ``COMMAND`` with ``CLEAR_COUNTERS`` and ``CLEAR_HIST``, then ``INT_ENABLE`` 0
+     - no error
+
+Without options every value written is its reset value, so a run without register writes would
+behave the same. At the end of a run the testbench takes a snapshot and reads every status and
+counter register, then, unless ``--eye off``, freezes the histograms through ``MON_CTRL`` and
+reads all 1,024 bins through ``IND_ADDR`` and ``IND_DATA``. The run closes with accesses that must
+be refused or answered at once (an unmapped address, ``COMMIT`` of no set, a write to ``ID``,
+``IND_DATA`` of space 3 and of slice 36) and a read of the 36 skew trims, each of which must equal
+a value of ``m_skew_trim`` during its read.
+
+Every transfer is checked against the completion rules of the interface specification (section
+Registers, Transfers). An access to a plain register completes in its first access cycle without
+error, an unmapped address or an indirect address out of range completes at once with
+``s_apb_pslverr`` high and ``s_apb_prdata`` 0, and a ``COMMIT``, ``COMMAND`` or ``IND_DATA``
+transfer completes within 12 pclk plus 12 rx_clk cycles. After a ``presetn`` pulse the bound starts
+12 pclk plus 12 rx_clk cycles after the release, and this holds after power-up too. A waiting
+transfer must end with PSLVERR when ``rx_rst_n`` was low at its first access edge and one pclk cycle
+later, or fell more than three rx_clk plus four pclk cycles before it completed while it started
+before the release, and it must end without error when no ``rx_rst_n`` pulse came near it. Between
+the two either outcome is accepted and noted, because the domains are asynchronous. Reads of
+settings, ``INT_ENABLE`` and ``IND_ADDR`` must return what was last written, a write-only register
+reads 0, and ``ID`` and ``BUILD`` keep their values.
+
+``irq`` is compared after every write of ``INT_STATUS`` or ``INT_ENABLE`` with the enabled bits of
+the status last read, two pclk cycles after the write completes. With ``--irq`` the status is
+cleared and the named bits are enabled when ``m_rx_valid`` first rises, because calibration
+saturates the ingress at times before that, and a handler runs on
+every rise of ``irq``. It reads ``INT_STATUS``, clears ``INT_ENABLE`` and reads the status again
+(the bits stay set while ``irq`` falls), sets ``INT_ENABLE`` again (``irq`` rises), clears the bits
+with a write of one (``irq`` falls) and reads them clear. Every event that the testbench makes for
+an enabled bit must raise ``irq`` within 12 pclk plus 12 rx_clk cycles, plus the synchronizer of
+``sig_det`` (3 rx_clk cycles) or the ingress and monitor pipeline (8 rx_clk cycles) for a
+saturation burst. ``SIGNAL_LOSS`` and ``RX_RESET`` must never be set without a ``sig_det`` fall or
+an ``rx_rst_n`` pulse.
+
+With ``--prbs-check`` the testbench runs the PRBS checker of the interface specification on
+``m_rx_data`` (three flags per wrong bit, lock after 16 clean valid words, loss after 16 flagged
+ones, unlocked while ``m_rx_valid`` is low) and keeps its word count, flag count and lock state for
+every valid word. ``CNT_WORDS`` of the snapshot must equal one of its word counts, and
+``CNT_PRBS_ERR`` and ``PRBS_LOCK`` must equal the testbench's figures at that word. A test that
+expects errors fails when the testbench raised no flag. The bits delivered per cycle are
+``CNT_WORDS`` x 2 x ``LANES`` over the cycles from data valid to that word. ``ST_LINK.PI_CODE`` must
+be a code of ``m_pi_code`` during the snapshot, and when no commit falls near the snapshot the taps,
+targets and rho of ``ST_TAP``, ``ST_LEVEL`` and ``ST_RHO`` must equal the last commit seen at the
+observation points.
+
+With ``--eye check`` the histogram counts of the four levels must add up to half the cycles with a
+valid final-slicer word (``ffe_valid`` ten cycles earlier) between the end of the bring-up clear
+(256 cycles after it) and the freeze, within the uncertainty of both commit edges and four counts.
+The peak bin of each level must lie within 8 LSB of its target in ``ST_LEVEL``.
 
 Model replay
 ~~~~~~~~~~~~
@@ -615,18 +692,22 @@ no delivered error.
    * - injected_error
      - 18
      - With precoding off one line symbol is moved to the adjacent level. Exactly one delivered
-       symbol is wrong, at the injected position, with at most two bit errors.
+       symbol is wrong, at the injected position, with at most two bit errors. The block's PRBS count
+       must agree with the testbench's.
    * - reset_rx
      - 19
      - ``rx_rst_n`` falls after edge r and is held low for 8 cycles in mid-traffic. ``m_pi_code``
        may move within the slew limit until edge r + 2, must step to 0 at once at edge r + 2 or
        r + 3 and must hold 0 up to edge r + 9, the last edge before the release can be seen.
        ``m_rx_valid`` must be low over the same edges from r + 3, the link must relock and the data
-       must be free of errors. An APB read starts in the first pclk cycle after ``rx_rst_n`` rises.
+       must be free of errors. A ``COMMIT`` of every set starts in the first pclk cycle after
+       ``rx_rst_n`` rises, and the firmware then reads ``RX_RESET`` and commits every set again.
    * - reset_p
      - 20
      - ``presetn`` is pulsed low for 8 pclk cycles in mid-traffic. The link must keep running with no
-       valid gap and no error. An APB read starts in the first pclk cycle after ``presetn`` rises.
+       valid gap and no error. A read of ``CTRL`` starts in the first pclk cycle after ``presetn``
+       rises and must return the reset value, ``ST_LINK`` must read 0, and the firmware then writes
+       and commits every set again.
    * - cold_flat_plus, cold_flat_minus, cold_postcursor_plus, cold_postcursor_minus,
        cold_optical_plus, cold_optical_minus
      - 31 to 36
@@ -668,16 +749,69 @@ no delivered error.
        cycle in which the trims have not changed for four cycles. A re-centring follows a step
        two cycles after it, so the mean can pass one code for those cycles.
 
+   * - eye_histogram
+     - 61
+     - At 25 dB the whole eye is read and checked as described under Firmware and register checks,
+       with the PRBS count check.
+   * - precode_injected
+     - 62
+     - Precoding on in the transmitter and through ``CTRL.PRECODE``. One injected line-symbol error
+       gives exactly two wrong data symbols, the injected one and the next, with one bit error
+       each. The PRBS count must agree and the model must match.
+   * - prbs_noise
+     - 63
+     - At 17.5 dB, where errors come in most words, ``CNT_PRBS_ERR``, ``CNT_WORDS`` and
+       ``PRBS_LOCK`` must agree with the testbench's checker.
+   * - reg_traffic
+     - 64
+     - From 200 cycles after data valid, every register of every set is written and all seven sets
+       committed, round after round without a pause, with the values in force except
+       ``MON_THR.PE_THR`` and ``MON_CTRL.SNR_WINDOW``, which alternate. At least four rounds, no gap
+       or error, the model matches and the PRBS count agrees.
+   * - reset_rx_odd, reset_rx_even
+     - 65, 66
+     - reset_rx with ``BIT_SWAP`` committed at bring-up, after one and after two ``COMMIT`` writes
+       of every set. The data after the relock must have its bits swapped.
+   * - reset_p_odd, reset_p_even
+     - 67, 68
+     - reset_p with ``BIT_SWAP`` committed, after one and after two ``COMMIT`` writes. The link
+       must keep delivering swapped bits without a gap or an error, so the settings in force did not
+       change.
+   * - reset_rx_commit, reset_p_commit
+     - 69, 70
+     - A ``COMMIT`` of every set is started 2,000 cycles after data valid. ``rx_rst_n`` falls at the
+       edge that starts its access phase, so the request meets the rx_clk domain in reset and the
+       ``COMMIT`` must end with PSLVERR. ``presetn`` falls at the first edge at which the
+       ``COMMIT`` waits, and the master abandons it. Then as reset_rx and reset_p, except that the
+       access after ``rx_rst_n`` rises waits for the cut ``COMMIT`` to complete.
+   * - reset_p_det_off
+     - 71
+     - ``DET_ENABLE`` 0 is committed at bring-up at 20 dB, and a ``presetn`` pulse falls in traffic.
+       The model, which keeps the final slicer as the source, must match every word, so the detector
+       was never enabled again.
+   * - irq_signal_loss, irq_saturation, irq_lock_loss
+     - 72 to 74
+     - A signal loss, three saturation bursts (``SAT_THR`` 8) and an SNR drop to 4 dB for 3,000
+       cycles, which must end data valid on lock loss. Each event raises ``irq`` with its own bit
+       enabled, and the handler checks the masked, raised and cleared states. The link must relock
+       and the data must be free of errors outside the events.
+   * - rho_preset_flat
+     - 75
+     - rho is forced to 32 (0.25) through ``FORCE_RHO`` and ``ADAPT_CTRL.FORCE`` at bring-up.
+       ``ST_RHO`` must read 32 200 cycles after the commit, the force is released, and ``ST_RHO``
+       must be within 0.024 (3 codes) of 0 at the end.
+
 A build without the sequence detector stops the six cold starts at once with a "cannot run"
 message.
 
 ``make test-top-long`` runs the longer runs of ``dv/tests/cases/top_long.txt`` in the same way,
 outside CI, with a time-out of 7,200 s: a single-level run of 60,000 cycles, trim centring over
-40,000,000 symbols and the alternating skews over 20,000,000 symbols at -150 ppm.
+40,000,000 symbols, the alternating skews over 20,000,000 symbols at -150 ppm, and
+``rho_postcursor``, which starts the strong-postcursor channel from a forced rho of 0 and requires
+rho within 0.05 of the float model's 0.50 after 3,000,000 symbols. Every top-level test except
+eye_histogram runs with ``--eye off``, because the 1,024 indirect reads take about 38,000 cycles.
 
-Every APB read in these tests must complete within 4 wait cycles with ``s_apb_pslverr`` high and
-``s_apb_prdata`` zero, which is the response of the interface specification while the register file
-is not built.
+Every test also runs the bring-up, the end-of-run readout and the register checks above.
 
 A test that fails and cannot be fixed at once stays in the list and is named, with its build and a
 reason, in the known-failing list of the harness. It still runs, its result is reported as XFAIL, and
@@ -738,27 +872,30 @@ Each cover point is reported by a line of the ``arx_sim`` output and is reached 
    * - skew trims converged on alternating skews
      - skew note
      - skew_alternate
-
-Corners not yet testable
-------------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - corner
-     - reason
-   * - injected error with precoding on (paired symbol errors)
-     - ``precode`` can only be set through the register file, which is not built. ``arx_sim``
-       refuses ``--precode on``.
-   * - final taps, per-level histograms and counters read through the registers
-     - The register file and the monitors are not built. ``arx_sim`` prints the taps, targets and
-       rho of the last commit seen at the observation points, and its own eye histogram.
-   * - register writes and shadow commits under traffic, a reset of either domain during a commit,
-       interrupts
-     - The register file is not built, so every access completes with an error response.
-   * - lock-loss detection by the lock monitor
-     - No test provokes a lock loss other than by signal loss, reset or saturation.
+   * - paired symbol errors from one line error with precoding on
+     - data error note
+     - precode_injected
+   * - block PRBS count equal to the testbench's, with errors in most words
+     - PRBS check note
+     - prbs_noise
+   * - whole eye read through ``IND_DATA`` and checked
+     - eye check note
+     - eye_histogram
+   * - all seven sets written and committed in every round while valid
+     - register writes line
+     - reg_traffic
+   * - reset of each domain after an odd and an even number of commits, and during a commit
+     - APB notes
+     - reset_rx_odd, reset_rx_even, reset_p_odd, reset_p_even, reset_rx_commit, reset_p_commit
+   * - interrupt raised, masked and cleared for lock loss, saturation and signal loss
+     - interrupt notes
+     - irq_lock_loss, irq_saturation, irq_signal_loss
+   * - lock loss by the lock monitor
+     - relock note
+     - irq_lock_loss
+   * - forced rho read back and released
+     - ``ST_RHO`` note
+     - rho_preset_flat
 
 Mutants of the new units
 ------------------------
@@ -793,8 +930,9 @@ rows are judged by a top-level case of the small build that runs the mutated log
      - killed
    * - M39
      - arx_adapt
-     - ``model_match``
-     - survives, ``cfg_force`` is tied to zero at the top
+     - ``rho_preset_flat``
+     - not run yet. The test reads the forced rho back from ``ST_RHO`` after the forced commit, so a
+       force request that never commits fails it
    * - M40
      - arx_adapt
      - ``model_match``
@@ -848,14 +986,6 @@ specification. The test is written when its unit is built.
      - sliding-block decisions against the full-length Viterbi of the model on the postcursor
        channel with rho at its cap, fewer than 1 in 100,000 different
      - sequence detector, adaptation
-   * - R5
-     - postcursor channel from a rho preset of 0 reaches the float model's rho, and the flat channel
-       from a preset of 0.25 returns to about 0
-     - adaptation
-   * - R8, S4
-     - reset of each domain alone after an odd and an even number of commits and during a commit,
-       with the settings in force checked unchanged, and an access in the first cycle after each reset
-     - register file
    * - S5
      - forced change of taps and level targets together with adaptation frozen, compared word for word
        with the model, which applies both to the same word

@@ -6,6 +6,7 @@
 #include <string>
 #include <vector>
 
+#include "arx_rx_regs.h"
 #include "link.h"
 #include "verilated.h"
 
@@ -24,7 +25,7 @@ void usage() {
           "usage: arx_sim [options]\n"
           "  --channel flat|postcursor|optical   --snr DB|off        --ppm PPM\n"
           "  --sj UIPP,DIVIDER                   --rj UI_RMS         --pattern prbs7|prbs15|prbs31\n"
-          "  --precode off                       --symbols N         --cycles N\n"
+          "  --precode on|off                    --symbols N         --cycles N\n"
           "  --seed N                            --phase UI          --cases DIR\n"
           "  --adc-offset LSB                    --adc-skew UI       --adc-gain FRACTION\n"
           "  --sigloss AT,LEN                    --sat-burst AT,LEN[,COUNT,GAP]\n"
@@ -37,7 +38,17 @@ void usage() {
           "  --count-from +CYCLES (errors and SER counted from then on)\n"
           "  --sweep snr=FIRST:LAST:STEP         --out FILE\n"
           "  --open-loop (the interpolator ignores m_pi_code)   --trace\n"
+          "  --bit-swap on|off                   --det-enable on|off --eye on|off|check\n"
+          "  --prbs-check                        --irq lock_loss,saturation,signal_loss\n"
+          "  --sat-threshold N                   --reg-traffic AT    --extra-commits N\n"
+          "  --reset-rx-commit AT                --reset-p-commit AT --snr-drop AT,LEN,SNR\n"
+          "  --force-rho CODE                    --expect-rho VALUE,TOLERANCE\n"
           "A cycle or symbol written +N counts from the first cycle with m_rx_valid high.\n");
+}
+
+bool on_off(const std::string& text, bool* flag) {
+  *flag = text == "on";
+  return text == "on" || text == "off";
 }
 
 bool parse_when(const char* text, arx::When* when) {
@@ -96,26 +107,35 @@ int print_result(const arx::Link& link) {
   return 1;
 }
 
-void print_eye(const arx::Link& link) {
-  printf("eye histogram of ffe_y by transmitted level, computed by the testbench "
-         "(the monitor unit is not built)\n");
+uint32_t field(uint32_t value, uint32_t mask) {
+  return (value & mask) >> __builtin_ctz(mask);
+}
+
+int signed_field(uint32_t value, uint32_t mask) {
+  const uint32_t raw = field(value, mask);
+  const uint32_t top = (mask >> __builtin_ctz(mask) >> 1) + 1;
+  return raw >= top ? int(raw) - int(2 * top) : int(raw);
+}
+
+// bin b of a histogram holds samples 4b - 512 to 4b - 509
+void print_eye(const arx::Status& status) {
+  printf("eye histogram of the corrected word by final-slicer level, read through IND_DATA\n");
   printf("  level      count      mean     sigma    min    max\n");
-  const auto& eye = link.eye();
   for (int level = 0; level < 4; ++level) {
+    const auto& bins = status.eye[size_t(level)];
     long long count = 0;
     double sum = 0.0;
     double square = 0.0;
     int low = 1000;
     int high = -1000;
-    for (int bin = 0; bin < 1024; ++bin) {
-      const long long hits = eye[level][size_t(bin)];
-      if (!hits) continue;
-      const int y = bin - 512;
-      count += hits;
-      sum += double(hits) * y;
-      square += double(hits) * y * y;
-      low = std::min(low, y);
-      high = std::max(high, y);
+    for (size_t bin = 0; bin < bins.size(); ++bin) {
+      if (!bins[bin]) continue;
+      const double y = 4.0 * double(bin) - 512.0 + 1.5;
+      count += bins[bin];
+      sum += double(bins[bin]) * y;
+      square += double(bins[bin]) * y * y;
+      low = std::min(low, int(4 * bin) - 512);
+      high = std::max(high, int(4 * bin) - 509);
     }
     if (!count) {
       printf("  %5d  %9d\n", level, 0);
@@ -125,17 +145,18 @@ void print_eye(const arx::Link& link) {
     printf("  %5d  %9lld  %8.2f  %8.2f  %5d  %5d\n", level, count, mean,
            std::sqrt(std::max(0.0, square / double(count) - mean * mean)), low, high);
   }
-  printf("  bins of 8 LSB, counts per transmitted level\n");
+  printf("  bins of 8 LSB, counts per decided level\n");
   printf("      from      to     level0     level1     level2     level3\n");
-  for (int first = -512; first < 512; first += 8) {
-    long long hits[4] = {0, 0, 0, 0};
-    long long total = 0;
-    for (int level = 0; level < 4; ++level)
-      for (int y = first; y < first + 8; ++y) hits[level] += eye[level][size_t(y + 512)];
-    for (long long value : hits) total += value;
+  for (size_t bin = 0; bin + 1 < status.eye[0].size(); bin += 2) {
+    unsigned long long hits[4];
+    unsigned long long total = 0;
+    for (int level = 0; level < 4; ++level) {
+      hits[level] = status.eye[size_t(level)][bin] + status.eye[size_t(level)][bin + 1];
+      total += hits[level];
+    }
     if (!total) continue;
-    printf("  %7d %7d %10lld %10lld %10lld %10lld\n", first, first + 7, hits[0], hits[1],
-           hits[2], hits[3]);
+    printf("  %7d %7d %10llu %10llu %10llu %10llu\n", int(4 * bin) - 512, int(4 * bin) - 505,
+           hits[0], hits[1], hits[2], hits[3]);
   }
 }
 
@@ -217,6 +238,18 @@ int run_link(arx::Options options) {
     return 2;
   }
   while (!link.done()) link.cycle();
+  arx::Status status;
+  if (link.locked()) link.read_status(&status);
+
+  // rho of the last commit against the float model's figure or a preset's return
+  if (options.expect_rho >= 0.0) {
+    const double rho = field(status.rho, ARX_ST_RHO_RHO_MASK) / 128.0;
+    char text[160];
+    snprintf(text, sizeof text, "rho %.4f at the end, expected %.4f within %.4f", rho,
+             options.expect_rho, options.rho_tolerance);
+    if (!status.read || std::fabs(rho - options.expect_rho) > options.rho_tolerance)
+      link.fail(text);
+  }
   link.finish();
 
   printf("build LANES=%d, channel %s, snr %s dB, ppm %g, seed %llu, %lld cycles run\n", kLanes,
@@ -230,6 +263,16 @@ int run_link(arx::Options options) {
   }
   printf("lock cycle: %lld (first cycle with m_rx_valid high, counted from rx_rst_n release)\n",
          link.lock_cycle());
+  if (status.read)
+    printf("ST_LINK at the end: stage %u, LINK_UP %u, FREQ_LOCK %u, CAL_DONE %u, PRBS_LOCK %u, "
+           "PI_CODE %u, relocks %u, timeouts %u\n",
+           field(status.link, ARX_ST_LINK_STATE_MASK), field(status.link, ARX_ST_LINK_LINK_UP_MASK),
+           field(status.link, ARX_ST_LINK_FREQ_LOCK_MASK),
+           field(status.link, ARX_ST_LINK_CAL_DONE_MASK),
+           field(status.link, ARX_ST_LINK_PRBS_LOCK_MASK),
+           field(status.link, ARX_ST_LINK_PI_CODE_MASK),
+           field(status.events, ARX_ST_EVENTS_RELOCKS_MASK),
+           field(status.events, ARX_ST_EVENTS_TIMEOUTS_MASK));
   const arx::Counters& count = link.counters();
   printf("slicer SER: %.4e (%lld errors in %lld symbols, final_dec against the line levels)\n",
          count.final_symbols ? double(count.final_errors) / double(count.final_symbols) : 0.0,
@@ -245,33 +288,56 @@ int run_link(arx::Options options) {
   printf("delivered BER: %.4e (%lld bit errors in %lld bits)\n",
          count.bits ? double(count.bit_errors) / double(count.bits) : 0.0, count.bit_errors,
          count.bits);
-  const long long since_lock = link.now() - link.lock_cycle() - arx::kResetCycles + 1;
-  printf("bits delivered per cycle: %.3f (%lld valid cycles of %lld since lock, %d bits each)\n",
-         since_lock > 0 ? 2.0 * kLanes * double(link.valid_cycles()) / double(since_lock) : 0.0,
-         link.valid_cycles(), since_lock, 2 * kLanes);
+  if (status.read && status.words_cycle >= 0 && link.valid_first() >= 0) {
+    const long long span = status.words_cycle - link.valid_first() + 1;
+    printf("bits delivered per cycle: %.3f (CNT_WORDS %u over the %lld cycles from data valid to "
+           "the snapshot, %d bits each)\n",
+           span > 0 ? 2.0 * kLanes * double(status.words) / double(span) : 0.0, status.words, span,
+           2 * kLanes);
+  } else {
+    printf("bits delivered per cycle: not measured, CNT_WORDS %u matches no cycle of the run\n",
+           status.words);
+  }
   printf("phase wraps while valid: %lld\n", link.wraps());
   if (options.check_model)
     printf("model comparison: %lld words of ffe_y, retime_y, m_rx_data and m_rx_rel compared, "
            "%lld differ\n",
            link.model_words(), link.model_bad_words());
-  if (arx::kObserveAdapt) {
+  if (arx::kObserveAdapt)
     printf("commits while valid: %lld, phase wraps on a commit edge: %lld\n", link.commits(),
            link.coincidences());
-    const arx::Observed& held = link.held();
-    printf("final taps: the last commit seen at adapt_coef, adapt_level and adapt_rho (the "
-           "register file is not built)\n  c[-4..11] =");
-    for (int tap = 0; tap < 16; ++tap) printf(" %d", held.coef[tap]);
-    printf(" (LSB 1/256)\n  T[0..3] = %d %d %d %d, rho %d (LSB 1/128)\n", held.level[0],
-           held.level[1], held.level[2], held.level[3], held.rho);
+  printf("register writes: %lld COMMIT writes, %lld rounds in traffic, %lld interrupts taken\n",
+         link.commit_writes(), link.traffic_rounds(), link.interrupts());
+  if (status.read) {
+    printf("final taps from ST_TAP n\n  c[-4..11] =");
+    for (int tap = 0; tap < 16; ++tap)
+      printf(" %d", signed_field(status.tap[tap], ARX_ST_TAP_VALUE_MASK));
+    printf(" (LSB 1/256)\n  T[0..3] =");
+    double power = 0.0;
+    for (int level = 0; level < 4; ++level) {
+      const int target = signed_field(status.level[level], ARX_ST_LEVEL_VALUE_MASK);
+      power += target * target / 4.0;
+      printf(" %d", target);
+    }
+    printf(", rho %u (LSB 1/128)\n", field(status.rho, ARX_ST_RHO_RHO_MASK));
+    printf("counters: CNT_WORDS %u, CNT_PRBS_ERR %u, CNT_SAT %u, CNT_DISAGREE %u, "
+           "CNT_PSEUDO_ERR %u, discarded windows %u adaptation and %u calibration\n",
+           status.words, status.prbs_errors, status.saturated, status.disagree,
+           status.pseudo_errors, field(status.discards, ARX_ST_DISCARDS_ADAPT_MASK),
+           field(status.discards, ARX_ST_DISCARDS_CAL_MASK));
+    const double window = std::ldexp(1.0, int(ARX_MON_CTRL_SNR_WINDOW_RST));
+    if (status.snr_sum)
+      printf("SNR at the decision point from SNR_SUM: %.2f dB (reset window of 2^%u samples)\n",
+             10.0 * std::log10(power / (double(status.snr_sum) / window)),
+             unsigned(ARX_MON_CTRL_SNR_WINDOW_RST));
   } else {
-    printf("final taps: not readable, the register file is not built and adaptation is not "
-           "observed in this build, so the active set keeps its reset value\n");
-    printf("  c[-4..11] = 0 0 0 0 256 0 0 0 0 0 0 0 0 0 0 0 (LSB 1/256)\n");
+    printf("final taps: not read, the run ended without the register readout\n");
   }
   printf("skew trims at the end (m_skew_trim, 1/512 UI):");
   for (int slice = 0; slice < 36; ++slice) printf(" %d", link.seen().trim[slice]);
   printf("\n");
-  print_eye(link);
+  if (status.eye_read) print_eye(status);
+  else if (options.eye != arx::EyeMode::kOff) printf("eye histogram: not read\n");
   print_notes(link);
   return print_result(link);
 }
@@ -294,6 +360,7 @@ int run_sweep(arx::Options options, const std::string& spec, const std::string& 
   options.symbols = 0;
   options.cycles = 0;
   options.snr_db = 32.0;
+  options.eye = arx::EyeMode::kOff;
 
   arx::Link link(options);
   std::string error;
@@ -444,14 +511,57 @@ int main(int argc, char** argv) {
       options.pattern = text == "prbs7" ? 7 : text == "prbs15" ? 15 : text == "prbs31" ? 31 : 0;
       good = options.pattern != 0;
     } else if (key == "--precode") {
+      good = on_off(value(), &options.precode);
+    } else if (key == "--bit-swap") {
+      good = on_off(value(), &options.bit_swap);
+    } else if (key == "--det-enable") {
+      good = on_off(value(), &options.det_enable);
+    } else if (key == "--eye") {
       const std::string text = value();
-      if (text == "on") {
-        fprintf(stderr,
-                "arx_sim: --precode on needs the register file to set precode in the receiver, "
-                "which is not built\n");
-        return 2;
+      good = text == "on" || text == "off" || text == "check";
+      options.eye = text == "off" ? arx::EyeMode::kOff
+                    : text == "check" ? arx::EyeMode::kCheck
+                                      : arx::EyeMode::kPrint;
+    } else if (key == "--prbs-check") {
+      options.prbs_check = true;
+    } else if (key == "--irq") {
+      for (const std::string& name : split(value(), ',')) {
+        if (name == "lock_loss") options.irq_enable |= ARX_INT_STATUS_LOCK_LOSS_MASK;
+        else if (name == "saturation") options.irq_enable |= ARX_INT_STATUS_SATURATION_MASK;
+        else if (name == "signal_loss") options.irq_enable |= ARX_INT_STATUS_SIGNAL_LOSS_MASK;
+        else good = false;
       }
-      good = text == "off";
+    } else if (key == "--sat-threshold") {
+      options.sat_threshold = std::atoi(value());
+      good = options.sat_threshold >= 0;
+    } else if (key == "--reg-traffic") {
+      good = parse_when(value(), &options.traffic);
+    } else if (key == "--extra-commits") {
+      options.extra_commits = std::atoll(value());
+      good = options.extra_commits >= 0;
+    } else if (key == "--reset-rx-commit") {
+      good = parse_when(value(), &options.reset_rx_commit);
+    } else if (key == "--reset-p-commit") {
+      good = parse_when(value(), &options.reset_p_commit);
+    } else if (key == "--snr-drop") {
+      const auto parts = split(value(), ',');
+      good = parts.size() == 3 && parse_when(parts[0].c_str(), &options.drop);
+      if (good) {
+        options.drop_len = std::atoll(parts[1].c_str());
+        options.drop_snr = std::atof(parts[2].c_str());
+        good = options.drop_len > 0;
+      }
+    } else if (key == "--force-rho") {
+      options.force_rho = std::atoi(value());
+      good = options.force_rho >= 0 && options.force_rho < 128;
+    } else if (key == "--expect-rho") {
+      const auto parts = split(value(), ',');
+      good = parts.size() == 2;
+      if (good) {
+        options.expect_rho = std::atof(parts[0].c_str());
+        options.rho_tolerance = std::atof(parts[1].c_str());
+        good = options.expect_rho >= 0.0 && options.rho_tolerance >= 0.0;
+      }
     } else if (key == "--symbols") {
       options.symbols = std::atoll(value());
     } else if (key == "--cycles") {

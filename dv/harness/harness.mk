@@ -1,6 +1,7 @@
 HARNESS_DIR := dv/harness
-HARNESS_SRCS := $(HARNESS_DIR)/arx_sim.cpp $(HARNESS_DIR)/link.cpp $(HARNESS_DIR)/channel.cpp
-HARNESS_HDRS := $(wildcard $(HARNESS_DIR)/*.h)
+HARNESS_SRCS := $(HARNESS_DIR)/arx_sim.cpp $(HARNESS_DIR)/link.cpp $(HARNESS_DIR)/firmware.cpp \
+	$(HARNESS_DIR)/channel.cpp
+HARNESS_HDRS := $(wildcard $(HARNESS_DIR)/*.h) sw/arx_rx_regs.h
 HARNESS_MODEL := dv/model/arx_model.cpp
 HARNESS_OBJ := $(BUILD_DIR)/arx_sim_obj
 HARNESS_RTL := $(filter-out +%,$(shell cat $(RTL_F) $(SVA_F) 2>/dev/null))
@@ -32,7 +33,7 @@ $(BUILD_DIR)/arx_sim: $(HARNESS_SRCS) $(HARNESS_HDRS) $(HARNESS_MODEL) dv/model/
 	$(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j $(HARNESS_JOBS) --threads 1 \
 		--top-module arx_top -GLANES=$(LANES) --Mdir $(HARNESS_OBJ) -o arx_sim \
 		-CFLAGS "$(HARNESS_DEFINES)" \
-		-CFLAGS "-I$(abspath $(HARNESS_DIR)) -I$(abspath dv/model)" \
+		-CFLAGS "-I$(abspath $(HARNESS_DIR)) -I$(abspath dv/model) -I$(abspath sw)" \
 		$(HARNESS_VLT) -f $(RTL_F) -f $(SVA_F) \
 		$(abspath $(HARNESS_SRCS) $(HARNESS_MODEL))
 	cp $(HARNESS_OBJ)/arx_sim $@
@@ -53,7 +54,7 @@ sweep: $(BUILD_DIR)/arx_sim
 		--out $(BUILD_DIR)/ser_$(CHANNEL).csv
 
 # jitter target of the requirements: detector SER with the tone against the same link without it
-JITTER_RUN = --channel flat --snr 18.3 --ppm 150 --pattern prbs31 --symbols 3000000 --seed 11
+JITTER_RUN = --channel flat --snr 18.3 --ppm 150 --pattern prbs31 --symbols 3000000 --seed 11 --eye off
 .PHONY: jitter
 jitter: $(BUILD_DIR)/arx_sim
 	$(BUILD_DIR)/arx_sim $(JITTER_RUN) > $(BUILD_DIR)/jitter_off.log

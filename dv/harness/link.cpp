@@ -8,6 +8,7 @@
 
 #include "Varx_top.h"
 #include "Varx_top___024root.h"
+#include "arx_rx_regs.h"
 #include "verilated.h"
 
 namespace arx {
@@ -18,9 +19,10 @@ constexpr double kRxMhz = 368.9;
 constexpr double kPclkMhz = 100.0;
 constexpr int kSymbolRing = 1 << 16;
 constexpr int kWordRing = 64;
-constexpr int kApbWaitBound = 4;
-constexpr int kApbHang = 64;
 constexpr int kSatRelockWindow = 2000;
+constexpr int kDropRelockWindow = 4000;
+// words after an SNR drop still carry the noise of the drop in the detector and the adaptation
+constexpr int kDropTail = 600;
 constexpr int kReportLimit = 5;
 
 template <typename T>
@@ -127,6 +129,7 @@ bool Link::setup(std::string* error) {
   scale_ = 96.0 / (channel_.outer_level() * channel_.main_cursor());
   signal_power_ = scale_ * scale_ * channel_.sampled_power();
   set_snr(options_.snr_db, 0);
+  normal_snr_ = options_.snr_db;
   epsilon_ = options_.ppm * 1e-6;
   phase0_ = options_.phase >= 0.0 ? options_.phase : 0.5 * (unit(random_) + 1.0);
   sj_phase_ = M_PI * unit(random_);
@@ -147,7 +150,10 @@ bool Link::setup(std::string* error) {
   words_.assign(kWordRing, WordInfo());
   pi_phase_.assign(kWordRing, 0.0);
   trims_.assign(kWordRing, std::array<int, 36>{});
-  for (auto& bins : eye_) bins.assign(1024, 0);
+  final_valid_.reserve(size_t(options_.cycles > 0 ? options_.cycles : 1 << 20));
+  reset_shadow();
+  in_force_ = in_force_reset();
+  status_causes_ = ARX_INT_STATUS_RX_RESET_MASK;
 
   context_.reset(new VerilatedContext);
   context_->randReset(2);
@@ -172,6 +178,7 @@ bool Link::setup(std::string* error) {
   idle_at_ = absolute(options_.idle);
   reset_rx_at_ = absolute(options_.reset_rx);
   reset_p_at_ = absolute(options_.reset_p);
+  drop_at_ = absolute(options_.drop);
   if (options_.inject.set && !options_.inject.relative) inject_symbol_ = options_.inject.value;
   if (idle_at_ >= 0) {
     idle_first_ = idle_at_ * kLanes;
@@ -194,6 +201,7 @@ bool Link::setup(std::string* error) {
   top_->s_apb_pprot = 0;
   make_word(1);
   eval();
+  note_rx_reset(true);
   low_since_ = 0;
   return true;
 }
@@ -219,6 +227,9 @@ void Link::add_windows() {
         sat_at_ + options_.sat_count * (options_.sat_len + options_.sat_gap) + kSatRelockWindow;
     windows_.push_back({sat_at_, end, sat_at_, "saturation burst"});
   }
+  if (drop_at_ >= 0)
+    windows_.push_back({drop_at_, drop_at_ + options_.drop_len + kDropRelockWindow,
+                        drop_at_ + options_.drop_len, "SNR drop"});
 }
 
 void Link::resolve_events() {
@@ -232,6 +243,8 @@ void Link::resolve_events() {
   const long long sigloss = sigloss_at_;
   const long long sat = sat_at_;
   const long long reset_rx = reset_rx_at_;
+  const long long drop = drop_at_;
+  drop_at_ = relative(options_.drop, drop_at_);
   sigloss_at_ = relative(options_.sigloss, sigloss_at_);
   sat_at_ = relative(options_.sat_burst, sat_at_);
   reset_rx_at_ = relative(options_.reset_rx, reset_rx_at_);
@@ -246,13 +259,32 @@ void Link::resolve_events() {
 
   if (idle_first_ >= 0 && idle_first_ <= generated_) fail("idle run starts before lock");
   if (inject_symbol_ >= 0 && inject_symbol_ <= generated_) fail("error injection before lock");
-  if (sigloss != sigloss_at_ || sat != sat_at_ || reset_rx != reset_rx_at_) {
+  if (sigloss != sigloss_at_ || sat != sat_at_ || reset_rx != reset_rx_at_ || drop != drop_at_) {
     windows_.clear();
     add_windows();
   }
+
+  // register traffic and resets cut into commits, counted from data valid
+  if (options_.irq_enable) schedule(lock, [this]() { enable_interrupts(); });
+  if (options_.extra_commits > 0)
+    schedule(lock + 100, [this]() {
+      for (long long n = 0; n < options_.extra_commits; ++n)
+        commit_all("extra COMMIT of every set");
+    });
+  if (options_.traffic.set)
+    schedule(options_.traffic.relative ? lock + options_.traffic.value : options_.traffic.value,
+             [this]() { traffic_round(); });
+  if (options_.reset_rx_commit.set)
+    schedule(relative(options_.reset_rx_commit, options_.reset_rx_commit.value),
+             [this]() { commit_into_reset(true); });
+  if (options_.reset_p_commit.set)
+    schedule(relative(options_.reset_p_commit, options_.reset_p_commit.value),
+             [this]() { commit_into_reset(false); });
 }
 
 bool Link::excused(long long index) {
+  if (drop_at_ >= 0 && index >= drop_at_ && index <= drop_at_ + options_.drop_len + kDropTail)
+    return true;
   if (sat_at_ < 0) return false;
   for (long long burst = 0; burst < options_.sat_count; ++burst) {
     const long long first = sat_at_ + burst * (options_.sat_len + options_.sat_gap);
@@ -384,71 +416,52 @@ void Link::cycle() {
 void Link::pclk_edge() {
   const bool ready = top_->s_apb_pready;
   const bool error = top_->s_apb_pslverr;
-  const uint32_t read = top_->s_apb_prdata;
+  const uint32_t data = top_->s_apb_prdata;
+  const bool irq = top_->irq;
   top_->pclk = 1;
   eval();
   ++pclk_cycle_;
 
-  // bus state seen at this edge
-  if (apb_ == Apb::kAccess) {
-    if (ready) {
-      ++apb_done_;
-      char text[200];
-      snprintf(text, sizeof text,
-               "apb read %s: %lld wait cycles, pslverr %d, prdata 0x%08x", apb_label_.c_str(),
-               apb_wait_, int(error), read);
-      notes_.push_back(text);
-      if (!error || read != 0 || apb_wait_ > kApbWaitBound)
-        fail(std::string(text) + " (expected pslverr 1, prdata 0, at most " +
-             std::to_string(kApbWaitBound) + " wait cycles)");
-      apb_ = Apb::kIdle;
-      top_->s_apb_psel = 0;
-      top_->s_apb_penable = 0;
-    } else if (++apb_wait_ > kApbHang) {
-      fail("apb read " + apb_label_ + " never completed");
-      apb_ = Apb::kIdle;
-      top_->s_apb_psel = 0;
-      top_->s_apb_penable = 0;
-    }
-  } else if (apb_ == Apb::kSetup) {
-    top_->s_apb_penable = 1;
-    apb_ = Apb::kAccess;
-    apb_wait_ = 0;
-  }
+  if (presetn_) apb_step(ready, error, data);
+  watch_irq(irq);
 
   // presetn, held low for kResetCycles pclk cycles
-  if (!presetn_ && pclk_cycle_ == kResetCycles && p_reset_release_ < 0) {
+  if (!presetn_ && pclk_cycle_ == kResetCycles && p_reset_release_ < 0 && !bring_up_started_) {
     top_->presetn = 1;
     presetn_ = true;
+    p_release_ps_ = p_time_now();
+    bring_up();
   }
   if (p_reset_low_ == 1) {
     top_->presetn = 0;
     presetn_ = false;
     p_reset_low_ = 0;
     p_reset_release_ = pclk_cycle_ + kResetCycles;
+    ++p_resets_;
+    if (apb_ != Apb::kIdle) {
+      Transfer cut = std::move(current_);
+      current_ = Transfer();
+      apb_ = Apb::kIdle;
+      top_->s_apb_psel = 0;
+      top_->s_apb_penable = 0;
+      Response response;
+      response.abandoned = true;
+      if (cut.done) cut.done(response);
+    }
   } else if (p_reset_release_ == pclk_cycle_) {
     top_->presetn = 1;
     presetn_ = true;
     p_reset_release_ = -1;
-    start_apb("in the first pclk cycle after presetn rises");
+    p_release_ps_ = p_time_now();
+    after_p_reset();
   }
 
-  if (apb_request_ && apb_ == Apb::kIdle) {
-    apb_request_ = false;
-    start_apb("in the first pclk cycle after rx_rst_n rises");
+  if (presetn_ && apb_ == Apb::kIdle && !queue_.empty()) {
+    Transfer next = std::move(queue_.front());
+    queue_.pop_front();
+    start_transfer(std::move(next));
   }
   eval();
-}
-
-void Link::start_apb(const std::string& label) {
-  ++apb_expected_;
-  apb_label_ = label;
-  apb_ = Apb::kSetup;
-  top_->s_apb_psel = 1;
-  top_->s_apb_penable = 0;
-  top_->s_apb_pwrite = 0;
-  top_->s_apb_paddr = 0;
-  top_->s_apb_pstrb = 0;
 }
 
 void Link::rx_edge() {
@@ -457,6 +470,7 @@ void Link::rx_edge() {
   ++cycle_;
   observe();
   drive_events();
+  run_actions();
   make_word(cycle_ + 1);
   eval();
 }
@@ -512,10 +526,15 @@ void Link::observe() {
            code, pi_integral_, word(cycle_).phase, int(top_->m_rx_valid),
            int(top_->rootp->arx_top__DOT__seq_state), int(top_->rootp->arx_top__DOT__cdr_freq));
 
+  final_valid_.push_back(uint8_t(top_->rootp->arx_top__DOT__ffe_valid & 1));
+
   // valid flag, ignored until the first reset has been seen
   if (top_->m_rx_valid && cycle_ > 3 && cycle_ <= rx_reset_release_)
     fail("m_rx_valid high while rx_rst_n is low");
   const bool valid = top_->m_rx_valid && cycle_ > rx_reset_release_;
+  if (valid && epoch_first_valid_ < 0) epoch_first_valid_ = cycle_;
+  if (valid) prbs_word();
+  else prbs_invalid();
   if (valid && !valid_) {
     if (lock_cycle_ < 0) {
       lock_cycle_ = cycle_ - rx_reset_release_;
@@ -547,6 +566,8 @@ void Link::observe() {
       }
     }
     if (!allowed) fail("m_rx_valid fell without a loss event (gap)");
+    if (drop_at_ >= 0 && cycle_ >= drop_at_ && cycle_ <= drop_at_ + options_.drop_len + kDropTail)
+      add_event(ARX_INT_STATUS_LOCK_LOSS_MASK, "lock loss", 0.0);
     aligned_ = false;
     low_since_ = cycle_;
   }
@@ -613,7 +634,7 @@ void Link::observe() {
       const long long index = data_word.first_sample + lane - 4 + alignment_;
       const Symbol& sent = symbol(index);
       const int seen = int(field(top_->m_rx_data, 2 * lane, 2));
-      const int wrong = seen ^ sent.data;
+      const int wrong = seen ^ expected_data(sent.data);
       wrong_lanes += wrong != 0;
       if (!counted) continue;
       ++counters_.symbols;
@@ -628,7 +649,7 @@ void Link::observe() {
                    lane, index, sent.data >> 1, sent.data & 1, seen >> 1, seen & 1);
           notes_.push_back(text);
         }
-        if (index == inject_symbol_) injected_seen_ = true;
+        if (error_symbols_.size() < 16) error_symbols_.push_back(index);
       }
     }
     if (wrong_lanes > kLanes / 2) {
@@ -655,16 +676,6 @@ void Link::observe() {
       const int decision = int(field(top_->rootp->arx_top__DOT__final_dec, 2 * lane, 2));
       ++counters_.final_symbols;
       if (decision != symbol(index).line) ++counters_.final_errors;
-    }
-  }
-
-  // eye of ffe_y by transmitted level
-  const WordInfo& ffe_word = word(cycle_ - kAdcToFfe);
-  if (!excused(ffe_word.index)) {
-    for (int lane = 0; lane < kLanes; ++lane) {
-      const long long index = ffe_word.first_sample + lane - 4 + alignment_;
-      const int y = signed_field(field(top_->rootp->arx_top__DOT__ffe_y, 10 * lane, 10), 10);
-      ++eye_[symbol(index).line][size_t(y + 512)];
     }
   }
 
@@ -771,6 +782,7 @@ void Link::watch_settings(const Observed& seen, bool wrapped) {
     std::copy(seen.coef, seen.coef + 16, held_.coef);
     std::copy(seen.level, seen.level + 4, held_.level);
     held_.rho = seen.rho;
+    commit_history_.push_back({cycle_ + 1, held_});
   }
   const bool commit_edge = counting && last_commit_seen_ == cycle_ - 1;
   if (wrapped && commit_edge) {
@@ -865,7 +877,7 @@ void Link::find_alignment(long long index) {
   int errors = 0;
   for (int lane = 0; lane < kLanes; ++lane) {
     const long long sample = info.first_sample + lane - 4 + shift;
-    errors += int(field(top_->m_rx_data, 2 * lane, 2)) != symbol(sample).data;
+    errors += int(field(top_->m_rx_data, 2 * lane, 2)) != expected_data(symbol(sample).data);
   }
   // a quarter wrong is far above any operating SNR and far below a misaligned word's three quarters
   if (errors > kLanes / 4) {
@@ -902,7 +914,7 @@ void Link::probe(long long index) {
         const Symbol& sent = symbol(info.first_sample + lane - 4 + shift);
         errors += source
                       ? int(field(top_->rootp->arx_top__DOT__slicer_dec, 2 * lane, 2)) != sent.line
-                      : int(field(top_->m_rx_data, 2 * lane, 2)) != sent.data;
+                      : int(field(top_->m_rx_data, 2 * lane, 2)) != expected_data(sent.data);
       }
       if (errors < best_errors) {
         best_errors = errors;
@@ -920,28 +932,60 @@ void Link::probe(long long index) {
   }
 }
 
+uint32_t Link::data_bits(int lane) const { return field(top_->m_rx_data, 2 * lane, 2); }
+
+// the data symbol as m_rx_data carries it with the bit order in force
+int Link::expected_data(int data) const {
+  return in_force_.bit_swap ? ((data & 1) << 1) | (data >> 1) : data;
+}
+
+void Link::start_rx_reset() {
+  reset_rx_at_ = cycle_;
+  windows_.push_back({cycle_, cycle_ + kResetCycles + kResetValidBound, cycle_ + kResetCycles,
+                      "rx_rst_n pulse"});
+  top_->rx_rst_n = 0;
+  zero_seen_ = false;
+  note_rx_reset(true);
+  status_causes_ |= ARX_INT_STATUS_RX_RESET_MASK;
+  ++rx_resets_driven_;
+}
+
 void Link::drive_events() {
-  if (cycle_ == rx_reset_release_) top_->rx_rst_n = 1;
+  if (cycle_ == rx_reset_release_) {
+    top_->rx_rst_n = 1;
+    note_rx_reset(false);
+  }
 
   if (sigloss_at_ >= 0 && cycle_ == sigloss_at_) {
     top_->sig_det = 0;
     signal_on_ = false;
+    add_event(ARX_INT_STATUS_SIGNAL_LOSS_MASK, "signal loss", 3.0);
   }
   if (sigloss_at_ >= 0 && cycle_ == sigloss_at_ + options_.sigloss_len) {
     top_->sig_det = 1;
     signal_on_ = true;
   }
 
-  if (reset_rx_at_ >= 0 && cycle_ == reset_rx_at_) {
-    top_->rx_rst_n = 0;
-    zero_seen_ = false;
-  }
+  if (reset_rx_at_ >= 0 && cycle_ == reset_rx_at_ && top_->rx_rst_n) start_rx_reset();
   if (reset_rx_at_ >= 0 && cycle_ == reset_rx_at_ + kResetCycles) {
     top_->rx_rst_n = 1;
-    apb_request_ = true;
+    note_rx_reset(false);
+    take_in_force(in_force_reset());
+    prbs_clear();
+    epoch_first_valid_ = -1;
+    recommitted_ = false;
+    after_rx_reset();
   }
 
   if (reset_p_at_ >= 0 && cycle_ == reset_p_at_) p_reset_low_ = 1;
+
+  // saturation bursts reach the ingress with the word of the next edge
+  for (long long burst = 0; sat_at_ >= 0 && burst < options_.sat_count; ++burst)
+    if (cycle_ + 1 == sat_at_ + burst * (options_.sat_len + options_.sat_gap))
+      add_event(ARX_INT_STATUS_SATURATION_MASK, "saturation burst", 8.0);
+
+  if (drop_at_ >= 0 && cycle_ + 1 == drop_at_) set_snr(options_.drop_snr, 1);
+  if (drop_at_ >= 0 && cycle_ + 1 == drop_at_ + options_.drop_len) set_snr(normal_snr_, 0);
 }
 
 bool Link::done() const {
@@ -952,8 +996,10 @@ bool Link::done() const {
   for (const Window& window : windows_) last = std::max(last, window.last);
   if (idle_at_ >= 0) last = std::max(last, idle_at_ + options_.idle_len);
   if (reset_p_at_ >= 0) last = std::max(last, reset_p_at_ + 200);
+  if (drop_at_ >= 0) last = std::max(last, drop_at_ + options_.drop_len + kDropTail);
   return cycle_ > last + 50 && counters_.symbols >= options_.symbols && !relock_pending_ &&
-         apb_ == Apb::kIdle && !apb_request_;
+         apb_ == Apb::kIdle && queue_.empty() && actions_.empty() && !traffic_running_ &&
+         !handler_busy_ && bring_up_done_ && recommitted_;
 }
 
 void Link::finish() {
@@ -972,20 +1018,43 @@ void Link::finish() {
   if (options_.expect_errors >= 0 && counters_.symbol_errors != options_.expect_errors)
     fail(std::to_string(counters_.symbol_errors) + " delivered symbol errors, expected " +
          std::to_string(options_.expect_errors));
-  if (options_.inject.set && options_.expect_errors == 1 && !injected_seen_)
-    fail("the delivered error is not at the injected symbol " + std::to_string(inject_symbol_));
-  if (options_.inject.set && options_.expect_errors == 1 &&
-      counters_.bit_errors > 2)
-    fail(std::to_string(counters_.bit_errors) + " bit errors from one injected symbol");
-  if (apb_done_ != apb_expected_)
-    fail(std::to_string(apb_expected_ - apb_done_) + " apb reads did not complete");
+  if (options_.inject.set && options_.expect_errors >= 1) {
+    // precoding turns one wrong line symbol into two wrong data symbols, one bit each
+    std::vector<long long> expected{inject_symbol_};
+    if (options_.precode) expected.push_back(inject_symbol_ + 1);
+    if (error_symbols_ != expected) {
+      std::string seen;
+      for (long long index : error_symbols_) seen += " " + std::to_string(index);
+      fail("delivered errors at symbols" + (seen.empty() ? std::string(" none") : seen) +
+           ", expected at " + std::to_string(inject_symbol_) +
+           (options_.precode ? " and the symbol after it" : ""));
+    }
+    if (options_.precode ? counters_.bit_errors != 2 : counters_.bit_errors > 2)
+      fail(std::to_string(counters_.bit_errors) + " bit errors from one injected symbol");
+  }
+  if (!bring_up_done_) fail("the bring-up through the registers did not finish");
+  if (!recommitted_) fail("the sets were not committed again after rx_rst_n");
+  if (apb_ != Apb::kIdle || !queue_.empty())
+    fail(std::to_string(queue_.size() + (apb_ != Apb::kIdle)) + " apb transfers did not complete");
+  if (options_.traffic.set && traffic_rounds_ < 4)
+    fail(std::to_string(traffic_rounds_) + " rounds of register writes in traffic, at least 4 "
+         "required");
+  for (const Event& event : events_)
+    if ((event.bit & options_.irq_enable) && !event.raised)
+      fail(std::string("no interrupt for ") + event.name);
+  if (options_.irq_enable && interrupts_ == 0) fail("no interrupt was taken");
+  if (drop_at_ >= 0 && relock_reason_ != "SNR drop")
+    fail("the SNR drop did not make the link leave data valid");
   if (model_ && model_words_ == 0) fail("no word was compared with the model");
   if (idle_at_ >= 0 && !idle_measured_) fail("the single-level run did not finish while valid");
   if (sigloss_at_ >= 0 && cycle_ <= sigloss_at_ + options_.sigloss_len)
     fail("the run ended before signal returned");
   if (reset_rx_at_ >= 0 && cycle_ <= reset_rx_at_ + kResetCycles)
     fail("the run ended before rx_rst_n rose");
-  if (reset_p_at_ >= 0 && apb_expected_ == 0) fail("the presetn pulse was not driven");
+  if ((reset_p_at_ >= 0 || options_.reset_p_commit.set) && p_resets_ == 0)
+    fail("the presetn pulse was not driven");
+  if (options_.reset_rx_commit.set && rx_resets_driven_ == 0)
+    fail("the rx_rst_n pulse was not driven");
   if (relock_pending_) fail("no relock after " + relock_reason_);
 
   // adaptation and calibration

@@ -3,6 +3,9 @@
 
 #include <array>
 #include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
 #include <memory>
 #include <random>
 #include <string>
@@ -36,6 +39,7 @@ constexpr int kAdcToRetime = 11;
 constexpr int kAdcToFinal = 13;
 constexpr int kDecodeLatency = 1;
 constexpr int kStageDetector = 5;
+constexpr int kStageValid = 6;
 // calibration keeps every trim within -31 to 30 and re-centres them two cycles after a step
 constexpr int kTrimLow = -31;
 constexpr int kTrimHigh = 30;
@@ -70,6 +74,8 @@ struct When {
   bool relative = false;
   long long value = 0;
 };
+
+enum class EyeMode { kOff, kPrint, kCheck };
 
 struct Options {
   std::string channel = "flat";
@@ -123,6 +129,25 @@ struct Options {
   double phase_shift = 0.0;
   long long phase_shift_at = -1;
   long long phase_shift_len = 256;
+  // register file
+  bool bit_swap = false;
+  bool det_enable = true;
+  EyeMode eye = EyeMode::kPrint;
+  double eye_tolerance = 8.0;
+  bool prbs_check = false;
+  uint32_t irq_enable = 0;
+  int sat_threshold = -1;
+  When traffic;
+  long long extra_commits = 0;
+  When reset_rx_commit;
+  When reset_p_commit;
+  int force_rho = -1;
+  double expect_rho = -1.0;
+  double rho_tolerance = 0.0;
+  When drop;
+  long long drop_len = 3000;
+  double drop_snr = 4.0;
+
   bool verbose = false;
   bool open_loop = false;
   int argc = 0;
@@ -152,8 +177,66 @@ struct Counters {
   long long bit_errors = 0;
 };
 
+// registers and counters read back at the end of a run
+struct Status {
+  bool read = false;
+  long long first_cycle = 0;
+  long long last_cycle = 0;
+  long long words_cycle = -1;
+  long long freeze_first = 0;
+  long long freeze_last = 0;
+  uint32_t link = 0;
+  uint32_t freq = 0;
+  uint32_t rho = 0;
+  uint32_t level[4] = {};
+  uint32_t tap[16] = {};
+  uint32_t events = 0;
+  uint32_t discards = 0;
+  uint32_t words = 0;
+  uint32_t prbs_errors = 0;
+  uint32_t saturated = 0;
+  uint32_t disagree = 0;
+  uint32_t pseudo_errors = 0;
+  uint32_t snr_sum = 0;
+  bool eye_read = false;
+  std::array<std::vector<uint32_t>, 4> eye;
+};
+
 class Link {
  public:
+  enum class Access { kRead, kWrite, kReadWrite, kClear, kSnapshot };
+  struct Register {
+    uint32_t address;
+    uint32_t reset;
+    uint32_t mask;
+    int set;
+    Access access;
+    std::string name;
+  };
+  struct Response {
+    uint32_t data = 0;
+    bool error = false;
+    bool abandoned = false;
+    long long waits = 0;
+    long long first_cycle = 0;
+    long long last_cycle = 0;
+  };
+  struct Transfer {
+    bool write = false;
+    uint32_t address = 0;
+    uint32_t data = 0;
+    uint32_t strobe = 0xf;
+    bool note = false;
+    std::string label;
+    std::function<void(const Response&)> done;
+    std::function<void()> waiting;
+    std::function<void()> access;
+  };
+
+  static const std::vector<Register>& registers();
+  static const Register* find_register(uint32_t address);
+  static uint32_t unmapped_address();
+
   explicit Link(const Options& options);
   ~Link();
 
@@ -183,9 +266,6 @@ class Link {
   void fail(const std::string& text);
   long long failures_dropped() const { return failures_dropped_; }
 
-  // per-level histogram of ffe_y, 1 LSB bins from -512
-  const std::array<std::vector<long long>, 4>& eye() const { return eye_; }
-
   // commits and phase wraps while valid, as rx_clk edges
   long long commits() const { return commits_; }
   long long commit_edge_after(long long edge) const;
@@ -197,7 +277,91 @@ class Link {
   long long model_words() const { return model_words_; }
   long long model_bad_words() const { return model_bad_words_; }
 
+  // firmware access through the register header
+  void read_status(Status* status);
+  Response access(bool is_write, uint32_t address, uint32_t data, const std::string& label);
+  long long valid_first() const { return epoch_first_valid_; }
+  long long commit_writes() const { return commit_writes_; }
+  long long traffic_rounds() const { return traffic_rounds_; }
+  long long interrupts() const { return interrupts_; }
+
  private:
+  enum class Kind { kNone, kPlain, kWait, kBadIndirect };
+  struct InForce {
+    bool precode = false;
+    bool bit_swap = false;
+    bool det_enable = true;
+    bool retime_enable = true;
+    uint16_t retime_gain = 0;
+    uint8_t retime_shift = 0;
+    uint8_t rel_thr[3] = {};
+    uint8_t slicer_rel_thr[3] = {};
+  };
+  struct Event {
+    uint32_t bit = 0;
+    const char* name = "";
+    double time_ps = 0.0;
+    double slack_ps = 0.0;
+    bool raised = false;
+    bool handled = false;
+  };
+  struct PrbsWord {
+    long long words;
+    long long flags;
+    bool locked;
+    bool locked_before;
+    long long cycle;
+  };
+  static constexpr uint32_t kForceRho = 4;
+
+  void reset_shadow();
+  uint32_t shadow(uint32_t address) const;
+  void apply_options(std::map<uint32_t, uint32_t>* values) const;
+  void enable_interrupts();
+  InForce in_force_from_shadow() const;
+  static InForce in_force_reset();
+  void take_in_force(const InForce& force);
+  void enqueue(Transfer transfer);
+  void read(uint32_t address, const std::string& label,
+            std::function<void(const Response&)> done = nullptr);
+  void write(uint32_t address, uint32_t data, const std::string& label,
+             std::function<void(const Response&)> done = nullptr);
+  void expect_read(uint32_t address, uint32_t mask, uint32_t value, const std::string& label);
+  void abandon_bus();
+  void start_transfer(Transfer transfer);
+  void note_rx_reset(bool low);
+  double p_time_now() const;
+  Kind classify(const Transfer& transfer) const;
+  void apb_step(bool ready, bool error, uint32_t data);
+  void check_completion(const Transfer& transfer, const Response& response);
+  void irq_expect(uint32_t active);
+  void watch_irq(bool irq);
+  void add_event(uint32_t bit, const char* name, double slack_rx_cycles);
+  void handle_irq();
+  uint32_t sticky_sources();
+  void check_status_causes(uint32_t status);
+  void bring_up();
+  void bring_up_settings();
+  void poll_rx_ready(std::function<void()> then, int tries = 0);
+  void write_settings(bool traffic);
+  void commit_all(const std::string& label, std::function<void(const Response&)> done = nullptr);
+  void check_forced_rho();
+  void schedule(long long cycle, std::function<void()> action);
+  void run_actions();
+  void traffic_round();
+  void after_p_reset();
+  void after_rx_reset();
+  void commit_into_reset(bool rx);
+  void start_rx_reset();
+  void probe_registers();
+  void check_status(Status* status);
+  void check_eye(const Status& status);
+  void prbs_word();
+  void prbs_invalid();
+  void prbs_clear();
+  uint32_t data_bits(int lane) const;
+  int expected_data(int data) const;
+
   struct WordInfo {
     long long index = -1;
     long long first_sample = 0;
@@ -223,7 +387,6 @@ class Link {
   void resolve_events();
   void add_windows();
   long long excused_last(long long index) const;
-  void start_apb(const std::string& label);
   void drive_events();
   void pclk_edge();
   void rx_edge();
@@ -316,11 +479,61 @@ class Link {
   // apb
   enum class Apb { kIdle, kSetup, kAccess };
   Apb apb_ = Apb::kIdle;
-  bool apb_request_ = false;
   long long apb_wait_ = 0;
-  std::string apb_label_;
-  int apb_done_ = 0;
-  int apb_expected_ = 0;
+  bool apb_waited_ = false;
+  Transfer current_;
+  std::deque<Transfer> queue_;
+  double access_ps_ = 0.0;
+  long long access_cycle_ = 0;
+  double p_release_ps_ = -1.0;
+  std::vector<std::pair<double, double>> rx_resets_;
+  long long transfers_ = 0;
+  std::vector<std::pair<long long, std::function<void()>>> actions_;
+
+  // registers as firmware sees them, and the settings in force
+  std::map<uint32_t, uint32_t> shadow_;
+  uint32_t ind_addr_ = 0;
+  uint32_t int_enable_ = 0;
+  uint32_t int_status_model_ = 0;
+  uint32_t status_causes_ = 0;
+  InForce in_force_;
+  bool bring_up_started_ = false;
+  bool bring_up_done_ = false;
+  bool force_released_ = false;
+  bool recommitted_ = true;
+  bool traffic_running_ = false;
+  long long traffic_rounds_ = 0;
+  long long commit_writes_ = 0;
+  long long hist_clear_first_ = -1;
+  long long hist_clear_last_ = -1;
+  std::vector<uint8_t> final_valid_;
+  long long p_resets_ = 0;
+  long long rx_resets_driven_ = 0;
+  double normal_snr_ = 0.0;
+
+  // interrupts
+  bool irq_level_ = false;
+  long long irq_due_ = -1;
+  bool irq_reported_ = false;
+  bool irq_seen_high_ = false;
+  bool irq_previous_ = false;
+  bool irq_rose_ = false;
+  bool handler_busy_ = false;
+  long long interrupts_ = 0;
+  std::vector<Event> events_;
+
+  // block PRBS checker, as the testbench computes it
+  uint64_t prbs_history_ = 0;
+  bool prbs_locked_ = false;
+  int prbs_clean_ = 0;
+  int prbs_dirty_ = 0;
+  long long prbs_count_ = 0;
+  long long prbs_flags_ = 0;
+  long long prbs_flags_total_ = 0;
+  std::vector<PrbsWord> prbs_words_;
+  long long epoch_first_valid_ = -1;
+  long long drop_at_ = -1;
+  std::vector<long long> error_symbols_;
 
   // checks
   bool valid_ = false;
@@ -337,7 +550,6 @@ class Link {
   long long model_words_ = 0;
   long long model_reported_ = 0;
   long long model_bad_words_ = 0;
-  bool injected_seen_ = false;
   bool unaligned_reported_ = false;
   long long moves_ = 0;
   long long failures_dropped_ = 0;
@@ -349,6 +561,7 @@ class Link {
   long long commits_ = 0;
   long long last_commit_seen_ = -10;
   std::vector<long long> commit_edges_;
+  std::vector<std::pair<long long, Observed>> commit_history_;
   long long coincidences_ = 0;
   int version_expected_ = 0;
   bool version_reported_ = false;
@@ -368,7 +581,6 @@ class Link {
   double idle_start_phase_ = 0.0;
   bool idle_measured_ = false;
   Counters counters_;
-  std::array<std::vector<long long>, 4> eye_;
   std::vector<std::string> failures_;
   std::vector<std::string> notes_;
 };

@@ -1,0 +1,1177 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+
+#include "Varx_top.h"
+#include "arx_rx_regs.h"
+#include "link.h"
+#include "verilated.h"
+
+namespace arx {
+
+namespace {
+
+constexpr double kRxPeriod = 1e6 / 368.9;
+constexpr double kPclkPeriod = 1e6 / 100.0;
+constexpr int kHistogramBins = 256;
+constexpr long long kApbHang = 400;
+constexpr long long kBlockingLimit = 200000;
+constexpr int kPollLimit = 64;
+constexpr int kIrqDelay = 2;
+// rx_clk cycles that cover the event bound of 12 pclk plus 12 rx_clk cycles
+constexpr long long kEventWait = 60;
+// wait for a forced rho to pass the table stage before the snapshot reads it back
+constexpr long long kForceSettle = 200;
+constexpr long long kFinalLag = 10;
+
+// handshake bound of the register file, and the slack that a reset adds on either side of it
+constexpr double kHandshake = 12.0 * kPclkPeriod + 12.0 * kRxPeriod;
+constexpr double kResetSeen = 3.0 * kRxPeriod;
+constexpr double kResetSlack = 3.0 * kRxPeriod + 4.0 * kPclkPeriod;
+
+constexpr bool kSmall = kLanes == int(ARX_BUILD_LANES_RST_SMALL);
+
+#define ARX_FIELD(reg, name) (uint32_t(ARX_##reg##_##name##_RST) << ARX_##reg##_##name##_LSB)
+#define ARX_BUILD_FIELD(reg, name)                                                     \
+  (uint32_t(kSmall ? ARX_##reg##_##name##_RST_SMALL : ARX_##reg##_##name##_RST_LARGE) \
+   << ARX_##reg##_##name##_LSB)
+#define ARX_MASK(reg, name) uint32_t(ARX_##reg##_##name##_MASK)
+
+uint32_t field_of(uint32_t value, uint32_t mask) {
+  uint32_t lsb = 0;
+  while (mask && !((mask >> lsb) & 1u)) ++lsb;
+  return (value & mask) >> lsb;
+}
+
+uint32_t with_field(uint32_t value, uint32_t mask, uint32_t field) {
+  uint32_t lsb = 0;
+  while (mask && !((mask >> lsb) & 1u)) ++lsb;
+  return (value & ~mask) | ((field << lsb) & mask);
+}
+
+int signed_of(uint32_t value, uint32_t mask) {
+  const uint32_t raw = field_of(value, mask);
+  const uint32_t top = (mask >> __builtin_ctz(mask) >> 1) + 1;
+  return raw >= top ? int(raw) - int(2 * top) : int(raw);
+}
+
+uint32_t byte_mask(uint32_t strobe) {
+  uint32_t mask = 0;
+  for (int byte = 0; byte < 4; ++byte)
+    if ((strobe >> byte) & 1u) mask |= 0xffu << (8 * byte);
+  return mask;
+}
+
+std::string hex(uint32_t value) {
+  char text[16];
+  snprintf(text, sizeof text, "0x%08x", value);
+  return text;
+}
+
+}  // namespace
+
+// settings registers, their reset values, field masks and sets
+const std::vector<Link::Register>& Link::registers() {
+  static const std::vector<Register> table = [] {
+    std::vector<Register> list;
+    auto add = [&list](uint32_t address, uint32_t reset, uint32_t mask, int set, Access access,
+                       const std::string& name) {
+      list.push_back({address, reset, mask, set, access, name});
+    };
+    add(ARX_ID_ADDR, ARX_FIELD(ID, VALUE), ARX_MASK(ID, VALUE), -1, Access::kRead, "ID");
+    add(ARX_BUILD_ADDR, ARX_BUILD_FIELD(BUILD, LANES) | ARX_BUILD_FIELD(BUILD, DECODERS),
+        ARX_MASK(BUILD, LANES) | ARX_MASK(BUILD, DECODERS), -1, Access::kRead, "BUILD");
+    add(ARX_COMMIT_ADDR, 0, ARX_MASK(COMMIT, SETS), -1, Access::kWrite, "COMMIT");
+    add(ARX_COMMAND_ADDR, 0,
+        ARX_MASK(COMMAND, SNAPSHOT) | ARX_MASK(COMMAND, CLEAR_COUNTERS) |
+            ARX_MASK(COMMAND, CLEAR_HIST),
+        -1, Access::kWrite, "COMMAND");
+    add(ARX_INT_STATUS_ADDR, 0,
+        ARX_MASK(INT_STATUS, LOCK_LOSS) | ARX_MASK(INT_STATUS, SATURATION) |
+            ARX_MASK(INT_STATUS, SIGNAL_LOSS) | ARX_MASK(INT_STATUS, TIMEOUT) |
+            ARX_MASK(INT_STATUS, RX_RESET),
+        -1, Access::kClear, "INT_STATUS");
+    add(ARX_INT_ENABLE_ADDR, ARX_FIELD(INT_ENABLE, ENABLE), ARX_MASK(INT_ENABLE, ENABLE), -1,
+        Access::kReadWrite, "INT_ENABLE");
+    add(ARX_LINK_ADDR, 0, ARX_MASK(LINK, RX_READY), -1, Access::kRead, "LINK");
+    add(ARX_IND_ADDR_ADDR, ARX_FIELD(IND_ADDR, INDEX) | ARX_FIELD(IND_ADDR, SPACE),
+        ARX_MASK(IND_ADDR, INDEX) | ARX_MASK(IND_ADDR, SPACE), -1, Access::kReadWrite,
+        "IND_ADDR");
+    add(ARX_IND_DATA_ADDR, 0, ARX_MASK(IND_DATA, VALUE), -1, Access::kRead, "IND_DATA");
+
+    // control set
+    add(ARX_CTRL_ADDR,
+        ARX_FIELD(CTRL, PRECODE) | ARX_FIELD(CTRL, BIT_SWAP) | ARX_FIELD(CTRL, DET_ENABLE) |
+            ARX_FIELD(CTRL, RETIME_ENABLE),
+        ARX_MASK(CTRL, PRECODE) | ARX_MASK(CTRL, BIT_SWAP) | ARX_MASK(CTRL, DET_ENABLE) |
+            ARX_MASK(CTRL, RETIME_ENABLE),
+        ARX_CTRL_SET, Access::kReadWrite, "CTRL");
+    add(ARX_RETIME_ADDR, ARX_BUILD_FIELD(RETIME, GAIN) | ARX_FIELD(RETIME, SHIFT),
+        ARX_MASK(RETIME, GAIN) | ARX_MASK(RETIME, SHIFT), ARX_RETIME_SET, Access::kReadWrite,
+        "RETIME");
+    add(ARX_REL_THR_ADDR,
+        ARX_FIELD(REL_THR, THR0) | ARX_FIELD(REL_THR, THR1) | ARX_FIELD(REL_THR, THR2),
+        ARX_MASK(REL_THR, THR0) | ARX_MASK(REL_THR, THR1) | ARX_MASK(REL_THR, THR2),
+        ARX_REL_THR_SET, Access::kReadWrite, "REL_THR");
+    add(ARX_SREL_THR_ADDR,
+        ARX_FIELD(SREL_THR, THR0) | ARX_FIELD(SREL_THR, THR1) | ARX_FIELD(SREL_THR, THR2),
+        ARX_MASK(SREL_THR, THR0) | ARX_MASK(SREL_THR, THR1) | ARX_MASK(SREL_THR, THR2),
+        ARX_SREL_THR_SET, Access::kReadWrite, "SREL_THR");
+
+    // clock-loop set
+    add(ARX_CDR_GAIN_ADDR,
+        ARX_FIELD(CDR_GAIN, KP_ACQ) | ARX_FIELD(CDR_GAIN, KI_ACQ) | ARX_FIELD(CDR_GAIN, KP_TRK) |
+            ARX_FIELD(CDR_GAIN, KI_TRK),
+        ARX_MASK(CDR_GAIN, KP_ACQ) | ARX_MASK(CDR_GAIN, KI_ACQ) | ARX_MASK(CDR_GAIN, KP_TRK) |
+            ARX_MASK(CDR_GAIN, KI_TRK),
+        ARX_CDR_GAIN_SET, Access::kReadWrite, "CDR_GAIN");
+    add(ARX_CDR_FREQ_ADDR,
+        ARX_FIELD(CDR_FREQ, KF_ACQ) | ARX_FIELD(CDR_FREQ, FLOCK_WIN) |
+            ARX_FIELD(CDR_FREQ, FLOCK_THR),
+        ARX_MASK(CDR_FREQ, KF_ACQ) | ARX_MASK(CDR_FREQ, FLOCK_WIN) | ARX_MASK(CDR_FREQ, FLOCK_THR),
+        ARX_CDR_FREQ_SET, Access::kReadWrite, "CDR_FREQ");
+    add(ARX_CDR_TRANS_ADDR, ARX_FIELD(CDR_TRANS, MIN_TRANS), ARX_MASK(CDR_TRANS, MIN_TRANS),
+        ARX_CDR_TRANS_SET, Access::kReadWrite, "CDR_TRANS");
+
+    // sequencer set
+    add(ARX_SEQ_MIN0_ADDR, ARX_FIELD(SEQ_MIN0, SIGDET_MIN) | ARX_FIELD(SEQ_MIN0, CAL_MIN),
+        ARX_MASK(SEQ_MIN0, SIGDET_MIN) | ARX_MASK(SEQ_MIN0, CAL_MIN), ARX_SEQ_MIN0_SET,
+        Access::kReadWrite, "SEQ_MIN0");
+    add(ARX_SEQ_MIN1_ADDR, ARX_FIELD(SEQ_MIN1, ADAPT_MIN) | ARX_FIELD(SEQ_MIN1, DET_MIN),
+        ARX_MASK(SEQ_MIN1, ADAPT_MIN) | ARX_MASK(SEQ_MIN1, DET_MIN), ARX_SEQ_MIN1_SET,
+        Access::kReadWrite, "SEQ_MIN1");
+    add(ARX_SEQ_TIMEOUT0_ADDR, ARX_FIELD(SEQ_TIMEOUT0, CAL) | ARX_FIELD(SEQ_TIMEOUT0, FACQ),
+        ARX_MASK(SEQ_TIMEOUT0, CAL) | ARX_MASK(SEQ_TIMEOUT0, FACQ), ARX_SEQ_TIMEOUT0_SET,
+        Access::kReadWrite, "SEQ_TIMEOUT0");
+    add(ARX_SEQ_TIMEOUT1_ADDR, ARX_FIELD(SEQ_TIMEOUT1, PLOCK) | ARX_FIELD(SEQ_TIMEOUT1, ADAPT),
+        ARX_MASK(SEQ_TIMEOUT1, PLOCK) | ARX_MASK(SEQ_TIMEOUT1, ADAPT), ARX_SEQ_TIMEOUT1_SET,
+        Access::kReadWrite, "SEQ_TIMEOUT1");
+    add(ARX_SEQ_TIMEOUT2_ADDR, ARX_FIELD(SEQ_TIMEOUT2, DET), ARX_MASK(SEQ_TIMEOUT2, DET),
+        ARX_SEQ_TIMEOUT2_SET, Access::kReadWrite, "SEQ_TIMEOUT2");
+    add(ARX_SEQ_LOCK_ADDR, ARX_FIELD(SEQ_LOCK, LOCK_WIN) | ARX_FIELD(SEQ_LOCK, TED_THR),
+        ARX_MASK(SEQ_LOCK, LOCK_WIN) | ARX_MASK(SEQ_LOCK, TED_THR), ARX_SEQ_LOCK_SET,
+        Access::kReadWrite, "SEQ_LOCK");
+    add(ARX_SEQ_THR_ADDR, ARX_FIELD(SEQ_THR, LOCK_THR) | ARX_FIELD(SEQ_THR, UNLOCK_THR),
+        ARX_MASK(SEQ_THR, LOCK_THR) | ARX_MASK(SEQ_THR, UNLOCK_THR), ARX_SEQ_THR_SET,
+        Access::kReadWrite, "SEQ_THR");
+
+    // adaptation set
+    add(ARX_ADAPT_CTRL_ADDR, ARX_FIELD(ADAPT_CTRL, FREEZE) | ARX_FIELD(ADAPT_CTRL, FORCE),
+        ARX_MASK(ADAPT_CTRL, FREEZE) | ARX_MASK(ADAPT_CTRL, FORCE), ARX_ADAPT_CTRL_SET,
+        Access::kReadWrite, "ADAPT_CTRL");
+    add(ARX_ADAPT_MAIN_ADDR, ARX_FIELD(ADAPT_MAIN, MAIN), ARX_MASK(ADAPT_MAIN, MAIN),
+        ARX_ADAPT_MAIN_SET, Access::kReadWrite, "ADAPT_MAIN");
+    add(ARX_ADAPT_PRE_ADDR, ARX_FIELD(ADAPT_PRE, MIN) | ARX_FIELD(ADAPT_PRE, MAX),
+        ARX_MASK(ADAPT_PRE, MIN) | ARX_MASK(ADAPT_PRE, MAX), ARX_ADAPT_PRE_SET,
+        Access::kReadWrite, "ADAPT_PRE");
+    add(ARX_ADAPT_POST_ADDR, ARX_FIELD(ADAPT_POST, MIN) | ARX_FIELD(ADAPT_POST, MAX),
+        ARX_MASK(ADAPT_POST, MIN) | ARX_MASK(ADAPT_POST, MAX), ARX_ADAPT_POST_SET,
+        Access::kReadWrite, "ADAPT_POST");
+    add(ARX_ADAPT_RHO_ADDR, ARX_FIELD(ADAPT_RHO, MAX), ARX_MASK(ADAPT_RHO, MAX),
+        ARX_ADAPT_RHO_SET, Access::kReadWrite, "ADAPT_RHO");
+    add(ARX_ADAPT_SHIFT0_ADDR,
+        ARX_FIELD(ADAPT_SHIFT0, TAP_ACQ) | ARX_FIELD(ADAPT_SHIFT0, TAP_TRK) |
+            ARX_FIELD(ADAPT_SHIFT0, LEVEL_ACQ) | ARX_FIELD(ADAPT_SHIFT0, LEVEL_TRK),
+        ARX_MASK(ADAPT_SHIFT0, TAP_ACQ) | ARX_MASK(ADAPT_SHIFT0, TAP_TRK) |
+            ARX_MASK(ADAPT_SHIFT0, LEVEL_ACQ) | ARX_MASK(ADAPT_SHIFT0, LEVEL_TRK),
+        ARX_ADAPT_SHIFT0_SET, Access::kReadWrite, "ADAPT_SHIFT0");
+    add(ARX_ADAPT_SHIFT1_ADDR,
+        ARX_FIELD(ADAPT_SHIFT1, RHO_ACQ) | ARX_FIELD(ADAPT_SHIFT1, RHO_TRK) |
+            ARX_FIELD(ADAPT_SHIFT1, BLIND_SHIFT) | ARX_FIELD(ADAPT_SHIFT1, BLIND_WINDOWS),
+        ARX_MASK(ADAPT_SHIFT1, RHO_ACQ) | ARX_MASK(ADAPT_SHIFT1, RHO_TRK) |
+            ARX_MASK(ADAPT_SHIFT1, BLIND_SHIFT) | ARX_MASK(ADAPT_SHIFT1, BLIND_WINDOWS),
+        ARX_ADAPT_SHIFT1_SET, Access::kReadWrite, "ADAPT_SHIFT1");
+    add(ARX_ADAPT_WINDOW_ADDR, ARX_FIELD(ADAPT_WINDOW, WINDOW) | ARX_FIELD(ADAPT_WINDOW, LEVEL_MIN),
+        ARX_MASK(ADAPT_WINDOW, WINDOW) | ARX_MASK(ADAPT_WINDOW, LEVEL_MIN), ARX_ADAPT_WINDOW_SET,
+        Access::kReadWrite, "ADAPT_WINDOW");
+    add(ARX_ADAPT_SAT_ADDR, ARX_FIELD(ADAPT_SAT, SAT_MAX), ARX_MASK(ADAPT_SAT, SAT_MAX),
+        ARX_ADAPT_SAT_SET, Access::kReadWrite, "ADAPT_SAT");
+
+    // force set
+    for (unsigned n = 0; n < ARX_FORCE_TAP_COUNT; ++n)
+      add(ARX_FORCE_TAP_ADDR(n), ARX_FIELD(FORCE_TAP, VALUE), ARX_MASK(FORCE_TAP, VALUE),
+          ARX_FORCE_TAP_SET, Access::kReadWrite, "FORCE_TAP" + std::to_string(n));
+    const uint32_t level_reset[ARX_FORCE_LEVEL_COUNT] = {
+        ARX_FORCE_LEVEL_VALUE_RST_0, ARX_FORCE_LEVEL_VALUE_RST_1, ARX_FORCE_LEVEL_VALUE_RST_2,
+        ARX_FORCE_LEVEL_VALUE_RST_3};
+    for (unsigned n = 0; n < ARX_FORCE_LEVEL_COUNT; ++n)
+      add(ARX_FORCE_LEVEL_ADDR(n), level_reset[n] << ARX_FORCE_LEVEL_VALUE_LSB,
+          ARX_MASK(FORCE_LEVEL, VALUE), ARX_FORCE_LEVEL_SET, Access::kReadWrite,
+          "FORCE_LEVEL" + std::to_string(n));
+    add(ARX_FORCE_RHO_ADDR, ARX_FIELD(FORCE_RHO, VALUE), ARX_MASK(FORCE_RHO, VALUE),
+        ARX_FORCE_RHO_SET, Access::kReadWrite, "FORCE_RHO");
+
+    // calibration set
+    add(ARX_CAL_CTRL_ADDR, ARX_FIELD(CAL_CTRL, FREEZE) | ARX_FIELD(CAL_CTRL, WINDOW),
+        ARX_MASK(CAL_CTRL, FREEZE) | ARX_MASK(CAL_CTRL, WINDOW), ARX_CAL_CTRL_SET,
+        Access::kReadWrite, "CAL_CTRL");
+    add(ARX_CAL_LEVEL_ADDR, ARX_FIELD(CAL_LEVEL, LEVEL_MIN) | ARX_FIELD(CAL_LEVEL, SAT_MAX),
+        ARX_MASK(CAL_LEVEL, LEVEL_MIN) | ARX_MASK(CAL_LEVEL, SAT_MAX), ARX_CAL_LEVEL_SET,
+        Access::kReadWrite, "CAL_LEVEL");
+    add(ARX_CAL_GAIN_ADDR,
+        ARX_FIELD(CAL_GAIN, TARGET_MAG) | ARX_FIELD(CAL_GAIN, OFFSET_SHIFT) |
+            ARX_FIELD(CAL_GAIN, GAIN_SHIFT) | ARX_FIELD(CAL_GAIN, SETTLE_STEP),
+        ARX_MASK(CAL_GAIN, TARGET_MAG) | ARX_MASK(CAL_GAIN, OFFSET_SHIFT) |
+            ARX_MASK(CAL_GAIN, GAIN_SHIFT) | ARX_MASK(CAL_GAIN, SETTLE_STEP),
+        ARX_CAL_GAIN_SET, Access::kReadWrite, "CAL_GAIN");
+    add(ARX_CAL_SKEW_ADDR, ARX_FIELD(CAL_SKEW, INTERVAL) | ARX_FIELD(CAL_SKEW, SHIFT),
+        ARX_MASK(CAL_SKEW, INTERVAL) | ARX_MASK(CAL_SKEW, SHIFT), ARX_CAL_SKEW_SET,
+        Access::kReadWrite, "CAL_SKEW");
+
+    // monitor set
+    add(ARX_MON_CTRL_ADDR,
+        ARX_FIELD(MON_CTRL, PRBS_SEL) | ARX_FIELD(MON_CTRL, HIST_FREEZE) |
+            ARX_FIELD(MON_CTRL, SNR_WINDOW),
+        ARX_MASK(MON_CTRL, PRBS_SEL) | ARX_MASK(MON_CTRL, HIST_FREEZE) |
+            ARX_MASK(MON_CTRL, SNR_WINDOW),
+        ARX_MON_CTRL_SET, Access::kReadWrite, "MON_CTRL");
+    add(ARX_MON_THR_ADDR, ARX_FIELD(MON_THR, PE_THR) | ARX_FIELD(MON_THR, SAT_THR),
+        ARX_MASK(MON_THR, PE_THR) | ARX_MASK(MON_THR, SAT_THR), ARX_MON_THR_SET,
+        Access::kReadWrite, "MON_THR");
+
+    // snapshot
+    add(ARX_ST_LINK_ADDR, 0,
+        ARX_MASK(ST_LINK, STATE) | ARX_MASK(ST_LINK, LINK_UP) | ARX_MASK(ST_LINK, FREQ_LOCK) |
+            ARX_MASK(ST_LINK, CAL_DONE) | ARX_MASK(ST_LINK, ADAPT_FROZEN) |
+            ARX_MASK(ST_LINK, ADAPT_BLIND) | ARX_MASK(ST_LINK, PRBS_LOCK) |
+            ARX_MASK(ST_LINK, PI_CODE),
+        -1, Access::kSnapshot, "ST_LINK");
+    add(ARX_ST_FREQ_ADDR, 0, ARX_MASK(ST_FREQ, FREQ), -1, Access::kSnapshot, "ST_FREQ");
+    add(ARX_ST_RHO_ADDR, 0, ARX_MASK(ST_RHO, RHO), -1, Access::kSnapshot, "ST_RHO");
+    for (unsigned n = 0; n < ARX_ST_LEVEL_COUNT; ++n)
+      add(ARX_ST_LEVEL_ADDR(n), 0, ARX_MASK(ST_LEVEL, VALUE), -1, Access::kSnapshot,
+          "ST_LEVEL" + std::to_string(n));
+    for (unsigned n = 0; n < ARX_ST_TAP_COUNT; ++n)
+      add(ARX_ST_TAP_ADDR(n), 0, ARX_MASK(ST_TAP, VALUE), -1, Access::kSnapshot,
+          "ST_TAP" + std::to_string(n));
+    add(ARX_ST_EVENTS_ADDR, 0, ARX_MASK(ST_EVENTS, TIMEOUTS) | ARX_MASK(ST_EVENTS, RELOCKS), -1,
+        Access::kSnapshot, "ST_EVENTS");
+    add(ARX_ST_DISCARDS_ADDR, 0, ARX_MASK(ST_DISCARDS, ADAPT) | ARX_MASK(ST_DISCARDS, CAL), -1,
+        Access::kSnapshot, "ST_DISCARDS");
+    add(ARX_CNT_WORDS_ADDR, 0, ARX_MASK(CNT_WORDS, VALUE), -1, Access::kSnapshot, "CNT_WORDS");
+    add(ARX_CNT_PRBS_ERR_ADDR, 0, ARX_MASK(CNT_PRBS_ERR, VALUE), -1, Access::kSnapshot,
+        "CNT_PRBS_ERR");
+    add(ARX_CNT_SAT_ADDR, 0, ARX_MASK(CNT_SAT, VALUE), -1, Access::kSnapshot, "CNT_SAT");
+    add(ARX_CNT_DISAGREE_ADDR, 0, ARX_MASK(CNT_DISAGREE, VALUE), -1, Access::kSnapshot,
+        "CNT_DISAGREE");
+    add(ARX_CNT_PSEUDO_ERR_ADDR, 0, ARX_MASK(CNT_PSEUDO_ERR, VALUE), -1, Access::kSnapshot,
+        "CNT_PSEUDO_ERR");
+    add(ARX_SNR_SUM_ADDR, 0, ARX_MASK(SNR_SUM, VALUE), -1, Access::kSnapshot, "SNR_SUM");
+    return list;
+  }();
+  return table;
+}
+
+const Link::Register* Link::find_register(uint32_t address) {
+  for (const Register& entry : registers())
+    if (entry.address == (address & ~3u)) return &entry;
+  return nullptr;
+}
+
+// the lowest word address without a register, taken from the map rather than written down
+uint32_t Link::unmapped_address() {
+  for (uint32_t address = 0; address < 0x1000; address += 4)
+    if (!find_register(address)) return address;
+  return 0xffc;
+}
+
+void Link::reset_shadow() {
+  shadow_.clear();
+  for (const Register& entry : registers())
+    if (entry.access == Access::kReadWrite) shadow_[entry.address] = entry.reset;
+}
+
+uint32_t Link::shadow(uint32_t address) const {
+  const auto found = shadow_.find(address);
+  return found == shadow_.end() ? 0 : found->second;
+}
+
+// setting values that the options imply, written by every bring-up
+void Link::apply_options(std::map<uint32_t, uint32_t>* values) const {
+  auto set_field = [values](uint32_t address, uint32_t mask, uint32_t value) {
+    (*values)[address] = with_field((*values)[address], mask, value);
+  };
+  set_field(ARX_CTRL_ADDR, ARX_CTRL_PRECODE_MASK, options_.precode ? 1 : 0);
+  set_field(ARX_CTRL_ADDR, ARX_CTRL_BIT_SWAP_MASK, options_.bit_swap ? 1 : 0);
+  set_field(ARX_CTRL_ADDR, ARX_CTRL_DET_ENABLE_MASK, options_.det_enable ? 1 : 0);
+  const uint32_t pattern = options_.pattern == 7 ? 0 : options_.pattern == 15 ? 1 : 2;
+  set_field(ARX_MON_CTRL_ADDR, ARX_MON_CTRL_PRBS_SEL_MASK, pattern);
+  if (options_.sat_threshold >= 0)
+    set_field(ARX_MON_THR_ADDR, ARX_MON_THR_SAT_THR_MASK, uint32_t(options_.sat_threshold));
+  if (options_.force_rho >= 0 && !force_released_) {
+    set_field(ARX_FORCE_RHO_ADDR, ARX_FORCE_RHO_VALUE_MASK, uint32_t(options_.force_rho));
+    set_field(ARX_ADAPT_CTRL_ADDR, ARX_ADAPT_CTRL_FORCE_MASK,
+              field_of((*values)[ARX_ADAPT_CTRL_ADDR], ARX_ADAPT_CTRL_FORCE_MASK) | kForceRho);
+  }
+}
+
+Link::InForce Link::in_force_from_shadow() const {
+  InForce force;
+  const uint32_t ctrl = shadow(ARX_CTRL_ADDR);
+  force.precode = field_of(ctrl, ARX_CTRL_PRECODE_MASK);
+  force.bit_swap = field_of(ctrl, ARX_CTRL_BIT_SWAP_MASK);
+  force.det_enable = field_of(ctrl, ARX_CTRL_DET_ENABLE_MASK);
+  force.retime_enable = field_of(ctrl, ARX_CTRL_RETIME_ENABLE_MASK);
+  const uint32_t retime = shadow(ARX_RETIME_ADDR);
+  force.retime_gain = uint16_t(field_of(retime, ARX_RETIME_GAIN_MASK));
+  force.retime_shift = uint8_t(field_of(retime, ARX_RETIME_SHIFT_MASK));
+  const uint32_t rel = shadow(ARX_REL_THR_ADDR);
+  const uint32_t srel = shadow(ARX_SREL_THR_ADDR);
+  const uint32_t rel_masks[3] = {ARX_REL_THR_THR0_MASK, ARX_REL_THR_THR1_MASK,
+                                 ARX_REL_THR_THR2_MASK};
+  const uint32_t srel_masks[3] = {ARX_SREL_THR_THR0_MASK, ARX_SREL_THR_THR1_MASK,
+                                  ARX_SREL_THR_THR2_MASK};
+  for (int i = 0; i < 3; ++i) {
+    force.rel_thr[i] = uint8_t(field_of(rel, rel_masks[i]));
+    force.slicer_rel_thr[i] = uint8_t(field_of(srel, srel_masks[i]));
+  }
+  return force;
+}
+
+Link::InForce Link::in_force_reset() {
+  InForce force;
+  force.precode = ARX_CTRL_PRECODE_RST;
+  force.bit_swap = ARX_CTRL_BIT_SWAP_RST;
+  force.det_enable = ARX_CTRL_DET_ENABLE_RST;
+  force.retime_enable = ARX_CTRL_RETIME_ENABLE_RST;
+  force.retime_gain = uint16_t(kSmall ? ARX_RETIME_GAIN_RST_SMALL : ARX_RETIME_GAIN_RST_LARGE);
+  force.retime_shift = uint8_t(ARX_RETIME_SHIFT_RST);
+  force.rel_thr[0] = ARX_REL_THR_THR0_RST;
+  force.rel_thr[1] = ARX_REL_THR_THR1_RST;
+  force.rel_thr[2] = ARX_REL_THR_THR2_RST;
+  force.slicer_rel_thr[0] = ARX_SREL_THR_THR0_RST;
+  force.slicer_rel_thr[1] = ARX_SREL_THR_THR1_RST;
+  force.slicer_rel_thr[2] = ARX_SREL_THR_THR2_RST;
+  return force;
+}
+
+// the control set reaches the decoder, the detector and the timing correction, so the expected
+// data and the model follow it. No test changes it while the link is valid.
+void Link::take_in_force(const InForce& force) {
+  const bool near_reset = !top_->rx_rst_n || (reset_rx_at_ >= 0 && cycle_ - reset_rx_at_ < 64);
+  if (valid_ && !near_reset &&
+      (force.precode != in_force_.precode || force.bit_swap != in_force_.bit_swap))
+    fail("the bit order or the precoder changed while valid, which no test intends");
+  in_force_ = force;
+  replay_.precode = force.precode;
+  replay_.bit_swap = force.bit_swap;
+  replay_.det_enable = force.det_enable;
+  replay_.retime_enable = force.retime_enable;
+  replay_.retime_gain = force.retime_gain;
+  replay_.retime_shift = force.retime_shift;
+  std::copy(force.rel_thr, force.rel_thr + 3, replay_.rel_thr);
+  std::copy(force.slicer_rel_thr, force.slicer_rel_thr + 3, replay_.slicer_rel_thr);
+  if (model_) model_->set(replay_);
+}
+
+// bus
+
+void Link::enqueue(Transfer transfer) { queue_.push_back(std::move(transfer)); }
+
+void Link::read(uint32_t address, const std::string& label,
+                std::function<void(const Response&)> done) {
+  Transfer transfer;
+  transfer.address = address;
+  transfer.label = label;
+  transfer.done = std::move(done);
+  enqueue(std::move(transfer));
+}
+
+void Link::write(uint32_t address, uint32_t data, const std::string& label,
+                 std::function<void(const Response&)> done) {
+  Transfer transfer;
+  transfer.write = true;
+  transfer.address = address;
+  transfer.data = data;
+  transfer.label = label;
+  transfer.done = std::move(done);
+  enqueue(std::move(transfer));
+}
+
+void Link::expect_read(uint32_t address, uint32_t mask, uint32_t value, const std::string& label) {
+  read(address, label, [this, mask, value, label](const Response& response) {
+    if (response.error || (response.data & mask) != (value & mask))
+      fail("read of " + label + " gave " + hex(response.data) +
+           (response.error ? " with pslverr" : "") +
+           ", expected " + hex(value & mask) + " under mask " + hex(mask));
+  });
+}
+
+Link::Response Link::access(bool is_write, uint32_t address, uint32_t data,
+                            const std::string& label) {
+  bool finished = false;
+  Response result;
+  Transfer transfer;
+  transfer.write = is_write;
+  transfer.address = address;
+  transfer.data = data;
+  transfer.label = label;
+  transfer.done = [&finished, &result](const Response& response) {
+    result = response;
+    finished = true;
+  };
+  enqueue(std::move(transfer));
+  const long long limit = cycle_ + kBlockingLimit;
+  while (!finished && cycle_ < limit) cycle();
+  if (!finished) {
+    fail("apb " + label + " did not complete within " + std::to_string(kBlockingLimit) +
+         " cycles");
+    abandon_bus();
+    result.abandoned = true;
+  }
+  return result;
+}
+
+void Link::abandon_bus() {
+  queue_.clear();
+  if (apb_ != Apb::kIdle && current_.done) {
+    Response response;
+    response.abandoned = true;
+    auto done = current_.done;
+    current_ = Transfer();
+    apb_ = Apb::kIdle;
+    done(response);
+  }
+  apb_ = Apb::kIdle;
+  top_->s_apb_psel = 0;
+  top_->s_apb_penable = 0;
+}
+
+void Link::start_transfer(Transfer transfer) {
+  current_ = std::move(transfer);
+  apb_ = Apb::kSetup;
+  apb_wait_ = 0;
+  apb_waited_ = false;
+  top_->s_apb_psel = 1;
+  top_->s_apb_penable = 0;
+  top_->s_apb_pwrite = current_.write;
+  top_->s_apb_paddr = uint16_t(current_.address & 0xfff);
+  top_->s_apb_pwdata = current_.write ? current_.data : 0;
+  top_->s_apb_pstrb = current_.write ? uint8_t(current_.strobe) : 0;
+  top_->s_apb_pprot = 0;
+}
+
+// a reset window of rx_rst_n, in ps, with the rise open while the input is low
+void Link::note_rx_reset(bool low) {
+  if (low) rx_resets_.push_back({p_time_now(), 1e30});
+  else if (!rx_resets_.empty()) rx_resets_.back().second = p_time_now();
+}
+
+double Link::p_time_now() const { return double(context_->time()); }
+
+Link::Kind Link::classify(const Transfer& transfer) const {
+  const Register* entry = find_register(transfer.address);
+  if (!entry) return Kind::kNone;
+  const uint32_t address = entry->address;
+  if (transfer.write && (address == ARX_COMMIT_ADDR || address == ARX_COMMAND_ADDR)) {
+    const uint32_t taken = transfer.data & byte_mask(transfer.strobe) & entry->mask;
+    return taken ? Kind::kWait : Kind::kPlain;
+  }
+  if (!transfer.write && address == ARX_IND_DATA_ADDR) {
+    const uint32_t space = field_of(ind_addr_, ARX_IND_ADDR_SPACE_MASK);
+    const uint32_t index = field_of(ind_addr_, ARX_IND_ADDR_INDEX_MASK);
+    if (space == 3 || space > 7 || (space <= 2 && index >= uint32_t(kSlices)))
+      return Kind::kBadIndirect;
+    return Kind::kWait;
+  }
+  return Kind::kPlain;
+}
+
+void Link::apb_step(bool ready, bool error, uint32_t data) {
+  if (apb_ == Apb::kSetup) {
+    top_->s_apb_penable = 1;
+    apb_ = Apb::kAccess;
+    access_ps_ = p_time_now();
+    access_cycle_ = cycle_;
+    if (current_.access) current_.access();
+    return;
+  }
+  if (apb_ != Apb::kAccess) return;
+  if (!ready) {
+    ++apb_wait_;
+    if (!apb_waited_) {
+      apb_waited_ = true;
+      if (current_.waiting) current_.waiting();
+    }
+    if (apb_wait_ > kApbHang) {
+      fail("apb " + current_.label + " waited " + std::to_string(kApbHang) +
+           " pclk cycles without completing");
+      abandon_bus();
+    }
+    return;
+  }
+
+  Response response;
+  response.data = data;
+  response.error = error;
+  response.waits = apb_wait_;
+  response.first_cycle = access_cycle_;
+  response.last_cycle = cycle_;
+  Transfer transfer = std::move(current_);
+  current_ = Transfer();
+  apb_ = Apb::kIdle;
+  top_->s_apb_psel = 0;
+  top_->s_apb_penable = 0;
+  check_completion(transfer, response);
+  ++transfers_;
+  if (transfer.done) transfer.done(response);
+}
+
+// completion of a transfer against the rules of the register file
+void Link::check_completion(const Transfer& transfer, const Response& response) {
+  const Kind kind = classify(transfer);
+  const double access = access_ps_;
+  const double end = p_time_now();
+  char text[320];
+  snprintf(text, sizeof text, "apb %s %s at 0x%03x (%s): %lld wait cycles, pslverr %d, prdata %s",
+           transfer.write ? "write" : "read", transfer.label.c_str(), transfer.address,
+           kind == Kind::kNone ? "no register" : kind == Kind::kWait ? "waits on rx_clk"
+           : kind == Kind::kBadIndirect ? "indirect address out of range" : "register",
+           response.waits, int(response.error), hex(response.data).c_str());
+  const std::string what(text);
+
+  // a presetn release holds the bus until the link between the domains is up again
+  double start = access;
+  if (p_release_ps_ >= 0.0 && access < p_release_ps_ + kHandshake)
+    start = std::max(access, p_release_ps_ + kHandshake);
+  double bound = start + kPclkPeriod + 0.5 * kPclkPeriod;
+  if (kind == Kind::kWait) bound += kHandshake;
+  if (end > bound)
+    fail(what + ", later than the completion bound of the register file");
+
+  bool may_error = false;
+  bool must_error = false;
+  if (kind == Kind::kNone || kind == Kind::kBadIndirect) {
+    must_error = true;
+  } else if (kind == Kind::kWait) {
+    for (const auto& window : rx_resets_) {
+      const double fall = window.first;
+      const double rise = window.second;
+      if (access >= rise + kResetSeen + kResetSlack || end <= fall) continue;
+      may_error = true;
+      if (fall + kResetSlack < end && access + 3.0 * kPclkPeriod < rise) must_error = true;
+      // the request leaves the pclk end one edge after the access starts
+      if (fall <= access && rise >= access + kPclkPeriod) must_error = true;
+    }
+  }
+  if (must_error && !response.error)
+    fail(what + ", expected pslverr");
+  else if (!must_error && !may_error && response.error)
+    fail(what + ", expected no error");
+  else if (may_error && !must_error)
+    notes_.push_back(what + " (rx_rst_n changed during the transfer, either outcome allowed)");
+  else if (transfer.note)
+    notes_.push_back(what);
+  if (response.error && response.data != 0 && !transfer.write)
+    fail(what + ", prdata must be 0 with pslverr");
+
+  // register model of the pclk side
+  const Register* entry = find_register(transfer.address);
+  if (!entry || response.error) return;
+  const uint32_t strobe = byte_mask(transfer.strobe);
+  if (transfer.write) {
+    if (entry->access == Access::kReadWrite) {
+      const uint32_t old = shadow(entry->address);
+      shadow_[entry->address] = ((old & ~strobe) | (transfer.data & strobe)) & entry->mask;
+      if (entry->address == ARX_IND_ADDR_ADDR) ind_addr_ = shadow_[entry->address];
+      if (entry->address == ARX_INT_ENABLE_ADDR) {
+        int_enable_ = shadow_[entry->address];
+        irq_expect(int_status_model_ & int_enable_);
+      }
+    }
+    if (entry->address == ARX_INT_STATUS_ADDR) {
+      int_status_model_ &= ~(transfer.data & strobe);
+      irq_expect(int_status_model_ & int_enable_);
+    }
+    if (entry->address == ARX_COMMIT_ADDR) {
+      const uint32_t sets = transfer.data & strobe & entry->mask;
+      if (sets) ++commit_writes_;
+      if (sets & (1u << ARX_SET_CTRL)) take_in_force(in_force_from_shadow());
+    }
+    return;
+  }
+  if (entry->access == Access::kWrite && response.data != 0)
+    fail(what + ", a write-only register must read 0");
+  if (entry->access == Access::kReadWrite && response.data != shadow(entry->address))
+    fail(what + ", expected " + hex(shadow(entry->address)) + " from the writes before it");
+  if (entry->access == Access::kRead && (entry->address == ARX_ID_ADDR ||
+                                         entry->address == ARX_BUILD_ADDR) &&
+      (response.data & entry->mask) != entry->reset)
+    fail(what + ", expected " + hex(entry->reset) + " for this build");
+  if (entry->address == ARX_INT_STATUS_ADDR) int_status_model_ = response.data;
+}
+
+// irq follows INT_STATUS and INT_ENABLE one pclk cycle after them
+void Link::irq_expect(uint32_t active) {
+  irq_level_ = active != 0;
+  irq_due_ = pclk_cycle_ + kIrqDelay;
+}
+
+void Link::watch_irq(bool irq) {
+  if (irq && !irq_seen_high_) irq_seen_high_ = true;
+  if (irq_due_ >= 0 && pclk_cycle_ >= irq_due_) {
+    if (irq != irq_level_ && !irq_reported_) {
+      irq_reported_ = true;
+      fail(std::string("irq is ") + (irq ? "high" : "low") + " " + std::to_string(kIrqDelay) +
+           " pclk cycles after INT_STATUS " + hex(int_status_model_) + " and INT_ENABLE " +
+           hex(int_enable_) + " were written or read");
+    }
+    irq_due_ = -1;
+  }
+  if (irq && !irq_previous_) {
+    irq_rose_ = true;
+    for (Event& event : events_)
+      if (!event.handled && (event.bit & int_enable_)) event.raised = true;
+  }
+  irq_previous_ = irq;
+  if (!presetn_ || handler_busy_) return;
+
+  // an expected event whose bit is enabled must raise irq within the handshake bound
+  for (Event& event : events_) {
+    if (event.handled || !(event.bit & options_.irq_enable)) continue;
+    if (!event.raised && p_time_now() > event.time_ps + kHandshake + event.slack_ps +
+                                            2.0 * kPclkPeriod) {
+      event.raised = true;
+      event.handled = true;
+      fail(std::string("irq did not rise for ") + event.name + " within " +
+           std::to_string(int(kHandshake + event.slack_ps)) + " ps");
+    }
+  }
+  if (irq && irq_rose_ && apb_ == Apb::kIdle && queue_.empty()) {
+    irq_rose_ = false;
+    handle_irq();
+  }
+}
+
+void Link::add_event(uint32_t bit, const char* name, double slack_rx_cycles) {
+  Event event;
+  event.bit = bit;
+  event.name = name;
+  event.time_ps = p_time_now();
+  event.slack_ps = slack_rx_cycles * kRxPeriod;
+  events_.push_back(event);
+  if (bit == ARX_INT_STATUS_SIGNAL_LOSS_MASK) status_causes_ |= bit;
+  if (bit == ARX_INT_STATUS_RX_RESET_MASK) status_causes_ |= bit;
+}
+
+// firmware interrupt handler: status read, mask, unmask, clear
+void Link::handle_irq() {
+  handler_busy_ = true;
+  ++interrupts_;
+  read(ARX_INT_STATUS_ADDR, "INT_STATUS in the interrupt handler", [this](const Response& first) {
+    const uint32_t status = first.data;
+    const uint32_t active = status & options_.irq_enable;
+    if (!active) fail("irq high with INT_STATUS " + hex(status) + " and no enabled bit set");
+    for (Event& event : events_)
+      if (!event.handled && (event.bit & active)) {
+        event.raised = true;
+        notes_.push_back(std::string("interrupt for ") + event.name + " at cycle " +
+                         std::to_string(cycle_));
+      }
+    bool explained = true;
+    for (uint32_t bit = 1; bit & ARX_INT_ENABLE_ENABLE_MASK; bit <<= 1) {
+      if (!(active & bit)) continue;
+      bool found = false;
+      for (const Event& event : events_) found |= !event.handled && (event.bit & bit);
+      explained &= found;
+    }
+    if (!explained) fail("interrupt with INT_STATUS " + hex(status) + " and no event behind it");
+    check_status_causes(status);
+
+    // masked: status stays set while irq falls
+    write(ARX_INT_ENABLE_ADDR, 0, "INT_ENABLE mask");
+    read(ARX_INT_STATUS_ADDR, "INT_STATUS while masked", [this, active](const Response& masked) {
+      if ((masked.data & active) != active)
+        fail("INT_STATUS " + hex(masked.data) + " lost bits " + hex(active) +
+             " when INT_ENABLE was cleared");
+    });
+
+    // raised again by the enable, then cleared by a write of one
+    write(ARX_INT_ENABLE_ADDR, options_.irq_enable, "INT_ENABLE unmask");
+    write(ARX_INT_STATUS_ADDR, active, "INT_STATUS clear");
+    read(ARX_INT_STATUS_ADDR, "INT_STATUS after the clear", [this, active](const Response& after) {
+      if (after.data & active & ~sticky_sources())
+        fail("INT_STATUS " + hex(after.data) + " after a write of " + hex(active) +
+             " to clear it");
+      for (Event& event : events_)
+        if (event.raised) event.handled = true;
+      handler_busy_ = false;
+      irq_rose_ = false;
+    });
+  });
+}
+
+// sources still active at the clear set their bit again at once
+uint32_t Link::sticky_sources() {
+  uint32_t bits = ARX_INT_STATUS_TIMEOUT_MASK;
+  if (excused(cycle_) || excused(cycle_ - 16)) bits |= ARX_INT_STATUS_SATURATION_MASK;
+  if (!valid_) bits |= ARX_INT_STATUS_LOCK_LOSS_MASK;
+  return bits;
+}
+
+void Link::check_status_causes(uint32_t status) {
+  const uint32_t unexplained =
+      status & (ARX_INT_STATUS_SIGNAL_LOSS_MASK | ARX_INT_STATUS_RX_RESET_MASK) & ~status_causes_;
+  if (unexplained) fail("INT_STATUS " + hex(status) + " has bits " + hex(unexplained) +
+                        " without a sig_det fall or an rx_rst_n pulse");
+}
+
+// firmware
+
+void Link::bring_up() {
+  bring_up_started_ = true;
+  read(ARX_ID_ADDR, "ID");
+  read(ARX_BUILD_ADDR, "BUILD");
+  poll_rx_ready([this]() { schedule(cycle_ + kEventWait, [this]() { bring_up_settings(); }); });
+}
+
+void Link::bring_up_settings() {
+  read(ARX_INT_STATUS_ADDR, "INT_STATUS after power-up", [this](const Response& response) {
+    if (!(response.data & ARX_INT_STATUS_RX_RESET_MASK))
+      fail("INT_STATUS " + hex(response.data) + " without RX_RESET after the first rx_rst_n");
+    check_status_causes(response.data);
+  });
+  write(ARX_INT_STATUS_ADDR, find_register(ARX_INT_STATUS_ADDR)->mask, "INT_STATUS clear");
+  read(ARX_INT_STATUS_ADDR, "INT_STATUS after the clear", [this](const Response& response) {
+    if (response.data & ARX_INT_STATUS_RX_RESET_MASK)
+      fail("INT_STATUS.RX_RESET still set after its clear (" + hex(response.data) + ")");
+    status_causes_ &= ~uint32_t(ARX_INT_STATUS_RX_RESET_MASK | ARX_INT_STATUS_SIGNAL_LOSS_MASK);
+  });
+  write_settings(false);
+  commit_all("COMMIT of every set", [this](const Response& response) {
+    if (response.error) fail("the bring-up commit completed with pslverr");
+  });
+  write(ARX_COMMAND_ADDR, ARX_COMMAND_CLEAR_COUNTERS_MASK | ARX_COMMAND_CLEAR_HIST_MASK,
+        "COMMAND clear counters and histograms", [this](const Response& response) {
+          hist_clear_first_ = response.first_cycle;
+          hist_clear_last_ = response.last_cycle;
+        });
+  write(ARX_INT_ENABLE_ADDR, 0, "INT_ENABLE", [this](const Response&) {
+    if (options_.force_rho >= 0) schedule(cycle_ + kForceSettle, [this]() { check_forced_rho(); });
+    else bring_up_done_ = true;
+  });
+}
+
+void Link::poll_rx_ready(std::function<void()> then, int tries) {
+  read(ARX_LINK_ADDR, "LINK", [this, then, tries](const Response& response) {
+    if (response.data & ARX_LINK_RX_READY_MASK) {
+      then();
+    } else if (tries >= kPollLimit) {
+      fail("LINK.RX_READY still low after " + std::to_string(kPollLimit) + " reads");
+    } else {
+      poll_rx_ready(then, tries + 1);
+    }
+  });
+}
+
+// every setting register of every set, each read back at bring-up, with the shadow model
+// changed only as each write completes
+void Link::write_settings(bool traffic) {
+  std::map<uint32_t, uint32_t> values = shadow_;
+  apply_options(&values);
+  if (traffic) {
+    ++traffic_rounds_;
+    const bool odd = traffic_rounds_ & 1;
+    values[ARX_MON_THR_ADDR] =
+        with_field(values[ARX_MON_THR_ADDR], ARX_MON_THR_PE_THR_MASK,
+                   odd ? ARX_MON_THR_PE_THR_RST - 4 : ARX_MON_THR_PE_THR_RST);
+    values[ARX_MON_CTRL_ADDR] =
+        with_field(values[ARX_MON_CTRL_ADDR], ARX_MON_CTRL_SNR_WINDOW_MASK,
+                   odd ? ARX_MON_CTRL_SNR_WINDOW_RST - 4 : ARX_MON_CTRL_SNR_WINDOW_RST);
+  }
+  for (const Register& entry : registers()) {
+    if (entry.set < 0) continue;
+    write(entry.address, values[entry.address], entry.name);
+    if (!traffic) read(entry.address, entry.name + " read back");
+  }
+}
+
+void Link::commit_all(const std::string& label, std::function<void(const Response&)> done) {
+  write(ARX_COMMIT_ADDR, ARX_COMMIT_SETS_MASK, label, std::move(done));
+}
+
+// the forced rho must be the rho of the last commit before the force is released
+void Link::check_forced_rho() {
+  write(ARX_COMMAND_ADDR, ARX_COMMAND_SNAPSHOT_MASK, "COMMAND snapshot");
+  read(ARX_ST_RHO_ADDR, "ST_RHO after the forced commit", [this](const Response& response) {
+    const uint32_t rho = field_of(response.data, ARX_ST_RHO_RHO_MASK);
+    char text[160];
+    snprintf(text, sizeof text, "ST_RHO %u after forcing rho to %d", rho, options_.force_rho);
+    notes_.push_back(text);
+    if (int(rho) != options_.force_rho) fail(std::string(text) + ", the force did not commit");
+  });
+  force_released_ = true;
+  write(ARX_ADAPT_CTRL_ADDR,
+        with_field(shadow(ARX_ADAPT_CTRL_ADDR), ARX_ADAPT_CTRL_FORCE_MASK,
+                   field_of(shadow(ARX_ADAPT_CTRL_ADDR), ARX_ADAPT_CTRL_FORCE_MASK) & ~kForceRho),
+        "ADAPT_CTRL force released");
+  write(ARX_COMMIT_ADDR, 1u << ARX_SET_ADAPT, "COMMIT of the adaptation set",
+        [this](const Response&) { bring_up_done_ = true; });
+}
+
+void Link::schedule(long long cycle, std::function<void()> action) {
+  actions_.push_back({cycle, std::move(action)});
+}
+
+void Link::run_actions() {
+  for (size_t i = 0; i < actions_.size();) {
+    if (actions_[i].first <= cycle_) {
+      auto action = std::move(actions_[i].second);
+      actions_.erase(actions_.begin() + long(i));
+      action();
+    } else {
+      ++i;
+    }
+  }
+}
+
+// register writes of every set and a commit, round after round, while traffic runs
+void Link::traffic_round() {
+  if (counters_.symbols >= options_.symbols || hung_ || late_) {
+    traffic_running_ = false;
+    return;
+  }
+  traffic_running_ = true;
+  write_settings(true);
+  commit_all("COMMIT of every set in traffic", [this](const Response& response) {
+    if (response.error) fail("a commit in traffic completed with pslverr");
+    traffic_round();
+  });
+}
+
+// interrupts are enabled once the link is up, because calibration saturates the ingress at times
+void Link::enable_interrupts() {
+  write(ARX_INT_STATUS_ADDR, find_register(ARX_INT_STATUS_ADDR)->mask,
+        "INT_STATUS clear at data valid");
+  read(ARX_INT_STATUS_ADDR, "INT_STATUS at data valid");
+  write(ARX_INT_ENABLE_ADDR, options_.irq_enable, "INT_ENABLE");
+}
+
+// firmware after a presetn pulse: the shadow registers are back at reset, the link keeps running
+void Link::after_p_reset() {
+  reset_shadow();
+  ind_addr_ = 0;
+  int_enable_ = 0;
+  int_status_model_ = 0;
+  irq_due_ = -1;
+  handler_busy_ = false;
+  const Register* ctrl = find_register(ARX_CTRL_ADDR);
+  Transfer first;
+  first.address = ARX_CTRL_ADDR;
+  first.label = "CTRL in the first pclk cycle after presetn rises";
+  first.note = true;
+  first.done = [this, ctrl](const Response& response) {
+    if (!response.error && response.data != ctrl->reset)
+      fail("CTRL read " + hex(response.data) + " after presetn, expected its reset value " +
+           hex(ctrl->reset));
+  };
+  queue_.push_front(std::move(first));
+  expect_read(ARX_ST_LINK_ADDR, 0xffffffffu, 0, "ST_LINK after presetn");
+  write_settings(false);
+  commit_all("COMMIT of every set after presetn");
+  write(ARX_INT_ENABLE_ADDR, options_.irq_enable, "INT_ENABLE");
+}
+
+// firmware after an rx_clk reset: the access at once, then RX_RESET and every set again
+void Link::after_rx_reset() {
+  Transfer first;
+  first.write = true;
+  first.address = ARX_COMMIT_ADDR;
+  first.data = ARX_COMMIT_SETS_MASK;
+  first.label = "COMMIT in the first free pclk cycle after rx_rst_n rises";
+  first.note = true;
+  queue_.push_front(std::move(first));
+  poll_rx_ready([this]() {
+    schedule(cycle_ + kEventWait, [this]() {
+      read(ARX_INT_STATUS_ADDR, "INT_STATUS after rx_rst_n", [this](const Response& response) {
+        if (!(response.data & ARX_INT_STATUS_RX_RESET_MASK))
+          fail("INT_STATUS " + hex(response.data) + " without RX_RESET after an rx_rst_n pulse");
+      });
+      write(ARX_INT_STATUS_ADDR, ARX_INT_STATUS_RX_RESET_MASK, "INT_STATUS clear of RX_RESET");
+      commit_all("COMMIT of every set after rx_rst_n", [this](const Response& response) {
+        if (response.error) fail("the commit after rx_rst_n completed with pslverr");
+        recommitted_ = true;
+      });
+    });
+  });
+}
+
+// a commit whose wait is cut by a reset of one domain
+void Link::commit_into_reset(bool rx) {
+  Transfer transfer;
+  transfer.write = true;
+  transfer.address = ARX_COMMIT_ADDR;
+  transfer.data = ARX_COMMIT_SETS_MASK;
+  transfer.label = rx ? "COMMIT cut by rx_rst_n" : "COMMIT cut by presetn";
+  transfer.note = true;
+
+  // rx_rst_n falls with the access phase, before the request can cross, and presetn at the
+  // first edge that sees the transfer wait
+  if (rx) {
+    transfer.access = [this]() {
+      notes_.push_back("rx_rst_n falls as a COMMIT enters its access phase, at cycle " +
+                       std::to_string(cycle_));
+      start_rx_reset();
+    };
+  } else {
+    transfer.waiting = [this]() {
+      notes_.push_back("presetn falls while a COMMIT waits, at cycle " + std::to_string(cycle_));
+      p_reset_low_ = 1;
+    };
+  }
+  enqueue(std::move(transfer));
+}
+
+// end of run: snapshot, status, counters and the eye
+void Link::read_status(Status* status) {
+  if (hung_ || late_ || !top_) return;
+
+  const bool eye = options_.eye != EyeMode::kOff;
+  if (eye) {
+    const uint32_t frozen = with_field(shadow(ARX_MON_CTRL_ADDR), ARX_MON_CTRL_HIST_FREEZE_MASK, 1);
+    access(true, ARX_MON_CTRL_ADDR, frozen, "MON_CTRL histogram freeze");
+    const Response commit =
+        access(true, ARX_COMMIT_ADDR, 1u << ARX_SET_MON, "COMMIT of the monitor set");
+    status->freeze_first = commit.first_cycle;
+    status->freeze_last = commit.last_cycle;
+  }
+
+  const Response snapshot =
+      access(true, ARX_COMMAND_ADDR, ARX_COMMAND_SNAPSHOT_MASK, "COMMAND snapshot");
+  status->first_cycle = snapshot.first_cycle;
+  status->last_cycle = snapshot.last_cycle;
+  auto get = [this](uint32_t address, const char* name) {
+    const Response response = access(false, address, 0, name);
+    if (response.error) fail(std::string("read of ") + name + " completed with pslverr");
+    return response.data;
+  };
+  status->link = get(ARX_ST_LINK_ADDR, "ST_LINK");
+  status->freq = get(ARX_ST_FREQ_ADDR, "ST_FREQ");
+  status->rho = get(ARX_ST_RHO_ADDR, "ST_RHO");
+  for (unsigned n = 0; n < ARX_ST_LEVEL_COUNT; ++n)
+    status->level[n] = get(ARX_ST_LEVEL_ADDR(n), "ST_LEVEL");
+  for (unsigned n = 0; n < ARX_ST_TAP_COUNT; ++n)
+    status->tap[n] = get(ARX_ST_TAP_ADDR(n), "ST_TAP");
+  status->events = get(ARX_ST_EVENTS_ADDR, "ST_EVENTS");
+  status->discards = get(ARX_ST_DISCARDS_ADDR, "ST_DISCARDS");
+  status->words = get(ARX_CNT_WORDS_ADDR, "CNT_WORDS");
+  status->prbs_errors = get(ARX_CNT_PRBS_ERR_ADDR, "CNT_PRBS_ERR");
+  status->saturated = get(ARX_CNT_SAT_ADDR, "CNT_SAT");
+  status->disagree = get(ARX_CNT_DISAGREE_ADDR, "CNT_DISAGREE");
+  status->pseudo_errors = get(ARX_CNT_PSEUDO_ERR_ADDR, "CNT_PSEUDO_ERR");
+  status->snr_sum = get(ARX_SNR_SUM_ADDR, "SNR_SUM");
+  status->read = true;
+  check_status(status);
+
+  if (eye) {
+    for (int level = 0; level < 4; ++level) {
+      status->eye[size_t(level)].assign(kHistogramBins, 0);
+      for (int bin = 0; bin < kHistogramBins; ++bin) {
+        const uint32_t address = with_field(
+            with_field(0, ARX_IND_ADDR_SPACE_MASK, uint32_t(4 + level)), ARX_IND_ADDR_INDEX_MASK,
+            uint32_t(bin));
+        access(true, ARX_IND_ADDR_ADDR, address, "IND_ADDR");
+        const Response response = access(false, ARX_IND_DATA_ADDR, 0, "IND_DATA histogram bin");
+        status->eye[size_t(level)][size_t(bin)] = response.data;
+        if (response.error || response.abandoned) {
+          fail("histogram read of level " + std::to_string(level) + " bin " +
+               std::to_string(bin) + " failed");
+          return;
+        }
+      }
+    }
+    status->eye_read = true;
+    if (options_.eye == EyeMode::kCheck) check_eye(*status);
+  }
+  probe_registers();
+}
+
+// accesses that must be refused or answered at once, made at the end so they cannot disturb a test
+void Link::probe_registers() {
+  const uint32_t unmapped = unmapped_address();
+  access(false, unmapped, 0, "unmapped read");
+  access(true, unmapped, 0xffffffffu, "unmapped write");
+  access(true, ARX_COMMIT_ADDR, 0, "COMMIT of no set");
+  access(true, ARX_ID_ADDR, 0, "ID write");
+  expect_read(ARX_ID_ADDR, ARX_ID_VALUE_MASK, ARX_ID_VALUE_RST, "ID after its write");
+  const uint32_t bad_space = with_field(0, ARX_IND_ADDR_SPACE_MASK, 3);
+  const uint32_t bad_slice = with_field(0, ARX_IND_ADDR_INDEX_MASK, uint32_t(kSlices));
+  access(true, ARX_IND_ADDR_ADDR, bad_space, "IND_ADDR space 3");
+  access(false, ARX_IND_DATA_ADDR, 0, "IND_DATA of space 3");
+  access(true, ARX_IND_ADDR_ADDR, bad_slice, "IND_ADDR slice 36");
+  access(false, ARX_IND_DATA_ADDR, 0, "IND_DATA of slice 36");
+
+  // trims through the indirect port against m_skew_trim
+  bool trims_match = true;
+  for (int slice = 0; slice < kSlices && trims_match; ++slice) {
+    const uint32_t address = with_field(with_field(0, ARX_IND_ADDR_SPACE_MASK, 2),
+                                        ARX_IND_ADDR_INDEX_MASK, uint32_t(slice));
+    access(true, ARX_IND_ADDR_ADDR, address, "IND_ADDR trim");
+    const Response response = access(false, ARX_IND_DATA_ADDR, 0, "IND_DATA trim");
+    if (response.error || response.abandoned) continue;
+    const int trim = int(int32_t(response.data));
+    bool seen = false;
+    for (long long c = response.first_cycle - 2; c <= response.last_cycle; ++c)
+      seen |= trims_[size_t(c + kPiLatency) % trims_.size()][size_t(slice)] == trim;
+    if (!seen) {
+      trims_match = false;
+      fail("IND_DATA trim of slice " + std::to_string(slice) + " is " + std::to_string(trim) +
+           ", m_skew_trim holds " + std::to_string(seen_.trim[slice]));
+    }
+  }
+  while (!queue_.empty() || apb_ != Apb::kIdle) cycle();
+}
+
+// snapshot against the testbench's own count of words and PRBS flags
+void Link::check_status(Status* status) {
+  const uint32_t link = status->link;
+  const bool link_up = field_of(link, ARX_ST_LINK_LINK_UP_MASK);
+  if (valid_ && (!link_up || int(field_of(link, ARX_ST_LINK_STATE_MASK)) != kStageValid))
+    fail("ST_LINK " + hex(link) + " while m_rx_valid is high, expected LINK_UP and stage " +
+         std::to_string(kStageValid));
+
+  // the phase code of the snapshot edge
+  const int code = int(field_of(link, ARX_ST_LINK_PI_CODE_MASK));
+  bool code_seen = false;
+  for (long long edge = status->first_cycle - 4; edge <= status->last_cycle + 1; ++edge)
+    code_seen |= (unwrapped_code_at(edge) & 63) == code;
+  if (!code_seen)
+    fail("ST_LINK.PI_CODE " + std::to_string(code) + " is no code of m_pi_code between cycles " +
+         std::to_string(status->first_cycle) + " and " + std::to_string(status->last_cycle));
+
+  // taps, targets and rho of the last commit, when no commit fell in the snapshot window
+  const long long next_commit = commit_edge_after(status->first_cycle - 2);
+  const Observed* before = nullptr;
+  for (const auto& entry : commit_history_)
+    if (entry.first < status->first_cycle - 2) before = &entry.second;
+  if (kObserveAdapt && before && (next_commit < 0 || next_commit > status->last_cycle + 2)) {
+    std::string what;
+    for (int n = 0; n < 16; ++n)
+      if (signed_of(status->tap[n], ARX_ST_TAP_VALUE_MASK) != before->coef[n])
+        what = "ST_TAP" + std::to_string(n);
+    for (int n = 0; n < 4; ++n)
+      if (signed_of(status->level[n], ARX_ST_LEVEL_VALUE_MASK) != before->level[n])
+        what = "ST_LEVEL" + std::to_string(n);
+    if (int(field_of(status->rho, ARX_ST_RHO_RHO_MASK)) != before->rho) what = "ST_RHO";
+    if (!what.empty()) fail(what + " differs from the last commit seen at the observation points");
+  }
+
+  // words and PRBS flags since the counters last cleared
+  status->words_cycle = -1;
+  for (size_t index = 0; index < prbs_words_.size(); ++index)
+    if (prbs_words_[index].words == status->words) status->words_cycle = prbs_words_[index].cycle;
+  if (status->words == 0 && prbs_words_.empty()) status->words_cycle = status->first_cycle;
+  if (!options_.prbs_check) return;
+  const PrbsWord* match = nullptr;
+  for (const PrbsWord& entry : prbs_words_)
+    if (entry.words == status->words) match = &entry;
+  if (!match) {
+    fail("CNT_WORDS " + std::to_string(status->words) +
+         " matches no valid-word count of the testbench in the snapshot window (last " +
+         std::to_string(prbs_words_.empty() ? 0 : prbs_words_.back().words) + ")");
+    return;
+  }
+  char text[240];
+  snprintf(text, sizeof text,
+           "PRBS check: CNT_PRBS_ERR %u, testbench %lld flags over %u words, PRBS_LOCK %d, "
+           "testbench %d",
+           status->prbs_errors, match->flags, status->words,
+           int(field_of(link, ARX_ST_LINK_PRBS_LOCK_MASK)), int(match->locked));
+  notes_.push_back(text);
+  if (status->prbs_errors != uint32_t(match->flags))
+    fail(std::string(text) + ", the counts differ");
+  if (bool(field_of(link, ARX_ST_LINK_PRBS_LOCK_MASK)) != match->locked &&
+      bool(field_of(link, ARX_ST_LINK_PRBS_LOCK_MASK)) != match->locked_before)
+    fail(std::string(text) + ", the lock states differ");
+  if (prbs_flags_total_ == 0 && options_.expect_errors != 0)
+    fail("no PRBS flag was raised in a test that expects errors, so the count check proves "
+         "nothing");
+}
+
+// histogram totals and peaks
+void Link::check_eye(const Status& status) {
+  long long total = 0;
+  for (int level = 0; level < 4; ++level)
+    for (uint32_t count : status.eye[size_t(level)]) total += count;
+
+  // one update every other cycle of final-slicer valid words, between the clear and the freeze,
+  // with the final slicer's valid flag ten cycles behind ffe_valid
+  const long long clear_end_low = hist_clear_last_ + 256;
+  const long long clear_end_high = hist_clear_first_ + 256;
+  auto valid_between = [this](long long first, long long last) {
+    long long count = 0;
+    for (long long c = std::max(0LL, first - kFinalLag);
+         c <= last - kFinalLag && c < (long long)final_valid_.size(); ++c)
+      count += final_valid_[size_t(c)];
+    return count;
+  };
+  const long long low = valid_between(clear_end_low, status.freeze_first) / 2 - 4;
+  const long long high = valid_between(clear_end_high - 8, status.freeze_last + 8) / 2 + 4;
+  char text[240];
+  snprintf(text, sizeof text,
+           "eye check: %lld histogram counts, expected %lld to %lld from the valid words between "
+           "the clear and the freeze",
+           total, low, high);
+  notes_.push_back(text);
+  if (hist_clear_first_ < 0 || total < low || total > high) fail(text);
+
+  for (int level = 0; level < 4; ++level) {
+    const auto& bins = status.eye[size_t(level)];
+    size_t peak = 0;
+    for (size_t bin = 0; bin < bins.size(); ++bin)
+      if (bins[bin] > bins[peak]) peak = bin;
+    const double centre = 4.0 * double(peak) - 512.0 + 1.5;
+    const int target = signed_of(status.level[level], ARX_ST_LEVEL_VALUE_MASK);
+    snprintf(text, sizeof text, "eye check: level %d peaks at %.1f LSB, target %d", level, centre,
+             target);
+    notes_.push_back(text);
+    if (!bins[peak] || std::fabs(centre - target) > options_.eye_tolerance) fail(text);
+  }
+}
+
+// the block's PRBS checker, as the specification defines it, run over m_rx_data
+void Link::prbs_word() {
+  const int order = options_.pattern;
+  const int tap = order == 7 ? 6 : order == 15 ? 14 : 28;
+  int flags = 0;
+  for (int lane = 0; lane < kLanes; ++lane) {
+    const uint32_t bits = data_bits(lane);
+    const int first = in_force_.bit_swap ? int(bits & 1) : int(bits >> 1);
+    const int second = in_force_.bit_swap ? int(bits >> 1) : int(bits & 1);
+    for (int bit : {first, second}) {
+      const int flag = bit ^ int((prbs_history_ >> (order - 1)) & 1) ^
+                       int((prbs_history_ >> (tap - 1)) & 1);
+      prbs_history_ = (prbs_history_ << 1) | uint64_t(bit);
+      flags += flag;
+    }
+  }
+  const bool locked_before = prbs_locked_;
+  if (prbs_locked_) prbs_flags_ += flags;
+  prbs_flags_total_ += flags;
+  if (flags) {
+    prbs_dirty_ = std::min(prbs_dirty_ + 1, 16);
+    prbs_clean_ = 0;
+  } else {
+    prbs_clean_ = std::min(prbs_clean_ + 1, 16);
+    prbs_dirty_ = 0;
+  }
+  if (!prbs_locked_ && prbs_clean_ >= 16) prbs_locked_ = true;
+  if (prbs_locked_ && prbs_dirty_ >= 16) prbs_locked_ = false;
+  ++prbs_count_;
+  prbs_words_.push_back({prbs_count_, prbs_flags_, prbs_locked_, locked_before, cycle_});
+}
+
+void Link::prbs_invalid() {
+  prbs_locked_ = false;
+  prbs_clean_ = 0;
+  prbs_dirty_ = 0;
+}
+
+void Link::prbs_clear() {
+  prbs_count_ = 0;
+  prbs_flags_ = 0;
+  prbs_words_.clear();
+  prbs_invalid();
+}
+
+}  // namespace arx
