@@ -13,7 +13,13 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 PYTHON ?= python3
-VFLAGS_COMMON = -Wall --assert --x-initial unique --x-assign unique -CFLAGS -O2 -Irtl/include
+VFLAGS_COMMON = -Wall --assert --x-initial unique --x-assign unique -Irtl/include
+# Verilated builds are compiled at -O1, which takes less than half the compile time of -O2 on the
+# evaluation code, and the top-level tests run no slower.
+SIM_OPT = OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
+# A generated makefile takes its jobs from the caller's job server, and a serial caller gives it a pool
+# of its own.
+sim_jobs = $(if $(filter -j%,$(MAKEFLAGS)),,-j$(1))
 RTL_F = rtl/arx_rx.f
 SVA_F = rtl/arx_sva.f
 WAIVERS = rtl/lint_waivers.vlt
@@ -31,7 +37,19 @@ all: test
 
 include dv/unit/unit.mk dv/harness/harness.mk dv/model/model.mk formal/formal.mk dv/coverage.mk
 
-test: test-unit test-top
+# the top-level simulator is the longest build, so it is started first
+test: test-top test-unit
+
+# binaries of the selected build, and of both shipped builds under one job server
+TEST_BUILDS = test-build-large test-build-small
+.PHONY: test-build test-build-all $(TEST_BUILDS)
+
+test-build: $(BUILD_DIR)/arx_sim $(UNIT_DIR)/arx_model_test $(UNIT_BINARIES)
+
+test-build-all: $(TEST_BUILDS)
+
+$(TEST_BUILDS): test-build-%:
+	$(MAKE) BUILD=$* test-build
 
 # lint
 LINT_VERILATOR = $(addprefix lint-verilator-,$(SHIPPED_LANES))
@@ -83,12 +101,11 @@ $(ELAB_TARGETS): elab-%:
 # The copies compile their C++ without optimization, because the compile dominates a mutant's time
 # and its run is short.
 MUTANT_JOBS ?= 1
-MUTANT_VFLAGS = $(subst -CFLAGS -O2,-CFLAGS -O0,$(VFLAGS_COMMON)) \
-  -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+MUTANT_SIM_OPT = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 mutants:
 	$(PYTHON) scripts/run_mutants.py --table dv/mutants/mutants.tsv --jobs $(MUTANT_JOBS) \
-	  --make-args 'VFLAGS_COMMON=$(MUTANT_VFLAGS)'
+	  --make-args 'SIM_OPT=$(MUTANT_SIM_OPT)'
 
 # synthesis at the slow corner
 FLOW_HOME ?=

@@ -30,12 +30,13 @@ TOP_LONG_TIMEOUT ?= 7200
 $(BUILD_DIR)/arx_sim: $(HARNESS_SRCS) $(HARNESS_HDRS) $(HARNESS_MODEL) dv/model/arx_model.h \
 		$(HARNESS_VLT) $(RTL_F) $(SVA_F) $(HARNESS_RTL)
 	@mkdir -p $(HARNESS_OBJ)
-	$(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j $(HARNESS_JOBS) --threads 1 \
+	$(VERILATOR) $(VFLAGS_COMMON) --cc --exe --threads 1 \
 		--top-module arx_top -GLANES=$(LANES) --Mdir $(HARNESS_OBJ) -o arx_sim \
 		-CFLAGS "$(HARNESS_DEFINES)" \
 		-CFLAGS "-I$(abspath $(HARNESS_DIR)) -I$(abspath dv/model) -I$(abspath sw)" \
 		$(HARNESS_VLT) -f $(RTL_F) -f $(SVA_F) \
 		$(abspath $(HARNESS_SRCS) $(HARNESS_MODEL))
+	$(MAKE) -C $(HARNESS_OBJ) -f Varx_top.mk $(SIM_OPT) $(call sim_jobs,$(HARNESS_JOBS))
 	cp $(HARNESS_OBJ)/arx_sim $@
 
 .PHONY: test-top test-top-long sweep

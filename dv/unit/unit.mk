@@ -21,29 +21,35 @@ UNIT_CXX ?= g++
 UNIT_EXTRA ?=
 
 # lint has its own target, so warnings here do not stop a functional run
-UNIT_VFLAGS = $(VFLAGS_COMMON) -Wno-fatal --cc --exe --build -j 2 $(UNIT_EXTRA) \
+UNIT_VFLAGS = $(VFLAGS_COMMON) -Wno-fatal --cc --exe $(UNIT_EXTRA) \
 	-f $(RTL_F) $(if $(UNIT_SVA),-f $(SVA_F)) \
 	-CFLAGS -I$(abspath dv/model) -CFLAGS -I$(abspath dv/unit) -CFLAGS -I$(abspath sw) \
 	$(abspath dv/model/arx_model.cpp)
 
-.PHONY: test-unit
-test-unit: $(UNIT_DIR)/arx_model_test $(foreach r,$(UNIT_RUNS),$(UNIT_DIR)/$(r)/arx_$(firstword $(subst _, ,$(r)))_tb)
-	@set -e; \
-	$(UNIT_DIR)/arx_model_test > $(UNIT_DIR)/arx_model_test.log 2>&1 \
-	  || { tail -n 20 $(UNIT_DIR)/arx_model_test.log; exit 1; }; \
-	tail -n 1 $(UNIT_DIR)/arx_model_test.log; \
-	grep -q '^PASS' $(UNIT_DIR)/arx_model_test.log; \
-	for r in $(UNIT_RUNS); do \
-	  for s in $(UNIT_SEEDS); do \
-	    log=$(UNIT_DIR)/$${r}_seed$$s.log; \
-	    cycles=$(UNIT_CYCLES); \
-	    case $$r in cdr_*) cycles=$(UNIT_CYCLES_CDR) ;; csr_*) cycles=$(UNIT_CYCLES_CSR) ;; esac; \
-	    $(UNIT_DIR)/$$r/arx_$${r%_*}_tb +verilator+rand+reset+2 +verilator+seed+$$s \
-	      --seed $$s --cycles $$cycles > $$log 2>&1 || { tail -n 20 $$log; exit 1; }; \
-	    tail -n 1 $$log; \
-	    grep -q '^PASS' $$log; \
-	  done; \
-	done
+UNIT_BINARIES := $(foreach r,$(UNIT_RUNS),$(UNIT_DIR)/$(r)/arx_$(firstword $(subst _, ,$(r)))_tb)
+UNIT_CHECKS := $(foreach r,$(UNIT_RUNS),$(foreach s,$(UNIT_SEEDS),unit-run-$(r)-seed$(s)))
+
+# every bench run is a target of its own, so the runs share the job slots with the builds
+.PHONY: test-unit unit-model $(UNIT_CHECKS)
+test-unit: unit-model $(UNIT_CHECKS)
+
+unit-model: $(UNIT_DIR)/arx_model_test
+	@$< > $(UNIT_DIR)/arx_model_test.log 2>&1 || { tail -n 20 $(UNIT_DIR)/arx_model_test.log; exit 1; }
+	@tail -n 1 $(UNIT_DIR)/arx_model_test.log
+	@grep -q '^PASS' $(UNIT_DIR)/arx_model_test.log
+
+define UNIT_RUN_RULE
+unit-run-$(1)-seed$(2): $(UNIT_DIR)/$(1)/arx_$(firstword $(subst _, ,$(1)))_tb
+	@log=$(UNIT_DIR)/$(1)_seed$(2).log; \
+	cycles=$(UNIT_CYCLES); \
+	case $(1) in cdr_*) cycles=$(UNIT_CYCLES_CDR) ;; csr_*) cycles=$(UNIT_CYCLES_CSR) ;; esac; \
+	$$< +verilator+rand+reset+2 +verilator+seed+$(2) \
+	  --seed $(2) --cycles $$$$cycles > $$$$log 2>&1 || { tail -n 20 $$$$log; exit 1; }; \
+	tail -n 1 $$$$log; \
+	grep -q '^PASS' $$$$log
+endef
+
+$(foreach r,$(UNIT_RUNS),$(foreach s,$(UNIT_SEEDS),$(eval $(call UNIT_RUN_RULE,$(r),$(s)))))
 
 $(UNIT_DIR)/arx_model_test: dv/model/arx_model_test.cpp $(UNIT_MODEL)
 	@mkdir -p $(@D)
@@ -55,6 +61,8 @@ $(UNIT_DIR)/$(1)_%/arx_$(1)_tb: dv/unit/arx_$(1)_tb.cpp dv/unit/arx_unit_bench.h
 	@mkdir -p $$(@D)
 	$(VERILATOR) $(UNIT_VFLAGS) --top-module arx_$(1) -GLANES=$$* -CFLAGS -DARX_LANES=$$* \
 		$(abspath dv/unit/arx_$(1)_tb.cpp) --Mdir $$(@D) -o arx_$(1)_tb > $$(@D).build.log 2>&1 \
+		|| { tail -n 40 $$(@D).build.log; exit 1; }
+	$$(MAKE) -C $$(@D) -f Varx_$(1).mk $$(SIM_OPT) $$(call sim_jobs,2) >> $$(@D).build.log 2>&1 \
 		|| { tail -n 40 $$(@D).build.log; exit 1; }
 endef
 
