@@ -95,7 +95,7 @@ ELAB_SLANG = --unroll-limit=1000000
 $(ELAB_TARGETS): elab-%:
 	@mkdir -p build/elab
 	$(TOOL_ENV) $(YOSYS) -q -l build/elab/arx_top_$*.log \
-	  -p 'read_slang $(ELAB_SLANG) --top arx_top -G LANES=$* -f $(RTL_F); script syn/elab.ys'
+	  -p 'read_slang $(ELAB_SLANG) --top arx_top -G LANES=$* -f $(RTL_F) syn/fakeram7_256x32.v; script syn/elab.ys'
 
 # mutants
 # The copies compile their C++ without optimization, because the compile dominates a mutant's time

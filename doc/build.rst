@@ -34,17 +34,26 @@ Targets
    * - target
      - action
    * - ``test``
-     - Runs ``test-unit`` and ``test-top`` for the selected build. The unit testbenches (equalizer,
-       slicer, ingress, timing correction, sequencer, decoder and clock loop) run at ``LANES`` on
+     - Runs ``test-top`` and ``test-unit`` for the selected build. The unit testbenches (equalizer,
+       slicer, ingress, timing correction, sequencer, decoder, clock loop and register file) run at ``LANES`` on
        three seeds, the detector bench at 72 lanes in the small build only, the equalizer, slicer and
        detector benches also at 18 lanes in the small build, and the top-level cases run ``arx_sim``
        from ``dv/tests/cases/top_tests.txt`` in parallel, ``TOP_JOBS`` at a time (default the number
        of processors), each with a time-out of ``TOP_TIMEOUT`` seconds (900) that fails the case.
+   * - ``test-build``, ``test-build-all``
+     - Compile the simulator and testbenches of the selected build, or of both shipped builds under
+       one job server.
    * - ``test-top-long``
      - Runs the cases of ``dv/tests/cases/top_long.txt``, which are too long for CI.
    * - ``formal``
-     - Proves the add-compare-select step of the detector at two states with SymbiYosys
-       (``formal-acs``). A task that does not end in PASS fails the target.
+     - Proves with SymbiYosys the add-compare-select step of the detector at two states
+       (``formal-acs``), the sequencer's stage order and enables (unbounded) and its stage bounds
+       (k-induction under stage limits of at most 30 cycles, ``formal-seq``), and that a commit at the
+       rx_clk end of the register file lands whole or not at all (unbounded, ``formal-csr``). A task
+       that does not end in PASS, or whose model lacks the bound checker, fails the target.
+   * - ``coverage``
+     - Builds the unit testbenches and the small-build simulator with line and branch coverage, runs
+       them, and fails when lines or branches of the RTL are under 90 percent. Outside CI.
    * - ``model-checks``
      - Checks the float model against theory and its two detectors against each other, and runs the
        short case of the detector invariant (``invariant-short``).
@@ -53,7 +62,8 @@ Targets
        with 10 million symbols per case. Outside CI.
    * - ``lint``
      - Runs Verilator ``--lint-only -Wall`` and slang on ``arx_top`` with both file lists, once for
-       each shipped build (72 and 144 lanes). Any warning fails the target.
+       each shipped build (72 and 144 lanes), and checks that the generated register files match
+       ``sw/regmap.tsv``. Any warning fails the target.
    * - ``elab``
      - Reads the design into Yosys for both shipped builds and fails on an inferred latch, a
        combinational loop, an undriven net or a net with more than one driver.
@@ -312,10 +322,29 @@ timing detector.
      - 294,024
      - +982
      - the ``synth-unit`` recipe in a separate folder
+   * - ``arx_csr``
+     - 14,571
+     - +1,746
+     - the ``synth-unit`` recipe in a separate folder
+   * - ``arx_mon`` at 144 lanes, four ``fakeram7_256x32`` macros
+     - 20,313
+     - +1,330
+     - the ``synth-unit`` recipe in a separate folder
+   * - ``arx_cdr`` at 72 lanes, with the frequency hold
+     - not recorded
+     - +385
+     - the ``synth-unit`` recipe in a separate folder
 
 The synthesis of ``arx_mlse`` at 144 lanes stopped when the host ran out of memory, so the detector
 has no figure of its own. A ``make synth`` of a later copy, with the detector, adaptation and
-calibration at the top, had not finished when this revision was committed.
+calibration at the top but before the register file and monitors, synthesized the whole block in
+2 hours 14 minutes (3,834,100 cells), and the flow's timing report was then killed at 19.2 GB of
+memory, so that run has no slack figure.
+
+The register file's crossings are cut by ``set_clock_groups -asynchronous``. Every path between the
+domains ends at a synchronizer or starts at a bus that a handshake holds stable for at least two
+cycles of the receiving clock. ``p_rst_n`` is a pclk port of ``arx_csr`` when it is synthesized
+alone.
 
 Continuous integration
 ----------------------
@@ -329,7 +358,11 @@ installs make, g++, pip, coreutils and ccache through apt when they are missing,
    make lint && make test BUILD=small && make test BUILD=large && make elab && make formal \
      && make model-checks && make mutants
 
-Each step prints its own time, and the run fails at the first step that fails.
+While lint runs, ``make test-build-all`` compiles the simulators and testbenches of both builds in the
+background under one job server, with its log in ``build/test-build.log``, and the first test step
+waits for it. Verilated builds are compiled one generated file at a time at -O1, which takes less
+than half the compile time of -O2 with no slower runs, and mutant copies at -O0. Each step prints
+its own time, and the run fails at the first step that fails.
 
 A run of ``bash .ci/run`` in a clean clone with an empty ``HOME`` on the 8-core host took 35 minutes
 (2,101 s, 149 minutes of processor time), above the aim of about 30 minutes. The steps took: lint

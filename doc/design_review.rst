@@ -50,7 +50,7 @@ whether that test or run has been done on the design as it stands.
      - run: the stage checkers assert the spread and every candidate difference on every step of
        every decoder in the detector testbench (rails, saturation bursts and rho at its cap among its
        phases) and in every top-level test; ``make formal`` proves the step at two states. A
-       top-level burst with rho forced to its cap waits for the register file
+       top-level burst with rho forced to its cap has not been run
    * - R4
      - Sliding-block decisions stop matching full-length Viterbi above rho of about 0.78.
      - high
@@ -64,10 +64,12 @@ whether that test or run has been done on the design as it stands.
      - high
      - c(+1) is held in a programmed window like c(-1), so rho owns the first postcursor.
      - postcursor channel from rho preset 0, flat channel from preset 0.25
-     - partly run: in the float model (``--rho-study``) rho reaches 0.50 from 0 on the postcursor
-       channel and returns within 0.01 of 0 from 0.25 on the flat channel. In the RTL a decision-free
-       start lets rho reach about 0.43 on the optical channel from 0 (``cold_optical_*``). The flat
-       case from a preset waits for the register file, which is needed to force rho
+     - run: in the float model (``--rho-study``) rho reaches 0.50 from 0 on the postcursor channel
+       and returns within 0.01 of 0 from 0.25 on the flat channel. In the RTL, ``rho_preset_flat``
+       forces rho to 0.25 through the registers, releases it and ends within 0.024 of 0 in both
+       builds, and ``rho_postcursor`` (``make test-top-long``, small build) ends at 0.539 from a
+       forced 0, within 0.05 of the float model's 0.50. The large build reaches no data valid on the
+       postcursor channel (known issue)
    * - R6
      - The classic Mueller-Muller product mixes slices s and s-1, so a skew alternating between even
        and odd slices is never trimmed.
@@ -94,7 +96,13 @@ whether that test or run has been done on the design as it stands.
        reports an rx_clk-domain reset. See also S4.
      - reset of each domain alone after odd and even commits, during a commit, and an access in the
        first cycle after each reset
-     - not run, the register file is not built
+     - run: the register-file testbench draws resets of each domain at random against a model
+       written from the specification, over four clock ratios, including during commits, commands
+       and indirect reads, with an access in the first pclk cycle after every reset, and ``make
+       formal`` proves at the rx_clk end that a commit lands whole or not at all. At the top,
+       ``reset_rx_odd``, ``reset_rx_even``, ``reset_p_odd``, ``reset_p_even``, ``reset_rx_commit``
+       and ``reset_p_commit`` pass in the small build. In the large build ``reset_p_commit`` reads a
+       stale snapshot after the pclk reset (known issue)
    * - R9
      - The detector and equalizer are far larger than first estimated, and a reduced size with 36
        lanes still cannot be routed in an hour.
@@ -103,7 +111,8 @@ whether that test or run has been done on the design as it stands.
        parameters for layout.
      - ``make synth`` on the large build, ``make pnr`` on the small build unit by unit
      - partly run: ``make synth`` of the large build before the detector, adaptation and calibration
-       were added, 1,424,192 cells and +568 ps, with the equalizer lane groups synthesized once; the
+       were added, 1,424,192 cells and +568 ps, with the equalizer lane groups synthesized once; with
+       them, 3,834,100 cells and no timing figure, because the timing report ran out of memory; the
        detector is far above the plan (one decoder about 290,000 cells); ``make pnr`` not run
    * - R10
      - An rx_clk reset alone returns the phase code to its reset value, a step of up to 32 codes.
@@ -142,7 +151,10 @@ whether that test or run has been done on the design as it stands.
      - A reset is sent across as an acknowledged link-down request, and shadow data and outgoing
        toggles clear only after the other end has realigned.
      - pclk reset alone after odd and even commits
-     - not run, the register file is not built
+     - run: ``reset_p_odd`` and ``reset_p_even`` commit ``BIT_SWAP`` before the pclk reset and the
+       data stays correct through it, and ``reset_p_det_off`` keeps the detector disabled through
+       it, checked against the model. See R8 for the register-file testbench and the large-build
+       failure
    * - S5
      - A force that changes taps and level targets together reaches decoder windows already in flight,
        so old samples are detected against the new table.

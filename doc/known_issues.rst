@@ -13,25 +13,19 @@ Features not yet built
 
    * - item
      - reason and effect
-   * - monitors (arx_mon)
-     - Not built. The PRBS checkers, histograms, SNR estimate and counters are missing, and the
-       detector's disagreement count and the ingress saturation count have no consumer yet.
-       ``arx_sim`` computes the eye histogram in the testbench and says so.
-   * - registers and interrupts (arx_csr)
-     - Not built. Every APB access completes with PSLVERR, ``irq`` is low, and every setting is at
-       its reset value. Precoding and bit swap cannot be enabled, the detector cannot be disabled,
-       and freeze and force of the adaptation groups are tied off, so no preset of rho can be made
-       at the top.
-   * - register header for software
-     - Not written, because the register map does not exist yet.
    * - ``make pnr``
      - Fails with a message.
-   * - coverage target
-     - Not part of CI yet, because the monitors and the register file are not at the top. The
-       ``formal`` target holds only the proof of the add-compare-select step.
+   * - coverage in CI
+     - ``make coverage`` builds the unit testbenches and the small-build simulator with line and
+       branch coverage and fails under 90 percent, but it is not part of CI. Built with coverage, the
+       top-level simulator did not finish compiling in 50 minutes at two jobs, so no top-level figure
+       exists. The unit testbenches alone give 81.7 percent of lines and 77.5 percent of branches
+       over eight units, most of the rest inside functions that only compute parameters at
+       elaboration (99.8 and 99.5 percent without them). The register file, monitors, table stage
+       and detector have no unit figure.
 
-Top-level corners not yet testable
-----------------------------------
+Top-level corners not yet tested
+--------------------------------
 
 .. list-table::
    :header-rows: 1
@@ -39,18 +33,12 @@ Top-level corners not yet testable
 
    * - corner
      - reason
-   * - single injected error with precoding on
-     - Needs the register file to enable precoding. The decoder formula is checked by its bound
-       checker, its unit testbench and the model.
-   * - reset of either domain during a register commit, and an access in the first cycle after each
-       reset to a register
-     - Needs the register file. The access after each reset is tested against the present response
-       (PSLVERR, or PREADY low during a pclk reset).
-   * - R5 from a preset (flat channel from rho 0.25)
-     - Needs a force of rho through the register file. The postcursor case from rho 0 needs no preset.
    * - S5 with a force of taps and targets together
-     - Needs the register file. Commits of adapted taps, targets and rho in traffic are replayed to
-       the model and match it exactly (``commit_traffic``, ``commit_wrap_plus``, ``commit_wrap_minus``).
+     - No test forces taps and targets together yet. Forced rho (``rho_preset_flat``) and commits of
+       adapted taps, targets and rho in traffic are replayed to the model and match it exactly
+       (``commit_traffic``, ``commit_wrap_plus``, ``commit_wrap_minus``, ``reg_traffic``).
+   * - ADC saturation burst with rho forced to its cap (R3)
+     - Not run at the top. The detector testbench covers it with the stage checkers on.
 
 Targets and tests
 -----------------
@@ -65,35 +53,52 @@ Targets and tests
      - Fails: no data valid within 60,000 cycles at +150 and -150 ppm. The acquisition settings of
        this revision were tuned on the small build, where all six cold starts pass, and the optical
        channel passes in the large build too. The cause in the large build has not been traced. The
-       two cases stay in the suite as known failures.
+       two cases stay in the suite as known failures, and ``rho_postcursor`` (``make
+       test-top-long``) is listed as failing in the large build for the same reason.
    * - accuracy on the optical channel (within 0.3 dB of the float model)
      - Missed in the small build: about 19.08 dB at SER 2e-4 against 18.710 dB for the float model
        with the same lane sampling, +0.37 dB (``make sweep BUILD=small CHANNEL=optical``). The point
-       above 2e-4 reached 395 errors in its symbol cap, so the figure is interpolated. The loss
-       against the float model has not been broken down. The large build was not measured.
+       above 2e-4 reached 395 errors in its symbol cap, so the figure is interpolated. A breakdown
+       with the bit-exact model puts most of the loss at the ingress: the optical channel's mean
+       magnitude is low for its peaks, so the gain that brings it to the calibration target of 64
+       drives about 8 percent of samples into the 8-bit limit, and the clipped samples bias rho low
+       (52 against 55 codes, about 0.2 dB). Adaptation noise, the timing correction and the
+       branch-metric limit each cost under 0.05 dB. A target of 58 with a timing-correction gain of
+       162 measured 18.890 dB, +0.180 dB, but raised the strong-postcursor jitter ratio from 2.94 to
+       4.14 and the lock cycle under jitter to 56,030, because the clock-loop settings are tuned to
+       the present amplitude, so it was not adopted. The large build was not measured.
    * - jitter target on the optical and strong-postcursor channels
      - Missed in the small build: the detector SER ratio with the tone is 2.57 on the optical
        channel and 2.94 on the strong-postcursor channel at 19.0 dB, 3 million symbols each (flat
-       1.50). The timing correction was tuned on the flat channel. The large build was not measured.
+       1.50). A second attempt replaced the clock loop by a sinusoidal phase error in the bit-exact
+       model: there the ratio is 1.6 to 1.9 on all three channels for any timing-correction gain from
+       266 to 360, so the remaining loss on the two ISI channels lies in the clock loop and its
+       acquisition under jitter, not in the correction. The large build was not measured.
    * - strong-postcursor channel below 19 dB
      - The harness ADC clips this channel (its largest noiseless samples are about 144 LSB against
        the 8-bit limit of 127), and the float model does not clip, so its SER is about three times
        the float model's at the same SNR. No target names this channel's accuracy.
-   * - long single-level run (``single_level_long``, 60,000 cycles, outside CI)
-     - Fails. The clock loop holds its frequency, but its residual frequency error of about 0.1 ppm
-       moves the sampling phase by 0.34 to 0.95 UI over the run (0.77 UI in the last small-build
-       run, ``make test-top-long``), against the test's bound of 0.25 UI. Symbol errors and a word
-       slip follow, which is data corruption. The 8,000-cycle runs in CI pass.
-   * - mutants M38, M39, M40 and M42
-     - Survive their tests and stay out of ``make mutants``. M38 (detector traceback default) is
-       equivalent by reasoning, but both waivers are taken (M22, M36) and no equivalence proof has
-       been run. M39 (adaptation force request) cannot be seen at the top while the force inputs are
-       tied off. M40 (decision-free rho step) moves rho to about 0.39 on the flat channel and raises
-       the detector SER to about 3e-2 at 18 dB, which no case bounds at present. M42 (calibration trim
+   * - long single-level run (``single_level_long``, 60,000 cycles, outside CI), large build
+     - Not run in the large build since the clock loop holds the mean of its frequency through
+       words without an update, and listed as failing there until it is. Its last large-build run
+       drifted 0.95 UI. In the small build the run passes, and over 16 seeds at +150 ppm the drift
+       is 0.035 UI rms (largest 0.0625 UI) against 0.452 UI rms before the hold.
+   * - pclk reset during a waiting commit, large build (``reset_p_commit``)
+     - Fails in the large build (seed 70): after a pclk reset that cuts a waiting ``COMMIT``,
+       ``ST_LINK`` reads a real snapshot (0x001e0276, data valid) instead of its reset value 0. The
+       small build passes with the same seed. The data on ``m_rx_data`` is correct through the
+       reset. The cause has not been traced.
+   * - mutants M38, M40, M42 and M44
+     - Survive their tests and stay out of ``make mutants``. M38 (detector traceback default) and
+       M44 (first value of the register table function, overwritten in every branch) are equivalent
+       by reasoning, but both waivers are taken (M22, M36) and no equivalence proof has completed.
+       M40 (decision-free rho step) moves rho to about 0.39 on the flat channel and raises the
+       detector SER to about 3e-2 at 18 dB, which no case bounds at present. M42 (calibration trim
        re-centring sum) passes every top-level case that was tried. Each needs a sharper test.
    * - mutants of the table stage, adaptation and calibration in CI
      - Their rows are judged by top-level cases, and a mutant copy of ``arx_sim`` takes 3 to 8
-       minutes to compile, so M23, M34, M35 and M41 (all killed) are outside ``make mutants``.
+       minutes to compile, so M23, M34, M35 and M41 (all killed) are outside ``make mutants``. The
+       monitors have no rows yet.
    * - detector area
      - One decoder synthesized flat is 294,024 cells (an earlier compare form), so eight decoders come
        to about 2.3 M cells, above the plan's 0.6 to 1.5 M. The 144-lane synthesis of arx_mlse ran
@@ -116,11 +121,14 @@ Targets and tests
    * - formal proof of the four-state ACS step
      - The proof covers the step at two states, as the requirements ask. The four-state step was
        undecided after ten minutes and is not in the target.
-   * - ``make synth`` of the whole block
-     - Run on a copy taken before the table stage, the detector, adaptation and calibration reached
-       the top (build document). A run on a later copy with those units ended in technology mapping
-       without a result, so the detector has no synthesized figure at 144 lanes and the figures of
-       this revision are unit figures.
+   * - ``make synth`` of the whole block, timing
+     - A run on a copy with the detector, adaptation and calibration but before the register file
+       and monitors synthesized the large build hierarchically in 2 hours 14 minutes (3,834,100
+       cells), but the flow's timing report was killed when it reached 19.2 GB, on the 24 GB host
+       shared with other jobs, so that run gives no slack and no per-unit table. The earlier run
+       without those units closed with +568 ps. This is the second attempt at a whole-block figure
+       with the detector, and the units are timed one by one instead (README and build document).
+       The register file and monitors were synthesized alone.
    * - CI time
      - ``.ci/run`` took 35 minutes on the 8-core host, above the aim of about 30 minutes, mostly in
        compiling the simulator builds that hold the detector. It was not timed on a 2-core machine.

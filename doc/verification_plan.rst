@@ -963,30 +963,21 @@ points above it are not run. The file also holds the theoretical SER of the flat
 used points around it, and its distance from theory must be within 0.2 dB. The target fails
 when it is missed or cannot be measured.
 
-Planned tests for units not yet built
--------------------------------------
+Planned tests
+-------------
 
 Each case below comes from the design review (see the design review table) and has its rule in the
-specification. The test is written when its unit is built.
+specification. Every unit it needs is built, and the test is not written yet.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 48 40
+   :widths: 12 88
 
    * - finding
      - planned test
-     - unit it waits for
-   * - R2, R9
-     - synthesis and timing of one decoder stage at the slow corner, then ``make synth``
-     - sequence detector
    * - R3
-     - saturation burst with rho at its cap, with the path-metric compare assertion on every compare
-     - sequence detector
-   * - R4
-     - sliding-block decisions against the full-length Viterbi of the model on the postcursor
-       channel with rho at its cap, fewer than 1 in 100,000 different
-     - sequence detector, adaptation
+     - top-level ADC saturation burst with rho forced to its cap through the registers, with the
+       path-metric compare assertion on every compare
    * - S5
      - forced change of taps and level targets together with adaptation frozen, compared word for word
        with the model, which applies both to the same word
-     - register file, sequence detector

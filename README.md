@@ -14,7 +14,8 @@ with a C++ Verilator testbench, a bit-exact C++ model and a NumPy/SciPy floating
                   |          +--> table stage (targets, rho, two banks) --> slicers, retime, mlse
                   +--> m_skew_trim
  sig_det --> sync --> seq (stage enables, link_up) --> every loop
- APB4 (pclk) --> registers, not built yet                                                    irq (low)
+ m_rx_data, retime, slicer --> mon (PRBS, histograms, counters)
+ APB4 (pclk) <--> csr (shadow sets, snapshots, indirect reads) --> settings of every unit     irq
 ```
 
 ## Features
@@ -32,11 +33,12 @@ with a C++ Verilator testbench, a bit-exact C++ model and a NumPy/SciPy floating
 | sign-sign LMS of taps, targets and rho, pinned main tap, c(-1) and c(+1) windows, rho cap, decision-free start of rho, freeze windows (arx_adapt) | built |
 | precoder inverse, Gray decode, bit order (arx_decode) | built |
 | bring-up sequencer with timeouts, lock monitor, relock and signal-loss handling (arx_seq) | built |
-| monitors (arx_mon), APB4 registers and interrupts (arx_csr), register header | not built |
+| PRBS7/15/31 checkers on the full word, four 256-bin histograms in one-port RAMs, SNR window, pseudo-error, disagreement and saturation counts (arx_mon) | built |
+| APB4 register file with shadow sets committed atomically through toggle handshakes, snapshots, indirect reads, interrupts, and resets of either domain alone (arx_csr) | built |
+| C register header `sw/arx_rx_regs.h`, generated with the RTL constants and the register tables of `doc/interface.rst` from `sw/regmap.tsv` by `sw/gen_regs.py` | built |
 
-Until the register file exists, every setting is at its reset value, precoding cannot be enabled and
-the APB port refuses every access with PSLVERR. The known-issues list (`doc/known_issues.rst`) has
-every missing feature, failing test and missed target.
+The known-issues list (`doc/known_issues.rst`) has every missing feature, failing test and missed
+target.
 
 ## Measured results
 
@@ -55,10 +57,16 @@ named beside them. The requirements give the targets. SER is that of the deliver
 | equalizer, corrected word, detector output and decoded bits against the bit-exact model, with every commit and calibration update replayed | exact | exact | `make test` (`model_match`, `commit_traffic` and unit testbenches) |
 | sliding-block decisions against a full-length Viterbi on the model, 10 million symbols per case | under 1e-5 | 0 on flat, postcursor, optical and postcursor with rho at its cap | `make invariant` |
 | float model, SNR at SER 2e-4 with adaptation and the detector | reference | flat 18.228 dB, optical 18.692 dB, postcursor 18.410 dB | `make float-sweep CHANNEL=<channel>` |
+| 60,000-cycle single-level run on the flat channel at +150 ppm, small build: phase drift and errors | clock loop holds, no error | 0.035 UI rms over 16 seeds (largest 0.0625 UI), no error or slip; large build not run | `make test-top-long` (`single_level_long`) |
+| register writes and commits of every set in traffic, resets of each domain alone after odd and even commits and during a commit | no gap, loss or duplicate | met in the small build; in the large build a pclk reset during a waiting commit leaves a stale snapshot (known issue) | `make test` (`reg_traffic`, `reset_*`) |
+| the block's PRBS error count against the harness count by the same rule | equal | equal, 619 flags at 17.5 dB in the small build | `make test` (`prbs_noise`) |
 
 | unit, slow corner (ASAP7 WC, 2.711 ns) | cells | worst setup slack | make target |
 |---|---|---|---|
 | arx_top at 144 lanes, before the table stage, detector, adaptation and calibration | 1,424,192 | +568 ps | `make synth` |
+| arx_top at 144 lanes, with the detector, adaptation and calibration, before the register file and monitors | 3,834,100 | not reported: the timing step ran out of memory at 19.2 GB | `make synth` |
+| arx_csr | 14,571 | +1,746 ps | the `synth-unit` recipe in a separate folder |
+| arx_mon at 144 lanes | 20,313 | +1,330 ps | the `synth-unit` recipe in a separate folder |
 | arx_ffe at 144 lanes | 791,324 | +1,224 ps | `make synth-unit UNIT=arx_ffe UNIT_LANES=144 SYNTH_HIERARCHICAL=1` |
 | arx_slicer at 144 lanes | 170,932 | +833 ps | `make synth-unit UNIT=arx_slicer UNIT_LANES=144` |
 | arx_table | 9,078 | +1,399 ps | `make synth-unit UNIT=arx_table` |
@@ -69,7 +77,8 @@ The per-unit table of the whole-block run and the detector figures are in `doc/b
 
 ## Running
 
-CI runs `bash .ci/run`, which installs what it needs and then runs the test command:
+CI runs `bash .ci/run`, which installs what it needs, compiles the simulators and testbenches of both
+builds beside lint (`make test-build-all`) and then runs the test command:
 
 ```
 jobs=$(nproc)
@@ -85,9 +94,11 @@ The simulator built by `make test` runs one link from cold start:
 python3 model/arx_float.py --sweep snr=15:22:0.5 --channel optical
 ```
 
-`--precode on` is refused, because precoding is enabled through the registers. Other targets are
+`arx_sim` sets the block up through APB with the register header as firmware would, and reads the
+lock state, counters, taps and eye histogram back from the block. `--precode on` sets
+`CTRL.PRECODE`. Other targets are
 `make sweep`, `make jitter`, `make test-top-long`, `make invariant`, `make jitter-study`,
-`make float-sweep CHANNEL=<channel>`, `make synth-unit UNIT=<unit> UNIT_LANES=<n>` and `make synth`.
+`make float-sweep CHANNEL=<channel>`, `make coverage`, `make synth-unit UNIT=<unit> UNIT_LANES=<n>` and `make synth`.
 `make pnr` is not implemented yet and fails. Tools: Verilator 5.052, slang, Yosys with read_slang,
 SymbiYosys with Yices, Python 3 with NumPy and SciPy, and OpenROAD-flow-scripts with the ASAP7
 platform for synthesis.
@@ -98,8 +109,9 @@ platform for synthesis.
 |---|---|
 | `rtl/` | RTL, one folder per unit, `rtl/arx_rx.f` and `rtl/arx_sva.f` file lists, bound checkers in `rtl/sva/` |
 | `dv/` | testbench harness, bit-exact model, unit testbenches, mutant table, test cases in `dv/tests/cases/` |
-| `formal/` | proof of the detector's add-compare-select step |
+| `formal/` | proofs of the detector's add-compare-select step, the sequencer's stage order and progress, and the register file's commit |
 | `model/` | floating-point model |
 | `doc/` | specification (`interface.rst`), microarchitecture, float model, verification plan, design review, build, known issues |
 | `syn/` | elaboration script, synthesis configuration, constraints and report scripts |
+| `sw/` | register table, its generator and the generated C header |
 | `scripts/` | mutant draw and run scripts |
