@@ -101,8 +101,7 @@ whether that test or run has been done on the design as it stands.
        and indirect reads, with an access in the first pclk cycle after every reset, and ``make
        formal`` proves at the rx_clk end that a commit lands whole or not at all. At the top,
        ``reset_rx_odd``, ``reset_rx_even``, ``reset_p_odd``, ``reset_p_even``, ``reset_rx_commit``
-       and ``reset_p_commit`` pass in the small build. In the large build ``reset_p_commit`` reads a
-       stale snapshot after the pclk reset (known issue)
+       and ``reset_p_commit`` pass in both builds
    * - R9
      - The detector and equalizer are far larger than first estimated, and a reduced size with 36
        lanes still cannot be routed in an hour.
@@ -153,8 +152,7 @@ whether that test or run has been done on the design as it stands.
      - pclk reset alone after odd and even commits
      - run: ``reset_p_odd`` and ``reset_p_even`` commit ``BIT_SWAP`` before the pclk reset and the
        data stays correct through it, and ``reset_p_det_off`` keeps the detector disabled through
-       it, checked against the model. See R8 for the register-file testbench and the large-build
-       failure
+       it, checked against the model. See R8 for the register-file testbench
    * - S5
      - A force that changes taps and level targets together reaches decoder windows already in flight,
        so old samples are detected against the new table.

@@ -901,7 +901,7 @@ Mutants of the new units
 ------------------------
 
 The rows of the detector are judged by its 72-lane testbench with seed 1 and 3,000 cycles. The
-table stage, the adaptation and the interleave calibration have no testbench of their own, so their
+table stage, the adaptation, the interleave calibration and the monitors have no testbench of their own, so their
 rows are judged by a top-level case of the small build that runs the mutated logic. A mutant copy of
 ``arx_sim`` takes 3 to 8 minutes to compile, so these rows stay out of ``make mutants``.
 
@@ -931,8 +931,8 @@ rows are judged by a top-level case of the small build that runs the mutated log
    * - M39
      - arx_adapt
      - ``rho_preset_flat``
-     - not run yet. The test reads the forced rho back from ``ST_RHO`` after the forced commit, so a
-       force request that never commits fails it
+     - survives. The mutant keeps the request up for one more commit of the values in force after
+       the force is released, which the test does not observe
    * - M40
      - arx_adapt
      - ``model_match``
@@ -945,6 +945,22 @@ rows are judged by a top-level case of the small build that runs the mutated log
      - arx_tical
      - ``cold_flat_plus``
      - survives, and survives ``trim_centre``
+   * - M43
+     - arx_csr
+     - register-file testbench, seed 1
+     - killed, in ``make mutants``
+   * - M44
+     - arx_csr
+     - register-file testbench, seed 1
+     - survives, proved equivalent with Yosys's equivalence passes
+   * - M45
+     - arx_mon
+     - ``eye_histogram``
+     - survives, no test checks ``SNR_SUM``
+   * - M46
+     - arx_mon
+     - ``eye_histogram``
+     - killed
 
 Rows M23 and M34 were drawn in the slicer's former table file. They now point at the same sums in
 ``arx_table`` with their original operators.

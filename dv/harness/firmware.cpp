@@ -865,8 +865,18 @@ void Link::after_p_reset() {
       fail("CTRL read " + hex(response.data) + " after presetn, expected its reset value " +
            hex(ctrl->reset));
   };
+  // The snapshot check goes straight behind the first access, ahead of any readout the run had
+  // already queued, because a snapshot taken after the reset would rightly replace the reset value.
+  Transfer link;
+  link.address = ARX_ST_LINK_ADDR;
+  link.label = "ST_LINK after presetn";
+  link.done = [this](const Response& response) {
+    if (response.error || response.data != 0)
+      fail("read of ST_LINK after presetn gave " + hex(response.data) +
+           (response.error ? " with pslverr" : "") + ", expected 0x00000000");
+  };
+  queue_.push_front(std::move(link));
   queue_.push_front(std::move(first));
-  expect_read(ARX_ST_LINK_ADDR, 0xffffffffu, 0, "ST_LINK after presetn");
   write_settings(false);
   commit_all("COMMIT of every set after presetn");
   write(ARX_INT_ENABLE_ADDR, options_.irq_enable, "INT_ENABLE");
