@@ -364,10 +364,11 @@ waits for it. Verilated builds are compiled one generated file at a time at -O1,
 than half the compile time of -O2 with no slower runs, and mutant copies at -O0. Each step prints
 its own time, and the run fails at the first step that fails.
 
-A run of ``bash .ci/run`` in a clean clone with an empty ``HOME`` on the 8-core host took 35 minutes
-(2,101 s, 149 minutes of processor time), above the aim of about 30 minutes. The steps took: lint
-160 s, test of the small build 485 s, test of the large build 867 s, elab 134 s, formal 16 s,
-model-checks 18 s and mutants 421 s. The clone was taken before the last change of the mutant table,
-and its mutants step failed on M36 and M38, which the table now waives as equivalent (M36) and keeps
-out of CI (M38). The compilation of the three simulator builds that hold the detector takes most of
-the time. The run was not repeated on the final revision, and it was not timed on a 2-core machine.
+A run of ``bash .ci/run`` in a clean clone with an empty ``HOME`` on the 8-core host took 23 minutes
+(1,393 s), within the aim of about 30 minutes. The steps took: lint 195 s, with ``make
+test-build-all`` beside it ending 509 s after the start, test of the small build 77 s, test of the
+large build 146 s, elab 127 s, formal 42 s, model-checks 19 s and mutants 473 s (29 of 31
+killed, two waived as equivalent). The run was made on the revision before the last documentation
+change. Before the file-by-file build at -O1 the same steps took 35 minutes. A run pinned to two
+cores with taskset was stopped after 84 minutes on a host shared with eight other jobs, so the time
+on a 2-core machine is not known.

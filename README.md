@@ -43,7 +43,9 @@ target.
 ## Measured results
 
 Figures were measured on the RTL of this revision unless the row says otherwise, with the make target
-named beside them. The requirements give the targets. SER is that of the delivered data
+named beside them. The accuracy and jitter rows were measured on the revision before the register
+file and the clock loop's frequency hold. The flat jitter ratio was measured again with the hold and
+is unchanged, and the other rows were not repeated. The requirements give the targets. SER is that of the delivered data
 (`m_rx_data`, decided by the sequence detector) against the transmitted symbols.
 
 | target | required | measured | make target |
