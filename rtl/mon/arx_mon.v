@@ -39,25 +39,13 @@ module arx_mon #(
     output wire                        m_hist_busy
 );
 
-  function integer ceil_log2;
-    input integer value;
-    integer width;
-    begin
-      width = 0;
-      while ((1 << width) < value) begin
-        width = width + 1;
-      end
-      ceil_log2 = width;
-    end
-  endfunction
-
   localparam integer LEVELS = `ARX_LEVELS;
   localparam integer Y_W = `ARX_Y_W;
   localparam integer SYM_W = `ARX_SYM_W;
   localparam integer ERR_W = `ARX_ERR_W;
   localparam integer BIN_W = 8;
   localparam integer BIN_DATA_W = 32;
-  localparam integer LANE_W = ceil_log2(LANES);
+  localparam integer LANE_W = $clog2(LANES);
   localparam integer LFSR_W = 16;
   localparam integer DRAW_W = 8;
   localparam [LFSR_W-1:0] LFSR_TAPS = 16'hb400;

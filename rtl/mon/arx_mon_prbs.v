@@ -15,21 +15,9 @@ module arx_mon_prbs #(
     output wire [                31:0] m_err_count
 );
 
-  function integer ceil_log2;
-    input integer value;
-    integer width;
-    begin
-      width = 0;
-      while ((1 << width) < value) begin
-        width = width + 1;
-      end
-      ceil_log2 = width;
-    end
-  endfunction
-
   localparam integer BITS = LANES * `ARX_SYM_W;
   localparam integer HISTORY = 31;
-  localparam integer FLAG_COUNT_W = ceil_log2(BITS) + 1;
+  localparam integer FLAG_COUNT_W = $clog2(BITS) + 1;
   localparam integer RUN_W = 4;
   localparam [RUN_W-1:0] RUN_LAST = 4'd15;
 
