@@ -58,7 +58,8 @@ LINT_SLANG = $(addprefix lint-slang-,$(SHIPPED_LANES))
 
 lint: $(LINT_VERILATOR) $(LINT_SLANG) lint-regmap
 
-# the header, the RTL constants and the register tables are generated from one table
+# the header with its field list, the RTL constants and the register tables are generated from one
+# table, and the reset defines of arx_defs.vh that it names must hold its reset values
 lint-regmap:
 	$(PYTHON) sw/gen_regs.py --check
 

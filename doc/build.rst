@@ -63,7 +63,8 @@ Targets
    * - ``lint``
      - Runs Verilator ``--lint-only -Wall`` and slang on ``arx_top`` with both file lists, once for
        each shipped build (72 and 144 lanes), and checks that the generated register files match
-       ``sw/regmap.tsv``. Any warning fails the target.
+       ``sw/regmap.tsv`` and that every reset define of ``rtl/include/arx_defs.vh`` named in the
+       table's ``reset define`` column holds the field's reset value. Any warning fails the target.
    * - ``elab``
      - Reads the design into Yosys for both shipped builds and fails on an inferred latch, a
        combinational loop, an undriven net or a net with more than one driver.

@@ -270,7 +270,8 @@ force are held in the rx_clk domain until the next commit or an rx_clk reset. A 
 returns the shadow register, which is not necessarily the value in force. Status and counters are
 read from a snapshot that ``COMMAND.SNAPSHOT`` takes at one rx_clk edge, so the registers of one
 snapshot are coherent. Per-slice values and histogram bins are read through ``IND_ADDR`` and
-``IND_DATA``. The C header ``sw/arx_rx_regs.h`` gives every address, field and reset value below.
+``IND_DATA``. The C header ``sw/arx_rx_regs.h`` gives every address, field and reset value below,
+and its ``ARX_FIELD_LIST`` macro lists every field of every register for code that walks the map.
 
 Transfers
 ~~~~~~~~~

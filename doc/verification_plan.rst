@@ -166,6 +166,14 @@ too, and only lane 0 of the first word is excused when it is precoded. ``m_data`
 edge t are compared with the word presented at edge t, and ``m_valid`` with ``s_valid`` and
 ``link_up`` at edge t, with ``rst_n`` high at edge t.
 
+The register-file testbench runs ``arx_csr`` alone with rx_clk and pclk at a random ratio from 1:5 to
+5:1 and compares every APB completion, every setting in force at the rx_clk end and ``irq`` with a
+model built from the register table. It resets each domain alone after odd and even numbers of
+commits and during commits, commands and indirect reads, and starts an access in the first cycle
+after each reset. A setting must read its reset value from a ``presetn`` pulse until it is written,
+and every read-write register of the table is read in that state in every run, in both builds. A run
+fails unless it has reached each of its coverage goals.
+
 .. list-table:: Alignment, for outputs read after rising edge t
    :header-rows: 1
    :widths: 16 24 60

@@ -31,12 +31,6 @@ constexpr double kResetSlack = 3.0 * kRxPeriod + 4.0 * kPclkPeriod;
 
 constexpr bool kSmall = kLanes == int(ARX_BUILD_LANES_RST_SMALL);
 
-#define ARX_FIELD(reg, name) (uint32_t(ARX_##reg##_##name##_RST) << ARX_##reg##_##name##_LSB)
-#define ARX_BUILD_FIELD(reg, name)                                                     \
-  (uint32_t(kSmall ? ARX_##reg##_##name##_RST_SMALL : ARX_##reg##_##name##_RST_LARGE) \
-   << ARX_##reg##_##name##_LSB)
-#define ARX_MASK(reg, name) uint32_t(ARX_##reg##_##name##_MASK)
-
 uint32_t field_of(uint32_t value, uint32_t mask) {
   uint32_t lsb = 0;
   while (mask && !((mask >> lsb) & 1u)) ++lsb;
@@ -70,194 +64,27 @@ std::string hex(uint32_t value) {
 
 }  // namespace
 
-// settings registers, their reset values, field masks and sets
+// settings registers, their reset values, field masks and sets, gathered field by field
 const std::vector<Link::Register>& Link::registers() {
   static const std::vector<Register> table = [] {
     std::vector<Register> list;
-    auto add = [&list](uint32_t address, uint32_t reset, uint32_t mask, int set, Access access,
-                       const std::string& name) {
-      list.push_back({address, reset, mask, set, access, name});
+    auto add = [&list](const char* name, uint32_t address, int set, unsigned access, bool snapshot,
+                       uint32_t mask, uint32_t reset) {
+      if (list.empty() || list.back().address != address) {
+        const Access kind = access == ARX_ACCESS_WO    ? Access::kWrite
+                            : access == ARX_ACCESS_RW  ? Access::kReadWrite
+                            : access == ARX_ACCESS_W1C ? Access::kClear
+                            : snapshot                 ? Access::kSnapshot
+                                                       : Access::kRead;
+        list.push_back({address, 0, 0, set, kind, name});
+      }
+      list.back().mask |= mask;
+      list.back().reset |= reset & mask;
     };
-    add(ARX_ID_ADDR, ARX_FIELD(ID, VALUE), ARX_MASK(ID, VALUE), -1, Access::kRead, "ID");
-    add(ARX_BUILD_ADDR, ARX_BUILD_FIELD(BUILD, LANES) | ARX_BUILD_FIELD(BUILD, DECODERS),
-        ARX_MASK(BUILD, LANES) | ARX_MASK(BUILD, DECODERS), -1, Access::kRead, "BUILD");
-    add(ARX_COMMIT_ADDR, 0, ARX_MASK(COMMIT, SETS), -1, Access::kWrite, "COMMIT");
-    add(ARX_COMMAND_ADDR, 0,
-        ARX_MASK(COMMAND, SNAPSHOT) | ARX_MASK(COMMAND, CLEAR_COUNTERS) |
-            ARX_MASK(COMMAND, CLEAR_HIST),
-        -1, Access::kWrite, "COMMAND");
-    add(ARX_INT_STATUS_ADDR, 0,
-        ARX_MASK(INT_STATUS, LOCK_LOSS) | ARX_MASK(INT_STATUS, SATURATION) |
-            ARX_MASK(INT_STATUS, SIGNAL_LOSS) | ARX_MASK(INT_STATUS, TIMEOUT) |
-            ARX_MASK(INT_STATUS, RX_RESET),
-        -1, Access::kClear, "INT_STATUS");
-    add(ARX_INT_ENABLE_ADDR, ARX_FIELD(INT_ENABLE, ENABLE), ARX_MASK(INT_ENABLE, ENABLE), -1,
-        Access::kReadWrite, "INT_ENABLE");
-    add(ARX_LINK_ADDR, 0, ARX_MASK(LINK, RX_READY), -1, Access::kRead, "LINK");
-    add(ARX_IND_ADDR_ADDR, ARX_FIELD(IND_ADDR, INDEX) | ARX_FIELD(IND_ADDR, SPACE),
-        ARX_MASK(IND_ADDR, INDEX) | ARX_MASK(IND_ADDR, SPACE), -1, Access::kReadWrite,
-        "IND_ADDR");
-    add(ARX_IND_DATA_ADDR, 0, ARX_MASK(IND_DATA, VALUE), -1, Access::kRead, "IND_DATA");
-
-    // control set
-    add(ARX_CTRL_ADDR,
-        ARX_FIELD(CTRL, PRECODE) | ARX_FIELD(CTRL, BIT_SWAP) | ARX_FIELD(CTRL, DET_ENABLE) |
-            ARX_FIELD(CTRL, RETIME_ENABLE),
-        ARX_MASK(CTRL, PRECODE) | ARX_MASK(CTRL, BIT_SWAP) | ARX_MASK(CTRL, DET_ENABLE) |
-            ARX_MASK(CTRL, RETIME_ENABLE),
-        ARX_CTRL_SET, Access::kReadWrite, "CTRL");
-    add(ARX_RETIME_ADDR, ARX_BUILD_FIELD(RETIME, GAIN) | ARX_FIELD(RETIME, SHIFT),
-        ARX_MASK(RETIME, GAIN) | ARX_MASK(RETIME, SHIFT), ARX_RETIME_SET, Access::kReadWrite,
-        "RETIME");
-    add(ARX_REL_THR_ADDR,
-        ARX_FIELD(REL_THR, THR0) | ARX_FIELD(REL_THR, THR1) | ARX_FIELD(REL_THR, THR2),
-        ARX_MASK(REL_THR, THR0) | ARX_MASK(REL_THR, THR1) | ARX_MASK(REL_THR, THR2),
-        ARX_REL_THR_SET, Access::kReadWrite, "REL_THR");
-    add(ARX_SREL_THR_ADDR,
-        ARX_FIELD(SREL_THR, THR0) | ARX_FIELD(SREL_THR, THR1) | ARX_FIELD(SREL_THR, THR2),
-        ARX_MASK(SREL_THR, THR0) | ARX_MASK(SREL_THR, THR1) | ARX_MASK(SREL_THR, THR2),
-        ARX_SREL_THR_SET, Access::kReadWrite, "SREL_THR");
-
-    // clock-loop set
-    add(ARX_CDR_GAIN_ADDR,
-        ARX_FIELD(CDR_GAIN, KP_ACQ) | ARX_FIELD(CDR_GAIN, KI_ACQ) | ARX_FIELD(CDR_GAIN, KP_TRK) |
-            ARX_FIELD(CDR_GAIN, KI_TRK),
-        ARX_MASK(CDR_GAIN, KP_ACQ) | ARX_MASK(CDR_GAIN, KI_ACQ) | ARX_MASK(CDR_GAIN, KP_TRK) |
-            ARX_MASK(CDR_GAIN, KI_TRK),
-        ARX_CDR_GAIN_SET, Access::kReadWrite, "CDR_GAIN");
-    add(ARX_CDR_FREQ_ADDR,
-        ARX_FIELD(CDR_FREQ, KF_ACQ) | ARX_FIELD(CDR_FREQ, FLOCK_WIN) |
-            ARX_FIELD(CDR_FREQ, FLOCK_THR),
-        ARX_MASK(CDR_FREQ, KF_ACQ) | ARX_MASK(CDR_FREQ, FLOCK_WIN) | ARX_MASK(CDR_FREQ, FLOCK_THR),
-        ARX_CDR_FREQ_SET, Access::kReadWrite, "CDR_FREQ");
-    add(ARX_CDR_TRANS_ADDR, ARX_FIELD(CDR_TRANS, MIN_TRANS) | ARX_FIELD(CDR_TRANS, HOLD_SHIFT),
-        ARX_MASK(CDR_TRANS, MIN_TRANS) | ARX_MASK(CDR_TRANS, HOLD_SHIFT), ARX_CDR_TRANS_SET,
-        Access::kReadWrite, "CDR_TRANS");
-
-    // sequencer set
-    add(ARX_SEQ_MIN0_ADDR, ARX_FIELD(SEQ_MIN0, SIGDET_MIN) | ARX_FIELD(SEQ_MIN0, CAL_MIN),
-        ARX_MASK(SEQ_MIN0, SIGDET_MIN) | ARX_MASK(SEQ_MIN0, CAL_MIN), ARX_SEQ_MIN0_SET,
-        Access::kReadWrite, "SEQ_MIN0");
-    add(ARX_SEQ_MIN1_ADDR, ARX_FIELD(SEQ_MIN1, ADAPT_MIN) | ARX_FIELD(SEQ_MIN1, DET_MIN),
-        ARX_MASK(SEQ_MIN1, ADAPT_MIN) | ARX_MASK(SEQ_MIN1, DET_MIN), ARX_SEQ_MIN1_SET,
-        Access::kReadWrite, "SEQ_MIN1");
-    add(ARX_SEQ_TIMEOUT0_ADDR, ARX_FIELD(SEQ_TIMEOUT0, CAL) | ARX_FIELD(SEQ_TIMEOUT0, FACQ),
-        ARX_MASK(SEQ_TIMEOUT0, CAL) | ARX_MASK(SEQ_TIMEOUT0, FACQ), ARX_SEQ_TIMEOUT0_SET,
-        Access::kReadWrite, "SEQ_TIMEOUT0");
-    add(ARX_SEQ_TIMEOUT1_ADDR, ARX_FIELD(SEQ_TIMEOUT1, PLOCK) | ARX_FIELD(SEQ_TIMEOUT1, ADAPT),
-        ARX_MASK(SEQ_TIMEOUT1, PLOCK) | ARX_MASK(SEQ_TIMEOUT1, ADAPT), ARX_SEQ_TIMEOUT1_SET,
-        Access::kReadWrite, "SEQ_TIMEOUT1");
-    add(ARX_SEQ_TIMEOUT2_ADDR, ARX_FIELD(SEQ_TIMEOUT2, DET), ARX_MASK(SEQ_TIMEOUT2, DET),
-        ARX_SEQ_TIMEOUT2_SET, Access::kReadWrite, "SEQ_TIMEOUT2");
-    add(ARX_SEQ_LOCK_ADDR, ARX_FIELD(SEQ_LOCK, LOCK_WIN) | ARX_FIELD(SEQ_LOCK, TED_THR),
-        ARX_MASK(SEQ_LOCK, LOCK_WIN) | ARX_MASK(SEQ_LOCK, TED_THR), ARX_SEQ_LOCK_SET,
-        Access::kReadWrite, "SEQ_LOCK");
-    add(ARX_SEQ_THR_ADDR, ARX_FIELD(SEQ_THR, LOCK_THR) | ARX_FIELD(SEQ_THR, UNLOCK_THR),
-        ARX_MASK(SEQ_THR, LOCK_THR) | ARX_MASK(SEQ_THR, UNLOCK_THR), ARX_SEQ_THR_SET,
-        Access::kReadWrite, "SEQ_THR");
-
-    // adaptation set
-    add(ARX_ADAPT_CTRL_ADDR, ARX_FIELD(ADAPT_CTRL, FREEZE) | ARX_FIELD(ADAPT_CTRL, FORCE),
-        ARX_MASK(ADAPT_CTRL, FREEZE) | ARX_MASK(ADAPT_CTRL, FORCE), ARX_ADAPT_CTRL_SET,
-        Access::kReadWrite, "ADAPT_CTRL");
-    add(ARX_ADAPT_MAIN_ADDR, ARX_FIELD(ADAPT_MAIN, MAIN), ARX_MASK(ADAPT_MAIN, MAIN),
-        ARX_ADAPT_MAIN_SET, Access::kReadWrite, "ADAPT_MAIN");
-    add(ARX_ADAPT_PRE_ADDR, ARX_FIELD(ADAPT_PRE, MIN) | ARX_FIELD(ADAPT_PRE, MAX),
-        ARX_MASK(ADAPT_PRE, MIN) | ARX_MASK(ADAPT_PRE, MAX), ARX_ADAPT_PRE_SET,
-        Access::kReadWrite, "ADAPT_PRE");
-    add(ARX_ADAPT_POST_ADDR, ARX_FIELD(ADAPT_POST, MIN) | ARX_FIELD(ADAPT_POST, MAX),
-        ARX_MASK(ADAPT_POST, MIN) | ARX_MASK(ADAPT_POST, MAX), ARX_ADAPT_POST_SET,
-        Access::kReadWrite, "ADAPT_POST");
-    add(ARX_ADAPT_RHO_ADDR, ARX_FIELD(ADAPT_RHO, MAX), ARX_MASK(ADAPT_RHO, MAX),
-        ARX_ADAPT_RHO_SET, Access::kReadWrite, "ADAPT_RHO");
-    add(ARX_ADAPT_SHIFT0_ADDR,
-        ARX_FIELD(ADAPT_SHIFT0, TAP_ACQ) | ARX_FIELD(ADAPT_SHIFT0, TAP_TRK) |
-            ARX_FIELD(ADAPT_SHIFT0, LEVEL_ACQ) | ARX_FIELD(ADAPT_SHIFT0, LEVEL_TRK),
-        ARX_MASK(ADAPT_SHIFT0, TAP_ACQ) | ARX_MASK(ADAPT_SHIFT0, TAP_TRK) |
-            ARX_MASK(ADAPT_SHIFT0, LEVEL_ACQ) | ARX_MASK(ADAPT_SHIFT0, LEVEL_TRK),
-        ARX_ADAPT_SHIFT0_SET, Access::kReadWrite, "ADAPT_SHIFT0");
-    add(ARX_ADAPT_SHIFT1_ADDR,
-        ARX_FIELD(ADAPT_SHIFT1, RHO_ACQ) | ARX_FIELD(ADAPT_SHIFT1, RHO_TRK) |
-            ARX_FIELD(ADAPT_SHIFT1, BLIND_SHIFT) | ARX_FIELD(ADAPT_SHIFT1, BLIND_WINDOWS),
-        ARX_MASK(ADAPT_SHIFT1, RHO_ACQ) | ARX_MASK(ADAPT_SHIFT1, RHO_TRK) |
-            ARX_MASK(ADAPT_SHIFT1, BLIND_SHIFT) | ARX_MASK(ADAPT_SHIFT1, BLIND_WINDOWS),
-        ARX_ADAPT_SHIFT1_SET, Access::kReadWrite, "ADAPT_SHIFT1");
-    add(ARX_ADAPT_WINDOW_ADDR, ARX_FIELD(ADAPT_WINDOW, WINDOW) | ARX_FIELD(ADAPT_WINDOW, LEVEL_MIN),
-        ARX_MASK(ADAPT_WINDOW, WINDOW) | ARX_MASK(ADAPT_WINDOW, LEVEL_MIN), ARX_ADAPT_WINDOW_SET,
-        Access::kReadWrite, "ADAPT_WINDOW");
-    add(ARX_ADAPT_SAT_ADDR, ARX_FIELD(ADAPT_SAT, SAT_MAX), ARX_MASK(ADAPT_SAT, SAT_MAX),
-        ARX_ADAPT_SAT_SET, Access::kReadWrite, "ADAPT_SAT");
-
-    // force set
-    for (unsigned n = 0; n < ARX_FORCE_TAP_COUNT; ++n)
-      add(ARX_FORCE_TAP_ADDR(n), ARX_FIELD(FORCE_TAP, VALUE), ARX_MASK(FORCE_TAP, VALUE),
-          ARX_FORCE_TAP_SET, Access::kReadWrite, "FORCE_TAP" + std::to_string(n));
-    const uint32_t level_reset[ARX_FORCE_LEVEL_COUNT] = {
-        ARX_FORCE_LEVEL_VALUE_RST_0, ARX_FORCE_LEVEL_VALUE_RST_1, ARX_FORCE_LEVEL_VALUE_RST_2,
-        ARX_FORCE_LEVEL_VALUE_RST_3};
-    for (unsigned n = 0; n < ARX_FORCE_LEVEL_COUNT; ++n)
-      add(ARX_FORCE_LEVEL_ADDR(n), level_reset[n] << ARX_FORCE_LEVEL_VALUE_LSB,
-          ARX_MASK(FORCE_LEVEL, VALUE), ARX_FORCE_LEVEL_SET, Access::kReadWrite,
-          "FORCE_LEVEL" + std::to_string(n));
-    add(ARX_FORCE_RHO_ADDR, ARX_FIELD(FORCE_RHO, VALUE), ARX_MASK(FORCE_RHO, VALUE),
-        ARX_FORCE_RHO_SET, Access::kReadWrite, "FORCE_RHO");
-
-    // calibration set
-    add(ARX_CAL_CTRL_ADDR, ARX_FIELD(CAL_CTRL, FREEZE) | ARX_FIELD(CAL_CTRL, WINDOW),
-        ARX_MASK(CAL_CTRL, FREEZE) | ARX_MASK(CAL_CTRL, WINDOW), ARX_CAL_CTRL_SET,
-        Access::kReadWrite, "CAL_CTRL");
-    add(ARX_CAL_LEVEL_ADDR, ARX_FIELD(CAL_LEVEL, LEVEL_MIN) | ARX_FIELD(CAL_LEVEL, SAT_MAX),
-        ARX_MASK(CAL_LEVEL, LEVEL_MIN) | ARX_MASK(CAL_LEVEL, SAT_MAX), ARX_CAL_LEVEL_SET,
-        Access::kReadWrite, "CAL_LEVEL");
-    add(ARX_CAL_GAIN_ADDR,
-        ARX_FIELD(CAL_GAIN, TARGET_MAG) | ARX_FIELD(CAL_GAIN, OFFSET_SHIFT) |
-            ARX_FIELD(CAL_GAIN, GAIN_SHIFT) | ARX_FIELD(CAL_GAIN, SETTLE_STEP),
-        ARX_MASK(CAL_GAIN, TARGET_MAG) | ARX_MASK(CAL_GAIN, OFFSET_SHIFT) |
-            ARX_MASK(CAL_GAIN, GAIN_SHIFT) | ARX_MASK(CAL_GAIN, SETTLE_STEP),
-        ARX_CAL_GAIN_SET, Access::kReadWrite, "CAL_GAIN");
-    add(ARX_CAL_SKEW_ADDR, ARX_FIELD(CAL_SKEW, INTERVAL) | ARX_FIELD(CAL_SKEW, SHIFT),
-        ARX_MASK(CAL_SKEW, INTERVAL) | ARX_MASK(CAL_SKEW, SHIFT), ARX_CAL_SKEW_SET,
-        Access::kReadWrite, "CAL_SKEW");
-
-    // monitor set
-    add(ARX_MON_CTRL_ADDR,
-        ARX_FIELD(MON_CTRL, PRBS_SEL) | ARX_FIELD(MON_CTRL, HIST_FREEZE) |
-            ARX_FIELD(MON_CTRL, SNR_WINDOW),
-        ARX_MASK(MON_CTRL, PRBS_SEL) | ARX_MASK(MON_CTRL, HIST_FREEZE) |
-            ARX_MASK(MON_CTRL, SNR_WINDOW),
-        ARX_MON_CTRL_SET, Access::kReadWrite, "MON_CTRL");
-    add(ARX_MON_THR_ADDR, ARX_FIELD(MON_THR, PE_THR) | ARX_FIELD(MON_THR, SAT_THR),
-        ARX_MASK(MON_THR, PE_THR) | ARX_MASK(MON_THR, SAT_THR), ARX_MON_THR_SET,
-        Access::kReadWrite, "MON_THR");
-
-    // snapshot
-    add(ARX_ST_LINK_ADDR, 0,
-        ARX_MASK(ST_LINK, STATE) | ARX_MASK(ST_LINK, LINK_UP) | ARX_MASK(ST_LINK, FREQ_LOCK) |
-            ARX_MASK(ST_LINK, CAL_DONE) | ARX_MASK(ST_LINK, ADAPT_FROZEN) |
-            ARX_MASK(ST_LINK, ADAPT_BLIND) | ARX_MASK(ST_LINK, PRBS_LOCK) |
-            ARX_MASK(ST_LINK, PI_CODE),
-        -1, Access::kSnapshot, "ST_LINK");
-    add(ARX_ST_FREQ_ADDR, 0, ARX_MASK(ST_FREQ, FREQ), -1, Access::kSnapshot, "ST_FREQ");
-    add(ARX_ST_RHO_ADDR, 0, ARX_MASK(ST_RHO, RHO), -1, Access::kSnapshot, "ST_RHO");
-    for (unsigned n = 0; n < ARX_ST_LEVEL_COUNT; ++n)
-      add(ARX_ST_LEVEL_ADDR(n), 0, ARX_MASK(ST_LEVEL, VALUE), -1, Access::kSnapshot,
-          "ST_LEVEL" + std::to_string(n));
-    for (unsigned n = 0; n < ARX_ST_TAP_COUNT; ++n)
-      add(ARX_ST_TAP_ADDR(n), 0, ARX_MASK(ST_TAP, VALUE), -1, Access::kSnapshot,
-          "ST_TAP" + std::to_string(n));
-    add(ARX_ST_EVENTS_ADDR, 0, ARX_MASK(ST_EVENTS, TIMEOUTS) | ARX_MASK(ST_EVENTS, RELOCKS), -1,
-        Access::kSnapshot, "ST_EVENTS");
-    add(ARX_ST_DISCARDS_ADDR, 0, ARX_MASK(ST_DISCARDS, ADAPT) | ARX_MASK(ST_DISCARDS, CAL), -1,
-        Access::kSnapshot, "ST_DISCARDS");
-    add(ARX_CNT_WORDS_ADDR, 0, ARX_MASK(CNT_WORDS, VALUE), -1, Access::kSnapshot, "CNT_WORDS");
-    add(ARX_CNT_PRBS_ERR_ADDR, 0, ARX_MASK(CNT_PRBS_ERR, VALUE), -1, Access::kSnapshot,
-        "CNT_PRBS_ERR");
-    add(ARX_CNT_SAT_ADDR, 0, ARX_MASK(CNT_SAT, VALUE), -1, Access::kSnapshot, "CNT_SAT");
-    add(ARX_CNT_DISAGREE_ADDR, 0, ARX_MASK(CNT_DISAGREE, VALUE), -1, Access::kSnapshot,
-        "CNT_DISAGREE");
-    add(ARX_CNT_PSEUDO_ERR_ADDR, 0, ARX_MASK(CNT_PSEUDO_ERR, VALUE), -1, Access::kSnapshot,
-        "CNT_PSEUDO_ERR");
-    add(ARX_SNR_SUM_ADDR, 0, ARX_MASK(SNR_SUM, VALUE), -1, Access::kSnapshot, "SNR_SUM");
+#define ARX_ADD(reg, address, set, access, snapshot, field, lsb, width, mask, large, small) \
+  add(reg, address, set, access, snapshot, mask, uint32_t(kSmall ? small : large) << lsb);
+    ARX_FIELD_LIST(ARX_ADD)
+#undef ARX_ADD
     return list;
   }();
   return table;

@@ -47,110 +47,28 @@ struct Register {
   }
 };
 
-#define ARX_FIELD(REG, NAME) \
-  Field { #NAME, ARX_##REG##_##NAME##_LSB, ARX_##REG##_##NAME##_WIDTH, ARX_##REG##_##NAME##_RST }
-#define ARX_FIELD_BUILD(REG, NAME)                                   \
-  Field {                                                            \
-    #NAME, ARX_##REG##_##NAME##_LSB, ARX_##REG##_##NAME##_WIDTH,     \
-        large ? ARX_##REG##_##NAME##_RST_LARGE : ARX_##REG##_##NAME##_RST_SMALL \
-  }
-#define ARX_REG(REG, ACCESS, SET, ...) map.push_back(Register{#REG, ARX_##REG##_ADDR, ACCESS, SET, {__VA_ARGS__}})
-#define ARX_SET_REG(REG, ...) ARX_REG(REG, Access::kRW, int(ARX_##REG##_SET), __VA_ARGS__)
-
-// every register of the map, in address order
+// every register of the map, in address order, gathered field by field
 inline std::vector<Register> register_map(int lanes) {
-  const bool large = lanes == 144;
+  const bool large = lanes == int(ARX_BUILD_LANES_RST_LARGE);
   std::vector<Register> map;
-  ARX_REG(ID, Access::kRO, -1, ARX_FIELD(ID, VALUE));
-  ARX_REG(BUILD, Access::kRO, -1, ARX_FIELD_BUILD(BUILD, LANES), ARX_FIELD_BUILD(BUILD, DECODERS));
-  ARX_REG(COMMIT, Access::kWO, -1, ARX_FIELD(COMMIT, SETS));
-  ARX_REG(COMMAND, Access::kWO, -1, ARX_FIELD(COMMAND, SNAPSHOT), ARX_FIELD(COMMAND, CLEAR_COUNTERS),
-          ARX_FIELD(COMMAND, CLEAR_HIST));
-  ARX_REG(INT_STATUS, Access::kW1C, -1, ARX_FIELD(INT_STATUS, LOCK_LOSS), ARX_FIELD(INT_STATUS, SATURATION),
-          ARX_FIELD(INT_STATUS, SIGNAL_LOSS), ARX_FIELD(INT_STATUS, TIMEOUT), ARX_FIELD(INT_STATUS, RX_RESET));
-  ARX_REG(INT_ENABLE, Access::kRW, -1, ARX_FIELD(INT_ENABLE, ENABLE));
-  ARX_REG(LINK, Access::kRO, -1, ARX_FIELD(LINK, RX_READY));
-  ARX_REG(IND_ADDR, Access::kRW, -1, ARX_FIELD(IND_ADDR, INDEX), ARX_FIELD(IND_ADDR, SPACE));
-  ARX_REG(IND_DATA, Access::kRO, -1, ARX_FIELD(IND_DATA, VALUE));
-
-  ARX_SET_REG(CTRL, ARX_FIELD(CTRL, PRECODE), ARX_FIELD(CTRL, BIT_SWAP), ARX_FIELD(CTRL, DET_ENABLE),
-              ARX_FIELD(CTRL, RETIME_ENABLE));
-  ARX_SET_REG(RETIME, ARX_FIELD_BUILD(RETIME, GAIN), ARX_FIELD(RETIME, SHIFT));
-  ARX_SET_REG(REL_THR, ARX_FIELD(REL_THR, THR0), ARX_FIELD(REL_THR, THR1), ARX_FIELD(REL_THR, THR2));
-  ARX_SET_REG(SREL_THR, ARX_FIELD(SREL_THR, THR0), ARX_FIELD(SREL_THR, THR1), ARX_FIELD(SREL_THR, THR2));
-
-  ARX_SET_REG(CDR_GAIN, ARX_FIELD(CDR_GAIN, KP_ACQ), ARX_FIELD(CDR_GAIN, KI_ACQ), ARX_FIELD(CDR_GAIN, KP_TRK),
-              ARX_FIELD(CDR_GAIN, KI_TRK));
-  ARX_SET_REG(CDR_FREQ, ARX_FIELD(CDR_FREQ, KF_ACQ), ARX_FIELD(CDR_FREQ, FLOCK_WIN), ARX_FIELD(CDR_FREQ, FLOCK_THR));
-  ARX_SET_REG(CDR_TRANS, ARX_FIELD(CDR_TRANS, MIN_TRANS), ARX_FIELD(CDR_TRANS, HOLD_SHIFT));
-
-  ARX_SET_REG(SEQ_MIN0, ARX_FIELD(SEQ_MIN0, SIGDET_MIN), ARX_FIELD(SEQ_MIN0, CAL_MIN));
-  ARX_SET_REG(SEQ_MIN1, ARX_FIELD(SEQ_MIN1, ADAPT_MIN), ARX_FIELD(SEQ_MIN1, DET_MIN));
-  ARX_SET_REG(SEQ_TIMEOUT0, ARX_FIELD(SEQ_TIMEOUT0, CAL), ARX_FIELD(SEQ_TIMEOUT0, FACQ));
-  ARX_SET_REG(SEQ_TIMEOUT1, ARX_FIELD(SEQ_TIMEOUT1, PLOCK), ARX_FIELD(SEQ_TIMEOUT1, ADAPT));
-  ARX_SET_REG(SEQ_TIMEOUT2, ARX_FIELD(SEQ_TIMEOUT2, DET));
-  ARX_SET_REG(SEQ_LOCK, ARX_FIELD(SEQ_LOCK, LOCK_WIN), ARX_FIELD(SEQ_LOCK, TED_THR));
-  ARX_SET_REG(SEQ_THR, ARX_FIELD(SEQ_THR, LOCK_THR), ARX_FIELD(SEQ_THR, UNLOCK_THR));
-
-  ARX_SET_REG(ADAPT_CTRL, ARX_FIELD(ADAPT_CTRL, FREEZE), ARX_FIELD(ADAPT_CTRL, FORCE));
-  ARX_SET_REG(ADAPT_MAIN, ARX_FIELD(ADAPT_MAIN, MAIN));
-  ARX_SET_REG(ADAPT_PRE, ARX_FIELD(ADAPT_PRE, MIN), ARX_FIELD(ADAPT_PRE, MAX));
-  ARX_SET_REG(ADAPT_POST, ARX_FIELD(ADAPT_POST, MIN), ARX_FIELD(ADAPT_POST, MAX));
-  ARX_SET_REG(ADAPT_RHO, ARX_FIELD(ADAPT_RHO, MAX));
-  ARX_SET_REG(ADAPT_SHIFT0, ARX_FIELD(ADAPT_SHIFT0, TAP_ACQ), ARX_FIELD(ADAPT_SHIFT0, TAP_TRK),
-              ARX_FIELD(ADAPT_SHIFT0, LEVEL_ACQ), ARX_FIELD(ADAPT_SHIFT0, LEVEL_TRK));
-  ARX_SET_REG(ADAPT_SHIFT1, ARX_FIELD(ADAPT_SHIFT1, RHO_ACQ), ARX_FIELD(ADAPT_SHIFT1, RHO_TRK),
-              ARX_FIELD(ADAPT_SHIFT1, BLIND_SHIFT), ARX_FIELD(ADAPT_SHIFT1, BLIND_WINDOWS));
-  ARX_SET_REG(ADAPT_WINDOW, ARX_FIELD(ADAPT_WINDOW, WINDOW), ARX_FIELD(ADAPT_WINDOW, LEVEL_MIN));
-  ARX_SET_REG(ADAPT_SAT, ARX_FIELD(ADAPT_SAT, SAT_MAX));
-
-  for (uint32_t n = 0; n < ARX_FORCE_TAP_COUNT; ++n)
-    map.push_back(Register{"FORCE_TAP" + std::to_string(n), ARX_FORCE_TAP_ADDR(n), Access::kRW, int(ARX_FORCE_TAP_SET),
-                           {ARX_FIELD(FORCE_TAP, VALUE)}});
-  const uint32_t level_reset[ARX_FORCE_LEVEL_COUNT] = {ARX_FORCE_LEVEL_VALUE_RST_0, ARX_FORCE_LEVEL_VALUE_RST_1,
-                                                       ARX_FORCE_LEVEL_VALUE_RST_2, ARX_FORCE_LEVEL_VALUE_RST_3};
-  for (uint32_t n = 0; n < ARX_FORCE_LEVEL_COUNT; ++n)
-    map.push_back(Register{"FORCE_LEVEL" + std::to_string(n), ARX_FORCE_LEVEL_ADDR(n), Access::kRW,
-                           int(ARX_FORCE_LEVEL_SET),
-                           {Field{"VALUE", ARX_FORCE_LEVEL_VALUE_LSB, ARX_FORCE_LEVEL_VALUE_WIDTH, level_reset[n]}}});
-  ARX_SET_REG(FORCE_RHO, ARX_FIELD(FORCE_RHO, VALUE));
-
-  ARX_SET_REG(CAL_CTRL, ARX_FIELD(CAL_CTRL, FREEZE), ARX_FIELD(CAL_CTRL, WINDOW));
-  ARX_SET_REG(CAL_LEVEL, ARX_FIELD(CAL_LEVEL, LEVEL_MIN), ARX_FIELD(CAL_LEVEL, SAT_MAX));
-  ARX_SET_REG(CAL_GAIN, ARX_FIELD(CAL_GAIN, TARGET_MAG), ARX_FIELD(CAL_GAIN, OFFSET_SHIFT),
-              ARX_FIELD(CAL_GAIN, GAIN_SHIFT), ARX_FIELD(CAL_GAIN, SETTLE_STEP));
-  ARX_SET_REG(CAL_SKEW, ARX_FIELD(CAL_SKEW, INTERVAL), ARX_FIELD(CAL_SKEW, SHIFT));
-
-  ARX_SET_REG(MON_CTRL, ARX_FIELD(MON_CTRL, PRBS_SEL), ARX_FIELD(MON_CTRL, HIST_FREEZE),
-              ARX_FIELD(MON_CTRL, SNR_WINDOW));
-  ARX_SET_REG(MON_THR, ARX_FIELD(MON_THR, PE_THR), ARX_FIELD(MON_THR, SAT_THR));
-
-  ARX_REG(ST_LINK, Access::kSnapshot, -1, ARX_FIELD(ST_LINK, STATE), ARX_FIELD(ST_LINK, LINK_UP),
-          ARX_FIELD(ST_LINK, FREQ_LOCK), ARX_FIELD(ST_LINK, CAL_DONE), ARX_FIELD(ST_LINK, ADAPT_FROZEN),
-          ARX_FIELD(ST_LINK, ADAPT_BLIND), ARX_FIELD(ST_LINK, PRBS_LOCK), ARX_FIELD(ST_LINK, PI_CODE));
-  ARX_REG(ST_FREQ, Access::kSnapshot, -1, ARX_FIELD(ST_FREQ, FREQ));
-  ARX_REG(ST_RHO, Access::kSnapshot, -1, ARX_FIELD(ST_RHO, RHO));
-  for (uint32_t n = 0; n < ARX_ST_LEVEL_COUNT; ++n)
-    map.push_back(Register{"ST_LEVEL" + std::to_string(n), ARX_ST_LEVEL_ADDR(n), Access::kSnapshot, -1,
-                           {ARX_FIELD(ST_LEVEL, VALUE)}});
-  for (uint32_t n = 0; n < ARX_ST_TAP_COUNT; ++n)
-    map.push_back(Register{"ST_TAP" + std::to_string(n), ARX_ST_TAP_ADDR(n), Access::kSnapshot, -1,
-                           {ARX_FIELD(ST_TAP, VALUE)}});
-  ARX_REG(ST_EVENTS, Access::kSnapshot, -1, ARX_FIELD(ST_EVENTS, TIMEOUTS), ARX_FIELD(ST_EVENTS, RELOCKS));
-  ARX_REG(ST_DISCARDS, Access::kSnapshot, -1, ARX_FIELD(ST_DISCARDS, ADAPT), ARX_FIELD(ST_DISCARDS, CAL));
-  ARX_REG(CNT_WORDS, Access::kSnapshot, -1, ARX_FIELD(CNT_WORDS, VALUE));
-  ARX_REG(CNT_PRBS_ERR, Access::kSnapshot, -1, ARX_FIELD(CNT_PRBS_ERR, VALUE));
-  ARX_REG(CNT_SAT, Access::kSnapshot, -1, ARX_FIELD(CNT_SAT, VALUE));
-  ARX_REG(CNT_DISAGREE, Access::kSnapshot, -1, ARX_FIELD(CNT_DISAGREE, VALUE));
-  ARX_REG(CNT_PSEUDO_ERR, Access::kSnapshot, -1, ARX_FIELD(CNT_PSEUDO_ERR, VALUE));
-  ARX_REG(SNR_SUM, Access::kSnapshot, -1, ARX_FIELD(SNR_SUM, VALUE));
+  auto add = [&map](const char* name, uint32_t address, int set, unsigned access, bool snapshot, const char* field,
+                    uint32_t lsb, uint32_t width, uint32_t reset) {
+    if (map.empty() || map.back().address != address) {
+      const Access kind = access == ARX_ACCESS_WO    ? Access::kWO
+                          : access == ARX_ACCESS_RW  ? Access::kRW
+                          : access == ARX_ACCESS_W1C ? Access::kW1C
+                          : snapshot                 ? Access::kSnapshot
+                                                     : Access::kRO;
+      map.push_back(Register{name, address, kind, set, {}});
+    }
+    map.back().fields.push_back(Field{field, lsb, width, reset});
+  };
+#define ARX_ADD(reg, address, set, access, snapshot, field, lsb, width, mask, reset_large, reset_small) \
+  add(reg, address, set, access, snapshot, field, lsb, width, large ? reset_large : reset_small);
+  ARX_FIELD_LIST(ARX_ADD)
+#undef ARX_ADD
   return map;
 }
-
-#undef ARX_SET_REG
-#undef ARX_REG
-#undef ARX_FIELD_BUILD
-#undef ARX_FIELD
 
 inline uint64_t mix(uint64_t x) {
   x += 0x9e3779b97f4a7c15ull;

@@ -237,6 +237,7 @@ class Bench {
       reset_.push_back(map_[i].reset());
     }
     shadow_ = reset_;
+    unwritten_.assign(map_.size(), true);
     in_force_ = reset_;
     field_changed_.assign(ports_.size(), false);
     check_port_table();
@@ -281,6 +282,7 @@ class Bench {
   bool want_p_reset(int64_t t);
   bool want_rx_reset(int64_t t);
   Transfer first_transfer();
+  void queue_reset_reads();
 
   // stimulus
   void generate();
@@ -332,6 +334,7 @@ class Bench {
   std::vector<int> set_regs_[ARX_SETS];
   std::vector<uint32_t> reset_;
   std::vector<uint32_t> shadow_;
+  std::vector<bool> unwritten_;
   std::vector<uint32_t> in_force_;
   std::vector<bool> field_changed_;
 
@@ -366,6 +369,7 @@ class Bench {
   int64_t last_rx_release_ = 0;
   int rx_edges_since_release_ = 0;
   bool power_up_rx_ = true;
+  bool power_up_p_ = true;
   bool power_up_late_ = false;
   int64_t power_up_rx_release_ = kNever;
   uint32_t timeout_count_ = 0;
@@ -959,7 +963,16 @@ void Bench::p_after(int64_t t) {
     p_reset_driven_ = false;
     dut_->p_rst_n = 1;
     p_release_ = t + pclk_.period;
-    current_ = first_transfer();
+    if (power_up_p_) {
+      power_up_p_ = false;
+      queue_reset_reads();
+      current_ = queue_.front();
+      queue_.pop_front();
+      current_.gap = 0;
+    } else {
+      current_ = first_transfer();
+      if (random_.chance(0.3)) queue_reset_reads();
+    }
     current_.first_after_p = true;
     drive_setup(current_);
     phase_ = kSetup;
@@ -1021,6 +1034,7 @@ void Bench::assert_p_reset(int64_t t) {
 
   // pclk registers come back at reset values, which the first access after the reset reads
   for (size_t i = 0; i < map_.size(); ++i) shadow_[i] = reset_[i];
+  unwritten_.assign(map_.size(), true);
   ind_addr_ = 0;
   snapshot_zero_ = true;
   snapshot_edges_.clear();
@@ -1055,6 +1069,15 @@ Transfer Bench::first_transfer() {
   queue_.insert(queue_.end(), saved.begin(), saved.end());
   x.gap = 0;
   return x;
+}
+
+// a read of every setting, in random order, behind whatever is queued
+void Bench::queue_reset_reads() {
+  std::vector<int> settings;
+  for (int i = 0; i < int(map_.size()); ++i)
+    if (map_[i].access == csr::Access::kRW) settings.push_back(i);
+  for (int i = int(settings.size()) - 1; i > 0; --i) std::swap(settings[i], settings[random_.range(0, i)]);
+  for (int i : settings) queue_.push_back(read(map_[i].address));
 }
 
 void Bench::drive_setup(const Transfer& x) {
@@ -1297,9 +1320,13 @@ void Bench::complete(int64_t t, uint32_t prdata, bool pslverr) {
       if (x.write) {
         expect(false, 0, "a write changes only the bytes whose strobe is set");
         shadow_[x.reg] = ((shadow_[x.reg] & ~strobe_mask) | (x.data & strobe_mask)) & r.mask();
+        unwritten_[x.reg] = false;
         if (address == ARX_INT_ENABLE_ADDR) record_enable(t, shadow_[x.reg]);
         if (address == ARX_IND_ADDR_ADDR) ind_addr_ = shadow_[x.reg];
         count("register write");
+      } else if (unwritten_[x.reg]) {
+        expect(false, reset_[x.reg], "a setting reads its reset value from presetn until it is written");
+        count("reset value read of " + r.name);
       } else {
         expect(false, shadow_[x.reg], "a read of a setting returns its shadow register");
         count("register read");
@@ -1739,6 +1766,9 @@ int Bench::run() {
   std::string missing;
   for (const auto& r : required)
     if (coverage_[r.first] < r.second) missing += (missing.empty() ? "" : ", ") + r.first;
+  for (const csr::Register& r : map_)
+    if (r.access == csr::Access::kRW && coverage_["reset value read of " + r.name] < 1)
+      missing += (missing.empty() ? "" : ", ") + ("reset value read of " + r.name);
   long unchanged = 0;
   for (size_t p = 0; p < ports_.size(); ++p)
     if (!field_changed_[p]) ++unchanged;
