@@ -83,20 +83,17 @@ Targets and tests
        words without an update, and listed as failing there until it is. Its last large-build run
        drifted 0.95 UI. In the small build the run passes, and over 16 seeds at +150 ppm the drift
        is 0.035 UI rms (largest 0.0625 UI) against 0.452 UI rms before the hold.
-   * - mutants M38, M39, M40, M42, M44 and M45
+   * - mutants M39, M40, M42 and M45
      - Survive their tests and stay out of ``make mutants``. M39 (adaptation force request) now
        has a test that forces rho through the registers (``rho_preset_flat``), but the mutant only
        keeps the request up for one more commit of the values in force after the force is released,
        which no test observes. M45 (monitor SNR sample count) survives because no top-level test
-       checks ``SNR_SUM``. M44 (first value of the register table
-       function, overwritten in every branch) is proved equivalent with Yosys's equivalence passes
-       (``equiv_make``, ``equiv_simple``, ``equiv_induct``), not with eqy, whose default
-       partitioning did not finish in 15 minutes. M38 (detector traceback default) is equivalent by
-       reasoning, but both waivers are taken (M22, M36) and no equivalence proof has been run.
+       checks ``SNR_SUM``.
        M40 (decision-free rho step) moves rho to about 0.39 on the flat channel and raises the
        detector SER to about 3e-2 at 18 dB, which no case bounds at present. M42 (calibration trim
        re-centring sum) passes every top-level case that was tried. M40, M42 and M45 each need a
-       sharper test.
+       sharper test. M38 and M44 also survive their testbenches, and eqy proves both equivalent
+       (``make formal-equiv``, about six minutes at one job each), which is not part of CI.
    * - mutants of the table stage, adaptation, calibration and monitors in CI
      - Their rows are judged by top-level cases, and a mutant copy of ``arx_sim`` takes 3 to 8
        minutes to compile, so M23, M34, M35, M41 and M46 (all killed) are outside ``make mutants``.

@@ -931,7 +931,7 @@ rows are judged by a top-level case of the small build that runs the mutated log
    * - M38
      - arx_mlse
      - detector testbench
-     - survives, equivalent (not waived, both waivers are taken)
+     - survives, proved equivalent with eqy (``make formal-equiv-m38``)
    * - M37
      - arx_mlse
      - detector testbench
@@ -960,7 +960,7 @@ rows are judged by a top-level case of the small build that runs the mutated log
    * - M44
      - arx_csr
      - register-file testbench, seed 1
-     - survives, proved equivalent with Yosys's equivalence passes
+     - survives, proved equivalent with eqy (``make formal-equiv-m44``)
    * - M45
      - arx_mon
      - ``eye_histogram``
