@@ -370,6 +370,10 @@ A run of ``bash .ci/run`` in a clean clone with an empty ``HOME`` on the 8-core 
 test-build-all`` beside it ending 509 s after the start, test of the small build 77 s, test of the
 large build 146 s, elab 127 s, formal 42 s, model-checks 19 s and mutants 473 s (29 of 31
 killed, two waived as equivalent). The run was made on the revision before the last documentation
-change. Before the file-by-file build at -O1 the same steps took 35 minutes. A run pinned to two
-cores with taskset was stopped after 84 minutes on a host shared with eight other jobs, so the time
-on a 2-core machine is not known.
+change. Before the file-by-file build at -O1 the same steps took 35 minutes.
+
+A run of a later revision with the same steps, pinned to two cores with taskset while the other
+jobs of the host were kept on the other six cores, took 63 minutes (3,776 s), within the aim of 120
+minutes. Its steps took: lint 274 s, with ``make test-build-all`` ending 1,924 s after the start,
+test of the small build 265 s, test of the large build 512 s, elab 151 s, formal 47 s,
+model-checks 23 s and mutants 850 s. The other six cores ran compiles and simulations throughout.

@@ -127,8 +127,3 @@ Targets and tests
        without those units closed with +568 ps. This is the second attempt at a whole-block figure
        with the detector, and the units are timed one by one instead (README and build document).
        The register file and monitors were synthesized alone.
-   * - CI time on a 2-core machine
-     - Not measured. ``.ci/run`` takes 23 minutes on the 8-core host (build document). A run pinned to
-       two cores with taskset was stopped after 84 minutes because the host was shared with eight
-       other jobs, when lint had taken 182 s and the small-build test step 3,455 s, so it gives no
-       figure.
