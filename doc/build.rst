@@ -52,8 +52,11 @@ Targets
        rx_clk end of the register file lands whole or not at all (unbounded, ``formal-csr``). A task
        that does not end in PASS, or whose model lacks the bound checker, fails the target.
    * - ``coverage``
-     - Builds the unit testbenches and the small-build simulator with line and branch coverage, runs
-       them, and fails when lines or branches of the RTL are under 90 percent. Outside CI.
+     - Builds the unit testbenches and the small-build simulator with line and branch coverage
+       (``coverage-build``), runs the unit testbenches and the top-level cases, prints the figures
+       per unit and checks the cover points of the verification plan. It fails when a run fails or
+       leaves no data, when a line of the data is not understood, when lines or branches of the RTL
+       are under 90 percent, or when a cover point is missed.
    * - ``model-checks``
      - Checks the float model against theory and its two detectors against each other, and runs the
        short case of the detector invariant (``invariant-short``).
@@ -346,6 +349,37 @@ The register file's crossings are cut by ``set_clock_groups -asynchronous``. Eve
 domains ends at a synchronizer or starts at a bus that a handshake holds stable for at least two
 cycles of the receiving clock. ``p_rst_n`` is a pclk port of ``arx_csr`` when it is synthesized
 alone.
+
+Coverage
+--------
+
+The coverage builds are kept in ``build/coverage/small`` and are made by the rules of the test builds
+with ``--coverage-line --coverage-user``, the configuration ``dv/coverage/arx_coverage.vlt`` and a
+bound module (``dv/coverage/arx_coverage_dump.sv``) whose final block writes the data of each run
+to ``build/coverage/data``. The configuration turns coverage off in the bound checkers and the
+coverage files. Verilator registers every coverage point in one set-up function, about 14,000 calls
+long in the top-level simulator, which GCC had not compiled after six minutes at -O1. The coverage
+builds therefore compile the code that runs once at -O0 (``OPT_SLOW``), where the set-up function
+takes 16 s, and the evaluation code at -O1.
+
+Before the merge, the hierarchy, page and point number are removed from the keys of every data file,
+so that ``verilator_coverage --write`` adds up each source point over instances, parameter copies and
+runs. The merged data, the lcov file, the annotated sources and the list of uncovered lines and
+branches (``uncovered.txt``) are written to ``build/coverage``. The summary exits with status 2 when
+the only fault is a figure under the target.
+
+.. list-table:: ``make coverage`` with three jobs and ``TOP_JOBS=3`` on a shared 6-core host
+   :header-rows: 1
+
+   * - step
+     - wall time
+     - processor time
+   * - ``coverage-build`` from a clean tree, of which 83 s verilate the top level
+     - 459 s
+     - 1,148 s
+   * - runs, merge, report and cover points
+     - 200 s
+     - 548 s
 
 Continuous integration
 ----------------------

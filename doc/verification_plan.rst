@@ -830,6 +830,8 @@ Cover points
 ------------
 
 Each cover point is reported by a line of the ``arx_sim`` output and is reached by the test named.
+``make coverage`` checks every row against the passing log of its test, with the expressions of
+``dv/coverage/cover_points.txt``, and fails when one of them is missed.
 
 .. list-table::
    :header-rows: 1
@@ -904,6 +906,105 @@ Each cover point is reported by a line of the ``arx_sim`` output and is reached 
    * - forced rho read back and released
      - ``ST_RHO`` note
      - rho_preset_flat
+
+Code coverage
+-------------
+
+``make coverage`` measures line and branch coverage of the RTL on the small build (72 lanes). The
+unit testbenches run with their three seeds and every case of ``dv/tests/cases/top_tests.txt`` runs
+once, each on a build made with ``--coverage-line`` and ``--coverage-user``. The 72-lane detector
+bench is left out, because it takes as long to compile as the top-level simulator and adds no line
+or branch to the 18-lane bench and the top-level cases. Every run writes its own data file, and a
+run that leaves none fails the target. Points are merged by file, line, kind and line span, so a
+line or a branch counts once however many instances and parameter copies hold it, and it is covered
+when any of them reached it. The bound checkers and the coverage files are not instrumented.
+
+Lines are the line entries of the lcov file that ``verilator_coverage`` writes from the merged data,
+and branches are its branch entries, which also hold the blocks of a line with more than one point.
+The target is 90 percent of each over the whole design.
+
+Code that cannot run in a simulation is excluded with Verilator's ``coverage_off`` and
+``coverage_on`` pragmas, with the reason on the line above, and ``make coverage`` prints every
+exclusion with its reason.
+
+.. list-table:: Exclusions
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - file
+     - functions
+     - reason
+   * - ``arx_cdr_adder_tree.v``
+     - ``level_count``, ``tree_depth``
+     - compute parameters during elaboration only
+   * - ``arx_count.v``
+     - ``tree_levels``
+     - same
+   * - ``arx_csr.v``
+     - ``field``, ``shadow_entry``, ``shadow_column``, ``status_word``, ``status_present``
+     - same
+   * - ``arx_ffe.v``
+     - ``correction_base``, ``correction_of``, ``reset_set``, ``group_size``
+     - same
+   * - ``arx_ffe_csa_tree.v``
+     - ``level_rows``, ``tree_levels``, ``carry_mask``
+     - same
+   * - ``arx_ffe_group.v``
+     - ``level_rows``, ``tree_levels``
+     - same
+   * - ``arx_mlse.v``
+     - ``step_lane``, ``step_tap``, ``lane_depth``, ``tap_used``, ``last_tap``
+     - same
+
+The coverage data holds no cover point of the test plan, because the checkers have no ``cover
+property`` and no covergroup, so the cover points are checked from the logs as described above.
+
+.. list-table:: ``make coverage`` on this revision
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - unit
+     - lines
+     - branches
+   * - ``mon``
+     - 159 of 159
+     - 74 of 77
+   * - ``seq``
+     - 94 of 95
+     - 35 of 36
+   * - ``tical``
+     - 190 of 192
+     - 94 of 97
+   * - every other unit
+     - all
+     - all
+   * - whole design
+     - 1,317 of 1,320 (99.8 percent)
+     - 567 of 574 (98.8 percent)
+
+The top-level cases alone give the same figures except for three branches of the register file,
+which only its testbench reaches. 34 of the 35 cover point rows are hit. The saturation row is
+missed, because ``arx_sim`` prints no count of excused words.
+
+.. list-table:: Lines and branches that no test reaches
+   :header-rows: 1
+   :widths: 30 70
+
+   * - place
+     - construct and gap
+   * - ``arx_mon_counter.v`` line 25, ``arx_mon_hist.v`` line 62, ``arx_mon_stats.v`` line 157
+     - Saturation of a 32-bit event counter, histogram bin and SNR sum. No case comes near the top
+       of their range.
+   * - ``arx_seq.v`` line 151
+     - The stage timer held at its top value. No case stays 65,535 cycles in one stage.
+   * - ``arx_tical.v`` line 68
+     - A calibration window with more saturated samples than ``CAL_LEVEL.SAT_MAX``. Calibration
+       discards windows only in the single-level runs, never for saturation.
+   * - ``arx_tical_skew.v`` lines 60 and 94
+     - A skew interval of more than one window. Every case keeps ``CAL_SKEW.INTERVAL`` at its reset
+       value of 1, so the interval sum and its clamp are never used.
+   * - ``arx_tical_skew.v`` lines 203 and 204
+     - A downward re-centring step of the skew trims.
 
 Mutants of the new units
 ------------------------

@@ -1,47 +1,76 @@
-# line and branch coverage of the RTL over the unit testbenches and the small-build top-level suite
+# line and branch coverage of the RTL over the unit testbenches and top-level cases of the small build
 COVERAGE_DIR ?= build/coverage
 COVERAGE_MIN ?= 90
+COVERAGE_CASES ?= $(TOP_CASES)
+COVERAGE_POINTS = dv/coverage/cover_points.txt
 VERILATOR_COVERAGE ?= verilator_coverage
 COVERAGE_OUT = $(abspath $(COVERAGE_DIR))
+COVERAGE_BUILD_DIR = $(COVERAGE_DIR)/small
 
-COVERAGE_VFLAGS = $(VFLAGS_COMMON) --coverage-line --coverage-user \
-  dv/coverage/arx_coverage_dump.sv $(abspath dv/coverage/arx_coverage_dump.cpp)
+COVERAGE_VFLAGS = $(VFLAGS_COMMON) --coverage-line --coverage-user $(abspath dv/coverage/arx_coverage.vlt) \
+  $(abspath dv/coverage/arx_coverage_dump.sv) $(abspath dv/coverage/arx_coverage_dump.cpp)
 
-# checkers and testbench files are left out of the figures, because they are not the design
-COVERAGE_SUMMARY = \
-  $$1 ~ /^SF:/ { file = substr($$0, 4); split(file, part, "/"); \
-    unit = (part[1] == "rtl" && part[2] != "sva") ? part[2] : ""; next } \
-  unit == "" { next } \
-  /^DA:/ { split(substr($$0, 4), f, ","); lines[unit]++; if (f[2] > 0) lines_hit[unit]++ } \
-  /^BRDA:/ { split(substr($$0, 6), f, ","); branches[unit]++; \
-    if (f[4] != "-" && f[4] > 0) branches_hit[unit]++ } \
-  function percent(hit, total) { return total ? 100 * hit / total : 100 } \
-  END { \
-    printf "%-10s %20s %20s\n", "unit", "lines", "branches"; \
-    for (u in lines) { \
-      printf "%-10s %6d/%-6d %5.1f%% %6d/%-6d %5.1f%%\n", u, lines_hit[u], lines[u], \
-        percent(lines_hit[u], lines[u]), branches_hit[u], branches[u], \
-        percent(branches_hit[u], branches[u]); \
-      all_lines += lines[u]; all_lines_hit += lines_hit[u]; \
-      all_branches += branches[u]; all_branches_hit += branches_hit[u] } \
-    line_figure = percent(all_lines_hit, all_lines); \
-    branch_figure = percent(all_branches_hit, all_branches); \
-    printf "%-10s %6d/%-6d %5.1f%% %6d/%-6d %5.1f%%\n", "rtl", all_lines_hit, all_lines, \
-      line_figure, all_branches_hit, all_branches, branch_figure; \
-    if (all_lines == 0) { print "coverage: no RTL line in the coverage data"; exit 1 } \
-    if (line_figure < min || branch_figure < min) { \
-      printf "coverage: RTL lines %.1f%% and branches %.1f%%, below the required %d%%\n", \
-        line_figure, branch_figure, min; exit 1 } }
+# The coverage set-up function holds one call per point, about 14,000 in the top, and GCC takes more
+# than six minutes on it at -O1, so the code that runs once is compiled at -O0.
+COVERAGE_SIM_OPT = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
-.PHONY: coverage
+# The 72-lane detector bench is left out, because it compiles as long as the top-level simulator and
+# reaches no line or branch that the 18-lane bench and the top-level cases leave uncovered.
+COVERAGE_UNIT_RUNS = $(filter-out mlse_72,$(UNIT_RUNS))
+COVERAGE_UNIT_COUNT = $(words $(foreach r,$(COVERAGE_UNIT_RUNS),$(UNIT_SEEDS)))
 
-coverage:
-	rm -rf $(COVERAGE_OUT)/data $(COVERAGE_OUT)/annotated
+COVERAGE_MAKE = $(MAKE) BUILD=small BUILD_DIR=$(COVERAGE_BUILD_DIR) TOP_CASES=$(COVERAGE_CASES) \
+  UNIT_RUNS='$(COVERAGE_UNIT_RUNS)' VFLAGS_COMMON='$(COVERAGE_VFLAGS)' SIM_OPT='$(COVERAGE_SIM_OPT)'
+
+# every unit folder of the design list must appear in the data
+COVERAGE_UNITS = $(sort $(foreach f,$(filter rtl/%.v,$(UNIT_RTL)),$(word 2,$(subst /, ,$(f)))))
+COVERAGE_CASE_COUNT = $(shell grep -c '^[a-z]' $(COVERAGE_CASES) 2>/dev/null)
+
+# Points are merged across instances, parameter copies and runs by file, line, kind and span, so
+# the hierarchy, page and point number are taken out of the keys before the merge.
+COVERAGE_KEYS = s/\x01h\x02[^\x01'\'']*//; s/\x01page\x02[^\x01'\'']*//; s/\x01n\x02[^\x01'\'']*//
+
+# the coverage builds also depend on the files that instrument them
+ifeq ($(BUILD_DIR),$(COVERAGE_BUILD_DIR))
+$(BUILD_DIR)/arx_sim $(UNIT_BINARIES): dv/coverage/arx_coverage.vlt dv/coverage/arx_coverage_dump.sv \
+  dv/coverage/arx_coverage_dump.cpp
+endif
+
+.PHONY: coverage coverage-build coverage-check
+
+coverage-build:
+	$(if $(filter small,$(BUILD)),,$(error coverage is measured on the small build only))
+	$(COVERAGE_MAKE) test-build
+
+coverage: coverage-build
+	rm -rf $(COVERAGE_OUT)/data $(COVERAGE_OUT)/source $(COVERAGE_OUT)/annotated \
+	  $(COVERAGE_OUT)/small/top
 	@mkdir -p $(COVERAGE_OUT)/data
-	ARX_COVERAGE_DIR=$(COVERAGE_OUT)/data $(MAKE) test-unit test-top BUILD=small \
-	  BUILD_DIR=$(COVERAGE_DIR)/small VFLAGS_COMMON='$(COVERAGE_VFLAGS)'
-	$(VERILATOR_COVERAGE) --write $(COVERAGE_OUT)/coverage.dat $(COVERAGE_OUT)/data/*.dat
+	ARX_COVERAGE_DIR=$(COVERAGE_OUT)/data $(COVERAGE_MAKE) test-unit test-top
+	$(MAKE) coverage-check
+
+# A run that ends without its final block leaves no data file, so the files are counted against
+# the runs.
+coverage-check:
+	@runs=$$(ls $(COVERAGE_OUT)/data/*.dat 2>/dev/null | wc -l); \
+	expected=$$(( $(COVERAGE_UNIT_COUNT) + $(COVERAGE_CASE_COUNT) )); \
+	echo "coverage: $$runs data files for $$expected runs"; \
+	[ "$$runs" -eq "$$expected" ] || { echo "coverage: expected one data file per run" >&2; exit 1; }
+	@mkdir -p $(COVERAGE_OUT)/source
+	@for file in $(COVERAGE_OUT)/data/*.dat; do \
+	  sed -e '$(COVERAGE_KEYS)' "$$file" > $(COVERAGE_OUT)/source/$${file##*/} || exit 1; \
+	done
+	$(VERILATOR_COVERAGE) --write $(COVERAGE_OUT)/coverage.dat $(COVERAGE_OUT)/source/*.dat
 	$(VERILATOR_COVERAGE) --write-info $(COVERAGE_OUT)/coverage.info $(COVERAGE_OUT)/coverage.dat
 	$(VERILATOR_COVERAGE) --annotate $(COVERAGE_OUT)/annotated --annotate-min 1 \
 	  $(COVERAGE_OUT)/coverage.dat
-	awk -v min=$(COVERAGE_MIN) '$(COVERAGE_SUMMARY)' $(COVERAGE_OUT)/coverage.info
+	@echo "coverage of the small build (LANES=72) over $(COVERAGE_UNIT_COUNT) unit testbench runs" \
+	  "and the $(COVERAGE_CASE_COUNT) top-level cases of $(COVERAGE_CASES)"
+	@awk 'FNR == 1 { reason = "" } /coverage_off/ { print "excluded: " FILENAME ":" FNR ", " reason } \
+	  { sub(/^ *\/\/ */, ""); reason = $$0 }' $(UNIT_RTL)
+	@status=0; \
+	awk -v min=$(COVERAGE_MIN) -v units='$(COVERAGE_UNITS)' -v uncovered=$(COVERAGE_OUT)/uncovered.txt \
+	  -f dv/coverage/arx_coverage_summary.awk $(COVERAGE_OUT)/coverage.info || status=$$?; \
+	bash dv/coverage/arx_cover_points.sh $(COVERAGE_POINTS) $(COVERAGE_CASES) \
+	  $(COVERAGE_BUILD_DIR)/top || status=1; \
+	exit $$status

@@ -7,6 +7,8 @@ module arx_cdr_adder_tree #(
     output wire [         WIDTH-1:0] carry
 );
 
+  // coverage is off here, because these functions only compute parameters during elaboration
+  /* verilator coverage_off */
   // operands left after a number of 3:2 levels
   function automatic integer level_count;
     input integer count;
@@ -38,6 +40,7 @@ module arx_cdr_adder_tree #(
       tree_depth = depth;
     end
   endfunction
+  /* verilator coverage_on */
 
   localparam integer DEPTH = tree_depth(OPERANDS);
   localparam integer LAST = level_count(OPERANDS, DEPTH);

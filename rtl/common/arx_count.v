@@ -6,6 +6,8 @@ module arx_count #(
     output wire [COUNT_W-1:0] count
 );
 
+  // coverage is off here, because these functions only compute parameters during elaboration
+  /* verilator coverage_off */
   function automatic integer tree_levels;
     input integer width;
     integer depth;
@@ -17,6 +19,7 @@ module arx_count #(
       tree_levels = depth;
     end
   endfunction
+  /* verilator coverage_on */
 
   localparam integer LEVELS = tree_levels(WIDTH);
 

@@ -174,6 +174,8 @@ module arx_csr #(
 
   localparam integer PAYLOAD_W = `ARX_SETS + 3;
 
+  // coverage is off here, because these functions only compute parameters during elaboration
+  /* verilator coverage_off */
   // mask of a field in the upper half, its value in the lower half
   function [63:0] field;
     input [31:0] value;
@@ -470,6 +472,7 @@ module arx_csr #(
       end
     end
   endfunction
+  /* verilator coverage_on */
 
   localparam [SHADOWS*32-1:0] ADDRESS_COLUMN = shadow_column(67);
   localparam [SHADOWS*32-1:0] SET_COLUMN = shadow_column(64);
@@ -478,6 +481,8 @@ module arx_csr #(
   localparam [SHADOWS*32-1:0] SHADOW_MASK = shadow_column(32);
   localparam [SHADOWS*32-1:0] SHADOW_RESET = shadow_column(0);
 
+  // coverage is off here, because these functions only compute parameters during elaboration
+  /* verilator coverage_off */
   // snapshot words, one bit for every address that holds a status register
   function integer status_word;
     input [11:0] address;
@@ -505,6 +510,7 @@ module arx_csr #(
       end
     end
   endfunction
+  /* verilator coverage_on */
 
   localparam [STATUS_WORDS-1:0] STATUS_PRESENT = status_present(STATUS_WORDS);
   localparam integer ST_LINK = status_word(`ARX_REG_ST_LINK);

@@ -65,6 +65,8 @@ module arx_ffe #(
     end
   endfunction
 
+  // coverage is off here, because these functions only compute parameters during elaboration
+  /* verilator coverage_off */
   // rounding half minus the bias of every inverted row sign bit
   function automatic [ACC_W-1:0] correction_base;
     input integer taps;
@@ -98,6 +100,7 @@ module arx_ffe #(
       reset_set[main_tap*`ARX_COEF_W+:`ARX_COEF_W] = `ARX_COEF_MAIN_RST;
     end
   endfunction
+  /* verilator coverage_on */
 
   localparam [SET_W-1:0] COEF_RESET = reset_set(`ARX_MAIN_TAP);
   localparam [DIGIT_SET_W-1:0] DIGIT_RESET = booth_set(COEF_RESET);
@@ -197,6 +200,8 @@ module arx_ffe #(
   assign m_valid   = valid_reg;
   assign m_version = version_out_reg;
 
+  // coverage is off here, because these functions only compute parameters during elaboration
+  /* verilator coverage_off */
   // largest lane group of at most 9 lanes that divides the word
   //
   // Groups stay small so that the loops of one group unroll within the default limit of the slang
@@ -211,6 +216,7 @@ module arx_ffe #(
       end
     end
   endfunction
+  /* verilator coverage_on */
 
   localparam integer GROUP_LANES = group_size(LANES);
 

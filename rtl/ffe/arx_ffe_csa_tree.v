@@ -8,6 +8,8 @@ module arx_ffe_csa_tree #(
     output wire [ROWS_OUT*WIDTH-1:0] out_rows
 );
 
+  // coverage is off here, because these functions only compute parameters during elaboration
+  /* verilator coverage_off */
   // row count after a given number of 3:2 levels
   function automatic integer level_rows;
     input integer depth;
@@ -47,6 +49,7 @@ module arx_ffe_csa_tree #(
       end
     end
   endfunction
+  /* verilator coverage_on */
 
   localparam integer LEVELS = tree_levels(ROWS_OUT);
   localparam [WIDTH-1:0] CARRY_MASK = carry_mask(FIELD);

@@ -31,6 +31,8 @@ module arx_ffe_group #(
   localparam [`ARX_Y_W-1:0] Y_MIN = {1'b1, {(`ARX_Y_W - 1) {1'b0}}};
   localparam [`ARX_Y_W-1:0] Y_MAX = {1'b0, {(`ARX_Y_W - 1) {1'b1}}};
 
+  // coverage is off here, because these functions only compute parameters during elaboration
+  /* verilator coverage_off */
   // row counts of a 3:2 tree, one count per level
   function automatic [MAX_LEVELS*COUNT_W-1:0] level_rows;
     input integer rows_in;
@@ -59,6 +61,7 @@ module arx_ffe_group #(
       end
     end
   endfunction
+  /* verilator coverage_on */
 
   localparam integer FIRST_LEVELS = tree_levels(ROWS, SPLIT_ROWS);
   localparam integer SECOND_LEVELS = tree_levels(SPLIT_ROWS, 2);

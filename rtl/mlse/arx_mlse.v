@@ -40,6 +40,8 @@ module arx_mlse #(
   localparam integer DEC_WORD_W = LANES * SYM_W;
   localparam integer REL_WORD_W = LANES * REL_W;
 
+  // coverage is off here, because these functions only compute parameters during elaboration
+  /* verilator coverage_off */
   // lane and delay-line tap of step t of decoder k, tap d holding the word loaded d edges ago
   function integer step_lane;
     input integer decoder_index;
@@ -108,6 +110,7 @@ module arx_mlse #(
       end
     end
   endfunction
+  /* verilator coverage_on */
 
   localparam integer MAX_TAP = last_tap(DECODERS);
   localparam integer VERSION_DEPTH = MAX_TAP;
