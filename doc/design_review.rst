@@ -67,9 +67,8 @@ whether that test or run has been done on the design as it stands.
      - run: in the float model (``--rho-study``) rho reaches 0.50 from 0 on the postcursor channel
        and returns within 0.01 of 0 from 0.25 on the flat channel. In the RTL, ``rho_preset_flat``
        forces rho to 0.25 through the registers, releases it and ends within 0.024 of 0 in both
-       builds, and ``rho_postcursor`` (``make test-top-long``, small build) ends at 0.539 from a
-       forced 0, within 0.05 of the float model's 0.50. The large build reaches no data valid on the
-       postcursor channel (known issue)
+       builds, and ``rho_postcursor`` (``make test-top-long``) ends at 0.539 in the small build and
+       0.531 in the large build from a forced 0, within 0.05 of the float model's 0.50
    * - R6
      - The classic Mueller-Muller product mixes slices s and s-1, so a skew alternating between even
        and odd slices is never trimmed.

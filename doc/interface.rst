@@ -1086,7 +1086,7 @@ Register map
      - ``SAT_MAX``
      - 31:16
      - RW
-     - 8192
+     - 16384 (large), 8192 (small)
      - most saturated samples in a kept window
    * - 0x188
      - ``CAL_GAIN``

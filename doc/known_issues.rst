@@ -49,12 +49,6 @@ Targets and tests
 
    * - item
      - reason and state
-   * - cold start on the strong-postcursor channel, large build (``cold_postcursor_*``)
-     - Fails: no data valid within 60,000 cycles at +150 and -150 ppm. The acquisition settings of
-       this revision were tuned on the small build, where all six cold starts pass, and the optical
-       channel passes in the large build too. The cause in the large build has not been traced. The
-       two cases stay in the suite as known failures, and ``rho_postcursor`` (``make
-       test-top-long``) is listed as failing in the large build for the same reason.
    * - accuracy on the optical channel (within 0.3 dB of the float model)
      - Missed in the small build: about 19.08 dB at SER 2e-4 against 18.710 dB for the float model
        with the same lane sampling, +0.37 dB (``make sweep BUILD=small CHANNEL=optical``). The point
@@ -65,24 +59,37 @@ Targets and tests
        (52 against 55 codes, about 0.2 dB). Adaptation noise, the timing correction and the
        branch-metric limit each cost under 0.05 dB. A target of 58 with a timing-correction gain of
        162 measured 18.890 dB, +0.180 dB, but raised the strong-postcursor jitter ratio from 2.94 to
-       4.14 and the lock cycle under jitter to 56,030, because the clock-loop settings are tuned to
+       4.14 (on an earlier revision) and the lock cycle under jitter to 56,030, because the clock-loop settings are tuned to
        the present amplitude, so it was not adopted. The large build was not measured.
    * - jitter target on the optical and strong-postcursor channels
-     - Missed in the small build: the detector SER ratio with the tone is 2.57 on the optical
-       channel and 2.94 on the strong-postcursor channel at 19.0 dB, 3 million symbols each (flat
-       1.50). A second attempt replaced the clock loop by a sinusoidal phase error in the bit-exact
+     - Missed in both builds. The detector SER ratio with the tone, 3 million symbols each with the
+       options of ``make jitter`` and ``--channel``, is:
+
+       .. list-table::
+          :header-rows: 1
+
+          * - build
+            - flat, 18.3 dB
+            - optical, 19.0 dB
+            - strong postcursor, 19.0 dB
+          * - small
+            - 1.50
+            - 2.53
+            - 2.97
+          * - large
+            - 1.53
+            - 2.83
+            - 2.30
+
+       A second attempt replaced the clock loop by a sinusoidal phase error in the bit-exact
        model: there the ratio is 1.6 to 1.9 on all three channels for any timing-correction gain from
        266 to 360, so the remaining loss on the two ISI channels lies in the clock loop and its
-       acquisition under jitter, not in the correction. The large build was not measured.
+       acquisition under jitter, not in the correction. Under the tone the large build's optical
+       link reaches data valid at 33,881 cycles.
    * - strong-postcursor channel below 19 dB
      - The harness ADC clips this channel (its largest noiseless samples are about 144 LSB against
        the 8-bit limit of 127), and the float model does not clip, so its SER is about three times
        the float model's at the same SNR. No target names this channel's accuracy.
-   * - long single-level run (``single_level_long``, 60,000 cycles, outside CI), large build
-     - Not run in the large build since the clock loop holds the mean of its frequency through
-       words without an update, and listed as failing there until it is. Its last large-build run
-       drifted 0.95 UI. In the small build the run passes, and over 16 seeds at +150 ppm the drift
-       is 0.035 UI rms (largest 0.0625 UI) against 0.452 UI rms before the hold.
    * - mutants M39, M40, M42 and M45
      - Survive their tests and stay out of ``make mutants``. M39 (adaptation force request) now
        has a test that forces rho through the registers (``rho_preset_flat``), but the mutant only

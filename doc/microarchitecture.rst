@@ -417,8 +417,10 @@ strong-postcursor channels, because their pulses are not symmetric. With rho at 
 upwards whatever the sign of the offset. The integral path therefore runs F away from the line rate
 at +150 ppm, and the detector, whose mean there is about 1/7 of its flat-channel value, must be
 strong enough to win. The reset shift of 0 with ki = 18 in acquisition pulls in all three channels
-at ±150 ppm in both builds. The constant part of the TED telescopes in D, so the detector itself
-has no such bias.
+at ±150 ppm in both builds. The slowest case is the large build on the strong-postcursor channel
+at +150 ppm, which took about 6,750 cycles from the start of frequency acquisition to frequency lock
+at 18.5 dB, against the timeout of 12,000. The constant part of the TED telescopes in D, so the
+detector itself has no such bias.
 
 Frequency lock
 ~~~~~~~~~~~~~~
@@ -583,9 +585,8 @@ that fails ``cfg_min_trans`` gives no evidence, so it spoils its window. The res
 2 per lane, which on the flat channel is about 0.8 code (1/80 UI) of mean phase error, well above the
 residual of the jitter tone of the requirements over a 512-cycle window. On the three channels the
 large and small builds passed phase lock within about 500 cycles of frequency lock with the reset
-settings (``arx_sim --trace``, 18.5 dB, ±150 ppm). The exception is the large build on the
-strong-postcursor channel at +150 ppm, which does not reach frequency lock with rho at its reset value
-of 0, so it never enters phase lock.
+settings (``arx_sim --trace``, 18.5 dB, ±150 ppm). On the strong-postcursor channel rho is still at
+its reset value of 0 in both stages.
 
 In adaptation the stage ends when ``cfg_adapt_min`` has passed and the latest window of the stage had
 the lock found, so the link reaches data valid only with an open eye. In data valid a window with the
@@ -1480,7 +1481,7 @@ the same names. Window sums, estimates and snapshots are datapath registers with
      - 96
    * - ``cfg_sat_max``
      - most saturated samples in a window, 16 bits
-     - 8,192
+     - 8,192 x ``LANES``/72 (16,384 in the large build)
    * - ``cfg_target_mag``
      - mean magnitude T, LSB, 8 bits
      - 64
@@ -1501,10 +1502,14 @@ the same names. Window sums, estimates and snapshots are datapath registers with
      - 0
 
 The reset bin minimum is 3/8 of the expected share of a bin in the small build (256 samples) and
-3/16 in the large build (512). The saturation limit is 11 percent of the samples of a window in the
-large build and 22 percent in the small build. Calibration starts before the clock loop, and a
-raised-cosine signal at levels of 32 and 96 LSB sampled at a drifting phase clips in 2 to 5 percent
-of its samples, so the limit only rejects gross overload.
+3/16 in the large build (512). The reset saturation limit is 22 percent of the samples of a window
+in both builds, because the register file scales it with ``LANES``. Calibration starts before the
+clock loop and at unit gain, so the limit must pass what a channel clips before the gain loop has
+run. A raised-cosine signal at levels of 32 and 96 LSB sampled at a drifting phase clips in 2 to 5
+percent of its samples, and the strong-postcursor channel in about 11.4 percent (11.1 to 11.7 percent
+over 250-cycle spans with the ADC offsets and gain spread of the cold-start tests). A limit of 11
+percent would discard nearly every window on that channel, so the gain could never come down and
+calibration would time out again and again. The limit therefore only rejects gross overload.
 
 Loop latency
 ------------

@@ -137,6 +137,14 @@ module arx_csr #(
   localparam integer RETIME_GAIN_RST =
       (RETIME_GAIN_SCALED > RETIME_GAIN_MAX) ? RETIME_GAIN_MAX : RETIME_GAIN_SCALED;
 
+  // the calibration saturation limit scales with LANES to stay at 22 percent of a window's
+  // samples, because the strong-postcursor channel clips about 11 percent of them before the gain
+  // loop has run
+  localparam integer CAL_SAT_MAX_SCALED = (`ARX_TICAL_SAT_MAX_BASE * LANES + 36) / 72;
+  localparam integer CAL_SAT_MAX_MAX = (1 << `ARX_F_CAL_LEVEL_SAT_MAX_W) - 1;
+  localparam integer CAL_SAT_MAX_RST =
+      (CAL_SAT_MAX_SCALED > CAL_SAT_MAX_MAX) ? CAL_SAT_MAX_MAX : CAL_SAT_MAX_SCALED;
+
   // shadow register order, grouped by set
   localparam integer CTRL = 0;
   localparam integer RETIME = 1;
@@ -411,7 +419,7 @@ module arx_csr #(
             set = `ARX_SET_CAL;
             bits = field(`ARX_TICAL_LEVEL_MIN_RST, `ARX_F_CAL_LEVEL_LEVEL_MIN_LSB,
                          `ARX_F_CAL_LEVEL_LEVEL_MIN_W) |
-                field(`ARX_TICAL_SAT_MAX_RST, `ARX_F_CAL_LEVEL_SAT_MAX_LSB,
+                field(CAL_SAT_MAX_RST, `ARX_F_CAL_LEVEL_SAT_MAX_LSB,
                       `ARX_F_CAL_LEVEL_SAT_MAX_W);
           end
           CAL_GAIN: begin

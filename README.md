@@ -43,23 +43,21 @@ target.
 ## Measured results
 
 Figures were measured on the RTL of this revision unless the row says otherwise, with the make target
-named beside them. The accuracy and jitter rows were measured on the revision before the register
-file and the clock loop's frequency hold. The flat jitter ratio was measured again with the hold and
-is unchanged, and the other rows were not repeated. The requirements give the targets. SER is that of the delivered data
+named beside them. The two accuracy rows were measured on the revision before the register file and
+the clock loop's frequency hold and were not repeated. The requirements give the targets. SER is that of the delivered data
 (`m_rx_data`, decided by the sequence detector) against the transmitted symbols.
 
 | target | required | measured | make target |
 |---|---|---|---|
 | SNR at SER 2e-4, flat channel, small build, against theory 0.75 erfc(sqrt(SNR/10)) | within 0.2 dB | 18.357 dB, +0.132 dB | `make sweep BUILD=small` |
 | SNR at SER 2e-4, optical channel, small build, against the float model (18.710 dB with one lane in 72 sampled) | within 0.3 dB | about 19.08 dB, +0.37 dB, missed (interpolated between 19.0 dB and a 19.5 dB point that reached 395 errors in its 4 million symbols) | `make sweep BUILD=small CHANNEL=optical` |
-| SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm, against no jitter, small build, 3 million symbols | at most 2 | flat (18.3 dB) 1.50, optical (19.0 dB) 2.57 missed, postcursor (19.0 dB) 2.94 missed | `make jitter BUILD=small` for flat, the same runs with `--channel` for the others |
-| SER ratio under the same jitter, large build, flat | at most 2 | 1.53 (revision before the acquisition settings of this revision) | `make jitter BUILD=large` |
-| cold start to data valid with the detector on (random phase, ±150 ppm, offsets up to 6 LSB, gain spread, skews up to 0.05 UI) | 60,000 cycles | small build: 17,267 to 20,339 cycles on the flat, optical and strong-postcursor channels; large build: 17,779 to 18,803 on flat and optical, and no data valid on the strong-postcursor channel (known issue) | `make test` (`cold_*` cases) |
+| SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm, against no jitter, 3 million symbols | at most 2 | small build: flat (18.3 dB) 1.50, optical (19.0 dB) 2.53 missed, postcursor (19.0 dB) 2.97 missed; large build: flat 1.53, optical 2.83 missed, postcursor 2.30 missed | `make jitter BUILD=small` and `BUILD=large` for flat, the same runs with `--channel` for the others |
+| cold start to data valid with the detector on (random phase, ±150 ppm, offsets up to 6 LSB, gain spread, skews up to 0.05 UI) | 60,000 cycles | small build: 17,267 to 20,339 cycles on the flat, optical and strong-postcursor channels; large build: 17,779 to 22,389 cycles on the same three channels | `make test` (`cold_*` cases) |
 | bits per cycle from data valid on, no gap, loss or duplicate across phase wraps, commits and calibration updates | 288 large, 144 small | met in every top-level case, including a phase wrap forced onto a commit edge | `make test` (`prbs_wraps`, `commit_*`) |
 | equalizer, corrected word, detector output and decoded bits against the bit-exact model, with every commit and calibration update replayed | exact | exact | `make test` (`model_match`, `commit_traffic` and unit testbenches) |
 | sliding-block decisions against a full-length Viterbi on the model, 10 million symbols per case | under 1e-5 | 0 on flat, postcursor, optical and postcursor with rho at its cap | `make invariant` |
 | float model, SNR at SER 2e-4 with adaptation and the detector | reference | flat 18.228 dB, optical 18.692 dB, postcursor 18.410 dB | `make float-sweep CHANNEL=<channel>` |
-| 60,000-cycle single-level run on the flat channel at +150 ppm, small build: phase drift and errors | clock loop holds, no error | 0.035 UI rms over 16 seeds (largest 0.0625 UI), no error or slip; large build not run | `make test-top-long` (`single_level_long`) |
+| 60,000-cycle single-level run on the flat channel at +150 ppm: phase drift and errors | clock loop holds, no error | small build: 0.035 UI rms over 16 seeds (largest 0.0625 UI), no error or slip; large build: 0.0625 UI on seed 51, no error | `make test-top-long` (`single_level_long`) |
 | register writes and commits of every set in traffic, resets of each domain alone after odd and even commits and during a commit | no gap, loss or duplicate | met in both builds | `make test` (`reg_traffic`, `reset_*`) |
 | the block's PRBS error count against the harness count by the same rule | equal | equal, 619 flags at 17.5 dB in the small build | `make test` (`prbs_noise`) |
 
