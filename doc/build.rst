@@ -391,12 +391,14 @@ installs make, g++, pip, coreutils and ccache through apt when they are missing,
 .. code-block:: sh
 
    make lint && make test BUILD=small && make test BUILD=large && make elab && make formal \
-     && make model-checks && make mutants
+     && make model-checks && make coverage && make mutants
 
 While lint runs, ``make test-build-all`` compiles the simulators and testbenches of both builds in the
 background under one job server, with its log in ``build/test-build.log``, and the first test step
-waits for it. Verilated builds are compiled one generated file at a time at -O1, which takes less
-than half the compile time of -O2 with no slower runs, and mutant copies at -O0. Each step prints
+waits for it. In the same way ``make coverage-build`` compiles the coverage simulators beside elab,
+formal and model-checks, which keep at most two processors busy, and the coverage step waits for
+it. Verilated builds are compiled one generated file at a time at -O1, which takes less than half
+the compile time of -O2 with no slower runs, and mutant copies at -O0. Each step prints
 its own time, and the run fails at the first step that fails.
 
 A run of ``bash .ci/run`` in a clean clone with an empty ``HOME`` on the 8-core host took 23 minutes

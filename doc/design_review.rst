@@ -49,8 +49,9 @@ whether that test or run has been done on the design as it stands.
      - directed saturation burst with rho at its cap, assertions on in every test
      - run: the stage checkers assert the spread and every candidate difference on every step of
        every decoder in the detector testbench (rails, saturation bursts and rho at its cap among its
-       phases) and in every top-level test; ``make formal`` proves the step at two states. A
-       top-level burst with rho forced to its cap has not been run
+       phases) and in every top-level test; ``make formal`` proves the step at two states.
+       ``rho_cap_burst`` forces rho to its cap and c(+1) to a 0.75 postcursor through the registers
+       and runs three saturation bursts at the top with the checkers on, in both builds
    * - R4
      - Sliding-block decisions stop matching full-length Viterbi above rho of about 0.78.
      - high
@@ -67,7 +68,8 @@ whether that test or run has been done on the design as it stands.
      - run: in the float model (``--rho-study``) rho reaches 0.50 from 0 on the postcursor channel
        and returns within 0.01 of 0 from 0.25 on the flat channel. In the RTL, ``rho_preset_flat``
        forces rho to 0.25 through the registers, releases it and ends within 0.024 of 0 in both
-       builds, and ``rho_postcursor`` (``make test-top-long``) ends at 0.539 in the small build and
+       builds, ``rho_flat`` does the same at 18 dB and bounds rho when the decision-free phase ends,
+       and ``rho_postcursor`` (``make test-top-long``) ends at 0.539 in the small build and
        0.531 in the large build from a forced 0, within 0.05 of the float model's 0.50
    * - R6
      - The classic Mueller-Muller product mixes slices s and s-1, so a skew alternating between even
@@ -85,7 +87,8 @@ whether that test or run has been done on the design as it stands.
        a programmed mean magnitude.
      - long background-calibration run with trim mean and extremes checked
      - run: ``trim_centre`` in both builds and ``trim_centre_long`` (40 million symbols, small build)
-       keep the mean trim within one code and every trim off the rails
+       keep the mean trim within one code and every trim off the rails, and ``trim_recentre``
+       checks every re-centring in both directions against the exact rule, in both builds
    * - R8
      - Toggle handshakes break on a reset of one end alone (a pclk reset after an odd number of commits
        commits reset values, an rx_clk reset takes a resting toggle for a request).
@@ -159,6 +162,9 @@ whether that test or run has been done on the design as it stands.
      - The target and rho change is aligned with the first word equalized by the new taps, and the
        detector carries a table version with each word and keeps both tables until the old words drain.
      - forced change of taps and targets together with adaptation frozen, compared with the model
-     - partly run: adapted commits of taps, targets and rho in traffic are replayed to the model and
-       match it exactly at the equalizer, the timing correction and the detector (``commit_traffic``,
-       ``commit_wrap_*``). A force waits for the register file
+     - run: adapted commits of taps, targets and rho in traffic are replayed to the model and match
+       it exactly at the equalizer, the timing correction and the detector (``commit_traffic``,
+       ``commit_wrap_*``). ``force_together`` forces taps, targets and rho in one commit in traffic
+       and checks that they reach the same word, against the model and the PRBS count, and
+       ``force_release`` forces the targets with adaptation frozen and checks every commit, in
+       both builds

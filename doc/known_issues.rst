@@ -15,30 +15,6 @@ Features not yet built
      - reason and effect
    * - ``make pnr``
      - Fails with a message.
-   * - coverage in CI
-     - ``make coverage`` builds the unit testbenches and the small-build simulator with line and
-       branch coverage and fails under 90 percent, but it is not part of CI. Built with coverage, the
-       top-level simulator did not finish compiling in 50 minutes at two jobs, so no top-level figure
-       exists. The unit testbenches alone give 81.7 percent of lines and 77.5 percent of branches
-       over eight units, most of the rest inside functions that only compute parameters at
-       elaboration (99.8 and 99.5 percent without them). The register file, monitors, table stage
-       and detector have no unit figure.
-
-Top-level corners not yet tested
---------------------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - corner
-     - reason
-   * - S5 with a force of taps and targets together
-     - No test forces taps and targets together yet. Forced rho (``rho_preset_flat``) and commits of
-       adapted taps, targets and rho in traffic are replayed to the model and match it exactly
-       (``commit_traffic``, ``commit_wrap_plus``, ``commit_wrap_minus``, ``reg_traffic``).
-   * - ADC saturation burst with rho forced to its cap (R3)
-     - Not run at the top. The detector testbench covers it with the stage checkers on.
 
 Targets and tests
 -----------------
@@ -59,8 +35,9 @@ Targets and tests
        (52 against 55 codes, about 0.2 dB). Adaptation noise, the timing correction and the
        branch-metric limit each cost under 0.05 dB. A target of 58 with a timing-correction gain of
        162 measured 18.890 dB, +0.180 dB, but raised the strong-postcursor jitter ratio from 2.94 to
-       4.14 (on an earlier revision) and the lock cycle under jitter to 56,030, because the clock-loop settings are tuned to
-       the present amplitude, so it was not adopted. The large build was not measured.
+       4.14 (on an earlier revision) and the lock cycle under jitter to 56,030, because the
+       clock-loop settings are tuned to the present amplitude, so it was not adopted. The large
+       build was not measured.
    * - jitter target on the optical and strong-postcursor channels
      - Missed in both builds. The detector SER ratio with the tone, 3 million symbols each with the
        options of ``make jitter`` and ``--channel``, is:
@@ -90,20 +67,18 @@ Targets and tests
      - The harness ADC clips this channel (its largest noiseless samples are about 144 LSB against
        the 8-bit limit of 127), and the float model does not clip, so its SER is about three times
        the float model's at the same SNR. No target names this channel's accuracy.
-   * - mutants M39, M40, M42 and M45
-     - Survive their tests and stay out of ``make mutants``. M39 (adaptation force request) now
-       has a test that forces rho through the registers (``rho_preset_flat``), but the mutant only
-       keeps the request up for one more commit of the values in force after the force is released,
-       which no test observes. M45 (monitor SNR sample count) survives because no top-level test
-       checks ``SNR_SUM``.
-       M40 (decision-free rho step) moves rho to about 0.39 on the flat channel and raises the
-       detector SER to about 3e-2 at 18 dB, which no case bounds at present. M42 (calibration trim
-       re-centring sum) passes every top-level case that was tried. M40, M42 and M45 each need a
-       sharper test. M38 and M44 also survive their testbenches, and eqy proves both equivalent
-       (``make formal-equiv``, about six minutes at one job each), which is not part of CI.
-   * - mutants of the table stage, adaptation, calibration and monitors in CI
-     - Their rows are judged by top-level cases, and a mutant copy of ``arx_sim`` takes 3 to 8
-       minutes to compile, so M23, M34, M35, M41 and M46 (all killed) are outside ``make mutants``.
+   * - mutant rows judged by top-level cases, outside CI
+     - A mutant copy of ``arx_sim`` takes 3 to 8 minutes to compile, so the rows of the table stage,
+       adaptation, calibration and monitors (M23, M34, M35, M39, M40, M41, M42, M45, M46, all killed
+       by their cases) are outside ``make mutants``. M38 and M44 survive their testbenches, and eqy
+       proves both equivalent (``make formal-equiv``, about six minutes at one job each), which is
+       also outside CI.
+   * - code that no test reaches
+     - ``make coverage`` lists the lines and branches that no unit testbench or top-level case
+       reaches (verification plan, Code coverage). They are the saturation of the 32-bit counters,
+       the histogram bins and the SNR sum, the sequencer's stage timer at its top value, a
+       calibration window discarded for saturation, and a skew interval longer than one window
+       (``CAL_SKEW.INTERVAL`` above 1). No test checks these paths.
    * - detector area
      - One decoder synthesized flat is 294,024 cells (an earlier compare form), so eight decoders come
        to about 2.3 M cells, above the plan's 0.6 to 1.5 M. The 144-lane synthesis of arx_mlse ran

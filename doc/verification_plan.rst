@@ -571,7 +571,8 @@ the testbench brings the link up as firmware would.
      - ``RX_RESET`` set after power-up and clear after the write
    * - write every register of the seven sets, read each back
      - the value written, from the reset values and the options (``--precode``, ``--bit-swap``,
-       ``--det-enable``, the PRBS pattern, ``--sat-threshold``, ``--force-rho``)
+       ``--det-enable``, the PRBS pattern, ``--sat-threshold``, ``--force-rho``, ``--adapt-freeze``,
+       ``--cal-freeze``, ``--post-window``, ``--snr-window``)
    * - ``COMMIT`` with all seven bits
      - no error, and the control set is then in force for the data check and the model
    * - ``COMMAND`` with ``CLEAR_COUNTERS`` and ``CLEAR_HIST``, then ``INT_ENABLE`` 0
@@ -753,9 +754,11 @@ no delivered error.
      - 43
      - Background calibration over 1,440,000 symbols at 25 dB with offsets, gains and skews. While
        valid, no trim may reach -31 or 30, the limits that calibration keeps it within, and at
-       least one trim must move after data valid. The mean trim must be below one code in every
-       cycle in which the trims have not changed for four cycles. A re-centring follows a step
-       two cycles after it, so the mean can pass one code for those cycles.
+       least one trim must move after data valid. From the end of reset on, a cycle in which all
+       36 trims step by the same code is a re-centring. It must come exactly two cycles after the
+       last change of the trims, with a sum of 36 or more before a step down and -36 or less
+       before a step up. A sum of 36 or more, or of -36 or less, must not outlast those two
+       cycles.
 
    * - eye_histogram
      - 61
@@ -808,6 +811,62 @@ no delivered error.
      - rho is forced to 32 (0.25) through ``FORCE_RHO`` and ``ADAPT_CTRL.FORCE`` at bring-up.
        ``ST_RHO`` must read 32 200 cycles after the commit, the force is released, and ``ST_RHO``
        must be within 0.024 (3 codes) of 0 at the end.
+   * - snr_window
+     - 77
+     - No noise, calibration frozen through ``CAL_CTRL`` and ``MON_CTRL.SNR_WINDOW`` 8. A freeze
+       holds the corrections in force, so ``rx_rst_n`` is pulsed at cycle 6,000, before data
+       valid, and the commit that follows it freezes the reset offsets and gains before the first
+       calibration window closes. rho is held at 8 (0.0625) by a force so that the error is not
+       zero. The top level is sent for 3,000 cycles from 3,000 cycles after data valid, which
+       makes every lane of every word alike. A snapshot 4,500 cycles after data valid takes
+       ``SNR_SUM``. The lane that the monitor takes from each word and the word that starts its
+       window are not specified, so the sum must lie between the least and the largest sum of
+       e^2, taken from the model's final-slicer errors, over every window of 256 valid words that
+       can have closed last before the snapshot. In this run the two bounds meet, so a window of 255 or 257
+       samples, or one that never closes, fails. ``final_dec`` must equal the model's decisions.
+   * - rho_flat
+     - 78
+     - The options of model_match at 18 dB, with rho forced to 32 (0.25) at bring-up and released
+       before the adaptation stage. At rho 0 the decision-free step does not depend on the sign of
+       its rho term, so the preset is needed to test that sign. rho must have fallen below 0.2
+       where the decision-free phase ends (``adapt_blind`` falling), which a step of the wrong
+       sign cannot do. rho must end within 0.024 (3 codes) of 0, the float model's value on the
+       flat channel, and the detector SER must be at most 5e-4, the theoretical SER 0.2 dB below
+       18 dB (3.9e-4) with three standard deviations of the count added.
+   * - trim_recentre
+     - 85
+     - Skews of +0.03 UI on every sixth slice and -0.006 UI on the others at 25 dB, inverted 500
+       cycles after data valid and every 6,000 cycles after that. The trims of the six slices
+       travel far, so the trim sum runs past 36 and past -36 in turn. The checks of trim_centre
+       apply, and at least one re-centring in each direction must come while valid. The trim sum
+       must also land on exactly 36 or exactly -35 at least once, where re-centring bounds one
+       code off would act differently.
+   * - force_release
+     - 80
+     - Taps, targets and rho are frozen through ``ADAPT_CTRL`` at bring-up, so no commit may come
+       after the bring-up. 2,000 cycles after data valid the targets are forced to the values of
+       ``ST_LEVEL`` changed by -2, -1, +1 and +2, with the adaptation and force sets in one
+       ``COMMIT``. The first commit must carry the forced targets with the taps and rho unchanged,
+       within 65 cycles of the write. While the force is held, every commit must carry the forced
+       values exactly 65 edges after the one before. After 1,000 cycles the force is released
+       right behind a commit, so that the release falls between two commit slots. Exactly one
+       commit must follow, at the next slot, for the request of the last forced edge, and none
+       after it to the end of the run.
+   * - force_together
+     - 81
+     - With adaptation running, taps, targets and rho are forced in one ``COMMIT`` 2,000 cycles
+       after data valid, to the values read back from the snapshot with c(-2) lowered by 2, c(+2)
+       raised by 2, the targets moved by -2, -1, +1 and +2 and rho raised by 2. The first commit
+       with any forced value must carry all of them, the held commits are checked as in
+       force_release, and the force is released after 2,000 cycles. The model must match every
+       word, the PRBS count must agree, and there must be no gap or error.
+   * - rho_cap_burst
+     - 82
+     - c(+1) is held at 192 (0.75) through ``ADAPT_POST`` and rho is forced to 96 (0.75, its cap)
+       at bring-up and held, so the equalized flat channel has a first postcursor of 0.75 that the
+       detector matches. Three bursts of four words at the ADC rails, 500 cycles apart, run
+       through the detector with its checkers on. The model must match every word, the PRBS count
+       must agree, and the data must be free of errors outside the bursts with no slip.
 
 A build without the sequence detector stops the six cold starts at once with a "cannot run"
 message.
@@ -1039,21 +1098,20 @@ rows are judged by a top-level case of the small build that runs the mutated log
      - killed
    * - M39
      - arx_adapt
-     - ``rho_preset_flat``
-     - survives. The mutant keeps the request up for one more commit of the values in force after
-       the force is released, which the test does not observe
+     - ``force_release``
+     - killed, no commit follows the release where exactly one is expected
    * - M40
      - arx_adapt
-     - ``model_match``
-     - survives, no case bounds rho or the SER at 18 dB
+     - ``rho_flat``
+     - killed, rho is 0.41 when the decision-free phase ends
    * - M41
      - arx_tical
      - ``cold_flat_plus``
      - killed by the calibration checker
    * - M42
      - arx_tical
-     - ``cold_flat_plus``
-     - survives, and survives ``trim_centre``
+     - ``trim_recentre``
+     - killed, a trim sum of 36 is held for two cycles without a re-centring
    * - M43
      - arx_csr
      - register-file testbench, seed 1
@@ -1064,8 +1122,8 @@ rows are judged by a top-level case of the small build that runs the mutated log
      - survives, proved equivalent with eqy (``make formal-equiv-m44``)
    * - M45
      - arx_mon
-     - ``eye_histogram``
-     - survives, no test checks ``SNR_SUM``
+     - ``snr_window``
+     - killed, ``SNR_SUM`` reads 0
    * - M46
      - arx_mon
      - ``eye_histogram``
@@ -1087,22 +1145,3 @@ points above it are not run. The file also holds the theoretical SER of the flat
 0.75 erfc(sqrt(SNR/10)). The required SNR at SER 2e-4 is interpolated in log SER between the two
 used points around it, and its distance from theory must be within 0.2 dB. The target fails
 when it is missed or cannot be measured.
-
-Planned tests
--------------
-
-Each case below comes from the design review (see the design review table) and has its rule in the
-specification. Every unit it needs is built, and the test is not written yet.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 88
-
-   * - finding
-     - planned test
-   * - R3
-     - top-level ADC saturation burst with rho forced to its cap through the registers, with the
-       path-metric compare assertion on every compare
-   * - S5
-     - forced change of taps and level targets together with adaptation frozen, compared word for word
-       with the model, which applies both to the same word

@@ -42,7 +42,12 @@ void usage() {
           "  --prbs-check                        --irq lock_loss,saturation,signal_loss\n"
           "  --sat-threshold N                   --reg-traffic AT    --extra-commits N\n"
           "  --reset-rx-commit AT                --reset-p-commit AT --snr-drop AT,LEN,SNR\n"
-          "  --force-rho CODE                    --expect-rho VALUE,TOLERANCE\n"
+          "  --force-rho CODE[,hold]             --expect-rho VALUE,TOLERANCE\n"
+          "  --adapt-freeze MASK                 --cal-freeze MASK   --post-window MIN,MAX\n"
+          "  --snr-window LOG2                   --snr-check AT      --recentres N\n"
+          "  --blind-rho VALUE,TOLERANCE\n"
+          "  --force AT,taps|levels|rho[+...][,HOLD]\n"
+          "  --adc-skew-pattern split            --adc-skew-flip AT[,PERIOD]\n"
           "A cycle or symbol written +N counts from the first cycle with m_rx_valid high.\n");
 }
 
@@ -299,6 +304,7 @@ int run_link(arx::Options options) {
            status.words);
   }
   printf("phase wraps while valid: %lld\n", link.wraps());
+  printf("excused words: %lld\n", link.excused_words());
   if (options.check_model)
     printf("model comparison: %lld words of ffe_y, retime_y, m_rx_data and m_rx_rel compared, "
            "%lld differ\n",
@@ -325,11 +331,11 @@ int run_link(arx::Options options) {
            status.words, status.prbs_errors, status.saturated, status.disagree,
            status.pseudo_errors, field(status.discards, ARX_ST_DISCARDS_ADAPT_MASK),
            field(status.discards, ARX_ST_DISCARDS_CAL_MASK));
-    const double window = std::ldexp(1.0, int(ARX_MON_CTRL_SNR_WINDOW_RST));
+    const int shift =
+        options.snr_window >= 0 ? options.snr_window : int(ARX_MON_CTRL_SNR_WINDOW_RST);
     if (status.snr_sum)
-      printf("SNR at the decision point from SNR_SUM: %.2f dB (reset window of 2^%u samples)\n",
-             10.0 * std::log10(power / (double(status.snr_sum) / window)),
-             unsigned(ARX_MON_CTRL_SNR_WINDOW_RST));
+      printf("SNR at the decision point from SNR_SUM: %.2f dB (window of 2^%d samples)\n",
+             10.0 * std::log10(power / (double(status.snr_sum) / std::ldexp(1.0, shift))), shift);
   } else {
     printf("final taps: not read, the run ended without the register readout\n");
   }
@@ -552,8 +558,61 @@ int main(int argc, char** argv) {
         good = options.drop_len > 0;
       }
     } else if (key == "--force-rho") {
-      options.force_rho = std::atoi(value());
-      good = options.force_rho >= 0 && options.force_rho < 128;
+      const auto parts = split(value(), ',');
+      good = parts.size() == 1 || (parts.size() == 2 && parts[1] == "hold");
+      options.force_rho = std::atoi(parts[0].c_str());
+      options.force_rho_hold = parts.size() == 2;
+      good = good && options.force_rho >= 0 && options.force_rho < 128;
+    } else if (key == "--adapt-freeze") {
+      options.adapt_freeze = std::atoi(value());
+      good = options.adapt_freeze >= 0 && options.adapt_freeze < 8;
+    } else if (key == "--cal-freeze") {
+      options.cal_freeze = std::atoi(value());
+      good = options.cal_freeze >= 0 && options.cal_freeze < 4;
+    } else if (key == "--post-window") {
+      const auto parts = split(value(), ',');
+      good = parts.size() == 2;
+      if (good) {
+        options.post_window = true;
+        options.post_min = std::atoi(parts[0].c_str());
+        options.post_max = std::atoi(parts[1].c_str());
+        good = options.post_min >= -512 && options.post_min <= 511 && options.post_max >= -512 &&
+               options.post_max <= 511;
+      }
+    } else if (key == "--snr-window") {
+      options.snr_window = std::atoi(value());
+      good = options.snr_window >= 8 && options.snr_window <= 24;
+    } else if (key == "--snr-check") {
+      good = parse_when(value(), &options.snr_check) && options.snr_check.relative;
+    } else if (key == "--force") {
+      const auto parts = split(value(), ',');
+      good = (parts.size() == 2 || parts.size() == 3) &&
+             parse_when(parts[0].c_str(), &options.force) && options.force.relative;
+      for (const std::string& group : split(good ? parts[1] : "", '+')) {
+        if (group == "taps") options.force_groups |= 1;
+        else if (group == "levels") options.force_groups |= 2;
+        else if (group == "rho") options.force_groups |= 4;
+        else good = false;
+      }
+      if (good && parts.size() == 3) options.force_hold = std::atoll(parts[2].c_str());
+      good = good && options.force_hold > 0;
+    } else if (key == "--adc-skew-flip") {
+      const auto parts = split(value(), ',');
+      good = (parts.size() == 1 || parts.size() == 2) &&
+             parse_when(parts[0].c_str(), &options.skew_flip) && options.skew_flip.relative;
+      if (good && parts.size() == 2) options.skew_flip_period = std::atoll(parts[1].c_str());
+      good = good && options.skew_flip_period >= 0;
+    } else if (key == "--recentres") {
+      options.min_recentres = std::atoll(value());
+      good = options.min_recentres >= 0;
+    } else if (key == "--blind-rho") {
+      const auto parts = split(value(), ',');
+      good = parts.size() == 2;
+      if (good) {
+        options.blind_rho = std::atof(parts[0].c_str());
+        options.blind_tolerance = std::atof(parts[1].c_str());
+        good = options.blind_rho >= 0.0 && options.blind_tolerance >= 0.0;
+      }
     } else if (key == "--expect-rho") {
       const auto parts = split(value(), ',');
       good = parts.size() == 2;
@@ -615,8 +674,9 @@ int main(int argc, char** argv) {
       options.min_wraps = std::atoll(value());
     } else if (key == "--adc-skew-pattern") {
       const std::string text = value();
-      good = text == "random" || text == "alternate";
+      good = text == "random" || text == "alternate" || text == "split";
       options.skew_alternate = text == "alternate";
+      options.skew_split = text == "split";
     } else if (key == "--expect-detector") {
       options.expect_detector = true;
     } else if (key == "--min-commits") {

@@ -126,6 +126,16 @@ void Link::apply_options(std::map<uint32_t, uint32_t>* values) const {
   set_field(ARX_MON_CTRL_ADDR, ARX_MON_CTRL_PRBS_SEL_MASK, pattern);
   if (options_.sat_threshold >= 0)
     set_field(ARX_MON_THR_ADDR, ARX_MON_THR_SAT_THR_MASK, uint32_t(options_.sat_threshold));
+  if (options_.adapt_freeze >= 0)
+    set_field(ARX_ADAPT_CTRL_ADDR, ARX_ADAPT_CTRL_FREEZE_MASK, uint32_t(options_.adapt_freeze));
+  if (options_.cal_freeze >= 0)
+    set_field(ARX_CAL_CTRL_ADDR, ARX_CAL_CTRL_FREEZE_MASK, uint32_t(options_.cal_freeze));
+  if (options_.post_window) {
+    set_field(ARX_ADAPT_POST_ADDR, ARX_ADAPT_POST_MIN_MASK, uint32_t(options_.post_min));
+    set_field(ARX_ADAPT_POST_ADDR, ARX_ADAPT_POST_MAX_MASK, uint32_t(options_.post_max));
+  }
+  if (options_.snr_window >= 0)
+    set_field(ARX_MON_CTRL_ADDR, ARX_MON_CTRL_SNR_WINDOW_MASK, uint32_t(options_.snr_window));
   if (options_.force_rho >= 0 && !force_released_) {
     set_field(ARX_FORCE_RHO_ADDR, ARX_FORCE_RHO_VALUE_MASK, uint32_t(options_.force_rho));
     set_field(ARX_ADAPT_CTRL_ADDR, ARX_ADAPT_CTRL_FORCE_MASK,
@@ -568,6 +578,7 @@ void Link::bring_up_settings() {
   write_settings(false);
   commit_all("COMMIT of every set", [this](const Response& response) {
     if (response.error) fail("the bring-up commit completed with pslverr");
+    bring_up_last_ = response.last_cycle;
   });
   write(ARX_COMMAND_ADDR, ARX_COMMAND_CLEAR_COUNTERS_MASK | ARX_COMMAND_CLEAR_HIST_MASK,
         "COMMAND clear counters and histograms", [this](const Response& response) {
@@ -627,7 +638,9 @@ void Link::check_forced_rho() {
     snprintf(text, sizeof text, "ST_RHO %u after forcing rho to %d", rho, options_.force_rho);
     notes_.push_back(text);
     if (int(rho) != options_.force_rho) fail(std::string(text) + ", the force did not commit");
+    if (options_.force_rho_hold) bring_up_done_ = true;
   });
+  if (options_.force_rho_hold) return;
   force_released_ = true;
   write(ARX_ADAPT_CTRL_ADDR,
         with_field(shadow(ARX_ADAPT_CTRL_ADDR), ARX_ADAPT_CTRL_FORCE_MASK,

@@ -42,6 +42,16 @@ int signed_field(uint32_t value, int width) {
   return int(value ^ (1u << (width - 1))) - (1 << (width - 1));
 }
 
+uint32_t put_field(uint32_t value, uint32_t mask, uint32_t part) {
+  const int lsb = __builtin_ctz(mask);
+  return (value & ~mask) | ((part << lsb) & mask);
+}
+
+int signed_part(uint32_t value, uint32_t mask) {
+  const int lsb = __builtin_ctz(mask);
+  return signed_field((value & mask) >> lsb, __builtin_popcount(mask));
+}
+
 int level_of_code(int code) {
   static const int level[4] = {0, 1, 3, 2};
   return level[code & 3];
@@ -113,6 +123,11 @@ bool Link::setup(std::string* error) {
     missing = "the design has no interleave calibration whose corrections can be observed";
   else if ((options_.trim_tolerance >= 0.0 || options_.trim_centre) && !kTical)
     missing = "the design has no interleave calibration to drive m_skew_trim";
+  else if (options_.force.set && !kObserveAdapt)
+    missing = "a force cannot be followed without the adaptation observation points";
+  else if (options_.snr_check.set && !options_.check_model)
+    missing = "the SNR window is checked against the final-slicer errors of the model, so it needs "
+              "--check-model";
   else if (options_.check_model && kAdapt && !kObserveAdapt)
     missing = "commits cannot be replayed to the model without the adaptation observation points";
   else if (options_.check_model && kTical && !kObserveIngress)
@@ -138,6 +153,8 @@ bool Link::setup(std::string* error) {
     gain_[s] = options_.adc_gain * unit(random_);
     skew_[s] = options_.adc_skew * unit(random_);
     if (options_.skew_alternate) skew_[s] = s % 2 ? -options_.adc_skew : options_.adc_skew;
+    // six slices against thirty, so the trims of the six travel five times as far
+    if (options_.skew_split) skew_[s] = s % 6 ? -options_.adc_skew / 5.0 : options_.adc_skew;
   }
   prbs_ = Prbs(options_.pattern, uint32_t(random_()));
 
@@ -280,6 +297,9 @@ void Link::resolve_events() {
   if (options_.reset_p_commit.set)
     schedule(relative(options_.reset_p_commit, options_.reset_p_commit.value),
              [this]() { commit_into_reset(false); });
+  if (options_.snr_check.set) schedule(lock + options_.snr_check.value, [this]() { snr_check(); });
+  if (options_.force.set) schedule(lock + options_.force.value, [this]() { force_step(); });
+  if (options_.skew_flip.set) skew_flip_at_ = lock + options_.skew_flip.value;
 }
 
 bool Link::excused(long long index) {
@@ -520,6 +540,7 @@ void Link::observe() {
   read_observed(&seen_);
   if (model_) replay(seen_);
   watch_settings(seen_, wrapped);
+  if (model_ && options_.snr_check.set) record_squares();
 
   if (options_.verbose && (cycle_ % 250 == 0 || cycle_ < 12))
     printf("trace: cycle %lld code %d integral %lld phase %.4f valid %d seq %d freq %d\n", cycle_,
@@ -657,6 +678,8 @@ void Link::observe() {
            " symbols of a valid word wrong (slip, loss or duplicate)");
       find_alignment(data_word.index);
     }
+  } else {
+    ++excused_words_;
   }
 
   // tentative and final decisions against the line levels
@@ -697,6 +720,7 @@ void Link::observe() {
 void Link::read_observed(Observed* seen) {
 #if ARX_OBSERVE_ADAPT
   seen->commit = top_->rootp->arx_top__DOT__adapt_commit;
+  seen->blind = top_->rootp->arx_top__DOT__adapt_blind;
   for (int i = 0; i < 16; ++i)
     seen->coef[i] =
         int16_t(signed_field(field(top_->rootp->arx_top__DOT__adapt_coef, 10 * i, 10), 10));
@@ -783,12 +807,28 @@ void Link::watch_settings(const Observed& seen, bool wrapped) {
     std::copy(seen.level, seen.level + 4, held_.level);
     held_.rho = seen.rho;
     commit_history_.push_back({cycle_ + 1, held_});
+    if (release_armed_ >= 0 && release_slot_ < 0) {
+      release_slot_ = cycle_ + 1;
+      force_release();
+    }
   }
   const bool commit_edge = counting && last_commit_seen_ == cycle_ - 1;
   if (wrapped && commit_edge) {
     if (coincidences_++ < kReportLimit)
       notes_.push_back("phase wrap at the commit edge " + std::to_string(cycle_));
   }
+
+  // rho where a decision-free phase ends, after the edge that ended its last window
+  if (options_.blind_rho >= 0.0 && counting && blind_last_ && !seen.blind) {
+    ++blind_ends_;
+    char text[160];
+    snprintf(text, sizeof text,
+             "rho %.4f where the decision-free phase ends, expected %.4f within %.4f",
+             seen.rho / 128.0, options_.blind_rho, options_.blind_tolerance);
+    notes_.push_back(text);
+    if (std::fabs(seen.rho / 128.0 - options_.blind_rho) > options_.blind_tolerance) fail(text);
+  }
+  blind_last_ = counting && seen.blind;
 
   // the table version inverts at every commit edge
   if (kObserveVersion && counting) {
@@ -829,30 +869,60 @@ void Link::watch_settings(const Observed& seen, bool wrapped) {
     }
   }
 
-  // trims stay off their limits, and their mean stays within one code once a re-centring has had
-  // time to follow the last step
-  if (options_.trim_centre && valid_) {
+  // Trims stay off their limits while valid. A step of every trim by the same code is a
+  // re-centring, which needs a sum of at least 36 codes before it and comes exactly two cycles
+  // after the change that made that sum, so no sum of 36 or more outlasts those two cycles.
+  if (options_.trim_centre && counting) {
     int sum = 0;
+    int before = 0;
+    bool changed = false;
+    const int step = seen.trim[0] - trims_last_[0];
+    bool common = step == 1 || step == -1;
     for (int s = 0; s < 36; ++s) {
       sum += seen.trim[s];
-      if (seen.trim[s] != trims_last_[s]) trims_changed_ = cycle_;
-      if (lock_cycle_ >= 0 && seen.trim[s] != trims_start_[s]) trims_moved_ = true;
-      if ((seen.trim[s] <= kTrimLow || seen.trim[s] >= kTrimHigh) && !trim_reported_) {
+      before += trims_last_[s];
+      changed |= seen.trim[s] != trims_last_[s];
+      common &= seen.trim[s] - trims_last_[s] == step;
+      if (valid_ && lock_cycle_ >= 0 && seen.trim[s] != trims_start_[s]) trims_moved_ = true;
+      if (valid_ && (seen.trim[s] <= kTrimLow || seen.trim[s] >= kTrimHigh) && !trim_reported_) {
         trim_reported_ = true;
         fail("skew trim of slice " + std::to_string(s) + " at its limit (" +
              std::to_string(seen.trim[s]) + ")");
       }
     }
-    if (cycle_ - trims_changed_ > kRecentreWait) {
-      ++trim_checks_;
-      if (std::abs(sum) >= 36 && !trim_mean_reported_) {
-        trim_mean_reported_ = true;
-        char text[160];
-        snprintf(text, sizeof text, "mean skew trim %.3f codes, %lld cycles after the last step",
-                 sum / 36.0, cycle_ - trims_changed_);
+    ++trim_checks_;
+    char text[200];
+    if (common) {
+      const long long delay = cycle_ - trims_changed_;
+      const bool due = step < 0 ? before >= kRecentreBound : before <= -kRecentreBound;
+      (step < 0 ? recentres_down_ : recentres_up_) += 1;
+      if (valid_) (step < 0 ? recentres_valid_down_ : recentres_valid_up_) += 1;
+      if (valid_ && recentres_valid_down_ >= options_.min_recentres &&
+          recentres_valid_up_ >= options_.min_recentres && recentres_both_ < 0)
+        recentres_both_ = cycle_;
+      if ((!due || delay != kRecentreDelay) && !recentre_reported_) {
+        recentre_reported_ = true;
+        snprintf(text, sizeof text,
+                 "every trim stepped by %+d with a trim sum of %d before it, %lld cycles after the "
+                 "last change (a re-centring needs %s%d, %d cycles after the change)",
+                 step, before, delay, step < 0 ? "at least " : "at most ",
+                 step < 0 ? kRecentreBound : -kRecentreBound, kRecentreDelay);
         fail(text);
       }
+    } else if (!changed && std::abs(sum) >= kRecentreBound &&
+               cycle_ - trims_changed_ >= kRecentreDelay && !recentre_reported_) {
+      recentre_reported_ = true;
+      snprintf(text, sizeof text,
+               "trim sum %d held %lld cycles after the last change without a re-centring", sum,
+               cycle_ - trims_changed_);
+      fail(text);
     }
+    if (changed) trims_changed_ = cycle_;
+    if (changed && (sum == kRecentreBound || sum == 1 - kRecentreBound) && !sums_on_bound_ &&
+        !sums_inside_bound_)
+      bound_first_ = cycle_;
+    if (changed && sum == kRecentreBound) ++sums_on_bound_;
+    if (changed && sum == 1 - kRecentreBound) ++sums_inside_bound_;
   }
   std::copy(seen.trim, seen.trim + 36, trims_last_);
   if (lock_cycle_ < 0) std::copy(seen.trim, seen.trim + 36, trims_start_);
@@ -984,6 +1054,13 @@ void Link::drive_events() {
     if (cycle_ + 1 == sat_at_ + burst * (options_.sat_len + options_.sat_gap))
       add_event(ARX_INT_STATUS_SATURATION_MASK, "saturation burst", 8.0);
 
+  if (skew_flip_at_ >= 0 && cycle_ == skew_flip_at_) {
+    for (double& skew : skew_) skew = -skew;
+    ++skew_flips_;
+    notes_.push_back("skews of every slice inverted at cycle " + std::to_string(cycle_));
+    skew_flip_at_ = options_.skew_flip_period > 0 ? cycle_ + options_.skew_flip_period : -1;
+  }
+
   if (drop_at_ >= 0 && cycle_ + 1 == drop_at_) set_snr(options_.drop_snr, 1);
   if (drop_at_ >= 0 && cycle_ + 1 == drop_at_ + options_.drop_len) set_snr(normal_snr_, 0);
 }
@@ -999,7 +1076,9 @@ bool Link::done() const {
   if (drop_at_ >= 0) last = std::max(last, drop_at_ + options_.drop_len + kDropTail);
   return cycle_ > last + 50 && counters_.symbols >= options_.symbols && !relock_pending_ &&
          apb_ == Apb::kIdle && queue_.empty() && actions_.empty() && !traffic_running_ &&
-         !handler_busy_ && bring_up_done_ && recommitted_;
+         !handler_busy_ && bring_up_done_ && recommitted_ &&
+         (!options_.snr_check.set || snr_checked_) &&
+         (!options_.force.set || (release_last_ >= 0 && cycle_ > release_last_ + 8 * kTableDrain));
 }
 
 void Link::finish() {
@@ -1066,6 +1145,35 @@ void Link::finish() {
   if (options_.freeze && !freeze_checked_)
     fail("the single-level run did not outlast the settling time of the freeze check");
   if (options_.trim_centre && trim_checks_ == 0) fail("the skew trims were never checked");
+  if (options_.trim_centre) {
+    char text[200];
+    snprintf(text, sizeof text,
+             "re-centrings of the skew trims: %lld down and %lld up, %lld and %lld of them while "
+             "valid",
+             recentres_down_, recentres_up_, recentres_valid_down_, recentres_valid_up_);
+    notes_.push_back(text);
+    char sums[200];
+    snprintf(sums, sizeof sums, "trim sums reached exactly %d %lld times and exactly %d %lld times",
+             kRecentreBound, sums_on_bound_, 1 - kRecentreBound, sums_inside_bound_);
+    if (bound_first_ >= 0)
+      notes_.push_back(std::string(sums) + ", the first at cycle " + std::to_string(bound_first_));
+    else
+      notes_.push_back(sums);
+    if (recentres_both_ >= 0)
+      notes_.push_back("re-centrings in both directions while valid by cycle " +
+                       std::to_string(recentres_both_));
+    // a bound one code off shows only where a sum lands on 36 or on -35
+    if (options_.min_recentres > 0 && sums_on_bound_ + sums_inside_bound_ == 0)
+      fail(std::string(sums) + ", so re-centring bounds one code off would pass");
+    if (recentres_valid_down_ < options_.min_recentres ||
+        recentres_valid_up_ < options_.min_recentres)
+      fail(std::string(text) + ", at least " + std::to_string(options_.min_recentres) +
+           " of each required while valid");
+  }
+  if (options_.skew_flip.set && skew_flips_ == 0) fail("the skews were never inverted");
+  if (options_.blind_rho >= 0.0 && blind_ends_ == 0) fail("no decision-free phase ended");
+  if (options_.snr_check.set && !snr_checked_) fail("SNR_SUM was never checked");
+  check_force();
   if (options_.trim_centre && !trims_moved_)
     fail("no skew trim moved after lock, so the trim check proves nothing");
   if (options_.trim_tolerance >= 0.0) {
@@ -1105,6 +1213,315 @@ void Link::finish() {
       fail(text);
     }
   }
+}
+
+// least and largest e^2 over the lanes of each final-slicer word, from the model's own slicer
+void Link::record_squares() {
+  const long long index = cycle_ - kAdcToRetime;
+  if (index < 0) return;
+  const WordInfo& info = word(index);
+  if (size_t(index) >= square_low_.size()) {
+    square_low_.resize(size_t(index) + 4096, -1);
+    square_high_.resize(size_t(index) + 4096, -1);
+  }
+  if (info.index != index || info.model.final_err.empty()) return;
+  int low = 1 << 30;
+  int high = 0;
+  for (int16_t error : info.model.final_err) {
+    low = std::min(low, int(error) * int(error));
+    high = std::max(high, int(error) * int(error));
+  }
+  square_low_[size_t(index)] = low;
+  square_high_[size_t(index)] = high;
+
+  // the errors are only worth using when the design decided as the model did
+  const WordInfo& final_word = word(cycle_ - kAdcToFinal);
+  if (!valid_ || final_word.model.final_dec.empty() || final_reported_) return;
+  for (int lane = 0; lane < kLanes; ++lane) {
+    const int decision = int(field(top_->rootp->arx_top__DOT__final_dec, 2 * lane, 2));
+    if (decision != final_word.model.final_dec[size_t(lane)]) {
+      final_reported_ = true;
+      fail("final_dec lane " + std::to_string(lane) + " is " + std::to_string(decision) +
+           ", the model decides " + std::to_string(final_word.model.final_dec[size_t(lane)]));
+      return;
+    }
+  }
+}
+
+void Link::snr_check() {
+  write(ARX_COMMAND_ADDR, ARX_COMMAND_SNAPSHOT_MASK, "COMMAND snapshot for SNR_SUM",
+        [this](const Response& response) {
+          snapshot_first_ = response.first_cycle;
+          snapshot_last_ = response.last_cycle;
+        });
+  read(ARX_SNR_SUM_ADDR, "SNR_SUM", [this](const Response& response) {
+    snr_checked_ = true;
+    if (response.error || snapshot_first_ < 0) {
+      fail("SNR_SUM could not be read after its snapshot");
+      return;
+    }
+    check_snr_sum(response.data);
+  });
+}
+
+// The lane that the monitor takes from each word is not specified, and neither is the word that
+// starts its window, so the sum is bounded by the least and largest square of every word over
+// every window that can have closed last before the snapshot. With every lane and word alike the
+// two bounds meet.
+void Link::check_snr_sum(uint32_t sum) {
+  const int shift =
+      options_.snr_window >= 0 ? options_.snr_window : int(ARX_MON_CTRL_SNR_WINDOW_RST);
+  const long long window = 1LL << shift;
+  const long long last_end = snapshot_last_ - kAdcToFinal;
+  const long long first_end = snapshot_first_ - kAdcToFinal - window - 32;
+
+  // valid words from the start of the earliest window on
+  std::vector<long long> words;
+  long long index = last_end;
+  long long count = 0;
+  while (index >= 0 && count < window + (last_end - first_end) + 1) {
+    const size_t valid_at = size_t(index + kAdcToFfe);
+    if (valid_at < final_valid_.size() && final_valid_[valid_at]) {
+      words.push_back(index);
+      ++count;
+    }
+    --index;
+  }
+  std::reverse(words.begin(), words.end());
+  const uint64_t top = 0xffffffffull;
+  uint64_t low = top;
+  uint64_t high = 0;
+  bool bounded = false;
+  for (size_t end = size_t(window) - 1; end < words.size(); ++end) {
+    if (words[end] < first_end) continue;
+    uint64_t window_low = 0;
+    uint64_t window_high = 0;
+    for (size_t at = end + 1 - size_t(window); at <= end; ++at) {
+      const size_t word_index = size_t(words[at]);
+      if (word_index >= square_low_.size() || square_low_[word_index] < 0) {
+        fail("SNR_SUM cannot be bounded, the model has no errors for word " +
+             std::to_string(words[at]));
+        return;
+      }
+      window_low += uint64_t(square_low_[word_index]);
+      window_high += uint64_t(square_high_[word_index]);
+    }
+    low = std::min(low, std::min(window_low, top));
+    high = std::max(high, std::min(window_high, top));
+    bounded = true;
+  }
+  if (!bounded) {
+    fail("SNR_SUM cannot be bounded, fewer than " + std::to_string(window) +
+         " valid words before the snapshot");
+    return;
+  }
+  char text[300];
+  snprintf(text, sizeof text,
+           "SNR_SUM %u from the snapshot of cycles %lld to %lld, window of 2^%d samples, expected "
+           "%llu to %llu from the model's final-slicer errors",
+           sum, snapshot_first_, snapshot_last_, shift, (unsigned long long)low,
+           (unsigned long long)high);
+  notes_.push_back(text);
+  if (sum < low || sum > high) fail(text);
+  if (high == 0) fail(std::string(text) + ", so a window of any length would pass");
+  if (low == high && square_low_[size_t(words.back())] > 0) {
+    const int square = square_low_[size_t(words.back())];
+    snprintf(text, sizeof text,
+             "every lane of every word in the window has e^2 = %d, so SNR_SUM holds %.3f samples",
+             square, double(sum) / square);
+    notes_.push_back(text);
+  }
+}
+
+// forced values are the values in force, read back from the snapshot, with a small change
+void Link::force_step() {
+  write(ARX_COMMAND_ADDR, ARX_COMMAND_SNAPSHOT_MASK, "COMMAND snapshot before the force");
+  for (unsigned n = 0; n < ARX_ST_TAP_COUNT; ++n)
+    read(ARX_ST_TAP_ADDR(n), "ST_TAP before the force", [this, n](const Response& response) {
+      force_base_.coef[n] = int16_t(signed_part(response.data, ARX_ST_TAP_VALUE_MASK));
+    });
+  for (unsigned n = 0; n < ARX_ST_LEVEL_COUNT; ++n)
+    read(ARX_ST_LEVEL_ADDR(n), "ST_LEVEL before the force", [this, n](const Response& response) {
+      force_base_.level[n] = int16_t(signed_part(response.data, ARX_ST_LEVEL_VALUE_MASK));
+    });
+  read(ARX_ST_RHO_ADDR, "ST_RHO before the force", [this](const Response& response) {
+    force_base_.rho =
+        int16_t((response.data & ARX_ST_RHO_RHO_MASK) >> __builtin_ctz(ARX_ST_RHO_RHO_MASK));
+    force_write();
+  });
+}
+
+void Link::force_write() {
+  Observed value = force_base_;
+  value.coef[2] = int16_t(value.coef[2] - 2);
+  value.coef[6] = int16_t(value.coef[6] + 2);
+  value.level[0] = int16_t(value.level[0] - 2);
+  value.level[1] = int16_t(value.level[1] - 1);
+  value.level[2] = int16_t(value.level[2] + 1);
+  value.level[3] = int16_t(value.level[3] + 2);
+  value.rho = int16_t(value.rho + 2);
+
+  for (unsigned n = 0; n < ARX_FORCE_TAP_COUNT; ++n)
+    write(ARX_FORCE_TAP_ADDR(n), put_field(0, ARX_FORCE_TAP_VALUE_MASK, uint32_t(value.coef[n])),
+          "FORCE_TAP" + std::to_string(n));
+  for (unsigned n = 0; n < ARX_FORCE_LEVEL_COUNT; ++n)
+    write(ARX_FORCE_LEVEL_ADDR(n),
+          put_field(0, ARX_FORCE_LEVEL_VALUE_MASK, uint32_t(value.level[n])),
+          "FORCE_LEVEL" + std::to_string(n));
+  write(ARX_FORCE_RHO_ADDR, put_field(0, ARX_FORCE_RHO_VALUE_MASK, uint32_t(value.rho)),
+        "FORCE_RHO");
+
+  // what the adaptation commits: the main tap pinned, c(-1), c(+1) and rho in their windows
+  const uint32_t pre = shadow(ARX_ADAPT_PRE_ADDR);
+  const uint32_t post = shadow(ARX_ADAPT_POST_ADDR);
+  auto clamp = [](int v, int low, int high) { return std::min(std::max(v, low), high); };
+  force_value_ = value;
+  for (int i = 0; i < 16; ++i) force_value_.coef[i] = int16_t(clamp(value.coef[i], -512, 511));
+  force_value_.coef[3] = int16_t(clamp(value.coef[3], signed_part(pre, ARX_ADAPT_PRE_MIN_MASK),
+                                       signed_part(pre, ARX_ADAPT_PRE_MAX_MASK)));
+  force_value_.coef[5] = int16_t(clamp(value.coef[5], signed_part(post, ARX_ADAPT_POST_MIN_MASK),
+                                       signed_part(post, ARX_ADAPT_POST_MAX_MASK)));
+  force_value_.coef[4] =
+      int16_t(signed_part(shadow(ARX_ADAPT_MAIN_ADDR), ARX_ADAPT_MAIN_MAIN_MASK));
+  for (int j = 0; j < 4; ++j) force_value_.level[j] = int16_t(clamp(value.level[j], -512, 511));
+  const int cap = std::min(127, int((shadow(ARX_ADAPT_RHO_ADDR) & ARX_ADAPT_RHO_MAX_MASK) >>
+                                    __builtin_ctz(ARX_ADAPT_RHO_MAX_MASK)));
+  force_value_.rho = int16_t(clamp(value.rho, 0, cap));
+
+  const uint32_t control = put_field(shadow(ARX_ADAPT_CTRL_ADDR), ARX_ADAPT_CTRL_FORCE_MASK,
+                                     uint32_t(options_.force_groups));
+  write(ARX_ADAPT_CTRL_ADDR, control, "ADAPT_CTRL force");
+  write(ARX_COMMIT_ADDR, (1u << ARX_SET_ADAPT) | (1u << ARX_SET_FORCE),
+        "COMMIT of the adaptation and force sets", [this](const Response& response) {
+          if (response.error) fail("the force commit completed with pslverr");
+          force_first_ = response.first_cycle;
+          force_last_ = response.last_cycle;
+          notes_.push_back("force written from cycle " + std::to_string(force_first_) + " to " +
+                           std::to_string(force_last_));
+          schedule(force_last_ + options_.force_hold, [this]() { release_armed_ = cycle_; });
+        });
+}
+
+// the release goes out right behind a commit, so that it falls between two commit slots
+void Link::force_release() {
+  const uint32_t control = put_field(shadow(ARX_ADAPT_CTRL_ADDR), ARX_ADAPT_CTRL_FORCE_MASK, 0);
+  write(ARX_ADAPT_CTRL_ADDR, control, "ADAPT_CTRL force released");
+  write(ARX_COMMIT_ADDR, 1u << ARX_SET_ADAPT, "COMMIT of the adaptation set, force released",
+        [this](const Response& response) {
+          if (response.error) fail("the release commit completed with pslverr");
+          release_first_ = response.first_cycle;
+          release_last_ = response.last_cycle;
+          notes_.push_back("force released from cycle " + std::to_string(release_first_) +
+                           " to " + std::to_string(release_last_) + ", after the commit edge " +
+                           std::to_string(release_slot_));
+        });
+}
+
+// A held force requests a commit at every edge, so commits come exactly one drain apart. The
+// request of the last forced edge is still pending after the release, so exactly one commit
+// follows it, and with every group frozen nothing requests a commit after that.
+void Link::check_force() {
+  if (!options_.force.set) return;
+  if (force_first_ < 0 || release_last_ < 0) {
+    fail("the force and its release were not both written");
+    return;
+  }
+  const int groups = options_.force_groups;
+  auto carries = [this](const Observed& seen, int group) {
+    if (group == 1) return std::equal(seen.coef, seen.coef + 16, force_value_.coef);
+    if (group == 2) return std::equal(seen.level, seen.level + 4, force_value_.level);
+    return seen.rho == force_value_.rho;
+  };
+  auto unchanged = [this](const Observed& seen, int group) {
+    if (group == 1) return std::equal(seen.coef, seen.coef + 16, force_base_.coef);
+    if (group == 2) return std::equal(seen.level, seen.level + 4, force_base_.level);
+    return seen.rho == force_base_.rho;
+  };
+  const char* names[3] = {"taps", "targets", "rho"};
+  const bool frozen = options_.adapt_freeze == 7;
+  const long long slot = kTableDrain + 1;
+
+  // with every group frozen, no commit between the bring-up and the force
+  if (frozen)
+    for (long long edge : commit_edges_)
+      if (edge > bring_up_last_ + slot && edge < force_first_) {
+        fail("commit at edge " + std::to_string(edge) +
+             " with every group frozen and no force written");
+        break;
+      }
+
+  // the first commit with any forced value carries every forced value
+  size_t first = commit_history_.size();
+  for (size_t n = 0; n < commit_history_.size(); ++n) {
+    const auto& entry = commit_history_[n];
+    if (entry.first < force_first_) continue;
+    bool any = false;
+    for (int g = 0; g < 3; ++g) any |= ((groups >> g) & 1) && carries(entry.second, 1 << g);
+    if (any) {
+      first = n;
+      break;
+    }
+  }
+  if (first == commit_history_.size()) {
+    fail("no commit after the force write carried the forced values");
+    return;
+  }
+  const long long forced_edge = commit_history_[first].first;
+  if (forced_edge > force_last_ + slot)
+    fail("the forced values were committed at edge " + std::to_string(forced_edge) +
+         ", later than one drain after the force write ended at " + std::to_string(force_last_));
+  for (int g = 0; g < 3; ++g) {
+    const Observed& seen = commit_history_[first].second;
+    if (((groups >> g) & 1) && !carries(seen, 1 << g))
+      fail(std::string("the commit at edge ") + std::to_string(forced_edge) +
+           " carries forced values but not the forced " + names[g] +
+           ", so they would reach different words");
+    if (!((groups >> g) & 1) && frozen && !unchanged(seen, 1 << g))
+      fail(std::string("the frozen ") + names[g] + " changed in the forced commit at edge " +
+           std::to_string(forced_edge));
+  }
+  notes_.push_back("forced values committed at edge " + std::to_string(forced_edge));
+
+  // commits while the force is held, one drain apart and each with the forced values
+  long long previous = forced_edge;
+  long long held = 0;
+  for (size_t n = first + 1; n < commit_history_.size(); ++n) {
+    const long long edge = commit_history_[n].first;
+    if (edge > release_slot_) break;
+    ++held;
+    bool kept = true;
+    for (int g = 0; g < 3; ++g)
+      kept &= !((groups >> g) & 1) || carries(commit_history_[n].second, 1 << g);
+    if (!kept || edge - previous != slot) {
+      fail("commit at edge " + std::to_string(edge) + ", " + std::to_string(edge - previous) +
+           " edges after the one before, while the force is held" +
+           (kept ? "" : ", without the forced values"));
+      break;
+    }
+    previous = edge;
+  }
+  if (held == 0) fail("no commit came while the force was held, so the repeat is not checked");
+
+  // the release falls between two slots, then exactly the pending commit follows
+  if (release_first_ <= release_slot_ || release_last_ >= release_slot_ + slot) {
+    fail("the release transfer ran from cycle " + std::to_string(release_first_) + " to " +
+         std::to_string(release_last_) + ", not between the commit slots at " +
+         std::to_string(release_slot_) + " and " + std::to_string(release_slot_ + slot));
+    return;
+  }
+  if (!frozen) return;
+  std::vector<long long> after;
+  for (const auto& entry : commit_history_)
+    if (entry.first > release_slot_) after.push_back(entry.first);
+  std::string list;
+  for (long long edge : after) list += " " + std::to_string(edge);
+  if (after.size() != 1 || after[0] != release_slot_ + slot)
+    fail("commits after the release at edges" + (list.empty() ? std::string(" none") : list) +
+         ", expected the pending one alone at edge " + std::to_string(release_slot_ + slot) +
+         " with every group frozen");
+  else
+    notes_.push_back("one commit after the release, at edge" + list + ", and none in the " +
+                     std::to_string(cycle_ - after[0]) + " cycles after it");
 }
 
 }  // namespace arx

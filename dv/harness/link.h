@@ -43,8 +43,11 @@ constexpr int kStageValid = 6;
 // calibration keeps every trim within -31 to 30 and re-centres them two cycles after a step
 constexpr int kTrimLow = -31;
 constexpr int kTrimHigh = 30;
-constexpr int kRecentreWait = 4;
+constexpr int kRecentreBound = 36;
+constexpr int kRecentreDelay = 2;
 constexpr int kPiLatency = 2;
+// a commit edge is followed by at least this many edges without one while the table stage drains
+constexpr int kTableDrain = 64;
 
 // delivered decisions, from the detector when the design has one and from the final slicer before
 #ifndef ARX_DETECTOR
@@ -96,6 +99,9 @@ struct Options {
   double adc_skew = 0.0;
   double adc_gain = 0.0;
   bool skew_alternate = false;
+  bool skew_split = false;
+  When skew_flip;
+  long long skew_flip_period = 0;
 
   When sigloss;
   long long sigloss_len = 1000;
@@ -142,11 +148,25 @@ struct Options {
   When reset_rx_commit;
   When reset_p_commit;
   int force_rho = -1;
+  bool force_rho_hold = false;
   double expect_rho = -1.0;
   double rho_tolerance = 0.0;
+  double blind_rho = -1.0;
+  double blind_tolerance = 0.0;
   When drop;
   long long drop_len = 3000;
   double drop_snr = 4.0;
+  int adapt_freeze = -1;
+  int cal_freeze = -1;
+  int post_min = 0;
+  int post_max = 0;
+  bool post_window = false;
+  int snr_window = -1;
+  When snr_check;
+  When force;
+  int force_groups = 0;
+  long long force_hold = 1000;
+  long long min_recentres = 0;
 
   bool verbose = false;
   bool open_loop = false;
@@ -157,6 +177,7 @@ struct Options {
 // adaptation and calibration state read through the observation points
 struct Observed {
   bool commit = false;
+  bool blind = false;
   int16_t coef[16] = {};
   int16_t level[4] = {};
   int16_t rho = 0;
@@ -260,6 +281,7 @@ class Link {
   void clear_counters() { counters_ = Counters(); }
   long long valid_cycles() const { return valid_cycles_; }
   long long wraps() const { return wraps_; }
+  long long excused_words() const { return excused_words_; }
   double signal_power() const { return signal_power_; }
   const std::vector<std::string>& failures() const { return failures_; }
   const std::vector<std::string>& notes() const { return notes_; }
@@ -346,6 +368,13 @@ class Link {
   void write_settings(bool traffic);
   void commit_all(const std::string& label, std::function<void(const Response&)> done = nullptr);
   void check_forced_rho();
+  void force_step();
+  void force_write();
+  void force_release();
+  void check_force();
+  void snr_check();
+  void check_snr_sum(uint32_t sum);
+  void record_squares();
   void schedule(long long cycle, std::function<void()> action);
   void run_actions();
   void traffic_round();
@@ -545,6 +574,7 @@ class Link {
   long long valid_cycles_ = 0;
   long long low_since_ = 0;
   long long wraps_ = 0;
+  long long excused_words_ = 0;
   long long runs_ = 0;
   long long reported_errors_ = 0;
   long long model_words_ = 0;
@@ -576,8 +606,39 @@ class Link {
   long long trims_changed_ = 0;
   bool trims_moved_ = false;
   bool trim_reported_ = false;
-  bool trim_mean_reported_ = false;
   long long trim_checks_ = 0;
+  long long recentres_up_ = 0;
+  long long recentres_down_ = 0;
+  long long recentres_valid_up_ = 0;
+  long long recentres_valid_down_ = 0;
+  bool recentre_reported_ = false;
+  long long sums_on_bound_ = 0;
+  long long sums_inside_bound_ = 0;
+  long long bound_first_ = -1;
+  long long recentres_both_ = -1;
+  long long skew_flip_at_ = -1;
+  long long skew_flips_ = 0;
+  bool blind_last_ = false;
+  long long blind_ends_ = 0;
+
+  // final-slicer error squares per ADC word, least and largest over the lanes
+  std::vector<int> square_low_;
+  std::vector<int> square_high_;
+  long long snapshot_first_ = -1;
+  long long snapshot_last_ = -1;
+  bool snr_checked_ = false;
+  bool final_reported_ = false;
+
+  // a force of taps, targets or rho through the force set, and its release
+  Observed force_base_;
+  Observed force_value_;
+  long long bring_up_last_ = -1;
+  long long force_first_ = -1;
+  long long force_last_ = -1;
+  long long release_armed_ = -1;
+  long long release_slot_ = -1;
+  long long release_first_ = -1;
+  long long release_last_ = -1;
   double idle_start_phase_ = 0.0;
   bool idle_measured_ = false;
   Counters counters_;

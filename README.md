@@ -83,8 +83,12 @@ builds beside lint (`make test-build-all`) and then runs the test command:
 ```
 jobs=$(nproc)
 make -j"$jobs" lint && make -j"$jobs" test BUILD=small && make -j"$jobs" test BUILD=large \
-  && make -j"$jobs" elab && make formal && make model-checks && make mutants MUTANT_JOBS="$jobs"
+  && start_coverage_build && make -j"$jobs" elab && make formal && make model-checks \
+  && make -j"$jobs" coverage && make mutants MUTANT_JOBS="$jobs"
 ```
+
+`start_coverage_build` compiles the coverage simulators (`make coverage-build`) in the background
+beside elab, formal and model-checks, and the coverage step waits for them.
 
 The simulator built by `make test` runs one link from cold start:
 
