@@ -291,53 +291,60 @@ timing detector.
      - 1,424,192
      - +568
 
-.. list-table:: Unit synthesis at the slow corner
+.. list-table:: Unit synthesis at the slow corner, 144 lanes (``make synth-unit UNIT=<unit>``)
    :header-rows: 1
 
    * - unit
      - cells
      - worst setup slack, ps
-     - run
-   * - ``arx_ffe`` at 144 lanes
+   * - ``arx_ingress``
+     - 145,096
+     - +656
+   * - ``arx_ffe``, hierarchical
      - 791,324
      - +1,224
-     - ``make synth-unit UNIT=arx_ffe UNIT_LANES=144 SYNTH_HIERARCHICAL=1``
-   * - ``arx_slicer`` at 144 lanes
-     - 170,932
-     - +833
-     - ``make synth-unit UNIT=arx_slicer UNIT_LANES=144``
    * - ``arx_table``
      - 9,078
-     - +1,399
-     - ``make synth-unit UNIT=arx_table``
-   * - ``arx_tical`` at 144 lanes
+     - +1,400
+   * - ``arx_slicer``
+     - 170,050
+     - +833
+   * - ``arx_retime``
+     - 62,923
+     - +876
+   * - ``arx_cdr``
+     - 35,673
+     - +136
+   * - ``arx_decode``
+     - 3,046
+     - +1,899
+   * - ``arx_seq``
+     - 3,040
+     - +1,382
+   * - ``arx_tical``
      - 161,411
      - +577
-     - the ``synth-unit`` recipe in a separate folder
-   * - ``arx_adapt`` at 144 lanes
+   * - ``arx_adapt``
      - 23,236
      - +996
-     - the ``synth-unit`` recipe in a separate folder
+   * - ``arx_csr``
+     - 14,596
+     - +1,769
+   * - ``arx_mon``, four ``fakeram7_256x32`` macros
+     - 20,564
+     - +1,373
    * - one detector stage (two ACS steps) in a register wrapper
      - 11,593
      - +1,142
-     - the ``synth-unit`` recipe in a separate folder
    * - one detector decoder in a register wrapper, earlier compare form
      - 294,024
      - +982
-     - the ``synth-unit`` recipe in a separate folder
-   * - ``arx_csr``
-     - 14,571
-     - +1,746
-     - the ``synth-unit`` recipe in a separate folder
-   * - ``arx_mon`` at 144 lanes, four ``fakeram7_256x32`` macros
-     - 20,313
-     - +1,330
-     - the ``synth-unit`` recipe in a separate folder
-   * - ``arx_cdr`` at 72 lanes, with the frequency hold
-     - not recorded
-     - +385
-     - the ``synth-unit`` recipe in a separate folder
+
+The two detector rows were synthesized with the ``synth-unit`` recipe in a separate folder around a
+register wrapper. ``arx_ffe``, ``arx_tical`` and ``arx_adapt`` were measured on earlier revisions
+(``arx_ffe`` and ``arx_tical`` are unchanged since, and ``arx_adapt`` differs only by a ``$clog2`` in
+place of a log2 function), and every other row on the present design. The worst path of ``arx_cdr``
+runs from the tentative decisions into the timing detector's word sum.
 
 The synthesis of ``arx_mlse`` at 144 lanes stopped when the host ran out of memory, so the detector
 has no figure of its own. A ``make synth`` of a later copy, with the detector, adaptation and

@@ -65,13 +65,23 @@ the clock loop's frequency hold and were not repeated. The requirements give the
 |---|---|---|---|
 | arx_top at 144 lanes, before the table stage, detector, adaptation and calibration | 1,424,192 | +568 ps | `make synth` |
 | arx_top at 144 lanes, with the detector, adaptation and calibration, before the register file and monitors | 3,834,100 | not reported: the timing step ran out of memory at 19.2 GB | `make synth` |
-| arx_csr | 14,571 | +1,746 ps | the `synth-unit` recipe in a separate folder |
-| arx_mon at 144 lanes | 20,313 | +1,330 ps | the `synth-unit` recipe in a separate folder |
-| arx_ffe at 144 lanes | 791,324 | +1,224 ps | `make synth-unit UNIT=arx_ffe UNIT_LANES=144 SYNTH_HIERARCHICAL=1` |
-| arx_slicer at 144 lanes | 170,932 | +833 ps | `make synth-unit UNIT=arx_slicer UNIT_LANES=144` |
-| arx_table | 9,078 | +1,399 ps | `make synth-unit UNIT=arx_table` |
-| arx_tical at 144 lanes | 161,411 | +577 ps | `make synth-unit UNIT=arx_tical UNIT_LANES=144` |
-| arx_adapt at 144 lanes | 23,236 | +996 ps | `make synth-unit UNIT=arx_adapt UNIT_LANES=144` |
+| arx_ingress | 145,096 | +656 ps | `make synth-unit UNIT=arx_ingress` |
+| arx_ffe (hierarchical) | 791,324 | +1,224 ps | `make synth-unit UNIT=arx_ffe SYNTH_HIERARCHICAL=1` |
+| arx_table | 9,078 | +1,400 ps | `make synth-unit UNIT=arx_table` |
+| arx_slicer | 170,050 | +833 ps | `make synth-unit UNIT=arx_slicer` |
+| arx_retime | 62,923 | +876 ps | `make synth-unit UNIT=arx_retime` |
+| arx_cdr | 35,673 | +136 ps | `make synth-unit UNIT=arx_cdr` |
+| arx_decode | 3,046 | +1,899 ps | `make synth-unit UNIT=arx_decode` |
+| arx_seq | 3,040 | +1,382 ps | `make synth-unit UNIT=arx_seq` |
+| arx_tical | 161,411 | +577 ps | `make synth-unit UNIT=arx_tical` |
+| arx_adapt | 23,236 | +996 ps | `make synth-unit UNIT=arx_adapt` |
+| arx_csr | 14,596 | +1,769 ps | `make synth-unit UNIT=arx_csr` |
+| arx_mon, four `fakeram7_256x32` macros | 20,564 | +1,373 ps | `make synth-unit UNIT=arx_mon` |
+
+Units are synthesized at 144 lanes (`UNIT_LANES` defaults to 144). The unit rows were measured on
+this revision, except arx_ffe, arx_tical and arx_adapt, which were measured on earlier revisions:
+arx_ffe and arx_tical are unchanged since, and arx_adapt differs only by a `$clog2` in place of a
+log2 function. The detector has no unit figure (known issues).
 
 The per-unit table of the whole-block run and the detector figures are in `doc/build.rst`.
 
