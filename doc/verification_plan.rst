@@ -867,6 +867,28 @@ no delivered error.
        detector matches. Three bursts of four words at the ADC rails, 500 cycles apart, run
        through the detector with its checkers on. The model must match every word, the PRBS count
        must agree, and the data must be free of errors outside the bursts with no slip.
+   * - skew_interval
+     - 86
+     - The link of trim_centre over 288,000 symbols with ``CAL_SKEW.INTERVAL`` set to 3 at
+       bring-up, and the checks of trim_centre. From phase lock on, a change of the trims that is
+       not a re-centring is a skew step. No trim may move by more than one code in a cycle, and the
+       first step after phase lock may not come before two windows have passed. After every step
+       a snapshot reads ``ST_DISCARDS.CAL`` before the next window can close. Two steps of one
+       phase-lock run must be a whole number of 512-cycle windows apart, and the windows between
+       them that were not discarded must make up whole intervals. At least three pairs of steps
+       must be checked, and the data must be free of errors.
+   * - cal_sat_discard
+     - 87
+     - ``CAL_LEVEL.SAT_MAX`` is lowered to 1.5 words of rail samples (108 in the small build, 216
+       in the large build) and committed 100 cycles after data valid. From 2,000 cycles after
+       data valid, three bursts of three words at the ADC rails come 700 cycles apart. However a
+       burst splits between two windows, exactly one of them passes the limit, and the background
+       saturation has a margin of half a word. ``ST_DISCARDS.CAL``, read through a snapshot before
+       the first burst and two windows after the last, must rise by exactly 3. The ingress offsets
+       and gains must change only at edges a whole number of windows apart, and never at the end
+       of the window that holds the middle word of a burst. When that word lies within 8 cycles of
+       a window boundary, either neighbouring window may be the discarded one, and at least one
+       burst must lie clear of a boundary. The data must be free of errors outside the bursts.
 
 A build without the sequence detector stops the six cold starts at once with a "cannot run"
 message.

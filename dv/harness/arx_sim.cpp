@@ -48,6 +48,7 @@ void usage() {
           "  --blind-rho VALUE,TOLERANCE\n"
           "  --force AT,taps|levels|rho[+...][,HOLD]\n"
           "  --adc-skew-pattern split            --adc-skew-flip AT[,PERIOD]\n"
+          "  --skew-interval WINDOWS             --cal-sat-max WORDS (after data valid)\n"
           "A cycle or symbol written +N counts from the first cycle with m_rx_valid high.\n");
 }
 
@@ -602,6 +603,12 @@ int main(int argc, char** argv) {
              parse_when(parts[0].c_str(), &options.skew_flip) && options.skew_flip.relative;
       if (good && parts.size() == 2) options.skew_flip_period = std::atoll(parts[1].c_str());
       good = good && options.skew_flip_period >= 0;
+    } else if (key == "--skew-interval") {
+      options.skew_interval = std::atoi(value());
+      good = options.skew_interval >= 0 && options.skew_interval <= 0xffff;
+    } else if (key == "--cal-sat-max") {
+      options.cal_sat_words = std::atof(value());
+      good = options.cal_sat_words >= 0.0 && options.cal_sat_words * kLanes <= 0xffff;
     } else if (key == "--recentres") {
       options.min_recentres = std::atoll(value());
       good = options.min_recentres >= 0;

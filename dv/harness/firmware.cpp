@@ -130,6 +130,8 @@ void Link::apply_options(std::map<uint32_t, uint32_t>* values) const {
     set_field(ARX_ADAPT_CTRL_ADDR, ARX_ADAPT_CTRL_FREEZE_MASK, uint32_t(options_.adapt_freeze));
   if (options_.cal_freeze >= 0)
     set_field(ARX_CAL_CTRL_ADDR, ARX_CAL_CTRL_FREEZE_MASK, uint32_t(options_.cal_freeze));
+  if (options_.skew_interval >= 0)
+    set_field(ARX_CAL_SKEW_ADDR, ARX_CAL_SKEW_INTERVAL_MASK, uint32_t(options_.skew_interval));
   if (options_.post_window) {
     set_field(ARX_ADAPT_POST_ADDR, ARX_ADAPT_POST_MIN_MASK, uint32_t(options_.post_min));
     set_field(ARX_ADAPT_POST_ADDR, ARX_ADAPT_POST_MAX_MASK, uint32_t(options_.post_max));

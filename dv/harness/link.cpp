@@ -24,10 +24,33 @@ constexpr int kDropRelockWindow = 4000;
 // words after an SNR drop still carry the noise of the drop in the detector and the adaptation
 constexpr int kDropTail = 600;
 constexpr int kReportLimit = 5;
+// window ends against the edges at which trims step and corrections change
+constexpr long long kSkewStepLag = 5;
+constexpr long long kCorrectionLag = 3;
+// an ADC word reaches the calibration windows after the two ingress stages, give or take a few
+// cycles, so a burst this close to a window boundary may belong to either window
+constexpr long long kIngressLag = 2;
+constexpr long long kBoundaryMargin = 8;
+constexpr long long kLimitDelay = 100;
+constexpr long long kMinSkewPairs = 3;
 
 template <typename T>
 uint32_t field(const T& value, int lsb, int width) {
   return uint32_t((uint64_t(value) >> lsb) & ((1ull << width) - 1));
+}
+
+// Whatever way a burst of LEN rail words splits between two windows, exactly one of them must pass
+// the limit. Background saturation is left the margin between the limit and (LEN - 1)/2 words.
+bool one_discard_per_burst(const Options& options) {
+  const long long limit = std::llround(options.cal_sat_words * kLanes);
+  const long long window = 1LL << (ARX_CAL_CTRL_WINDOW_RST + 4);
+  if (options.sat_len < 1 || options.sat_gap < window || limit < 0) return false;
+  for (long long words = 0; words <= options.sat_len; ++words) {
+    const long long rest = options.sat_len - words;
+    const int discards = int(words * kLanes > limit) + int(rest * kLanes > limit);
+    if (discards != 1) return false;
+  }
+  return true;
 }
 
 template <std::size_t N>
@@ -119,10 +142,20 @@ bool Link::setup(std::string* error) {
   else if ((options_.min_commits > 0 || options_.wrap_commit.set || options_.freeze) &&
            !kObserveAdapt)
     missing = "adapt_commit, adapt_coef, adapt_level and adapt_rho are not observation points";
-  else if (options_.freeze && (!kTical || !kObserveIngress))
+  else if ((options_.freeze || options_.cal_sat_words >= 0.0) &&
+           (!kTical || !kObserveIngress))
     missing = "the design has no interleave calibration whose corrections can be observed";
-  else if ((options_.trim_tolerance >= 0.0 || options_.trim_centre) && !kTical)
+  else if ((options_.trim_tolerance >= 0.0 || options_.trim_centre ||
+            options_.skew_interval >= 0) &&
+           !kTical)
     missing = "the design has no interleave calibration to drive m_skew_trim";
+  else if (options_.cal_sat_words >= 0.0 &&
+           !(options_.sat_burst.set && options_.sat_burst.relative))
+    missing = "a lowered calibration saturation limit needs saturation bursts after data valid";
+  else if (options_.cal_sat_words >= 0.0 && !one_discard_per_burst(options_))
+    missing = "a burst must be discarded in exactly one window however it splits between two, "
+              "which takes an odd length LEN, SAT_MAX between (LEN - 1)/2 and (LEN + 1)/2 words "
+              "and a gap of at least one calibration window";
   else if (options_.force.set && !kObserveAdapt)
     missing = "a force cannot be followed without the adaptation observation points";
   else if (options_.snr_check.set && !options_.check_model)
@@ -300,6 +333,7 @@ void Link::resolve_events() {
   if (options_.snr_check.set) schedule(lock + options_.snr_check.value, [this]() { snr_check(); });
   if (options_.force.set) schedule(lock + options_.force.value, [this]() { force_step(); });
   if (options_.skew_flip.set) skew_flip_at_ = lock + options_.skew_flip.value;
+  if (options_.cal_sat_words >= 0.0) schedule(lock + kLimitDelay, [this]() { lower_sat_max(); });
 }
 
 bool Link::excused(long long index) {
@@ -924,8 +958,249 @@ void Link::watch_settings(const Observed& seen, bool wrapped) {
     if (changed && sum == kRecentreBound) ++sums_on_bound_;
     if (changed && sum == 1 - kRecentreBound) ++sums_inside_bound_;
   }
+  if (options_.skew_interval >= 0) check_skew_step(seen, stage, counting);
   std::copy(seen.trim, seen.trim + 36, trims_last_);
   if (lock_cycle_ < 0) std::copy(seen.trim, seen.trim + 36, trims_start_);
+
+  if (options_.cal_sat_words >= 0.0 && counting && lock_cycle_ >= 0 &&
+      (!std::equal(seen.offset, seen.offset + 36, offsets_last_) ||
+       !std::equal(seen.gain, seen.gain + 36, gains_last_)))
+    correction_edges_.push_back(cycle_);
+  std::copy(seen.offset, seen.offset + 36, offsets_last_);
+  std::copy(seen.gain, seen.gain + 36, gains_last_);
+}
+
+long long Link::cal_window() const {
+  return 1LL << (((shadow(ARX_CAL_CTRL_ADDR) & ARX_CAL_CTRL_WINDOW_MASK) >>
+                  ARX_CAL_CTRL_WINDOW_LSB) + 4);
+}
+
+// Trims step only where an interval ends. Between two steps of one run of en_skew there is a whole
+// number of windows, and the windows that were kept fill whole intervals.
+void Link::check_skew_step(const Observed& seen, int stage, bool counting) {
+  if (!counting || stage < kStagePhaseLock) {
+    skew_entry_ = -1;
+    return;
+  }
+  if (skew_entry_ < 0) {
+    skew_entry_ = cycle_;
+    ++skew_runs_;
+  }
+  bool changed = false;
+  bool common = true;
+  int largest = 0;
+  const int first = seen.trim[0] - trims_last_[0];
+  for (int s = 0; s < 36; ++s) {
+    const int step = seen.trim[s] - trims_last_[s];
+    changed |= step != 0;
+    common &= step == first;
+    largest = std::max(largest, std::abs(step));
+  }
+  // D_s sums to zero over the slices, so no interval step moves every trim alike
+  if (!changed || (common && largest == 1)) return;
+
+  char text[240];
+  if (largest > 1 && !skew_reported_) {
+    skew_reported_ = true;
+    snprintf(text, sizeof text, "a skew trim moved by %d codes in one cycle", largest);
+    fail(text);
+  }
+  if (bring_up_last_ < 0 || skew_entry_ <= bring_up_last_) {
+    if (!skew_reported_) {
+      skew_reported_ = true;
+      fail("the trims stepped in a run of en_skew that began before CAL_SKEW was committed, so "
+           "the interval in force is not known");
+    }
+    return;
+  }
+  const long long window = cal_window();
+  const long long interval = std::max(1, options_.skew_interval);
+  const bool opens_run = skew_steps_.empty() || skew_steps_.back().run != skew_runs_;
+  if (opens_run && cycle_ - skew_entry_ < (interval - 1) * window && !skew_reported_) {
+    skew_reported_ = true;
+    snprintf(text, sizeof text,
+             "the first skew step came %lld cycles after phase lock, before %lld windows of %lld "
+             "cycles could have closed",
+             cycle_ - skew_entry_, interval - 1, window);
+    fail(text);
+  }
+  SkewStep step;
+  step.cycle = cycle_;
+  step.run = skew_runs_;
+  skew_steps_.push_back(step);
+  read_skew_discards(skew_steps_.size() - 1);
+}
+
+void Link::read_skew_discards(size_t step) {
+  write(ARX_COMMAND_ADDR, ARX_COMMAND_SNAPSHOT_MASK, "COMMAND snapshot after a skew step",
+        [this, step](const Response& response) {
+          skew_steps_[step].snapshot = response.last_cycle;
+        });
+  read(ARX_ST_DISCARDS_ADDR, "ST_DISCARDS after a skew step",
+       [this, step](const Response& response) {
+         if (response.error || response.abandoned) {
+           fail("read of ST_DISCARDS after a skew step failed");
+           return;
+         }
+         skew_steps_[step].discards =
+             (response.data & ARX_ST_DISCARDS_CAL_MASK) >> ARX_ST_DISCARDS_CAL_LSB;
+         check_skew_pair(step);
+       });
+}
+
+// The snapshot must fall before the window after the step closes, so that it counts exactly the
+// discards up to the window that ended the interval.
+void Link::check_skew_pair(size_t index) {
+  const SkewStep& now = skew_steps_[index];
+  const long long window = cal_window();
+  const long long interval = std::max(1, options_.skew_interval);
+  char text[300];
+  if (now.snapshot < 0 || now.snapshot > now.cycle - kSkewStepLag + window) {
+    if (!skew_reported_) {
+      skew_reported_ = true;
+      snprintf(text, sizeof text,
+               "the snapshot after the skew step of cycle %lld came at cycle %lld, after the next "
+               "window could have closed",
+               now.cycle, now.snapshot);
+      fail(text);
+    }
+    return;
+  }
+  if (index == 0) return;
+  const SkewStep& last = skew_steps_[index - 1];
+  if (last.run != now.run || last.discards < 0) return;
+  const long long gap = now.cycle - last.cycle;
+  const long long discarded = now.discards - last.discards;
+  const long long kept = gap / window - discarded;
+  ++skew_pairs_;
+  skew_longest_ = std::max(skew_longest_, kept);
+  if ((gap % window != 0 || kept <= 0 || kept % interval != 0) && !skew_reported_) {
+    skew_reported_ = true;
+    snprintf(text, sizeof text,
+             "skew steps at cycles %lld and %lld, %lld cycles apart with %lld windows discarded "
+             "between them, which is not a whole number of intervals of %lld windows of %lld "
+             "cycles",
+             last.cycle, now.cycle, gap, discarded, interval, window);
+    fail(text);
+  }
+}
+
+void Link::lower_sat_max() {
+  sat_limit_ = std::llround(options_.cal_sat_words * kLanes);
+  write(ARX_CAL_LEVEL_ADDR,
+        put_field(shadow(ARX_CAL_LEVEL_ADDR), ARX_CAL_LEVEL_SAT_MAX_MASK, uint32_t(sat_limit_)),
+        "CAL_LEVEL with SAT_MAX lowered");
+  write(ARX_COMMIT_ADDR, 1u << ARX_SET_CAL, "COMMIT of the calibration set",
+        [this](const Response& response) {
+          if (response.error) fail("the commit of the lowered SAT_MAX completed with pslverr");
+        });
+  read_cal_discards(false);
+  const long long last =
+      sat_at_ + (options_.sat_count - 1) * (options_.sat_len + options_.sat_gap) + options_.sat_len;
+  schedule(last + 2 * cal_window(), [this]() { read_cal_discards(true); });
+}
+
+void Link::read_cal_discards(bool after) {
+  const char* when = after ? " after the bursts" : " before the bursts";
+  write(ARX_COMMAND_ADDR, ARX_COMMAND_SNAPSHOT_MASK, std::string("COMMAND snapshot") + when,
+        [this, after](const Response& response) {
+          if (after) discard_last_ = response.first_cycle;
+          else discard_first_ = response.last_cycle;
+        });
+  read(ARX_ST_DISCARDS_ADDR, std::string("ST_DISCARDS") + when,
+       [this, after](const Response& response) {
+         if (response.error || response.abandoned) return;
+         (after ? discards_after_ : discards_before_) =
+             (response.data & ARX_ST_DISCARDS_CAL_MASK) >> ARX_ST_DISCARDS_CAL_LSB;
+       });
+  read(ARX_CNT_SAT_ADDR, std::string("CNT_SAT") + when, [this, after](const Response& response) {
+    if (response.error || response.abandoned) return;
+    (after ? saturated_after_ : saturated_before_) = response.data;
+  });
+}
+
+// Every burst passes SAT_MAX in exactly one window, the one that holds its middle word. That window
+// must leave every ingress offset and gain as it was, while kept windows go on updating them.
+void Link::check_cal_discards() {
+  if (options_.cal_sat_words < 0.0) return;
+  if (discards_before_ < 0 || discards_after_ < 0 || saturated_before_ < 0 ||
+      saturated_after_ < 0) {
+    fail("ST_DISCARDS and CNT_SAT were not read on both sides of the bursts");
+    return;
+  }
+  const long long window = cal_window();
+  const long long period = options_.sat_len + options_.sat_gap;
+  const long long last_middle = sat_at_ + (options_.sat_count - 1) * period + options_.sat_len / 2;
+  char text[320];
+  if (discard_first_ >= sat_at_) {
+    snprintf(text, sizeof text, "the snapshot before the bursts fell at cycle %lld, after the "
+             "first burst at %lld", discard_first_, sat_at_);
+    fail(text);
+    return;
+  }
+  if (discard_last_ <= last_middle + kIngressLag + kBoundaryMargin + window + kCorrectionLag) {
+    snprintf(text, sizeof text, "the snapshot after the bursts fell at cycle %lld, before the "
+             "window of the last burst had closed", discard_last_);
+    fail(text);
+    return;
+  }
+
+  const long long counted = discards_after_ - discards_before_;
+  const long long windows = (discard_last_ - discard_first_) / window;
+  const long long background =
+      saturated_after_ - saturated_before_ - options_.sat_count * options_.sat_len * kLanes;
+  snprintf(text, sizeof text,
+           "ST_DISCARDS.CAL rose by %lld over %lld bursts of %lld rail words with SAT_MAX %lld, "
+           "expected exactly one per burst (CNT_SAT outside the bursts %lld over about %lld "
+           "windows)",
+           counted, options_.sat_count, options_.sat_len, sat_limit_, background, windows);
+  notes_.push_back(text);
+  if (counted != options_.sat_count) fail(text);
+
+  // window grid from the edges at which the corrections changed between the snapshots
+  std::vector<long long> edges;
+  for (long long edge : correction_edges_)
+    if (edge > discard_first_ && edge < discard_last_) edges.push_back(edge);
+  if (edges.empty()) {
+    fail("no ingress offset or gain changed between the snapshots, so an unchanged correction "
+         "proves nothing");
+    return;
+  }
+  const long long phase = edges.front() % window;
+  for (long long edge : edges) {
+    if (edge % window != phase) {
+      snprintf(text, sizeof text, "the ingress corrections changed at cycle %lld and at cycle "
+               "%lld, which are not a whole number of windows apart", edges.front(), edge);
+      fail(text);
+      return;
+    }
+  }
+  auto updated = [&edges](long long edge) {
+    return std::find(edges.begin(), edges.end(), edge) != edges.end();
+  };
+  long long certain = 0;
+  for (long long burst = 0; burst < options_.sat_count; ++burst) {
+    const long long middle = sat_at_ + burst * period + options_.sat_len / 2 + kIngressLag;
+    const long long end = middle + ((phase - kCorrectionLag - middle) % window + window) % window;
+    std::vector<long long> ends{end};
+    if (end - middle < kBoundaryMargin) ends.push_back(end + window);
+    else if (middle - (end - window) <= kBoundaryMargin) ends.push_back(end - window);
+    long long unchanged = 0;
+    for (long long candidate : ends) unchanged += !updated(candidate + kCorrectionLag);
+    if (ends.size() == 1) ++certain;
+    if (unchanged == 0) {
+      snprintf(text, sizeof text, "the ingress corrections changed at cycle %lld, at the end of "
+               "the window discarded for burst %lld", ends.front() + kCorrectionLag, burst);
+      fail(text);
+    }
+  }
+  snprintf(text, sizeof text,
+           "ingress corrections changed at %zu of about %lld window ends between the snapshots, "
+           "with %lld of %lld bursts clear of a window boundary",
+           edges.size(), windows, certain, options_.sat_count);
+  notes_.push_back(text);
+  if (certain == 0)
+    fail("every burst fell near a window boundary, so no discarded window is known for certain");
 }
 
 long long Link::commit_edge_after(long long edge) const {
@@ -1171,6 +1446,17 @@ void Link::finish() {
            " of each required while valid");
   }
   if (options_.skew_flip.set && skew_flips_ == 0) fail("the skews were never inverted");
+  if (options_.skew_interval >= 0) {
+    char text[240];
+    snprintf(text, sizeof text,
+             "%zu skew steps with CAL_SKEW.INTERVAL %d, %lld pairs checked against the windows "
+             "kept between them, at most %lld kept windows apart",
+             skew_steps_.size(), options_.skew_interval, skew_pairs_, skew_longest_);
+    notes_.push_back(text);
+    if (skew_pairs_ < kMinSkewPairs)
+      fail(std::string(text) + ", at least " + std::to_string(kMinSkewPairs) + " pairs required");
+  }
+  check_cal_discards();
   if (options_.blind_rho >= 0.0 && blind_ends_ == 0) fail("no decision-free phase ended");
   if (options_.snr_check.set && !snr_checked_) fail("SNR_SUM was never checked");
   check_force();

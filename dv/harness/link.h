@@ -40,6 +40,7 @@ constexpr int kAdcToFinal = 13;
 constexpr int kDecodeLatency = 1;
 constexpr int kStageDetector = 5;
 constexpr int kStageValid = 6;
+constexpr int kStagePhaseLock = 3;
 // calibration keeps every trim within -31 to 30 and re-centres them two cycles after a step
 constexpr int kTrimLow = -31;
 constexpr int kTrimHigh = 30;
@@ -167,6 +168,9 @@ struct Options {
   int force_groups = 0;
   long long force_hold = 1000;
   long long min_recentres = 0;
+  // CAL_SKEW.INTERVAL at bring-up, and CAL_LEVEL.SAT_MAX in words of rail samples after data valid
+  int skew_interval = -1;
+  double cal_sat_words = -1.0;
 
   bool verbose = false;
   bool open_loop = false;
@@ -372,6 +376,13 @@ class Link {
   void force_write();
   void force_release();
   void check_force();
+  void check_skew_step(const Observed& seen, int stage, bool counting);
+  void read_skew_discards(size_t step);
+  void check_skew_pair(size_t step);
+  long long cal_window() const;
+  void lower_sat_max();
+  void read_cal_discards(bool after);
+  void check_cal_discards();
   void snr_check();
   void check_snr_sum(uint32_t sum);
   void record_squares();
@@ -618,6 +629,31 @@ class Link {
   long long recentres_both_ = -1;
   long long skew_flip_at_ = -1;
   long long skew_flips_ = 0;
+  // skew steps against the programmed interval, each with ST_DISCARDS.CAL read just after it
+  struct SkewStep {
+    long long cycle = 0;
+    long long run = 0;
+    long long snapshot = -1;
+    long long discards = -1;
+  };
+  std::vector<SkewStep> skew_steps_;
+  long long skew_entry_ = -1;
+  long long skew_runs_ = 0;
+  long long skew_pairs_ = 0;
+  long long skew_longest_ = 0;
+  bool skew_reported_ = false;
+
+  // windows discarded for saturation, between two snapshots of ST_DISCARDS
+  int16_t offsets_last_[36] = {};
+  uint16_t gains_last_[36] = {};
+  std::vector<long long> correction_edges_;
+  long long sat_limit_ = -1;
+  long long discard_first_ = -1;
+  long long discard_last_ = -1;
+  long long discards_before_ = -1;
+  long long discards_after_ = -1;
+  long long saturated_before_ = -1;
+  long long saturated_after_ = -1;
   bool blind_last_ = false;
   long long blind_ends_ = 0;
 
