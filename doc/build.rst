@@ -51,6 +51,9 @@ Targets
        (k-induction under stage limits of at most 30 cycles, ``formal-seq``), and that a commit at the
        rx_clk end of the register file lands whole or not at all (unbounded, ``formal-csr``). A task
        that does not end in PASS, or whose model lacks the bound checker, fails the target.
+   * - ``formal-equiv``
+     - Proves with eqy that mutant rows M38 and M44 are equivalent to the design, each on a copy with
+       the row applied, and fails unless both end in PASS. Outside CI, about six minutes.
    * - ``coverage``
      - Builds the unit testbenches and the small-build simulator with line and branch coverage
        (``coverage-build``), runs the unit testbenches and the top-level cases, prints the figures
@@ -408,15 +411,17 @@ it. Verilated builds are compiled one generated file at a time at -O1, which tak
 the compile time of -O2 with no slower runs, and mutant copies at -O0. Each step prints
 its own time, and the run fails at the first step that fails.
 
-A run of ``bash .ci/run`` in a clean clone with an empty ``HOME`` on the 8-core host took 23 minutes
-(1,393 s), within the aim of about 30 minutes. The steps took: lint 195 s, with ``make
-test-build-all`` beside it ending 509 s after the start, test of the small build 77 s, test of the
-large build 146 s, elab 127 s, formal 42 s, model-checks 19 s and mutants 473 s (29 of 31
-killed, two waived as equivalent). The run was made on the revision before the last documentation
-change. Before the file-by-file build at -O1 the same steps took 35 minutes.
+A run of ``bash .ci/run`` in a clean clone with an empty ``HOME`` on the 8-core host took 26 minutes
+(1,569 s), within the aim of about 30 minutes. The steps took: lint 195 s, with ``make
+test-build-all`` beside it ending 509 s after the start, test of the small build 70 s (46 cases),
+test of the large build 134 s (46 cases), elab 173 s, formal 46 s, model-checks 19 s, coverage
+110 s after ``make coverage-build`` (238 s, beside elab, formal and model-checks) and mutants 505 s
+(29 of 31 killed, two waived as equivalent). The run was made on the revision before the last
+documentation change. Before the file-by-file build at -O1 the same steps took 35 minutes.
 
-A run of a later revision with the same steps, pinned to two cores with taskset while the other
-jobs of the host were kept on the other six cores, took 63 minutes (3,776 s), within the aim of 120
-minutes. Its steps took: lint 274 s, with ``make test-build-all`` ending 1,924 s after the start,
+A run of an earlier revision, with 38 top-level cases and no coverage step, pinned to two cores with
+taskset while the other jobs of the host were kept on the other six cores, took 63 minutes
+(3,776 s), within the aim of 120 minutes. Its steps took: lint 274 s, with ``make test-build-all`` ending 1,924 s after the start,
 test of the small build 265 s, test of the large build 512 s, elab 151 s, formal 47 s,
 model-checks 23 s and mutants 850 s. The other six cores ran compiles and simulations throughout.
+The coverage step and the eight cases added since have not been timed on two cores.

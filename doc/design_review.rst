@@ -114,7 +114,9 @@ whether that test or run has been done on the design as it stands.
      - partly run: ``make synth`` of the large build before the detector, adaptation and calibration
        were added, 1,424,192 cells and +568 ps, with the equalizer lane groups synthesized once; with
        them, 3,834,100 cells and no timing figure, because the timing report ran out of memory; the
-       detector is far above the plan (one decoder about 290,000 cells); ``make pnr`` not run
+       detector is far above the plan (one decoder about 290,000 cells). Every unit other than the
+       detector, synthesized alone at 144 lanes, closes with positive slack, the least +136 ps in
+       ``arx_cdr`` (build document); ``make pnr`` not run
    * - R10
      - An rx_clk reset alone returns the phase code to its reset value, a step of up to 32 codes.
      - medium
@@ -137,7 +139,9 @@ whether that test or run has been done on the design as it stands.
        under-represented or saturation is excessive. The same rule applies to skew.
      - single-level run of 1,000 cycles followed by data, with calibration on
      - run: ``single_level_top`` and ``single_level_inner`` (8,000-cycle runs) leave every offset,
-       gain, trim, tap, target and rho unchanged in both builds
+       gain, trim, tap, target and rho unchanged in both builds, and ``cal_sat_discard`` checks
+       that windows over the saturation limit are discarded, counted and leave the corrections
+       unchanged
    * - S3
      - Neither the equalized timing path nor the short ingress-output detector reaches the five cycles
        of delay that the jitter target needs.

@@ -74,11 +74,10 @@ Targets and tests
        proves both equivalent (``make formal-equiv``, about six minutes at one job each), which is
        also outside CI.
    * - code that no test reaches
-     - ``make coverage`` lists the lines and branches that no unit testbench or top-level case
-       reaches (verification plan, Code coverage). They are the saturation of the 32-bit counters,
-       the histogram bins and the SNR sum, the sequencer's stage timer at its top value, a
-       calibration window discarded for saturation, and a skew interval longer than one window
-       (``CAL_SKEW.INTERVAL`` above 1). No test checks these paths.
+     - ``make coverage`` gives 99.9 percent of lines and 99.3 percent of branches, and lists what no
+       unit testbench or top-level case reaches (verification plan, Code coverage): the saturation
+       of the 32-bit counters, the histogram bins and the SNR sum, and the sequencer's stage timer
+       at its top value. No test checks these paths.
    * - detector area
      - One decoder synthesized flat is 294,024 cells (an earlier compare form), so eight decoders come
        to about 2.3 M cells, above the plan's 0.6 to 1.5 M. The 144-lane synthesis of arx_mlse ran

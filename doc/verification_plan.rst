@@ -1040,7 +1040,7 @@ exclusion with its reason.
 The coverage data holds no cover point of the test plan, because the checkers have no ``cover
 property`` and no covergroup, so the cover points are checked from the logs as described above.
 
-.. list-table:: ``make coverage`` on this revision
+.. list-table:: ``make coverage`` on this revision, 33 unit testbench runs and 46 top-level cases
    :header-rows: 1
    :widths: 20 40 40
 
@@ -1053,19 +1053,14 @@ property`` and no covergroup, so the cover points are checked from the logs as d
    * - ``seq``
      - 94 of 95
      - 35 of 36
-   * - ``tical``
-     - 190 of 192
-     - 94 of 97
    * - every other unit
      - all
      - all
    * - whole design
-     - 1,317 of 1,320 (99.8 percent)
-     - 567 of 574 (98.8 percent)
+     - 1,319 of 1,320 (99.9 percent)
+     - 570 of 574 (99.3 percent)
 
-The top-level cases alone give the same figures except for three branches of the register file,
-which only its testbench reaches. 34 of the 35 cover point rows are hit. The saturation row is
-missed, because ``arx_sim`` prints no count of excused words.
+All 35 cover point rows are hit.
 
 .. list-table:: Lines and branches that no test reaches
    :header-rows: 1
@@ -1076,16 +1071,8 @@ missed, because ``arx_sim`` prints no count of excused words.
    * - ``arx_mon_counter.v`` line 25, ``arx_mon_hist.v`` line 62, ``arx_mon_stats.v`` line 157
      - Saturation of a 32-bit event counter, histogram bin and SNR sum. No case comes near the top
        of their range.
-   * - ``arx_seq.v`` line 151
+   * - ``arx_seq.v`` lines 151 and 152
      - The stage timer held at its top value. No case stays 65,535 cycles in one stage.
-   * - ``arx_tical.v`` line 68
-     - A calibration window with more saturated samples than ``CAL_LEVEL.SAT_MAX``. Calibration
-       discards windows only in the single-level runs, never for saturation.
-   * - ``arx_tical_skew.v`` lines 60 and 94
-     - A skew interval of more than one window. Every case keeps ``CAL_SKEW.INTERVAL`` at its reset
-       value of 1, so the interval sum and its clamp are never used.
-   * - ``arx_tical_skew.v`` lines 203 and 204
-     - A downward re-centring step of the skew trims.
 
 Mutants of the new units
 ------------------------

@@ -60,6 +60,7 @@ the clock loop's frequency hold and were not repeated. The requirements give the
 | 60,000-cycle single-level run on the flat channel at +150 ppm: phase drift and errors | clock loop holds, no error | small build: 0.035 UI rms over 16 seeds (largest 0.0625 UI), no error or slip; large build: 0.0625 UI on seed 51, no error | `make test-top-long` (`single_level_long`) |
 | register writes and commits of every set in traffic, resets of each domain alone after odd and even commits and during a commit | no gap, loss or duplicate | met in both builds | `make test` (`reg_traffic`, `reset_*`) |
 | the block's PRBS error count against the harness count by the same rule | equal | equal, 619 flags at 17.5 dB in the small build | `make test` (`prbs_noise`) |
+| line and branch coverage of the RTL, small build, unit testbenches and 46 top-level cases, and the test plan's cover points | 90 percent, every cover point | 99.9 percent of lines, 99.3 percent of branches, 35 of 35 cover points | `make coverage` |
 
 | unit, slow corner (ASAP7 WC, 2.711 ns) | cells | worst setup slack | make target |
 |---|---|---|---|
@@ -112,7 +113,7 @@ python3 model/arx_float.py --sweep snr=15:22:0.5 --channel optical
 lock state, counters, taps and eye histogram back from the block. `--precode on` sets
 `CTRL.PRECODE`. Other targets are
 `make sweep`, `make jitter`, `make test-top-long`, `make invariant`, `make jitter-study`,
-`make float-sweep CHANNEL=<channel>`, `make coverage`, `make synth-unit UNIT=<unit> UNIT_LANES=<n>` and `make synth`.
+`make float-sweep CHANNEL=<channel>`, `make formal-equiv`, `make coverage`, `make synth-unit UNIT=<unit> UNIT_LANES=<n>` and `make synth`.
 `make pnr` is not implemented yet and fails. Tools: Verilator 5.052, slang, Yosys with read_slang,
 SymbiYosys with Yices, Python 3 with NumPy and SciPy, and OpenROAD-flow-scripts with the ASAP7
 platform for synthesis.
