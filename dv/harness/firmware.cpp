@@ -31,24 +31,6 @@ constexpr double kResetSlack = 3.0 * kRxPeriod + 4.0 * kPclkPeriod;
 
 constexpr bool kSmall = kLanes == int(ARX_BUILD_LANES_RST_SMALL);
 
-uint32_t field_of(uint32_t value, uint32_t mask) {
-  uint32_t lsb = 0;
-  while (mask && !((mask >> lsb) & 1u)) ++lsb;
-  return (value & mask) >> lsb;
-}
-
-uint32_t with_field(uint32_t value, uint32_t mask, uint32_t field) {
-  uint32_t lsb = 0;
-  while (mask && !((mask >> lsb) & 1u)) ++lsb;
-  return (value & ~mask) | ((field << lsb) & mask);
-}
-
-int signed_of(uint32_t value, uint32_t mask) {
-  const uint32_t raw = field_of(value, mask);
-  const uint32_t top = (mask >> __builtin_ctz(mask) >> 1) + 1;
-  return raw >= top ? int(raw) - int(2 * top) : int(raw);
-}
-
 uint32_t byte_mask(uint32_t strobe) {
   uint32_t mask = 0;
   for (int byte = 0; byte < 4; ++byte)

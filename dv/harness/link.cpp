@@ -65,16 +65,6 @@ int signed_field(uint32_t value, int width) {
   return int(value ^ (1u << (width - 1))) - (1 << (width - 1));
 }
 
-uint32_t put_field(uint32_t value, uint32_t mask, uint32_t part) {
-  const int lsb = __builtin_ctz(mask);
-  return (value & ~mask) | ((part << lsb) & mask);
-}
-
-int signed_part(uint32_t value, uint32_t mask) {
-  const int lsb = __builtin_ctz(mask);
-  return signed_field((value & mask) >> lsb, __builtin_popcount(mask));
-}
-
 int level_of_code(int code) {
   static const int level[4] = {0, 1, 3, 2};
   return level[code & 3];
@@ -1088,7 +1078,7 @@ void Link::check_skew_pair(size_t index) {
 void Link::lower_sat_max() {
   sat_limit_ = std::llround(options_.cal_sat_words * kLanes);
   write(ARX_CAL_LEVEL_ADDR,
-        put_field(shadow(ARX_CAL_LEVEL_ADDR), ARX_CAL_LEVEL_SAT_MAX_MASK, uint32_t(sat_limit_)),
+        with_field(shadow(ARX_CAL_LEVEL_ADDR), ARX_CAL_LEVEL_SAT_MAX_MASK, uint32_t(sat_limit_)),
         "CAL_LEVEL with SAT_MAX lowered");
   write(ARX_COMMIT_ADDR, 1u << ARX_SET_CAL, "COMMIT of the calibration set",
         [this](const Response& response) {
@@ -1624,11 +1614,11 @@ void Link::force_step() {
   write(ARX_COMMAND_ADDR, ARX_COMMAND_SNAPSHOT_MASK, "COMMAND snapshot before the force");
   for (unsigned n = 0; n < ARX_ST_TAP_COUNT; ++n)
     read(ARX_ST_TAP_ADDR(n), "ST_TAP before the force", [this, n](const Response& response) {
-      force_base_.coef[n] = int16_t(signed_part(response.data, ARX_ST_TAP_VALUE_MASK));
+      force_base_.coef[n] = int16_t(signed_of(response.data, ARX_ST_TAP_VALUE_MASK));
     });
   for (unsigned n = 0; n < ARX_ST_LEVEL_COUNT; ++n)
     read(ARX_ST_LEVEL_ADDR(n), "ST_LEVEL before the force", [this, n](const Response& response) {
-      force_base_.level[n] = int16_t(signed_part(response.data, ARX_ST_LEVEL_VALUE_MASK));
+      force_base_.level[n] = int16_t(signed_of(response.data, ARX_ST_LEVEL_VALUE_MASK));
     });
   read(ARX_ST_RHO_ADDR, "ST_RHO before the force", [this](const Response& response) {
     force_base_.rho =
@@ -1648,13 +1638,13 @@ void Link::force_write() {
   value.rho = int16_t(value.rho + 2);
 
   for (unsigned n = 0; n < ARX_FORCE_TAP_COUNT; ++n)
-    write(ARX_FORCE_TAP_ADDR(n), put_field(0, ARX_FORCE_TAP_VALUE_MASK, uint32_t(value.coef[n])),
+    write(ARX_FORCE_TAP_ADDR(n), with_field(0, ARX_FORCE_TAP_VALUE_MASK, uint32_t(value.coef[n])),
           "FORCE_TAP" + std::to_string(n));
   for (unsigned n = 0; n < ARX_FORCE_LEVEL_COUNT; ++n)
     write(ARX_FORCE_LEVEL_ADDR(n),
-          put_field(0, ARX_FORCE_LEVEL_VALUE_MASK, uint32_t(value.level[n])),
+          with_field(0, ARX_FORCE_LEVEL_VALUE_MASK, uint32_t(value.level[n])),
           "FORCE_LEVEL" + std::to_string(n));
-  write(ARX_FORCE_RHO_ADDR, put_field(0, ARX_FORCE_RHO_VALUE_MASK, uint32_t(value.rho)),
+  write(ARX_FORCE_RHO_ADDR, with_field(0, ARX_FORCE_RHO_VALUE_MASK, uint32_t(value.rho)),
         "FORCE_RHO");
 
   // what the adaptation commits: the main tap pinned, c(-1), c(+1) and rho in their windows
@@ -1663,18 +1653,18 @@ void Link::force_write() {
   auto clamp = [](int v, int low, int high) { return std::min(std::max(v, low), high); };
   force_value_ = value;
   for (int i = 0; i < 16; ++i) force_value_.coef[i] = int16_t(clamp(value.coef[i], -512, 511));
-  force_value_.coef[3] = int16_t(clamp(value.coef[3], signed_part(pre, ARX_ADAPT_PRE_MIN_MASK),
-                                       signed_part(pre, ARX_ADAPT_PRE_MAX_MASK)));
-  force_value_.coef[5] = int16_t(clamp(value.coef[5], signed_part(post, ARX_ADAPT_POST_MIN_MASK),
-                                       signed_part(post, ARX_ADAPT_POST_MAX_MASK)));
+  force_value_.coef[3] = int16_t(clamp(value.coef[3], signed_of(pre, ARX_ADAPT_PRE_MIN_MASK),
+                                       signed_of(pre, ARX_ADAPT_PRE_MAX_MASK)));
+  force_value_.coef[5] = int16_t(clamp(value.coef[5], signed_of(post, ARX_ADAPT_POST_MIN_MASK),
+                                       signed_of(post, ARX_ADAPT_POST_MAX_MASK)));
   force_value_.coef[4] =
-      int16_t(signed_part(shadow(ARX_ADAPT_MAIN_ADDR), ARX_ADAPT_MAIN_MAIN_MASK));
+      int16_t(signed_of(shadow(ARX_ADAPT_MAIN_ADDR), ARX_ADAPT_MAIN_MAIN_MASK));
   for (int j = 0; j < 4; ++j) force_value_.level[j] = int16_t(clamp(value.level[j], -512, 511));
   const int cap = std::min(127, int((shadow(ARX_ADAPT_RHO_ADDR) & ARX_ADAPT_RHO_MAX_MASK) >>
                                     __builtin_ctz(ARX_ADAPT_RHO_MAX_MASK)));
   force_value_.rho = int16_t(clamp(value.rho, 0, cap));
 
-  const uint32_t control = put_field(shadow(ARX_ADAPT_CTRL_ADDR), ARX_ADAPT_CTRL_FORCE_MASK,
+  const uint32_t control = with_field(shadow(ARX_ADAPT_CTRL_ADDR), ARX_ADAPT_CTRL_FORCE_MASK,
                                      uint32_t(options_.force_groups));
   write(ARX_ADAPT_CTRL_ADDR, control, "ADAPT_CTRL force");
   write(ARX_COMMIT_ADDR, (1u << ARX_SET_ADAPT) | (1u << ARX_SET_FORCE),
@@ -1690,7 +1680,7 @@ void Link::force_write() {
 
 // the release goes out right behind a commit, so that it falls between two commit slots
 void Link::force_release() {
-  const uint32_t control = put_field(shadow(ARX_ADAPT_CTRL_ADDR), ARX_ADAPT_CTRL_FORCE_MASK, 0);
+  const uint32_t control = with_field(shadow(ARX_ADAPT_CTRL_ADDR), ARX_ADAPT_CTRL_FORCE_MASK, 0);
   write(ARX_ADAPT_CTRL_ADDR, control, "ADAPT_CTRL force released");
   write(ARX_COMMIT_ADDR, 1u << ARX_SET_ADAPT, "COMMIT of the adaptation set, force released",
         [this](const Response& response) {

@@ -50,6 +50,21 @@ constexpr int kPiLatency = 2;
 // a commit edge is followed by at least this many edges without one while the table stage drains
 constexpr int kTableDrain = 64;
 
+// register fields by mask
+inline uint32_t field_of(uint32_t value, uint32_t mask) {
+  return mask ? (value & mask) >> __builtin_ctz(mask) : 0;
+}
+
+inline uint32_t with_field(uint32_t value, uint32_t mask, uint32_t field) {
+  return mask ? (value & ~mask) | ((field << __builtin_ctz(mask)) & mask) : value;
+}
+
+inline int signed_of(uint32_t value, uint32_t mask) {
+  const uint32_t raw = field_of(value, mask);
+  const uint32_t top = (mask >> __builtin_ctz(mask) >> 1) + 1;
+  return raw >= top ? int(raw) - int(2 * top) : int(raw);
+}
+
 // delivered decisions, from the detector when the design has one and from the final slicer before
 #ifndef ARX_DETECTOR
 #error "ARX_DETECTOR must say whether the design file list holds the sequence detector"
