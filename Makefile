@@ -100,13 +100,15 @@ $(ELAB_TARGETS): elab-%:
 
 # mutants
 # The copies compile their C++ without optimization, because the compile dominates a mutant's time
-# and its run is short.
+# and its run is short. Verilating the top-level simulator takes about 1.4 GB, so at most
+# MUTANT_HEAVY_JOBS copies of it are judged at once.
 MUTANT_JOBS ?= 1
+MUTANT_HEAVY_JOBS ?= 3
 MUTANT_SIM_OPT = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 mutants:
 	$(PYTHON) scripts/run_mutants.py --table dv/mutants/mutants.tsv --jobs $(MUTANT_JOBS) \
-	  --make-args 'SIM_OPT=$(MUTANT_SIM_OPT)'
+	  --heavy build/small/arx_sim --heavy-jobs $(MUTANT_HEAVY_JOBS) --make-args 'SIM_OPT=$(MUTANT_SIM_OPT)'
 
 # synthesis at the slow corner
 FLOW_HOME ?=

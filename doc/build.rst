@@ -196,18 +196,31 @@ gone, and later draws only append rows. A later draw that replaces rows of one c
 of control rows with ``--control`` and uses a seed of its own.
 
 Each row is judged by the unit testbench of its unit, or by a top-level case of ``arx_sim`` for the
-units without a testbench of their own (table stage, adaptation, calibration). The ``ci`` column
-and the note of each row give its state in this revision.
+units without a testbench of their own (table stage, adaptation, calibration, monitors). The ``ci``
+column and the note of each row give its state in this revision.
 
-``scripts/run_mutants.py`` first builds and runs every distinct test on an unmutated copy and stops
-when one of them fails. It then builds each mutant's test in the mutant's own copy and runs it once.
-The mutant is killed when the test exits with an error, which covers a failed check, an assertion and
-the watchdog. A build error, a build or run past its time limit, a run that ends without a PASS line
-and a line that can no longer be found are reported as such and are not kills. The runner prints one
-line per row and fails when any row is neither killed nor waived. Rows that are not in CI are listed
-with their note. Test binaries in the copies are compiled with ``-O0`` and through ccache, because
-the C++ compile takes most of the time of a mutant and the runs are short. The copies differ in one
-line, so most objects of a copy come from the cache.
+``scripts/run_mutants.py`` first builds the test binaries of all selected rows in one unmutated copy
+(``build/mutants/baseline/``), runs every distinct test there and stops when one of them fails. It
+then builds each mutant's test in the mutant's own copy and runs it once. The mutant is killed when
+the test exits with an error, which covers a failed check, an assertion and the watchdog. A build
+error, a build or run past its time limit, a run that ends without a PASS line and a line that can
+no longer be found are reported as such and are not kills. The runner prints one line per row with
+its build and test times, the hits and misses of the compiler cache, and fails when any row is
+neither killed nor waived. Rows that are not in CI are listed with their note.
+
+Every copy is verilated from its own mutated RTL, and its C++ is compiled at ``-O0`` through ccache.
+The unmutated copy fills the cache, and the paths in the compiler commands are made relative to the
+copy, so a generated file that matches the unmutated one byte for byte is not compiled again. The
+gain depends on the fault. A fault that leaves the set of variables alone (M41) changes two of the
+173 generated C++ files of ``arx_sim``. A fault that adds or removes a variable of the flattened top
+module (M35) changes ``Varx_top___024root.h``, which reaches every generated file through the
+precompiled header, so the whole simulator is compiled again. Without ccache every copy is compiled
+in full.
+
+The builds and tests of all copies share one pool of ``MUTANT_JOBS`` slots, passed to make as a
+job server, so parallel copies do not each start a full set of compiles. Verilating ``arx_sim``
+takes about two minutes and 1.4 GB, so at most ``MUTANT_HEAVY_JOBS`` (3) of its copies are judged at
+once, and they are started first.
 
 Synthesis
 ---------

@@ -4,7 +4,9 @@ import concurrent.futures
 import os
 import pathlib
 import re
+import select
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -59,50 +61,98 @@ def apply(target, row):
     return None, note
 
 
-def run(command, cwd, timeout, log):
+def run(command, cwd, timeout, log, environment=None, fds=()):
     started = time.monotonic()
+    process = subprocess.Popen(
+        command, cwd=cwd, shell=isinstance(command, str), stdin=subprocess.DEVNULL,
+        stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, errors="replace",
+        start_new_session=True, env=environment, pass_fds=fds,
+    )
     try:
-        result = subprocess.run(
-            command, cwd=cwd, shell=isinstance(command, str), stdin=subprocess.DEVNULL,
-            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, timeout=timeout,
-            start_new_session=True,
-        )
-        output, code = result.stdout, result.returncode
-    except subprocess.TimeoutExpired as expired:
-        output = expired.stdout or ""
-        if isinstance(output, bytes):
-            output = output.decode(errors="replace")
+        output, _ = process.communicate(timeout=timeout)
+        code = process.returncode
+    except subprocess.TimeoutExpired:
+        # the compilers and simulators below make are in the same group
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
         code = None
     log.write_text(output)
     return code, output, time.monotonic() - started
 
 
-def judge(root, work, row, arguments, baseline=False):
-    name = "baseline-" + row["id"] if baseline else row["id"]
-    target = work / name
-    mirror(root, target)
-    note = ""
-    if not baseline:
-        status, note = apply(target, row)
-        if status:
-            return status, note, 0.0
+class JobServer:
+    # One pool of slots, in the form GNU make passes to its sub-makes, shared by every build and
+    # test started here. A copy holds one slot from the start of its build to the end of its test,
+    # and its make takes more from the pool for parallel compiles.
+    def __init__(self, slots):
+        self.slots = slots
+        self.read_end, self.write_end = os.pipe()
+        os.write(self.write_end, b"+" * slots)
 
-    make = ["make", "-C", str(target), f"BUILD={arguments.build}", *arguments.make_args, row["build"]]
-    code, _, build_time = run(make, target, arguments.build_timeout, target / "build.log")
-    if code is None:
-        return "build-timeout", f"no binary after {arguments.build_timeout} s", build_time
-    if code != 0:
-        return "build-error", f"see {target / 'build.log'}", build_time
+    def environment(self):
+        environment = dict(os.environ)
+        environment["MAKEFLAGS"] = f"-j{self.slots} --jobserver-auth={self.read_end},{self.write_end}"
+        return environment
 
-    code, output, test_time = run(row["test"], target, arguments.timeout, target / "test.log")
-    elapsed = build_time + test_time
+    def fds(self):
+        return (self.read_end, self.write_end)
+
+    def __enter__(self):
+        while True:
+            select.select([self.read_end], [], [])
+            try:
+                if os.read(self.read_end, 1):
+                    return self
+            except BlockingIOError:
+                pass
+
+    def __exit__(self, *exception):
+        os.write(self.write_end, b"+")
+
+
+def build(target, goals, arguments, jobserver, log):
+    command = ["make", "-C", str(target), f"BUILD={arguments.build}", *arguments.make_args, *goals]
+    return run(command, target, arguments.build_timeout, log, jobserver.environment(), jobserver.fds())
+
+
+def test(target, row, arguments, log):
+    code, output, elapsed = run(row["test"], target, arguments.timeout, log)
     if code is None:
         return "timeout", f"test ran past {arguments.timeout} s", elapsed
+    # a SIGKILL comes from outside the test, for example from the memory limit
+    if code == -signal.SIGKILL:
+        return "stopped", "killed by SIGKILL from outside", elapsed
     if code != 0:
-        return "killed", note or f"exit {code}", elapsed
+        return "killed", f"exit {code}", elapsed
     if not PASS_LINE.search(output):
         return "no-verdict", "exit 0 without a PASS line", elapsed
-    return "survived", note, elapsed
+    return "survived", "", elapsed
+
+
+def baseline_test(baseline, row, arguments, jobserver):
+    with jobserver:
+        return test(baseline, row, arguments, baseline / f"test-{row['id']}.log")
+
+
+def judge(root, work, row, arguments, jobserver):
+    target = work / row["id"]
+    mirror(root, target)
+    status, note = apply(target, row)
+    if status:
+        return status, note, 0.0, 0.0
+
+    with jobserver:
+        code, _, build_time = build(target, [row["build"]], arguments, jobserver, target / "build.log")
+    if code is None:
+        return "build-timeout", f"no binary after {arguments.build_timeout} s", build_time, 0.0
+    if code != 0:
+        return "build-error", f"see {target / 'build.log'}", build_time, 0.0
+
+    with jobserver:
+        status, test_note, test_time = test(target, row, arguments, target / "test.log")
+    if status == "killed" and note:
+        test_note = f"{test_note}, {note}"
+    return status, test_note or note, build_time, test_time
 
 
 def main():
@@ -111,7 +161,9 @@ def main():
     parser.add_argument("--root", default=".")
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--build", default="small")
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=2, help="copies judged at once, and compile slots")
+    parser.add_argument("--heavy", nargs="*", default=[], help="build targets that take much memory to verilate")
+    parser.add_argument("--heavy-jobs", type=int, default=1, help="copies of a heavy target judged at once")
     parser.add_argument("--timeout", type=int, default=300, help="seconds per test run")
     parser.add_argument("--build-timeout", type=int, default=900, help="seconds per test build")
     parser.add_argument("--all", action="store_true", help="also run rows that are not in CI")
@@ -143,23 +195,38 @@ def main():
     work = root / arguments.work
     work.mkdir(parents=True, exist_ok=True)
     failures = []
+    started = time.monotonic()
 
-    # the copies differ in one line, so most objects come from the compiler cache
-    if shutil.which("ccache"):
+    # Every copy is verilated anew, and the compiler cache gives back the object of each generated
+    # file that matches the unmutated build byte for byte. Paths are made relative to the copy, so
+    # the copies share entries.
+    cached = shutil.which("ccache") is not None
+    if cached:
         os.environ.update(OBJCACHE="ccache", CCACHE_DIR=str(work / ".ccache"), CCACHE_BASEDIR=str(work),
-                          CCACHE_NOHASHDIR="true")
+                          CCACHE_NOHASHDIR="true", CCACHE_MAXSIZE="20G")
+        subprocess.run(["ccache", "--zero-stats"], stdout=subprocess.DEVNULL, check=True)
     else:
         print("ccache is not installed, so every copy compiles in full")
+    jobserver = JobServer(arguments.jobs)
 
-    # every distinct test must pass on the unmutated copy first
-    baselines = {}
+    # every distinct test must pass on one unmutated copy first, which also fills the cache
+    baseline = work / "baseline"
+    mirror(root, baseline)
+    goals = sorted({row["build"] for row in selected})
+    with jobserver:
+        code, _, build_time = build(baseline, goals, arguments, jobserver, baseline / "build.log")
+    print(f"unmutated build of {len(goals)} targets: exit {code} ({build_time:.0f} s)", flush=True)
+    if code != 0:
+        sys.exit(f"run_mutants: the unmutated copy does not build, see {baseline / 'build.log'}")
+
+    tests = {}
     for row in selected:
-        baselines.setdefault((row["build"], row["test"]), row)
+        tests.setdefault(row["test"], row)
     with concurrent.futures.ThreadPoolExecutor(arguments.jobs) as pool:
-        futures = {pool.submit(judge, root, work, row, arguments, True): key for key, row in baselines.items()}
+        futures = {pool.submit(baseline_test, baseline, row, arguments, jobserver): row for row in tests.values()}
         for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
             status, note, elapsed = future.result()
-            row = baselines[futures[future]]
             verdict = "passes" if status == "survived" else status
             print(f"unmutated {row['test']}: {verdict} ({elapsed:.0f} s) {note}", flush=True)
             if status != "survived":
@@ -168,28 +235,42 @@ def main():
         print("\n".join(failures))
         sys.exit("run_mutants: the unmutated design fails a test, so no mutant can be judged")
 
+    # the largest simulators go first, so the last copies to finish are short ones
+    size = {goal: (baseline / goal).stat().st_size for goal in goals}
+    order = sorted(selected, key=lambda row: -size[row["build"]])
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(arguments.jobs) as pool:
-        futures = {pool.submit(judge, root, work, row, arguments): row for row in selected}
+    with concurrent.futures.ThreadPoolExecutor(arguments.heavy_jobs) as heavy_pool, \
+            concurrent.futures.ThreadPoolExecutor(arguments.jobs) as pool:
+        futures = {}
+        for row in order:
+            chosen = heavy_pool if row["build"] in arguments.heavy else pool
+            futures[chosen.submit(judge, root, work, row, arguments, jobserver)] = row
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             results[row["id"]] = future.result()
-            status, note, elapsed = results[row["id"]]
-            print(f"{row['id']} {status} ({elapsed:.0f} s)", flush=True)
+            status, note, build_time, test_time = results[row["id"]]
+            print(f"{row['id']} {status} (build {build_time:.0f} s, test {test_time:.0f} s)", flush=True)
 
     print()
-    print(f"{'id':4} {'unit':12} {'class':8} {'operator':20} {'status':14} {'time':>6}  note")
+    print(f"{'id':4} {'unit':12} {'class':8} {'operator':20} {'status':14} {'build':>6} {'test':>6}  note")
     killed = 0
     for row in selected:
-        status, note, elapsed = results[row["id"]]
+        status, note, build_time, test_time = results[row["id"]]
         if status == "survived" and row["waiver"] != "-":
             status, note = "waived", row["waiver"]
-        print(f"{row['id']:4} {row['unit']:12} {row['class']:8} {row['operator']:20} {status:14} {elapsed:6.0f}  {note}")
+        print(f"{row['id']:4} {row['unit']:12} {row['class']:8} {row['operator']:20} {status:14} "
+              f"{build_time:6.0f} {test_time:6.0f}  {note}")
         if status == "killed":
             killed += 1
         elif status != "waived":
             failures.append(f"{row['id']} {status}")
-    print(f"\n{killed} of {len(selected)} killed")
+    summary = f"{killed} of {len(selected)} killed in {time.monotonic() - started:.0f} s"
+    if cached:
+        stats = subprocess.run(["ccache", "--print-stats"], stdout=subprocess.PIPE, text=True).stdout
+        counts = dict(line.split("\t", 1) for line in stats.splitlines() if "\t" in line)
+        hits = int(counts.get("direct_cache_hit", 0)) + int(counts.get("preprocessed_cache_hit", 0))
+        summary += f", compiler cache {hits} hits and {counts.get('cache_miss', '0').strip()} misses"
+    print("\n" + summary)
     if failures:
         print("not killed: " + ", ".join(failures))
         sys.exit(1)
