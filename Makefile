@@ -99,12 +99,12 @@ $(ELAB_TARGETS): elab-%:
 	  -p 'read_slang $(ELAB_SLANG) --top arx_top -G LANES=$* -f $(RTL_F) syn/fakeram7_256x32.v; script syn/elab.ys'
 
 # mutants
-# The copies compile their C++ without optimization, because the compile dominates a mutant's time
-# and its run is short. Verilating the top-level simulator takes about 1.4 GB, so at most
-# MUTANT_HEAVY_JOBS copies of it are judged at once.
+# The copies compile the evaluation code at -O1 and the rest without optimization. Top-level cases
+# built wholly at -O0 ran for 200 s and more each, where the longest takes 15 s at -O1. Verilating the
+# top-level simulator takes about 1.4 GB, so at most MUTANT_HEAVY_JOBS copies of it are judged at once.
 MUTANT_JOBS ?= 1
 MUTANT_HEAVY_JOBS ?= 3
-MUTANT_SIM_OPT = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+MUTANT_SIM_OPT = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 mutants:
 	$(PYTHON) scripts/run_mutants.py --table dv/mutants/mutants.tsv --jobs $(MUTANT_JOBS) \

@@ -204,11 +204,14 @@ column and the note of each row give its state in this revision.
 then builds each mutant's test in the mutant's own copy and runs it once. The mutant is killed when
 the test exits with an error, which covers a failed check, an assertion and the watchdog. A build
 error, a build or run past its time limit, a run that ends without a PASS line and a line that can
-no longer be found are reported as such and are not kills. The runner prints one line per row with
+no longer be found are reported as such and are not kills, and so is a test stopped by SIGKILL from
+outside, such as the memory limit. The runner prints one line per row with
 its build and test times, the hits and misses of the compiler cache, and fails when any row is
 neither killed nor waived. Rows that are not in CI are listed with their note.
 
-Every copy is verilated from its own mutated RTL, and its C++ is compiled at ``-O0`` through ccache.
+Every copy is verilated from its own mutated RTL, and its C++ is compiled through ccache, the
+evaluation code (``OPT_FAST``) at ``-O1`` and the rest at ``-O0``. Top-level cases built wholly at
+``-O0`` ran for 200 s and more each, where the longest case takes 15 s at ``-O1``.
 The unmutated copy fills the cache, and the paths in the compiler commands are made relative to the
 copy, so a generated file that matches the unmutated one byte for byte is not compiled again. The
 gain depends on the fault. A fault that leaves the set of variables alone (M41) changes two of the
