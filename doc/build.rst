@@ -205,25 +205,50 @@ then builds each mutant's test in the mutant's own copy and runs it once. The mu
 the test exits with an error, which covers a failed check, an assertion and the watchdog. A build
 error, a build or run past its time limit, a run that ends without a PASS line and a line that can
 no longer be found are reported as such and are not kills, and so is a test stopped by SIGKILL from
-outside, such as the memory limit. The runner prints one line per row with
-its build and test times, the hits and misses of the compiler cache, and fails when any row is
-neither killed nor waived. Rows that are not in CI are listed with their note.
+outside, such as the memory limit. The runner prints one line per row with its build and test times,
+the hits and misses of the compiler cache, and fails when any row is neither killed nor waived. Rows
+that are not in CI are listed with their note.
 
 Every copy is verilated from its own mutated RTL, and its C++ is compiled through ccache, the
 evaluation code (``OPT_FAST``) at ``-O1`` and the rest at ``-O0``. Top-level cases built wholly at
-``-O0`` ran for 200 s and more each, where the longest case takes 15 s at ``-O1``.
-The unmutated copy fills the cache, and the paths in the compiler commands are made relative to the
-copy, so a generated file that matches the unmutated one byte for byte is not compiled again. The
-gain depends on the fault. A fault that leaves the set of variables alone (M41) changes two of the
-173 generated C++ files of ``arx_sim``. A fault that adds or removes a variable of the flattened top
-module (M35) changes ``Varx_top___024root.h``, which reaches every generated file through the
-precompiled header, so the whole simulator is compiled again. Without ccache every copy is compiled
-in full.
+``-O0`` ran for 200 s and more each, where the longest case takes 15 s at ``-O1``. The unmutated
+copy fills the cache, and the paths in the compiler commands are made relative to the copy, so a
+generated file that matches the unmutated one byte for byte is not compiled again. The gain depends
+on the fault. A fault that leaves the set of variables alone (M41) changes two of the 173 generated
+C++ files of ``arx_sim``. A fault that adds or removes a variable of the flattened top module (M35)
+changes ``Varx_top___024root.h``, which reaches every generated file through the precompiled header,
+so the whole simulator is compiled again. Without ccache every copy is compiled in full.
 
-The builds and tests of all copies share one pool of ``MUTANT_JOBS`` slots, passed to make as a
-job server, so parallel copies do not each start a full set of compiles. Verilating ``arx_sim``
-takes about two minutes and 1.4 GB, so at most ``MUTANT_HEAVY_JOBS`` (3) of its copies are judged at
-once, and they are started first.
+The builds and tests of all copies share one pool of ``MUTANT_JOBS`` slots, passed to make as a job
+server, so parallel copies do not each start a full set of compiles. Verilating ``arx_sim`` takes
+about two minutes and 1.4 GB, so at most ``MUTANT_HEAVY_JOBS`` (3) of its copies are judged at once,
+and they are started first. A memory limit of 6 GB on the whole run is too little for three, and in
+the run below it stopped one verilation, so under such a limit ``MUTANT_HEAVY_JOBS`` must be lowered.
+
+.. list-table:: ``make mutants MUTANT_JOBS=6``, revision 50155e0, empty cache, shared 8-core host
+   :header-rows: 1
+
+   * - part
+     - time
+   * - whole run
+     - 1,426 s
+   * - build of the unmutated copy (``arx_sim`` and nine testbenches)
+     - 879 s
+   * - unmutated tests, 16 distinct
+     - up to 19 s each
+   * - a unit-testbench row, build and test
+     - 3 to 30 s
+   * - a top-level row, build
+     - 104 to 141 s, and 510 s for M35
+   * - a top-level row, test
+     - up to 18 s
+
+Other jobs kept about 20 processes runnable on the host throughout, so the times are longer than on
+an idle machine. Of the 40 rows in CI, 37 were killed, M22 and M36 are waived, and M23 ended in a
+build error when the 6 GB limit stopped its verilation. The compiler cache gave 1,797 hits against
+649 misses. Run again alone (``scripts/run_mutants.py --ids M23`` with the options of the target),
+M23 was killed by the table checker in 217 s, of which 98 s were its build, with 364 cache hits and
+2 misses. The step has not been timed on an idle host or inside a full CI run.
 
 Synthesis
 ---------
