@@ -15,8 +15,18 @@ YOSYS ?= yosys
 PYTHON ?= python3
 VFLAGS_COMMON = -Wall --assert --x-initial unique --x-assign unique -Irtl/include
 # Verilated builds are compiled at -O1, which takes less than half the compile time of -O2 on the
-# evaluation code, and the top-level tests run no slower.
-SIM_OPT = OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
+# evaluation code, and the top-level tests run no slower. The code that runs once is compiled at -O0.
+SIM_OPT = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+# Verilated objects go through the compiler cache where it is installed, with paths taken relative
+# to the tree, so a mutant copy takes every object that its one-line change leaves alone from the
+# clean build.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+SIM_OPT += OBJCACHE=ccache
+export CCACHE_DIR ?= $(CURDIR)/build/.ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_NOHASHDIR := true
+export CCACHE_MAXSIZE ?= 20G
+endif
 # A generated makefile takes its jobs from the caller's job server, and a serial caller gives it a pool
 # of its own.
 sim_jobs = $(if $(filter -j%,$(MAKEFLAGS)),,-j$(1))
@@ -99,12 +109,13 @@ $(ELAB_TARGETS): elab-%:
 	  -p 'read_slang $(ELAB_SLANG) --top arx_top -G LANES=$* -f $(RTL_F) syn/fakeram7_256x32.v; script syn/elab.ys'
 
 # mutants
-# The copies compile the evaluation code at -O1 and the rest without optimization. Top-level cases
-# built wholly at -O0 ran for 200 s and more each, where the longest takes 15 s at -O1. Verilating the
-# top-level simulator takes about 1.4 GB, so at most MUTANT_HEAVY_JOBS copies of it are judged at once.
+# The copies compile with the options of the clean build, so that the compiler cache holds their
+# unchanged objects. Top-level cases built wholly at -O0 ran for 200 s and more each, where the
+# longest takes 15 s at -O1. Verilating the top-level simulator takes about 1.4 GB, so at most
+# MUTANT_HEAVY_JOBS copies of it are judged at once.
 MUTANT_JOBS ?= 1
 MUTANT_HEAVY_JOBS ?= 3
-MUTANT_SIM_OPT = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+MUTANT_SIM_OPT = $(SIM_OPT)
 
 mutants:
 	$(PYTHON) scripts/run_mutants.py --table dv/mutants/mutants.tsv --jobs $(MUTANT_JOBS) \

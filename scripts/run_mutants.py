@@ -198,12 +198,12 @@ def main():
     started = time.monotonic()
 
     # Every copy is verilated anew, and the compiler cache gives back the object of each generated
-    # file that matches the unmutated build byte for byte. Paths are made relative to the copy, so
-    # the copies share entries.
+    # file that matches the clean build byte for byte. The Makefile of each copy makes paths relative
+    # to the copy, so the clean build and the copies share one cache.
     cached = shutil.which("ccache") is not None
     if cached:
-        os.environ.update(OBJCACHE="ccache", CCACHE_DIR=str(work / ".ccache"), CCACHE_BASEDIR=str(work),
-                          CCACHE_NOHASHDIR="true", CCACHE_MAXSIZE="20G")
+        os.environ.update(CCACHE_DIR=os.environ.get("CCACHE_DIR", str(root / "build" / ".ccache")),
+                          CCACHE_MAXSIZE="20G")
         subprocess.run(["ccache", "--zero-stats"], stdout=subprocess.DEVNULL, check=True)
     else:
         print("ccache is not installed, so every copy compiles in full")
