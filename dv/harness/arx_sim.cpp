@@ -8,6 +8,7 @@
 
 #include "arx_rx_regs.h"
 #include "link.h"
+#include "scenario.h"
 #include "verilated.h"
 
 namespace {
@@ -49,6 +50,9 @@ void usage() {
           "  --force AT,taps|levels|rho[+...][,HOLD]\n"
           "  --adc-skew-pattern split            --adc-skew-flip AT[,PERIOD]\n"
           "  --skew-interval WINDOWS             --cal-sat-max WORDS (after data valid)\n"
+          "  --random (scenario drawn from --seed, printed as its option line)\n"
+          "  --at +CYCLE,sigloss|sat,LEN  --at +CYCLE,commit,SETS  --at +CYCLE,freeze,GROUPS\n"
+          "  --at +CYCLE,force,GROUPS,HOLD  --at +CYCLE,snapshot,SPACE  --at +CYCLE,reset-rx|reset-p\n"
           "A cycle or symbol written +N counts from the first cycle with m_rx_valid high.\n");
 }
 
@@ -475,6 +479,44 @@ int run_sweep(arx::Options options, const std::string& spec, const std::string& 
   return status ? status : met ? 0 : 1;
 }
 
+// --random draws the scenario from --seed, and its option line stands in for both
+std::vector<std::string> expand_random(int argc, char** argv) {
+  std::vector<std::string> args(argv + 1, argv + argc);
+  bool random = false;
+  uint64_t seed = 1;
+  long long symbols = 0;
+  std::vector<std::string> rest;
+  for (size_t index = 0; index < args.size(); ++index) {
+    const bool more = index + 1 < args.size();
+    if (args[index] == "--random") {
+      random = true;
+    } else if (args[index] == "--seed" && more) {
+      seed = std::strtoull(args[++index].c_str(), nullptr, 10);
+      rest.push_back("--seed");
+      rest.push_back(args[index]);
+    } else if (args[index] == "--symbols" && more) {
+      symbols = std::atoll(args[++index].c_str());
+      rest.push_back("--symbols");
+      rest.push_back(args[index]);
+    } else {
+      rest.push_back(args[index]);
+    }
+  }
+  if (!random) return args;
+  const std::string line = arx::draw_scenario(seed, symbols);
+  printf("scenario: arx_sim %s\n", line.c_str());
+  fflush(stdout);
+  std::vector<std::string> drawn = split(line, ' ');
+  for (size_t index = 0; index < rest.size(); ++index) {
+    if ((rest[index] == "--seed" || rest[index] == "--symbols") && index + 1 < rest.size()) {
+      ++index;
+      continue;
+    }
+    drawn.push_back(rest[index]);
+  }
+  return drawn;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -482,15 +524,17 @@ int main(int argc, char** argv) {
   std::string sweep;
   std::string out = "ser.csv";
   std::string cases;
-  for (int index = 1; index < argc; ++index) {
-    const std::string key = argv[index];
+  const std::vector<std::string> args = expand_random(argc, argv);
+  const int count = int(args.size());
+  for (int index = 0; index < count; ++index) {
+    const std::string key = args[size_t(index)];
     if (key.compare(0, 11, "+verilator+") == 0) continue;
     auto value = [&]() -> const char* {
-      if (index + 1 >= argc) {
+      if (index + 1 >= count) {
         fprintf(stderr, "arx_sim: %s needs a value\n", key.c_str());
         std::exit(2);
       }
-      return argv[++index];
+      return args[size_t(++index)].c_str();
     };
     bool good = true;
     if (key == "--channel") {
@@ -667,6 +711,10 @@ int main(int argc, char** argv) {
       good = parse_when(value(), &options.reset_rx);
     } else if (key == "--reset-p") {
       good = parse_when(value(), &options.reset_p);
+    } else if (key == "--at") {
+      arx::Stimulus stimulus;
+      good = arx::parse_stimulus(value(), &stimulus);
+      if (good) options.stimuli.push_back(stimulus);
     } else if (key == "--open-loop") {
       options.open_loop = true;
     } else if (key == "--trace") {

@@ -260,6 +260,9 @@ void Link::abandon_bus() {
 }
 
 void Link::start_transfer(Transfer transfer) {
+  if (options_.verbose)
+    printf("trace: cycle %lld pclk %lld apb %s %s at 0x%03x\n", cycle_, pclk_cycle_,
+           transfer.write ? "write" : "read", transfer.label.c_str(), transfer.address);
   current_ = std::move(transfer);
   apb_ = Apb::kSetup;
   apb_wait_ = 0;
@@ -450,7 +453,7 @@ void Link::watch_irq(bool irq) {
 
   // an expected event whose bit is enabled must raise irq within the handshake bound
   for (Event& event : events_) {
-    if (event.handled || !(event.bit & options_.irq_enable)) continue;
+    if (event.handled || event.optional || !(event.bit & options_.irq_enable)) continue;
     if (!event.raised && p_time_now() > event.time_ps + kHandshake + event.slack_ps +
                                             2.0 * kPclkPeriod) {
       event.raised = true;
@@ -471,6 +474,9 @@ void Link::add_event(uint32_t bit, const char* name, double slack_rx_cycles) {
   event.name = name;
   event.time_ps = p_time_now();
   event.slack_ps = slack_rx_cycles * kRxPeriod;
+  // an event while either domain is in reset may be lost or come late
+  if (scenario() && (!presetn_ || p_reset_low_ == 1 || p_reset_release_ >= 0 || in_reset_window()))
+    event.optional = true;
   events_.push_back(event);
   if (bit == ARX_INT_STATUS_SIGNAL_LOSS_MASK) status_causes_ |= bit;
   if (bit == ARX_INT_STATUS_RX_RESET_MASK) status_causes_ |= bit;
@@ -481,6 +487,10 @@ void Link::handle_irq() {
   handler_busy_ = true;
   ++interrupts_;
   read(ARX_INT_STATUS_ADDR, "INT_STATUS in the interrupt handler", [this](const Response& first) {
+    if (first.abandoned) {
+      handler_busy_ = false;
+      return;
+    }
     const uint32_t status = first.data;
     const uint32_t active = status & options_.irq_enable;
     if (!active) fail("irq high with INT_STATUS " + hex(status) + " and no enabled bit set");
@@ -503,6 +513,7 @@ void Link::handle_irq() {
     // masked: status stays set while irq falls
     write(ARX_INT_ENABLE_ADDR, 0, "INT_ENABLE mask");
     read(ARX_INT_STATUS_ADDR, "INT_STATUS while masked", [this, active](const Response& masked) {
+      if (masked.abandoned) return;
       if ((masked.data & active) != active)
         fail("INT_STATUS " + hex(masked.data) + " lost bits " + hex(active) +
              " when INT_ENABLE was cleared");
@@ -512,6 +523,10 @@ void Link::handle_irq() {
     write(ARX_INT_ENABLE_ADDR, options_.irq_enable, "INT_ENABLE unmask");
     write(ARX_INT_STATUS_ADDR, active, "INT_STATUS clear");
     read(ARX_INT_STATUS_ADDR, "INT_STATUS after the clear", [this, active](const Response& after) {
+      if (after.abandoned) {
+        handler_busy_ = false;
+        return;
+      }
       if (after.data & active & ~sticky_sources())
         fail("INT_STATUS " + hex(after.data) + " after a write of " + hex(active) +
              " to clear it");
@@ -703,7 +718,9 @@ void Link::after_p_reset() {
   queue_.push_front(std::move(link));
   queue_.push_front(std::move(first));
   write_settings(false);
-  commit_all("COMMIT of every set after presetn");
+  commit_all("COMMIT of every set after presetn", [this](const Response& response) {
+    if (!response.error && !response.abandoned) recommitted_ = true;
+  });
   write(ARX_INT_ENABLE_ADDR, options_.irq_enable, "INT_ENABLE");
 }
 
@@ -716,14 +733,26 @@ void Link::after_rx_reset() {
   first.label = "COMMIT in the first free pclk cycle after rx_rst_n rises";
   first.note = true;
   queue_.push_front(std::move(first));
-  poll_rx_ready([this]() {
-    schedule(cycle_ + kEventWait, [this]() {
-      read(ARX_INT_STATUS_ADDR, "INT_STATUS after rx_rst_n", [this](const Response& response) {
-        if (!(response.data & ARX_INT_STATUS_RX_RESET_MASK))
-          fail("INT_STATUS " + hex(response.data) + " without RX_RESET after an rx_rst_n pulse");
-      });
-      write(ARX_INT_STATUS_ADDR, ARX_INT_STATUS_RX_RESET_MASK, "INT_STATUS clear of RX_RESET");
-      commit_all("COMMIT of every set after rx_rst_n", [this](const Response& response) {
+  // a later reset of either domain takes over: presetn clears INT_STATUS, and a later rx_rst_n
+  // runs this again and must find its own RX_RESET
+  const long long rx_resets = rx_resets_driven_;
+  const long long p_resets = p_resets_;
+  auto superseded = [this, rx_resets, p_resets]() {
+    return rx_resets_driven_ != rx_resets || p_resets_ != p_resets;
+  };
+  poll_rx_ready([this, superseded]() {
+    schedule(cycle_ + kEventWait, [this, superseded]() {
+      read(ARX_INT_STATUS_ADDR, "INT_STATUS after rx_rst_n",
+           [this, superseded](const Response& response) {
+             if (response.abandoned || superseded()) return;
+             if (!(response.data & ARX_INT_STATUS_RX_RESET_MASK))
+               fail("INT_STATUS " + hex(response.data) +
+                    " without RX_RESET after an rx_rst_n pulse");
+             write(ARX_INT_STATUS_ADDR, ARX_INT_STATUS_RX_RESET_MASK,
+                   "INT_STATUS clear of RX_RESET");
+           });
+      commit_all("COMMIT of every set after rx_rst_n", [this, superseded](const Response& response) {
+        if (response.abandoned || (response.error && superseded())) return;
         if (response.error) fail("the commit after rx_rst_n completed with pslverr");
         recommitted_ = true;
       });
@@ -858,7 +887,7 @@ void Link::probe_registers() {
 }
 
 // snapshot against the testbench's own count of words and PRBS flags
-void Link::check_status(Status* status) {
+void Link::check_status(Status* status, bool at_end) {
   const uint32_t link = status->link;
   const bool link_up = field_of(link, ARX_ST_LINK_LINK_UP_MASK);
   if (valid_ && (!link_up || int(field_of(link, ARX_ST_LINK_STATE_MASK)) != kStageValid))
@@ -918,7 +947,7 @@ void Link::check_status(Status* status) {
   if (bool(field_of(link, ARX_ST_LINK_PRBS_LOCK_MASK)) != match->locked &&
       bool(field_of(link, ARX_ST_LINK_PRBS_LOCK_MASK)) != match->locked_before)
     fail(std::string(text) + ", the lock states differ");
-  if (prbs_flags_total_ == 0 && options_.expect_errors != 0)
+  if (at_end && prbs_flags_total_ == 0 && options_.expect_errors != 0)
     fail("no PRBS flag was raised in a test that expects errors, so the count check proves "
          "nothing");
 }

@@ -1,6 +1,6 @@
 HARNESS_DIR := dv/harness
 HARNESS_SRCS := $(HARNESS_DIR)/arx_sim.cpp $(HARNESS_DIR)/link.cpp $(HARNESS_DIR)/firmware.cpp \
-	$(HARNESS_DIR)/channel.cpp
+	$(HARNESS_DIR)/channel.cpp $(HARNESS_DIR)/stimulus.cpp $(HARNESS_DIR)/scenario.cpp
 HARNESS_HDRS := $(wildcard $(HARNESS_DIR)/*.h) sw/arx_rx_regs.h
 HARNESS_MODEL := dv/model/arx_model.cpp
 HARNESS_OBJ := $(BUILD_DIR)/arx_sim_obj
@@ -22,6 +22,8 @@ HARNESS_DEFINES = -DARX_LANES=$(LANES) \
 	-DARX_OBSERVE_VERSION=$(call harness_has,table_version,$(HARNESS_OBSERVED))
 TOP_CASES := dv/tests/cases/top_tests.txt
 TOP_LONG_CASES := dv/tests/cases/top_long.txt
+RANDOM_CASES = dv/tests/cases/random_$(BUILD).txt
+RANDOM_LONG_CASES := dv/tests/cases/random_long.txt
 TOP_JOBS ?= $(shell nproc)
 HARNESS_JOBS ?= $(shell nproc)
 TOP_TIMEOUT ?= 900
@@ -39,10 +41,24 @@ $(BUILD_DIR)/arx_sim: $(HARNESS_SRCS) $(HARNESS_HDRS) $(HARNESS_MODEL) dv/model/
 	$(MAKE) -C $(HARNESS_OBJ) -f Varx_top.mk $(SIM_OPT) $(call sim_jobs,$(HARNESS_JOBS))
 	cp $(HARNESS_OBJ)/arx_sim $@
 
-.PHONY: test-top test-top-long sweep
-test-top: $(BUILD_DIR)/arx_sim
-	bash $(HARNESS_DIR)/run_top.sh $(BUILD_DIR)/arx_sim $(BUILD) $(TOP_CASES) \
+.PHONY: test-top test-top-long test-random test-random-long sweep
+# directed and random tests in one pool, so that the long ones start first whatever the list
+$(BUILD_DIR)/top_cases.txt: $(TOP_CASES) $(RANDOM_CASES)
+	@mkdir -p $(BUILD_DIR)
+	cat $(RANDOM_CASES) $(TOP_CASES) > $@
+
+test-top: $(BUILD_DIR)/arx_sim $(BUILD_DIR)/top_cases.txt
+	bash $(HARNESS_DIR)/run_top.sh $(BUILD_DIR)/arx_sim $(BUILD) $(BUILD_DIR)/top_cases.txt \
 		$(HARNESS_DIR)/xfail.txt $(BUILD_DIR)/top $(TOP_JOBS) $(TOP_TIMEOUT)
+
+test-random: $(BUILD_DIR)/arx_sim
+	bash $(HARNESS_DIR)/run_top.sh $(BUILD_DIR)/arx_sim $(BUILD) $(RANDOM_CASES) \
+		$(HARNESS_DIR)/xfail.txt $(BUILD_DIR)/random $(TOP_JOBS) $(TOP_TIMEOUT)
+
+# more seeds and longer runs than CI takes
+test-random-long: $(BUILD_DIR)/arx_sim
+	bash $(HARNESS_DIR)/run_top.sh $(BUILD_DIR)/arx_sim $(BUILD) $(RANDOM_LONG_CASES) \
+		$(HARNESS_DIR)/xfail.txt $(BUILD_DIR)/random_long $(TOP_JOBS) $(TOP_LONG_TIMEOUT)
 
 # runs too long for CI
 test-top-long: $(BUILD_DIR)/arx_sim

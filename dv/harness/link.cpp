@@ -19,7 +19,6 @@ constexpr double kRxMhz = 368.9;
 constexpr double kPclkMhz = 100.0;
 constexpr int kSymbolRing = 1 << 16;
 constexpr int kWordRing = 64;
-constexpr int kSatRelockWindow = 2000;
 constexpr int kDropRelockWindow = 4000;
 // words after an SNR drop still carry the noise of the drop in the detector and the adaptation
 constexpr int kDropTail = 600;
@@ -324,11 +323,14 @@ void Link::resolve_events() {
   if (options_.force.set) schedule(lock + options_.force.value, [this]() { force_step(); });
   if (options_.skew_flip.set) skew_flip_at_ = lock + options_.skew_flip.value;
   if (options_.cal_sat_words >= 0.0) schedule(lock + kLimitDelay, [this]() { lower_sat_max(); });
+  if (scenario()) resolve_stimuli(lock);
 }
 
 bool Link::excused(long long index) {
   if (drop_at_ >= 0 && index >= drop_at_ && index <= drop_at_ + options_.drop_len + kDropTail)
     return true;
+  for (const Burst& burst : bursts_)
+    if (index >= burst.first && index <= burst.first + burst.length + 1) return true;
   if (sat_at_ < 0) return false;
   for (long long burst = 0; burst < options_.sat_count; ++burst) {
     const long long first = sat_at_ + burst * (options_.sat_len + options_.sat_gap);
@@ -424,6 +426,9 @@ double Link::extra_phase(double sample) const {
 }
 
 long long Link::excused_last(long long index) const {
+  for (const Burst& burst : bursts_)
+    if (index >= burst.first && index < burst.first + burst.length)
+      return burst.first + burst.length - 1;
   if (sat_at_ < 0) return -1;
   for (long long burst = 0; burst < options_.sat_count; ++burst) {
     const long long first = sat_at_ + burst * (options_.sat_len + options_.sat_gap);
@@ -477,6 +482,9 @@ void Link::pclk_edge() {
     bring_up();
   }
   if (p_reset_low_ == 1) {
+    if (options_.verbose)
+      printf("trace: cycle %lld pclk %lld presetn falls, apb %s\n", cycle_, pclk_cycle_,
+             apb_ == Apb::kIdle ? "idle" : apb_ == Apb::kSetup ? "setup" : "access");
     top_->presetn = 0;
     presetn_ = false;
     p_reset_low_ = 0;
@@ -492,7 +500,19 @@ void Link::pclk_edge() {
       response.abandoned = true;
       if (cut.done) cut.done(response);
     }
+    // firmware starts again after the reset, so transfers it had queued are dropped
+    if (scenario()) {
+      std::deque<Transfer> queued;
+      queued.swap(queue_);
+      for (Transfer& transfer : queued) {
+        Response response;
+        response.abandoned = true;
+        if (transfer.done) transfer.done(response);
+      }
+    }
   } else if (p_reset_release_ == pclk_cycle_) {
+    if (options_.verbose)
+      printf("trace: cycle %lld pclk %lld presetn rises\n", cycle_, pclk_cycle_);
     top_->presetn = 1;
     presetn_ = true;
     p_reset_release_ = -1;
@@ -581,6 +601,7 @@ void Link::observe() {
   if (valid) prbs_word();
   else prbs_invalid();
   if (valid && !valid_) {
+    last_valid_rise_ = cycle_;
     if (lock_cycle_ < 0) {
       lock_cycle_ = cycle_ - rx_reset_release_;
       lock_at_ = cycle_;
@@ -611,6 +632,7 @@ void Link::observe() {
       }
     }
     if (!allowed) fail("m_rx_valid fell without a loss event (gap)");
+    close_group_windows(cycle_, "m_rx_valid fell");
     if (drop_at_ >= 0 && cycle_ >= drop_at_ && cycle_ <= drop_at_ + options_.drop_len + kDropTail)
       add_event(ARX_INT_STATUS_LOCK_LOSS_MASK, "lock loss", 0.0);
     aligned_ = false;
@@ -1290,6 +1312,7 @@ void Link::drive_events() {
     top_->rx_rst_n = 1;
     note_rx_reset(false);
   }
+  run_stimuli();
 
   if (sigloss_at_ >= 0 && cycle_ == sigloss_at_) {
     top_->sig_det = 0;
@@ -1341,7 +1364,7 @@ bool Link::done() const {
   if (drop_at_ >= 0) last = std::max(last, drop_at_ + options_.drop_len + kDropTail);
   return cycle_ > last + 50 && counters_.symbols >= options_.symbols && !relock_pending_ &&
          apb_ == Apb::kIdle && queue_.empty() && actions_.empty() && !traffic_running_ &&
-         !handler_busy_ && bring_up_done_ && recommitted_ &&
+         !handler_busy_ && bring_up_done_ && recommitted_ && stimuli_done() &&
          (!options_.snr_check.set || snr_checked_) &&
          (!options_.force.set || (release_last_ >= 0 && cycle_ > release_last_ + 8 * kTableDrain));
 }
@@ -1384,9 +1407,12 @@ void Link::finish() {
     fail(std::to_string(traffic_rounds_) + " rounds of register writes in traffic, at least 4 "
          "required");
   for (const Event& event : events_)
-    if ((event.bit & options_.irq_enable) && !event.raised)
+    if ((event.bit & options_.irq_enable) && !event.raised && !event.optional)
       fail(std::string("no interrupt for ") + event.name);
-  if (options_.irq_enable && interrupts_ == 0) fail("no interrupt was taken");
+  // a random scenario need not draw an event of an enabled interrupt
+  bool irq_due = !scenario();
+  for (const Event& event : events_) irq_due |= (event.bit & options_.irq_enable) && !event.optional;
+  if (options_.irq_enable && irq_due && interrupts_ == 0) fail("no interrupt was taken");
   if (drop_at_ >= 0 && relock_reason_ != "SNR drop")
     fail("the SNR drop did not make the link leave data valid");
   if (model_ && model_words_ == 0) fail("no word was compared with the model");
@@ -1447,6 +1473,27 @@ void Link::finish() {
       fail(std::string(text) + ", at least " + std::to_string(kMinSkewPairs) + " pairs required");
   }
   check_cal_discards();
+  if (scenario()) {
+    check_group_windows();
+    if (stimulus_next_ < stimuli_.size())
+      fail("the run ended before " + std::to_string(stimuli_.size() - stimulus_next_) +
+           " scenario events");
+    std::string fired;
+    for (const auto& entry : stimuli_fired_)
+      fired += " " + entry.first + " " + std::to_string(entry.second);
+    std::string skipped;
+    for (const auto& entry : stimuli_skipped_)
+      skipped += " " + entry.first + " " + std::to_string(entry.second);
+    notes_.push_back("scenario events applied:" + (fired.empty() ? std::string(" none") : fired) +
+                     (skipped.empty() ? "" : ", not applied:" + skipped));
+    notes_.push_back("scenario checks: " + std::to_string(snapshots_checked_) +
+                     " snapshots checked (" + std::to_string(snapshots_skipped_) +
+                     " met a reset or a valid gap), " + std::to_string(indirect_checked_) +
+                     " trims read back, " + std::to_string(freezes_checked_) + " freezes and " +
+                     std::to_string(forces_checked_) + " forces checked, " +
+                     std::to_string(rx_resets_driven_) + " rx_rst_n and " +
+                     std::to_string(p_resets_) + " presetn pulses");
+  }
   if (options_.blind_rho >= 0.0 && blind_ends_ == 0) fail("no decision-free phase ended");
   if (options_.snr_check.set && !snr_checked_) fail("SNR_SUM was never checked");
   check_force();

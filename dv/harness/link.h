@@ -47,6 +47,8 @@ constexpr int kTrimHigh = 30;
 constexpr int kRecentreBound = 36;
 constexpr int kRecentreDelay = 2;
 constexpr int kPiLatency = 2;
+// a saturation burst may take the link out of data valid until this long after it
+constexpr int kSatRelockWindow = 2000;
 // a commit edge is followed by at least this many edges without one while the table stage drains
 constexpr int kTableDrain = 64;
 
@@ -95,6 +97,14 @@ struct When {
 };
 
 enum class EyeMode { kOff, kPrint, kCheck };
+
+// an event of a random scenario, at a cycle counted from the first valid cycle
+struct Stimulus {
+  std::string kind;
+  long long at = 0;
+  long long length = 0;
+  int mask = 0;
+};
 
 struct Options {
   std::string channel = "flat";
@@ -186,6 +196,9 @@ struct Options {
   // CAL_SKEW.INTERVAL at bring-up, and CAL_LEVEL.SAT_MAX in words of rail samples after data valid
   int skew_interval = -1;
   double cal_sat_words = -1.0;
+
+  // events of a random scenario, any number of each and in any order
+  std::vector<Stimulus> stimuli;
 
   bool verbose = false;
   bool open_loop = false;
@@ -345,6 +358,8 @@ class Link {
     double slack_ps = 0.0;
     bool raised = false;
     bool handled = false;
+    // an event that meets a reset of either domain may be lost
+    bool optional = false;
   };
   struct PrbsWord {
     long long words;
@@ -409,7 +424,7 @@ class Link {
   void commit_into_reset(bool rx);
   void start_rx_reset();
   void probe_registers();
-  void check_status(Status* status);
+  void check_status(Status* status, bool at_end = true);
   void check_eye(const Status& status);
   void prbs_word();
   void prbs_invalid();
@@ -460,6 +475,23 @@ class Link {
   void watch_settings(const Observed& seen, bool wrapped);
   bool in_reset_window() const;
   double extra_phase(double sample) const;
+
+  // random scenario
+  void resolve_stimuli(long long lock);
+  void run_stimuli();
+  void stimulus(const Stimulus& event);
+  void random_commit(int sets);
+  uint32_t random_value(const Register& entry, uint32_t value);
+  void write_adapt_control(const std::string& label,
+                           std::function<void(const Response&)> done = nullptr);
+  void adapt_groups_step(int freeze, int force);
+  void force_groups(int groups, long long hold);
+  void random_snapshot(int space);
+  void close_group_windows(long long cycle, const std::string& reason);
+  void check_group_windows();
+  void excuse_events();
+  bool scenario() const { return !options_.stimuli.empty(); }
+  bool stimuli_done() const;
 
   Options options_;
   Channel channel_;
@@ -692,6 +724,38 @@ class Link {
   long long release_last_ = -1;
   double idle_start_phase_ = 0.0;
   bool idle_measured_ = false;
+  // random scenario: events, saturation bursts, freeze and force windows
+  struct GroupWindow {
+    bool force = false;
+    int groups = 0;
+    long long write_first = 0;
+    long long from = 0;
+    long long to = -1;
+    std::string closed_by;
+    Observed value;
+    bool captured = false;
+  };
+  struct Burst {
+    long long first;
+    long long length;
+  };
+  std::vector<Stimulus> stimuli_;
+  size_t stimulus_next_ = 0;
+  std::map<std::string, long long> stimuli_fired_;
+  std::map<std::string, long long> stimuli_skipped_;
+  std::mt19937_64 stimulus_random_;
+  std::vector<Burst> bursts_;
+  std::vector<GroupWindow> group_windows_;
+  int freeze_mask_ = 0;
+  int force_mask_ = 0;
+  long long adapt_epoch_ = 0;
+  long long snapshots_checked_ = 0;
+  long long snapshots_skipped_ = 0;
+  long long indirect_checked_ = 0;
+  long long random_commits_ = 0;
+  long long forces_checked_ = 0;
+  long long freezes_checked_ = 0;
+  long long last_valid_rise_ = -1;
   Counters counters_;
   std::vector<std::string> failures_;
   std::vector<std::string> notes_;
