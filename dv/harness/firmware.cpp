@@ -435,7 +435,10 @@ void Link::irq_expect(uint32_t active) {
 void Link::watch_irq(bool irq) {
   if (irq && !irq_seen_high_) irq_seen_high_ = true;
   if (irq_due_ >= 0 && pclk_cycle_ >= irq_due_) {
-    if (irq != irq_level_ && !irq_reported_) {
+    // an event that INT_STATUS has taken since it was last read may hold irq high
+    bool pending = false;
+    for (const Event& event : events_) pending |= !event.handled && (event.bit & int_enable_);
+    if (irq != irq_level_ && !(irq && pending) && !irq_reported_) {
       irq_reported_ = true;
       fail(std::string("irq is ") + (irq ? "high" : "low") + " " + std::to_string(kIrqDelay) +
            " pclk cycles after INT_STATUS " + hex(int_status_model_) + " and INT_ENABLE " +
@@ -454,6 +457,11 @@ void Link::watch_irq(bool irq) {
   // an expected event whose bit is enabled must raise irq within the handshake bound
   for (Event& event : events_) {
     if (event.handled || event.optional || !(event.bit & options_.irq_enable)) continue;
+    // the bound runs from the write of INT_ENABLE that enables the bit, as after a presetn
+    if (!(event.bit & int_enable_)) {
+      event.time_ps = p_time_now();
+      continue;
+    }
     if (!event.raised && p_time_now() > event.time_ps + kHandshake + event.slack_ps +
                                             2.0 * kPclkPeriod) {
       event.raised = true;
@@ -475,7 +483,8 @@ void Link::add_event(uint32_t bit, const char* name, double slack_rx_cycles) {
   event.time_ps = p_time_now();
   event.slack_ps = slack_rx_cycles * kRxPeriod;
   // an event while either domain is in reset may be lost or come late
-  if (scenario() && (!presetn_ || p_reset_low_ == 1 || p_reset_release_ >= 0 || in_reset_window()))
+  if (scenario() && (!presetn_ || p_reset_low_ == 1 || p_reset_release_ >= 0 || !top_->rx_rst_n ||
+                     in_reset_window()))
     event.optional = true;
   events_.push_back(event);
   if (bit == ARX_INT_STATUS_SIGNAL_LOSS_MASK) status_causes_ |= bit;
