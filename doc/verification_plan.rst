@@ -907,6 +907,184 @@ reason, in the known-failing list of the harness. It still runs, its result is r
 it does not fail the target. A listed test that passes is reported as XPASS so that its entry can be
 removed.
 
+Random top-level tests
+----------------------
+
+A random test is one run of ``arx_sim --random --seed N``. The seed draws the whole scenario, the
+link and a list of events, and the run prints it first as the option line that repeats it
+(``scenario: arx_sim ...``). That line, or the seed alone, runs the same case again. The drawn
+options are ordinary ``arx_sim`` options, and every event is an ``--at +CYCLE,KIND[,ARGUMENT]``
+option, so an event can be given any number of times and two events can name the same cycle. A
+random test checks everything that a directed test checks, plus the checks of the events below.
+
+.. list-table:: Link of a random test
+   :header-rows: 1
+   :widths: 25 75
+
+   * - item
+     - drawn from
+   * - channel
+     - flat, optical or strong postcursor, equally likely
+   * - SNR
+     - with probability 0.65 the high band, 25 to 32 dB, in which every delivered symbol must be
+       right; otherwise the low band, 17.5 to 19 dB on the flat channel and 18.5 to 20 dB on the
+       other two, in which the SER is near its target and errors are certain. A low-band test
+       allows errors but checks the block's PRBS count against the testbench's at every snapshot
+       and at the end, and requires at least one PRBS flag.
+   * - frequency offset
+     - uniform within ±150 ppm
+   * - ADC slices
+     - offsets up to 6 LSB, gain spread up to 5 percent and skews up to 0.05 UI, each bound drawn
+       uniformly and each slice's value drawn within it as in the directed tests
+   * - jitter
+     - the 0.2 UIpp tone at 1/20,000 of the symbol rate with probability 0.3
+   * - settings
+     - PRBS7, PRBS15 or PRBS31; precoding, bit swap and the detector each on or off (the detector on
+       with probability 0.75)
+   * - interrupts
+     - ``SIGNAL_LOSS`` enabled with probability 0.5, and in the high band ``SATURATION`` with
+       probability 0.5 and a random ``SAT_THR`` from 8 to one below the lane count
+   * - model
+     - ``--check-model`` with probability 0.5
+   * - length
+     - 200,000 to 400,000 delivered symbols, unless the case gives ``--symbols``
+
+Four to ten events are drawn at cycles from 200 to four fifths of the run's valid span after the
+first valid cycle, and each event takes the cycle of the one before it with probability 0.25. At
+most two events per test are of the kinds that take the link down (signal loss and ``rx_rst_n``),
+because each costs a relock of about 17,000 cycles. Events may fall during a relock or another
+event.
+
+.. list-table:: Events
+   :header-rows: 1
+   :widths: 18 37 45
+
+   * - event
+     - stimulus
+     - outcome checked
+   * - ``sigloss,LEN``
+     - ``sig_det`` low and the signal removed for 100 to 3,000 cycles
+     - ``m_rx_valid`` low from 5 cycles after the fall until the rise, relock within 60,000 cycles,
+       ``SIGNAL_LOSS`` interrupt when enabled
+   * - ``sat,LEN``
+     - 1 to 8 words at the ADC rails
+     - words with rail samples and the two after them are not compared, valid may fall and must
+       return, ``SATURATION`` interrupt when enabled
+   * - ``reset-rx``
+     - an ``rx_rst_n`` pulse of 8 cycles
+     - the checks of the ``rx_rst_n`` directed tests: code to 0, valid low, PSLVERR for every
+       commit, command or indirect read that meets the reset, ``RX_RESET`` in ``INT_STATUS``, every
+       set committed again, relock
+   * - ``reset-p``
+     - a ``presetn`` pulse of 8 pclk cycles; the firmware drops its queued transfers
+     - the checks of the ``presetn`` directed tests: no gap, registers back at reset, the bus held
+       until the link between the domains is up, every set written and committed again
+   * - ``commit,SETS``
+     - a write of every register of each named set (1 to 127, several sets in one write) and one
+       ``COMMIT`` of them all
+     - completion, PSLVERR rules and read-back of the register file; no gap or error
+   * - ``freeze,GROUPS``
+     - ``ADAPT_CTRL.FREEZE`` set to the groups (0 releases) and a commit of the adaptation set
+     - from two commit slots after the commit until ``FREEZE`` changes, a reset or a valid gap,
+       every adaptation commit keeps the frozen taps, targets or rho
+   * - ``force,GROUPS,HOLD``
+     - force values two codes from those in force, ``FORCE`` set for 200 to 3,000 cycles, then
+       released
+     - the forced values reach a commit within one drain of the write, and every commit until the
+       release, a reset or a valid gap carries them
+   * - ``snapshot,SPACE``
+     - ``COMMAND.SNAPSHOT``, the status registers and counters, then one indirect read of slice
+       offsets, gains or trims, the refused space 3, or a histogram bin
+     - when valid has held from before the snapshot to the last read and no reset came between:
+       ``ST_LINK`` stage and ``PI_CODE``, taps, targets and rho against the last commit,
+       ``CNT_WORDS`` against the testbench's count of valid words and ``CNT_PRBS_ERR`` against its
+       PRBS flags; a trim read against ``m_skew_trim``; PSLVERR for a refused read
+
+A scenario composes these events with the link options above, and the random tests keep every
+check of the directed tests: the gap, relock, code slew, delivered-data and watchdog checks of
+every run, the bound SystemVerilog checkers, the register file's completion and PSLVERR rules
+for every transfer, the interrupt handler's checks of each enabled event, the model comparison
+when drawn, and the end-of-run readout. The block's PRBS count is compared at every checked
+snapshot and at the end, and a high-band test allows no delivered error, so the data after every
+relock must be right. Phase wraps come from the frequency offset, about one every 90 cycles of the
+small build at 150 ppm, and no word may be lost or repeated across them.
+
+Some settings are not drawn, because a change of them in traffic changes the delivered data or
+the loop dynamics in a way that the checks cannot predict. A commit event writes these registers
+with the values in force: ``CTRL`` (precoding, bit swap, detector and timing correction),
+``RETIME``, ``MON_CTRL.PRBS_SEL``, ``MON_CTRL.HIST_FREEZE``, the clock-loop set, ``SEQ_MIN0``,
+``SEQ_MIN1``, ``SEQ_LOCK``, ``SEQ_THR``, ``ADAPT_MAIN``, ``ADAPT_PRE``, ``ADAPT_POST``,
+``ADAPT_RHO``, the acquisition shifts, ``ADAPT_WINDOW``, ``ADAPT_SAT`` and every calibration field
+but ``CAL_SKEW.INTERVAL``. The fields that it draws are listed below.
+
+.. list-table:: Fields drawn by a commit event
+   :header-rows: 1
+   :widths: 35 65
+
+   * - field
+     - values
+   * - ``REL_THR``, ``SREL_THR``
+     - three random bytes in rising order, only in a test without the model, because the model
+       takes the thresholds when the commit completes rather than at the edge where they act
+   * - ``SEQ_TIMEOUT0``, ``SEQ_TIMEOUT1``, ``SEQ_TIMEOUT2``
+     - each timeout from its reset value to twice that, at most 65,535
+   * - ``ADAPT_SHIFT0.TAP_TRK``, ``LEVEL_TRK``, ``ADAPT_SHIFT1.RHO_TRK``
+     - the reset value plus 0 to 2
+   * - ``ADAPT_CTRL``
+     - the freeze and force groups of the scenario at that time
+   * - ``FORCE_TAP``, ``FORCE_LEVEL``, ``FORCE_RHO``
+     - any value (rho 0 to 127) while no group is forced; unchanged while a force is held
+   * - ``CAL_SKEW.INTERVAL``
+     - 1 to 3
+   * - ``MON_THR.PE_THR``
+     - 0 to 255
+   * - ``MON_THR.SAT_THR``
+     - 8 to one below the lane count when the saturation interrupt is enabled, else 0 to 511
+   * - ``MON_CTRL.SNR_WINDOW``
+     - 8 to 24
+
+A freeze and a force of the same group are not combined, so a force names only groups that are not
+frozen and a freeze only groups that are not forced. The specification gives the force priority,
+and that case is left to the directed ``force_*`` tests. ``LOCK_LOSS`` and ``TIMEOUT`` are never
+enabled, because the specification does not say whether a relock after signal loss, a saturation
+burst or a reset sets them. An interrupt event that meets a reset of either domain, or comes while
+one is in progress, is not required to raise ``irq`` (the specification allows it to be lost), but
+it still explains a status bit. After a ``presetn`` pulse the firmware writes ``INT_ENABLE`` again,
+and the interrupt bound of an event runs from that write. A phase wrap on a commit edge is not
+searched for, because the search of ``--wrap-at-commit`` takes eight extra cold starts.
+
+Seeds and run times
+~~~~~~~~~~~~~~~~~~~
+
+``make test-top`` runs the random list of its build (``dv/tests/cases/random_small.txt`` or
+``random_large.txt``) together with the directed list, in one pool of ``TOP_JOBS`` runs, random
+tests first. ``make test-random`` runs the random list alone, and ``make test-random-long`` runs
+``dv/tests/cases/random_long.txt`` outside CI, with the time-out of the long tests. A failing
+random test stays in its list and is named in the known-failing list like a directed test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 20 40
+
+   * - target
+     - seeds
+     - symbols per test
+     - run time
+   * - ``make test-random BUILD=small``
+     - 16 (1001 to 1016)
+     - 200,000 to 400,000
+     - 143 s with ``TOP_JOBS=4`` on a shared 8-core machine, 158 s of processor time in all
+       (revision 980df10); in ``make test-top BUILD=small`` on revision 1afb9b1 the 16 tests took
+       21 to 60 s each, 672 s together, four at a time on the same machine
+   * - ``make test-random BUILD=large``
+     - 8 (2001 to 2008)
+     - 200,000 to 400,000
+     - not measured on this revision
+   * - ``make test-random-long``
+     - 48 (3001 to 3048)
+     - 2,000,000
+     - not measured on this revision
+
 Cover points
 ------------
 
