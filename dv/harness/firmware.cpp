@@ -951,8 +951,14 @@ void Link::check_status(Status* status, bool at_end) {
            status->prbs_errors, match->flags, status->words,
            int(field_of(link, ARX_ST_LINK_PRBS_LOCK_MASK)), int(match->locked));
   notes_.push_back(text);
-  if (status->prbs_errors != uint32_t(match->flags))
-    fail(std::string(text) + ", the counts differ");
+  if (status->prbs_errors != uint32_t(match->flags)) {
+    std::string near;
+    for (const PrbsWord& entry : prbs_words_)
+      if (entry.words + 3 >= match->words && entry.words <= match->words + 3)
+        near += " " + std::to_string(entry.flags) + (entry.locked_before ? "" : " (unlocked)");
+    fail(std::string(text) + ", the counts differ (testbench flags from three words before to "
+         "three after:" + near + ")");
+  }
   if (bool(field_of(link, ARX_ST_LINK_PRBS_LOCK_MASK)) != match->locked &&
       bool(field_of(link, ARX_ST_LINK_PRBS_LOCK_MASK)) != match->locked_before)
     fail(std::string(text) + ", the lock states differ");

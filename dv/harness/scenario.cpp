@@ -122,12 +122,16 @@ std::string draw_scenario(uint64_t seed, long long symbols) {
   line += std::string(" --bit-swap ") + (chance(0.5) ? "on" : "off");
   line += std::string(" --det-enable ") + (detector ? "on" : "off");
 
-  // interrupts: signal loss, and saturation where noise never reaches the rails
+  // interrupts: signal loss, and saturation where the signal never reaches the rails by itself,
+  // which takes the flat channel and the high band
   std::string irq;
   if (chance(0.5)) irq = "signal_loss";
   if (high && chance(0.5)) {
-    irq += std::string(irq.empty() ? "" : ",") + "saturation";
-    line += " --sat-threshold " + std::to_string(8 + pick(kLanes - 8));
+    const int threshold = 8 + pick(kLanes - 8);
+    if (channel == "flat") {
+      irq += std::string(irq.empty() ? "" : ",") + "saturation";
+      line += " --sat-threshold " + std::to_string(threshold);
+    }
   }
   if (!irq.empty()) line += " --irq " + irq;
   if (chance(0.5)) line += " --check-model";
