@@ -942,8 +942,10 @@ random test checks everything that a directed test checks, plus the checks of th
      - PRBS7, PRBS15 or PRBS31; precoding, bit swap and the detector each on or off (the detector on
        with probability 0.75)
    * - interrupts
-     - ``SIGNAL_LOSS`` enabled with probability 0.5, and in the high band ``SATURATION`` with
-       probability 0.5 and a random ``SAT_THR`` from 8 to one below the lane count
+     - ``SIGNAL_LOSS`` enabled with probability 0.5, and in the high band on the flat channel
+       ``SATURATION`` with probability 0.5 and a random ``SAT_THR`` from 8 to one below the lane
+       count. The optical and strong-postcursor channels reach the ADC rails by themselves, so a
+       saturation interrupt there has no event behind it.
    * - model
      - ``--check-model`` with probability 0.5
    * - length
@@ -1043,7 +1045,10 @@ but ``CAL_SKEW.INTERVAL``. The fields that it draws are listed below.
    * - ``MON_CTRL.SNR_WINDOW``
      - 8 to 24
 
-A freeze and a force of the same group are not combined, so a force names only groups that are not
+A test with an ``rx_rst_n`` pulse writes ``FREEZE`` 0 in place of every freeze it draws. The pulse
+returns the groups to their reset values and the commit after it brings the freeze back, so the link
+would have to come up with reset taps or targets, which the specification does not promise. A
+freeze and a force of the same group are not combined, so a force names only groups that are not
 frozen and a freeze only groups that are not forced. The specification gives the force priority,
 and that case is left to the directed ``force_*`` tests. ``LOCK_LOSS`` and ``TIMEOUT`` are never
 enabled, because the specification does not say whether a relock after signal loss, a saturation

@@ -147,6 +147,8 @@ std::string draw_scenario(uint64_t seed, long long symbols) {
   const int count = kEventsLeast + pick(kEventsMost - kEventsLeast + 1);
   int relocks = 0;
   long long previous = -1;
+  bool reset_rx = false;
+  std::vector<std::string> events;
   for (int n = 0; n < count; ++n) {
     const Kind* kind = nullptr;
     while (!kind) {
@@ -168,16 +170,27 @@ std::string draw_scenario(uint64_t seed, long long symbols) {
     previous = at;
     std::string event = " --at +" + std::to_string(at) + "," + kind->name;
     const std::string name = kind->name;
+    reset_rx |= name == "reset-rx";
     if (name == "sigloss") event += "," + std::to_string(100 + pick(2901));
     else if (name == "sat") event += "," + std::to_string(1 + pick(8));
     else if (name == "commit") event += "," + std::to_string(1 + pick(127));
-    else if (name == "freeze") event += "," + std::to_string(pick(8));
+    else if (name == "freeze") event += ",";
     else if (name == "force")
       event += "," + std::to_string(1 + pick(7)) + "," + std::to_string(200 + pick(2801));
     else if (name == "snapshot") {
       const int spaces[9] = {0, 1, 2, 2, 3, 4, 5, 6, 7};
       event += "," + std::to_string(spaces[pick(9)]);
     }
+    if (name == "freeze") event += std::to_string(pick(8));
+    events.push_back(event);
+  }
+
+  // An rx_rst_n returns the groups to their reset values and the commit after it brings a freeze
+  // back, so the link would have to come up with reset taps or targets, which the specification
+  // does not promise. A test with the pulse therefore releases every freeze it draws.
+  for (std::string& event : events) {
+    const size_t at = event.find(",freeze,");
+    if (reset_rx && at != std::string::npos) event = event.substr(0, at) + ",freeze,0";
     line += event;
   }
   return line;
