@@ -1078,9 +1078,10 @@ random test stays in its list and is named in the known-failing list like a dire
    * - ``make test-random BUILD=small``
      - 16 (1001 to 1016)
      - 200,000 to 400,000
-     - 143 s with ``TOP_JOBS=4`` on a shared 8-core machine, 158 s of processor time in all
-       (revision 980df10); in ``make test-top BUILD=small`` on revision 1afb9b1 the 16 tests took
-       21 to 60 s each, 672 s together, four at a time on the same machine
+     - 160 s of processor time in all, 26 to 227 s each with three at a time on a shared 8-core
+       machine (revision f81da05, the 16 tests run by ``run_top.sh``); 143 s with ``TOP_JOBS=4``
+       on revision 980df10. The processor time spread over 8 runs at a time is about 20 s, well
+       within the 90 s that CI allows, but it was not measured on an idle machine.
    * - ``make test-random BUILD=large``
      - 8 (2001 to 2008)
      - 200,000 to 400,000
