@@ -329,8 +329,10 @@ void Link::resolve_events() {
 bool Link::excused(long long index) {
   if (drop_at_ >= 0 && index >= drop_at_ && index <= drop_at_ + options_.drop_len + kDropTail)
     return true;
+  // the delivered word before a burst carries symbols of its first word once the alignment is
+  // past the precursor lanes, so it is not compared either
   for (const Burst& burst : bursts_)
-    if (index >= burst.first && index <= burst.first + burst.length + 1) return true;
+    if (index >= burst.first - 1 && index <= burst.first + burst.length + 1) return true;
   if (sat_at_ < 0) return false;
   for (long long burst = 0; burst < options_.sat_count; ++burst) {
     const long long first = sat_at_ + burst * (options_.sat_len + options_.sat_gap);
