@@ -1056,7 +1056,10 @@ burst or a reset sets them. An interrupt event that meets a reset of either doma
 one is in progress, is not required to raise ``irq`` (the specification allows it to be lost), but
 it still explains a status bit. After a ``presetn`` pulse the firmware writes ``INT_ENABLE`` again,
 and the interrupt bound of an event runs from that write. A phase wrap on a commit edge is not
-searched for, because the search of ``--wrap-at-commit`` takes eight extra cold starts.
+searched for, because the search of ``--wrap-at-commit`` takes eight extra cold starts. The
+delivered word ahead of a saturation burst is not compared, because it carries symbols of the first
+rail word once the alignment is past the precursor lanes, and the word itself is right or wrong
+with the burst rather than with the design.
 
 Seeds and run times
 ~~~~~~~~~~~~~~~~~~~
@@ -1085,11 +1088,16 @@ random test stays in its list and is named in the known-failing list like a dire
    * - ``make test-random BUILD=large``
      - 8 (2001 to 2008)
      - 200,000 to 400,000
-     - not measured on this revision
-   * - ``make test-random-long``
+     - 129 s with ``TOP_JOBS=4`` on the shared machine, 145 s of processor time in all, 20 to 104 s
+       each (revision 8bd1fe4). Spread over 8 runs at a time this is about 20 s, within the 150 s
+       that CI allows, but it was not measured on an idle machine.
+   * - ``make test-random-long BUILD=small``
      - 48 (3001 to 3048)
      - 2,000,000
-     - not measured on this revision
+     - 1,576 s with ``TOP_JOBS=4`` on the shared machine, 935 s of processor time in all, 64 to 255
+       s each (revision 1afb9b1, before the saturation interrupt was limited to the flat channel
+       and freezes were released in tests with an ``rx_rst_n`` pulse). It was not run in the large
+       build.
 
 Cover points
 ------------
