@@ -1058,8 +1058,7 @@ it still explains a status bit. After a ``presetn`` pulse the firmware writes ``
 and the interrupt bound of an event runs from that write. A phase wrap on a commit edge is not
 searched for, because the search of ``--wrap-at-commit`` takes eight extra cold starts. The
 delivered word ahead of a saturation burst is not compared, because it carries symbols of the first
-rail word once the alignment is past the precursor lanes, and the word itself is right or wrong
-with the burst rather than with the design.
+rail word once the alignment is past the precursor lanes.
 
 Seeds and run times
 ~~~~~~~~~~~~~~~~~~~
@@ -1094,10 +1093,11 @@ random test stays in its list and is named in the known-failing list like a dire
    * - ``make test-random-long BUILD=small``
      - 48 (3001 to 3048)
      - 2,000,000
-     - 1,576 s with ``TOP_JOBS=4`` on the shared machine, 935 s of processor time in all, 64 to 255
+     - 1,576 s with ``TOP_JOBS=4`` on the shared machine, 935 s of processor time in all, 46 to 359
        s each (revision 1afb9b1, before the saturation interrupt was limited to the flat channel
        and freezes were released in tests with an ``rx_rst_n`` pulse). It was not run in the large
-       build.
+       build. 32 of the 48 tests passed. Seven failures came from the two testbench limits fixed
+       after that run, and the other nine are listed as known-failing.
 
 Cover points
 ------------
