@@ -1080,10 +1080,10 @@ random test stays in its list and is named in the known-failing list like a dire
    * - ``make test-random BUILD=small``
      - 16 (1001 to 1016)
      - 200,000 to 400,000
-     - 160 s of processor time in all, 26 to 227 s each with three at a time on a shared 8-core
-       machine (revision f81da05, the 16 tests run by ``run_top.sh``); 143 s with ``TOP_JOBS=4``
-       on revision 980df10. The processor time spread over 8 runs at a time is about 20 s, well
-       within the 90 s that CI allows, but it was not measured on an idle machine.
+     - 111 s with four at a time on the shared 8-core machine, 122 s of processor time in all, 14 to
+       37 s each (revision 17c00b6, the 16 tests run by ``run_top.sh``): 13 passed and 3 are
+       known-failing. Spread over 8 runs at a time this is well within the 90 s that CI allows, but
+       it was not measured on an idle machine.
    * - ``make test-random BUILD=large``
      - 8 (2001 to 2008)
      - 200,000 to 400,000
