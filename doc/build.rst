@@ -360,6 +360,57 @@ domains ends at a synchronizer or starts at a bus that a handshake holds stable 
 cycles of the receiving clock. ``p_rst_n`` is a pclk port of ``arx_csr`` when it is synthesized
 alone.
 
+Detector area
+-------------
+
+A decoder is synthesized with the ``synth-unit`` recipe (``make synth-unit
+UNIT=arx_mlse_decoder_wrap``) in a copy of the design, outside the repository, whose file list has
+one more top, ``arx_mlse_decoder_wrap``. It registers every input
+and output of ``arx_mlse_decoder``, and its registers are taken off the cell count by name. The flow
+flattens the decoder, so its logic cells carry no module name, while its registers keep theirs and
+are counted by name. The logic is split by synthesizing the decoder again with parts taken out
+and subtracting: once without the branch metrics, which then come in at the decoder's ports, and once
+more with the reliability also tied to zero, which removes the runner-up and margin logic. The
+traceback of the decisions with the final ranking was synthesized alone in a register wrapper of its
+own. The add-compare-select steps and the survivor pointers are what remains.
+
+``arx_mlse`` outside its decoders is synthesized at 144 lanes with ``SYNTH_HIERARCHICAL=1`` in a copy
+whose decoder is a stub that folds all its inputs into one output bit, so that nothing that feeds a
+decoder is removed. The stub is kept as a module of its own and its cells are left out. Its timing
+step was stopped to stay within the memory of the shared host, so the top has a cell count only.
+
+.. list-table:: One decoder at revision 5310a1e, slow corner, cells by function
+   :header-rows: 1
+
+   * - part
+     - cells
+   * - branch metrics, 42 sets of 16
+     - 124,357
+   * - branch-metric registers
+     - 5,376
+   * - add-compare-select steps and survivor pointers
+     - 64,023
+   * - runner-up, margin and reliability logic, with the traceback's reliability selects
+     - 5,776
+   * - path-metric, runner-up, predecessor, reliability and pointer registers
+     - 1,612
+   * - survivor store lines, steps 13 to 30
+     - 2,664
+   * - traceback of the decisions and final ranking
+     - 594
+   * - output register
+     - 72
+   * - decoder
+     - 204,474
+
+The decoder's worst setup slack is +1,030 ps, from the path metrics of stage 19 into those of
+stage 20. The sample lines and the expected-value taps lie outside the decoders. At 144 lanes the top
+of ``arx_mlse`` is 60,990 cells, of which 24,360 are sample-line registers, 3,360 tap registers and
+12,672 the final slicer's line. Eight decoders and the top project to 1,696,782 cells for the
+detector, above the specification's budget of 0.6 to 1.5 M cells. The branch metrics are 63 percent
+of a decoder. Each lane is read by two or three windows, so every decoder formed the metrics of 42
+symbols for 18 decisions.
+
 Coverage
 --------
 
