@@ -895,15 +895,24 @@ of its lanes where the decoders' decision differs from the final slicer's decisi
    * - ``m_disagree`` of word w
      - g + 25
 
-Each decoder is a pipeline of 21 stages, and stage s holds steps 2s and 2s + 1. The samples reach
-the decoders through one delay line per lane, which keeps the 10-bit sample only as long as the last
-step that reads it. Beside the lines, a tap register per delay holds the expected-value table of the
-bank named by the version of the word at that delay. Tap d is loaded at edge g + d from ``expected``
-as it is at that edge, so a bank must not change while a word of its version is in the detector.
-The drain time of the table stage covers this.
+Each decoder is a pipeline of 21 stages, and stage s holds steps 2s and 2s + 1. Stage s reads the
+symbols of its steps at tap s, the word loaded s edges after the input register (one tap later for
+lanes of word w - 1, one earlier for lanes of word w + 1). A lane is read at two or three steps of
+neighbouring windows, at taps 9 apart, or 8 apart when one of the reads is made as a lane of the
+word before or after, so its branch metrics are formed once and delayed.
 
-Stage s forms the sixteen branch metrics of each of its two steps from tap s and registers them at
-edge g + s + 1. Its two add-compare-select steps follow in the next cycle and load the path-metric
+Every lane has a sample delay line that keeps the 10-bit sample up to the first tap that reads the
+lane. At that tap the lane's sixteen branch metrics are formed and loaded into a metric line, 16 x 8
+bits per element, as deep as the span from the first to the last tap that reads the lane. Element e
+holds the metrics of the word now at tap f + 1 + e, with f the first tap, so a stage that reads the
+lane at tap s takes element s - f. Beside the sample lines, a tap register per delay holds the
+expected-value table of the bank named by the version of the word at that delay, for the delays that
+are the first tap of some lane (0 to 8). Tap d is loaded at edge g + d from ``expected`` as it is at
+that edge, so a bank must not change while a word of its version is in the detector. The drain time
+of the table stage covers this.
+
+The metrics of stage s are therefore registered at edge g + s + 1, as if the stage had formed them
+from tap s. Its two add-compare-select steps follow in the next cycle and load the path-metric
 register at edge g + s + 2. A step forms the four 10-bit candidate sums of a state and compares
 them in six pairs, each by the sign bit of the 10-bit difference of two sums. The winner has no
 candidate ahead of it and the runner-up has exactly
@@ -925,17 +934,17 @@ circuit with all branch metrics zero.
      - loaded at
      - contents
    * - sample lines
-     - edges g to g + 20
-     - per lane, the 10-bit sample for as many words as its last step needs
+     - edges g to g + 8
+     - per lane, the 10-bit sample up to the first tap that reads the lane
    * - word settings
      - edges g to g + 24
      - version, enable, valid and both threshold sets, each as deep as its last use
    * - expected-value taps
-     - edge g + d, d = 0 to 20
+     - edge g + d, d = 0 to 8
      - the 16 x 10-bit table of the bank named by the version of the word at tap d
-   * - branch metrics, stage s
-     - edge g + s + 1
-     - 2 x 16 x 8 bits
+   * - metric lines
+     - edges g + f + 1 to g + l + 1
+     - per lane, 16 x 8 bits for every tap from the first (f) to the last (l) that reads the lane
    * - path metrics, stage s
      - edge g + s + 2
      - 4 x 10 bits after step 2s + 1

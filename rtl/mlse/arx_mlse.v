@@ -34,6 +34,7 @@ module arx_mlse #(
   localparam integer THR_W = 3 * MARGIN_W;
   localparam integer LATENCY = `ARX_MLSE_LATENCY;
   localparam integer TABLE_W = STATES * STATES * `ARX_LEVEL_W;
+  localparam integer BM_SET_W = STATES * STATES * `ARX_BM_W;
   localparam integer WINDOW = ACQ + BLOCK + TRUNC;
   localparam integer STAGES = (WINDOW + 1) / 2;
   localparam integer LANE_W = SYM_W + REL_W;
@@ -42,7 +43,8 @@ module arx_mlse #(
 
   // coverage is off here, because these functions only compute parameters during elaboration
   /* verilator coverage_off */
-  // lane and delay-line tap of step t of decoder k, tap d holding the word loaded d edges ago
+  // lane and delay-line tap of step t of decoder k, tap d holding the word loaded d edges ago, and
+  // the first and last taps at which any decoder reads a lane
   function integer step_lane;
     input integer decoder_index;
     input integer step_index;
@@ -63,16 +65,32 @@ module arx_mlse #(
     end
   endfunction
 
-  function integer lane_depth;
+  function integer lane_first;
     input integer lane_index;
     integer i;
     integer j;
     begin
-      lane_depth = 0;
+      lane_first = WINDOW;
       for (i = 0; i < DECODERS; i = i + 1) begin
         for (j = 0; j < WINDOW; j = j + 1) begin
-          if (step_lane(i, j) == lane_index && step_tap(i, j) + 1 > lane_depth) begin
-            lane_depth = step_tap(i, j) + 1;
+          if (step_lane(i, j) == lane_index && step_tap(i, j) < lane_first) begin
+            lane_first = step_tap(i, j);
+          end
+        end
+      end
+    end
+  endfunction
+
+  function integer lane_last;
+    input integer lane_index;
+    integer i;
+    integer j;
+    begin
+      lane_last = 0;
+      for (i = 0; i < DECODERS; i = i + 1) begin
+        for (j = 0; j < WINDOW; j = j + 1) begin
+          if (step_lane(i, j) == lane_index && step_tap(i, j) > lane_last) begin
+            lane_last = step_tap(i, j);
           end
         end
       end
@@ -82,37 +100,31 @@ module arx_mlse #(
   function integer tap_used;
     input integer tap_index;
     integer i;
-    integer j;
     begin
       tap_used = 0;
-      for (i = 0; i < DECODERS; i = i + 1) begin
-        for (j = 0; j < WINDOW; j = j + 1) begin
-          if (step_tap(i, j) == tap_index) begin
-            tap_used = 1;
-          end
+      for (i = 0; i < LANES; i = i + 1) begin
+        if (lane_first(i) == tap_index) begin
+          tap_used = 1;
         end
       end
     end
   endfunction
 
   function integer last_tap;
-    input integer decoder_count;
+    input integer lane_count;
     integer i;
-    integer j;
     begin
       last_tap = 0;
-      for (i = 0; i < decoder_count; i = i + 1) begin
-        for (j = 0; j < WINDOW; j = j + 1) begin
-          if (step_tap(i, j) > last_tap) begin
-            last_tap = step_tap(i, j);
-          end
+      for (i = 0; i < lane_count; i = i + 1) begin
+        if (lane_first(i) > last_tap) begin
+          last_tap = lane_first(i);
         end
       end
     end
   endfunction
   /* verilator coverage_on */
 
-  localparam integer MAX_TAP = last_tap(DECODERS);
+  localparam integer MAX_TAP = last_tap(LANES);
   localparam integer VERSION_DEPTH = MAX_TAP;
   localparam integer PAD = LATENCY - STAGES - 3;
 
@@ -139,12 +151,12 @@ module arx_mlse #(
     end
   end
 
-  // sample delay lines, each lane as deep as its last use
+  // sample delay lines, each lane as deep as its first use
   genvar lane;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : sample_line
-      localparam integer DEPTH = lane_depth(lane);
+      localparam integer DEPTH = lane_first(lane) + 1;
 
       reg [DEPTH*Y_W-1:0] line_reg;
 
@@ -194,6 +206,36 @@ module arx_mlse #(
     end
   endgenerate
 
+  // Branch metrics are formed once per lane, at the first tap that reads it, and delayed for the
+  // decoders that read the lane later. Element e of a line holds the metrics of the word at tap
+  // FIRST + 1 + e, which are those a decoder would form from tap FIRST + e, because a bank does not
+  // change while a word of its version is in the detector.
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : metric_line
+      localparam integer FIRST = lane_first(lane);
+      localparam integer DEPTH = lane_last(lane) - FIRST + 1;
+
+      wire [BM_SET_W-1:0] bm;
+      reg [DEPTH*BM_SET_W-1:0] line_reg;
+
+      arx_mlse_bm u_bm (
+          .sample  (sample_line[lane].line_reg[FIRST*Y_W+:Y_W]),
+          .table_in(table_taps[FIRST*TABLE_W+:TABLE_W]),
+          .bm      (bm)
+      );
+
+      if (DEPTH == 1) begin : single
+        always @(posedge clk) begin
+          line_reg <= bm;
+        end
+      end else begin : chain
+        always @(posedge clk) begin
+          line_reg <= {line_reg[(DEPTH-1)*BM_SET_W-1:0], bm};
+        end
+      end
+    end
+  endgenerate
+
   // decoders
   wire [DEC_WORD_W-1:0] detector_dec;
   wire [REL_WORD_W-1:0] detector_rel;
@@ -203,15 +245,14 @@ module arx_mlse #(
 
   generate
     for (k = 0; k < DECODERS; k = k + 1) begin : decoder
-      wire [WINDOW*Y_W-1:0] sample;
-      wire [WINDOW*TABLE_W-1:0] table_window;
+      wire [WINDOW*BM_SET_W-1:0] metric;
 
       for (t = 0; t < WINDOW; t = t + 1) begin : step
         localparam integer LANE = step_lane(k, t);
-        localparam integer TAP = step_tap(k, t);
+        localparam integer ELEMENT = step_tap(k, t) - lane_first(LANE);
 
-        assign sample[t*Y_W+:Y_W] = sample_line[LANE].line_reg[TAP*Y_W+:Y_W];
-        assign table_window[t*TABLE_W+:TABLE_W] = table_taps[TAP*TABLE_W+:TABLE_W];
+        assign metric[t*BM_SET_W+:BM_SET_W] =
+            metric_line[LANE].line_reg[ELEMENT*BM_SET_W+:BM_SET_W];
       end
 
       arx_mlse_decoder #(
@@ -220,8 +261,7 @@ module arx_mlse #(
           .TRUNC(TRUNC)
       ) u_decoder (
           .clk      (clk),
-          .s_sample (sample),
-          .s_table  (table_window),
+          .s_bm     (metric),
           .s_rel_thr(rel_thr_reg[THR_W+:STAGES*THR_W]),
           .m_dec    (detector_dec[k*BLOCK*SYM_W+:BLOCK*SYM_W]),
           .m_rel    (detector_rel[k*BLOCK*REL_W+:BLOCK*REL_W])

@@ -8,21 +8,19 @@ module arx_mlse_decoder #(
     parameter integer STAGES = (WINDOW + 1) / 2
 ) (
     input  wire                                                  clk,
-    input  wire [                             WINDOW*`ARX_Y_W-1:0] s_sample,
-    input  wire [     WINDOW*`ARX_LEVELS*`ARX_LEVELS*`ARX_Y_W-1:0] s_table,
+    input  wire [    WINDOW*`ARX_LEVELS*`ARX_LEVELS*`ARX_BM_W-1:0] s_bm,
     input  wire [                    STAGES*3*`ARX_MARGIN_W-1:0] s_rel_thr,
     output wire [                            BLOCK*`ARX_SYM_W-1:0] m_dec,
     output wire [                            BLOCK*`ARX_REL_W-1:0] m_rel
 );
 
   localparam integer STATES = `ARX_LEVELS;
-  localparam integer Y_W = `ARX_Y_W;
   localparam integer PM_W = `ARX_PM_W;
   localparam integer BM_W = `ARX_BM_W;
   localparam integer SYM_W = `ARX_SYM_W;
   localparam integer REL_W = `ARX_REL_W;
   localparam integer THR_W = 3 * `ARX_MARGIN_W;
-  localparam integer TABLE_W = STATES * STATES * Y_W;
+  localparam integer BM_SET_W = STATES * STATES * BM_W;
   localparam integer PM_SET_W = STATES * PM_W;
   localparam integer SYM_SET_W = STATES * SYM_W;
   localparam integer REL_SET_W = STATES * REL_W;
@@ -60,8 +58,7 @@ module arx_mlse_decoder #(
           .BLOCK(BLOCK)
       ) u_stage (
           .clk        (clk),
-          .s_sample   (s_sample[STEP*Y_W+:STEPS*Y_W]),
-          .s_table    (s_table[STEP*TABLE_W+:STEPS*TABLE_W]),
+          .s_bm       (s_bm[STEP*BM_SET_W+:STEPS*BM_SET_W]),
           .s_rel_thr  (s_rel_thr[s*THR_W+:THR_W]),
           .s_pm       (pm_chain[s*PM_SET_W+:PM_SET_W]),
           .s_second   (second_chain[s*PM_SET_W+:PM_SET_W]),

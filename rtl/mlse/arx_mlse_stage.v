@@ -7,8 +7,7 @@ module arx_mlse_stage #(
     parameter integer BLOCK = `ARX_BLOCK
 ) (
     input  wire                                                clk,
-    input  wire [                           STEPS*`ARX_Y_W-1:0] s_sample,
-    input  wire [   STEPS*`ARX_LEVELS*`ARX_LEVELS*`ARX_Y_W-1:0] s_table,
+    input  wire [  STEPS*`ARX_LEVELS*`ARX_LEVELS*`ARX_BM_W-1:0] s_bm,
     input  wire [                        3*`ARX_MARGIN_W-1:0] s_rel_thr,
     input  wire [                   `ARX_LEVELS*`ARX_PM_W-1:0] s_pm,
     input  wire [                   `ARX_LEVELS*`ARX_PM_W-1:0] s_second,
@@ -23,13 +22,11 @@ module arx_mlse_stage #(
 );
 
   localparam integer STATES = `ARX_LEVELS;
-  localparam integer Y_W = `ARX_Y_W;
   localparam integer PM_W = `ARX_PM_W;
   localparam integer BM_W = `ARX_BM_W;
   localparam integer SYM_W = `ARX_SYM_W;
   localparam integer REL_W = `ARX_REL_W;
   localparam integer MARGIN_W = `ARX_MARGIN_W;
-  localparam integer TABLE_W = STATES * STATES * Y_W;
   localparam integer BM_SET_W = STATES * STATES * BM_W;
   localparam integer PM_SET_W = STATES * PM_W;
   localparam integer SYM_SET_W = STATES * SYM_W;
@@ -85,26 +82,6 @@ module arx_mlse_stage #(
     end
   endfunction
 
-  // branch metrics, one stage ahead of their steps
-  reg [STEPS*BM_SET_W-1:0] bm_reg;
-  wire [STEPS*BM_SET_W-1:0] bm_next;
-
-  genvar u;
-
-  generate
-    for (u = 0; u < STEPS; u = u + 1) begin : branch
-      arx_mlse_bm u_bm (
-          .sample  (s_sample[u*Y_W+:Y_W]),
-          .table_in(s_table[u*TABLE_W+:TABLE_W]),
-          .bm      (bm_next[u*BM_SET_W+:BM_SET_W])
-      );
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    bm_reg <= bm_next;
-  end
-
   // two add-compare-select steps
   wire [PM_SET_W-1:0] pm_first;
   wire [SYM_SET_W-1:0] pred_first;
@@ -115,7 +92,7 @@ module arx_mlse_stage #(
 
   arx_mlse_acs u_acs_first (
       .pm     (s_pm),
-      .bm     (bm_reg[0+:BM_SET_W]),
+      .bm     (s_bm[0+:BM_SET_W]),
       .pm_next(pm_first),
       .pred   (pred_first),
       .second (second_first)
@@ -125,7 +102,7 @@ module arx_mlse_stage #(
     if (STEPS == 2) begin : pair
       arx_mlse_acs u_acs_last (
           .pm     (pm_first),
-          .bm     (bm_reg[BM_SET_W+:BM_SET_W]),
+          .bm     (s_bm[BM_SET_W+:BM_SET_W]),
           .pm_next(pm_last),
           .pred   (pred_last),
           .second (second_last)

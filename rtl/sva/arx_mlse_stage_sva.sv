@@ -6,7 +6,7 @@ module arx_mlse_stage_sva #(
 ) (
     input logic                                            clk,
     input logic [               `ARX_LEVELS*`ARX_PM_W-1:0] s_pm,
-    input logic [STEPS*`ARX_LEVELS*`ARX_LEVELS*`ARX_BM_W-1:0] bm_reg,
+    input logic [STEPS*`ARX_LEVELS*`ARX_LEVELS*`ARX_BM_W-1:0] s_bm,
     input logic [               `ARX_LEVELS*`ARX_PM_W-1:0] pm_first,
     input logic [              `ARX_LEVELS*`ARX_SYM_W-1:0] pred_first,
     input logic [               `ARX_LEVELS*`ARX_PM_W-1:0] pm_last,
@@ -26,6 +26,7 @@ module arx_mlse_stage_sva #(
 
   // The stage has no reset. Its registers depend only on inputs of the last STEP / 2 + 2 edges,
   // because the window starts from zero metrics, so checks start once the pipeline has refilled.
+  // The metric lines that feed the stage are loaded within the same edges.
   localparam int FILL = STEP / 2 + 2;
 
   /* verilator lint_off PROCASSINIT */
@@ -38,10 +39,8 @@ module arx_mlse_stage_sva #(
     end
   end
 
-  logic bm_filled;
   logic filled;
 
-  assign bm_filled = age_reg >= 8'd1;
   assign filled = int'(age_reg) >= FILL;
 
   // modulo difference of two path metrics as a signed number
@@ -85,15 +84,15 @@ module arx_mlse_stage_sva #(
     for (int j = 0; j < STATES; j++) begin
       lowest = 0;
       for (int i = 0; i < STATES; i++) begin
-        candidate[i] = base[i] + metric(bm_reg, index, i, j);
+        candidate[i] = base[i] + metric(s_bm, index, i, j);
         if (candidate[i] < candidate[lowest]) lowest = i;
       end
       for (int a = 0; a < STATES; a++) begin
         for (int b = 0; b < STATES; b++) begin
           logic [PM_W-1:0] ca;
           logic [PM_W-1:0] cb;
-          ca = pm[a*PM_W+:PM_W] + PM_W'(metric(bm_reg, index, a, j));
-          cb = pm[b*PM_W+:PM_W] + PM_W'(metric(bm_reg, index, b, j));
+          ca = pm[a*PM_W+:PM_W] + PM_W'(metric(s_bm, index, a, j));
+          cb = pm[b*PM_W+:PM_W] + PM_W'(metric(s_bm, index, b, j));
           if (wrap(ca, cb) > COMPARE_MAX || wrap(ca, cb) < -COMPARE_MAX) in_range = 1'b0;
         end
       end
@@ -116,7 +115,7 @@ module arx_mlse_stage_sva #(
     bm_ok = 1'b1;
     for (int u = 0; u < STEPS; u++) begin
       for (int branch = 0; branch < STATES * STATES; branch++) begin
-        if (int'(bm_reg[u*BM_SET_W+branch*BM_W+:BM_W]) > BM_MAX) bm_ok = 1'b0;
+        if (int'(s_bm[u*BM_SET_W+branch*BM_W+:BM_W]) > BM_MAX) bm_ok = 1'b0;
       end
     end
     input_spread_ok = spread_ok(s_pm);
@@ -132,7 +131,7 @@ module arx_mlse_stage_sva #(
 
 `ifdef FORMAL
   f_bm_range :
-  assert property (@(posedge clk) !bm_filled || bm_ok);
+  assert property (@(posedge clk) !filled || bm_ok);
   f_spread_in :
   assert property (@(posedge clk) !filled || input_spread_ok);
   f_spread_out :
@@ -148,7 +147,7 @@ module arx_mlse_stage_sva #(
   end
 
   a_bm_range :
-  assert property (@(posedge clk) disable iff (!bm_filled) bm_ok);
+  assert property (@(posedge clk) disable iff (!filled) bm_ok);
 
   a_spread_in :
   assert property (@(posedge clk) disable iff (!filled) input_spread_ok);
@@ -171,7 +170,7 @@ bind arx_mlse_stage arx_mlse_stage_sva #(
 ) u_arx_mlse_stage_sva (
     .clk       (clk),
     .s_pm      (s_pm),
-    .bm_reg    (bm_reg),
+    .s_bm      (s_bm),
     .pm_first  (pm_first),
     .pred_first(pred_first),
     .pm_last   (pm_last),

@@ -53,12 +53,22 @@ module arx_mlse_sva #(
     step_tap = t / 2 + (n < 0 ? 1 : 0) - (n >= LANES ? 1 : 0);
   endfunction
 
+  // the branch metrics of a lane are formed at the first tap that reads it
   function automatic logic tap_read(input int tap);
-    tap_read = 1'b0;
+    int n;
+    int lane;
+    int first[LANES];
+    for (lane = 0; lane < LANES; lane++) first[lane] = WINDOW;
     for (int k = 0; k < DECODERS; k++) begin
       for (int t = 0; t < WINDOW; t++) begin
-        if (step_tap(k, t) == tap) tap_read = 1'b1;
+        n = BLOCK * k - ACQ + t;
+        lane = n < 0 ? n + LANES : (n >= LANES ? n - LANES : n);
+        if (step_tap(k, t) < first[lane]) first[lane] = step_tap(k, t);
       end
+    end
+    tap_read = 1'b0;
+    for (lane = 0; lane < LANES; lane++) begin
+      if (first[lane] == tap) tap_read = 1'b1;
     end
   endfunction
 
