@@ -336,21 +336,24 @@ timing detector.
    * - ``arx_mon``, four ``fakeram7_256x32`` macros
      - 20,564
      - +1,373
-   * - one detector stage (two ACS steps) in a register wrapper
-     - 11,593
-     - +1,142
-   * - one detector decoder in a register wrapper, earlier compare form
-     - 294,024
-     - +982
+   * - one detector decoder in a register wrapper
+     - 74,741
+     - +961
+   * - ``arx_mlse`` outside its decoders
+     - 837,459
+     - not timed
+   * - one lane's branch metrics in a register wrapper
+     - 3,534
+     - +1,776
 
-The two detector rows were synthesized with the ``synth-unit`` recipe in a separate folder around a
-register wrapper. ``arx_ffe``, ``arx_tical`` and ``arx_adapt`` were measured on earlier revisions
+The detector rows were synthesized with the ``synth-unit`` recipe in a separate folder around a
+register wrapper, and are described in `Detector area`_. ``arx_ffe``, ``arx_tical`` and ``arx_adapt`` were measured on earlier revisions
 (``arx_ffe`` and ``arx_tical`` are unchanged since, and ``arx_adapt`` differs only by a ``$clog2`` in
 place of a log2 function), and every other row on the present design. The worst path of ``arx_cdr``
 runs from the tentative decisions into the timing detector's word sum.
 
-The synthesis of ``arx_mlse`` at 144 lanes stopped when the host ran out of memory, so the detector
-has no figure of its own. A ``make synth`` of a later copy, with the detector, adaptation and
+A synthesis of the whole of ``arx_mlse`` at 144 lanes stopped when the host ran out of memory, so the
+detector figure is a projection from its parts (`Detector area`_). A ``make synth`` of a later copy, with the detector, adaptation and
 calibration at the top but before the register file and monitors, synthesized the whole block in
 2 hours 14 minutes (3,834,100 cells), and the flow's timing report was then killed at 19.2 GB of
 memory, so that run has no slack figure.
@@ -410,6 +413,67 @@ of ``arx_mlse`` is 60,990 cells, of which 24,360 are sample-line registers, 3,36
 detector, above the specification's budget of 0.6 to 1.5 M cells. The branch metrics are 63 percent
 of a decoder. Each lane is read by two or three windows, so every decoder formed the metrics of 42
 symbols for 18 decisions.
+
+At revision cb05bc4 the branch metrics of a lane are formed once, at the first tap that reads the
+lane, and metric lines carry them to the later reads (architecture document, Sequence detector). The
+decoder takes its metrics at its ports, and its logic is otherwise unchanged.
+
+.. list-table:: Detector at 144 lanes, slow corner, before and after the metrics were shared
+   :header-rows: 1
+
+   * - part
+     - 5310a1e
+     - cb05bc4
+   * - decoder, of which
+     - 204,474
+     - 74,741
+   * - branch metrics and their registers
+     - 129,733
+     - 0
+   * - add-compare-select steps, survivor pointers, margin, traceback and their registers
+     - 74,741
+     - 74,741
+   * - decoder, worst setup slack
+     - +1,030 ps
+     - +961 ps
+   * - eight decoders
+     - 1,635,792
+     - 597,928
+   * - top of ``arx_mlse``, of which
+     - 60,990
+     - 837,459
+   * - branch metrics, 144 sets of 16 at 3,914
+     - in the decoders
+     - 563,616
+   * - metric lines
+     - none
+     - 236,544
+   * - sample lines
+     - 24,360
+     - 7,320
+   * - expected-value taps
+     - 3,360
+     - 1,440
+   * - final slicer line and the rest
+     - 33,270
+     - 28,539
+   * - detector
+     - 1,696,782
+     - 1,435,387
+
+The decoder rows were measured with ``make synth-unit UNIT=arx_mlse_decoder_wrap`` and the top rows
+with ``make synth-unit UNIT=arx_mlse UNIT_LANES=144 SYNTH_HIERARCHICAL=1``, both in copies as
+described above. The decoder's worst path runs from the path metrics of stage 7 into the reliability
+register of stage 8. The top's branch metrics are kept as a module of their own there, and a set
+comes to 3,914 cells against 2,961 inside the flattened decoder, so the top figure errs on the high
+side. A set alone in a register wrapper is 3,534 cells with +1,776 ps of slack, which is the path
+of the top from a sample-line and a tap register into a metric line. The rest of the top is
+registers, the final slicer's reliability and the output select.
+
+A compare tree of three compares per state in place of six was also tried, on a copy. Alone in a
+register wrapper, an add-compare-select step came to 1,949 cells against 1,959, with 250 ps less
+slack, and a step with its margin to 3,641 cells against 3,088, so the six parallel compares were
+kept.
 
 Coverage
 --------

@@ -79,9 +79,11 @@ Targets and tests
        of the 32-bit counters, the histogram bins and the SNR sum, and the sequencer's stage timer
        at its top value. No test checks these paths.
    * - detector area
-     - One decoder synthesized flat is 294,024 cells (an earlier compare form), so eight decoders come
-       to about 2.3 M cells, above the plan's 0.6 to 1.5 M. The 144-lane synthesis of arx_mlse ran
-       out of memory and has no figure.
+     - The detector at 144 lanes projects to 1,435,387 cells, eight decoders of 74,741 and a top of
+       837,459 (build document, Detector area), inside the specification's 0.6 to 1.5 M. It is a
+       projection from a decoder synthesized flat and a top synthesized with stub decoders, because
+       the whole of arx_mlse at 144 lanes does not fit in memory on the shared host. The top has no
+       slack figure of its own.
    * - equalizer area
      - The 18-lane synthesis gives 101,781 cells, which projects to about 0.8 M cells at 144 lanes,
        above the plan's 0.25 to 0.45 M.
