@@ -1271,8 +1271,9 @@ Mutants of the new units
 
 The rows of the detector are judged by its 72-lane testbench with seed 1 and 3,000 cycles. The
 table stage, the adaptation, the interleave calibration and the monitors have no testbench of their own, so their
-rows are judged by a top-level case of the small build that runs the mutated logic. A mutant copy of
-``arx_sim`` takes 3 to 8 minutes to compile, so these rows stay out of ``make mutants``.
+rows are judged by a top-level case of the small build that runs the mutated logic. Every row but
+M38 runs in ``make mutants``. M36 left the table when the detector's branch metrics moved out of the
+decoders and its line was gone.
 
 .. list-table::
    :header-rows: 1
@@ -1285,10 +1286,6 @@ rows are judged by a top-level case of the small build that runs the mutated log
      - arx_table
      - ``model_match``
      - killed by the table checker
-   * - M36
-     - arx_mlse
-     - detector testbench
-     - survives, equivalent and waived
    * - M38
      - arx_mlse
      - detector testbench
