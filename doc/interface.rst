@@ -242,8 +242,9 @@ rises. The reset input must be held low for at least four cycles of its clock.
        and ``m_skew_trim`` to 0, the ADC word is ignored, and every counter of the rx_clk domain
        clears. pclk-domain state is unchanged.
    * - ``presetn``
-     - Every APB access is refused while in reset (``s_apb_pready`` is low). rx_clk-domain state is
-       unchanged, and the link keeps running with the settings it has.
+     - Every APB access is refused while in reset (``s_apb_pready`` is low). A transfer in flight
+       when ``presetn`` falls is abandoned, as the Registers section (Resets) describes.
+       rx_clk-domain state is unchanged, and the link keeps running with the settings it has.
 
 A soft relock through the sequencer keeps the phase code and moves it only within the slew limit.
 
@@ -281,6 +282,11 @@ Every register is 32 bits wide at a word address, and ``s_apb_paddr`` [1:0] are 
 only the bytes whose ``s_apb_pstrb`` bit is set, and for ``COMMIT``, ``COMMAND`` and ``INT_STATUS`` a
 bit in a byte without its strobe is taken as 0. Reads of write-only registers return 0, and writes to
 read-only registers are ignored. Both complete without error.
+
+``s_apb_pready`` and ``s_apb_pslverr`` are high only in an access phase (``s_apb_psel`` and
+``s_apb_penable`` high), because both are gated with it after their registers. A transfer whose
+``s_apb_psel`` falls before it completes is abandoned, and the slave is idle in the next cycle. This
+happens only at a reset of the requester.
 
 .. list-table:: Completion of a transfer
    :header-rows: 1
@@ -412,7 +418,12 @@ synchronizer flops are not reset.
    * - reset
      - effect
    * - ``presetn``
-     - ``s_apb_pready`` is low during the reset. The pclk end sends a link-down request to the
+     - A transfer in its setup or access phase when ``presetn`` falls is abandoned, because the
+       requester's own reset ends it by dropping ``s_apb_psel``, and no response is seen for it. A
+       write that is abandoned changes no register. A ``COMMIT`` or ``COMMAND`` write or an
+       ``IND_DATA`` read whose setup phase the slave has sampled has already sent its request, so
+       the commit or command can still take effect in the rx_clk domain and the answer is dropped.
+       ``s_apb_pready`` is low during the reset. The pclk end sends a link-down request to the
        rx_clk domain, which stops taking requests, aligns its last-seen toggles with the pclk end and
        acknowledges. Only then do the shadow registers, ``INT_STATUS``, ``INT_ENABLE``,
        ``IND_ADDR``, the snapshot registers and the outgoing toggles return to their reset values,

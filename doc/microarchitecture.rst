@@ -1566,6 +1566,12 @@ the link-down level only after every acknowledge has come back equal to its clea
 rx_clk end has seen the cleared toggles before it takes requests again, whatever the clock ratio.
 Transfers wait with PREADY low until the link is up. The synchronizer flops are not reset.
 
+PREADY and PSLVERR leave their registers through an AND with PSEL and PENABLE. A requester reset
+drops PSEL at once, while ``arx_csr_apb`` sees its own reset only two or three edges later through
+the synchronizer, so a ready registered for the cut transfer would otherwise show for a cycle outside
+an access phase. A transfer whose PSEL falls before completion clears the transfer state at the next
+edge, and a late answer of its handshake is ignored.
+
 Monitors
 --------
 

@@ -121,7 +121,9 @@ module arx_csr_apb #(
 
   // transfer decode
   wire        setup;
+  wire        access;
   wire        complete;
+  wire        abandon;
   wire [31:0] byte_mask;
   wire [31:0] write_bits;
   wire [ 9:0] word;
@@ -137,7 +139,9 @@ module arx_csr_apb #(
   reg  [ 1:0] kind_reg;
 
   assign setup = s_apb_psel && !active_reg && link_up;
-  assign complete = s_apb_psel && s_apb_penable && pready_reg;
+  assign access = s_apb_psel && s_apb_penable;
+  assign complete = access && pready_reg;
+  assign abandon = active_reg && !s_apb_psel;
   assign byte_mask = {{8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}};
   assign write_bits = s_apb_pwdata & byte_mask;
   assign word = s_apb_paddr[11:2];
@@ -316,7 +320,7 @@ module arx_csr_apb #(
       pready_reg  <= kind == KIND_NOW;
       pslverr_reg <= kind == KIND_NOW && read_error;
       prdata_reg  <= (kind == KIND_NOW && !s_apb_pwrite && !read_error) ? read_value : 32'd0;
-    end else if (complete) begin
+    end else if (complete || abandon) begin
       active_reg  <= 1'b0;
       kind_reg    <= KIND_NOW;
       pready_reg  <= 1'b0;
@@ -340,8 +344,11 @@ module arx_csr_apb #(
     end
   end
 
-  assign s_apb_pready = pready_reg;
-  assign s_apb_pslverr = pslverr_reg;
+  // A requester reset drops psel without waiting for the answer, and the slave sees that reset
+  // only through the synchronizer. The response is therefore gated with the access phase, so a
+  // ready registered for a transfer that is cut never shows outside it.
+  assign s_apb_pready = pready_reg && access;
+  assign s_apb_pslverr = pslverr_reg && access;
   assign s_apb_prdata = prdata_reg;
 
   // handshakes

@@ -131,10 +131,8 @@ module arx_csr_sva #(
   apb_error_data :
   assert property (@(posedge pclk) p_seen_reg && s_apb_pslverr |-> s_apb_prdata == 32'd0);
 
-  // a master that drops the bus as the reset arrives sees ready for that one cycle, which is harmless
   apb_ready_access :
-  assert property (@(posedge pclk) p_seen_reg && p_rst_n && s_apb_pready |->
-      s_apb_psel && s_apb_penable);
+  assert property (@(posedge pclk) p_seen_reg && s_apb_pready |-> s_apb_psel && s_apb_penable);
 
   apb_reset_refuses :
   assert property (@(posedge pclk) p_seen_reg && !prev_p_rst_n_reg |-> !s_apb_pready);
@@ -162,18 +160,29 @@ module arx_csr_sva #(
     rx_edge_time <= $realtime;
   end
 
+  // A transfer is timed from its first access cycle, or from the link coming up if it waited for
+  // that. A transfer cut by the requester or by a reset is not timed.
   always_ff @(posedge pclk) begin
     if (!p_rst_n || !link_up || !s_apb_psel || (s_apb_penable && s_apb_pready)) begin
       timed_reg <= 1'b0;
-    end else if (!s_apb_penable) begin
+    end else if (!timed_reg) begin
       timed_reg   <= 1'b1;
-      access_time <= $realtime + p_period;
+      access_time <= s_apb_penable ? $realtime : $realtime + p_period;
     end
   end
 
+  realtime transfer_limit;
+
+  assign transfer_limit = 12.0 * p_period + 12.0 * rx_period;
+
   apb_bound :
   assert property (@(posedge pclk) p_seen_reg && timed_reg && s_apb_penable && s_apb_pready |->
-      $realtime - access_time <= 12.0 * p_period + 12.0 * rx_period);
+      $realtime - access_time <= transfer_limit);
+
+  // a wait state at the limit means the ready can only come late, or never
+  apb_wait_bound :
+  assert property (@(posedge pclk) p_seen_reg && timed_reg && s_apb_psel && s_apb_penable &&
+      !s_apb_pready |-> $realtime - access_time < transfer_limit);
 
   // A request toggle moves only once the acknowledge has been through the two synchronizer stages,
   // or on clear, and what it carries holds while it waits. The acknowledge is sampled here
