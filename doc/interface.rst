@@ -362,7 +362,9 @@ stream is flagged when b[n] xor b[n-k] xor b[n-j] is 1, with the earlier bits ta
 previous valid word. A single wrong bit therefore raises three flags. The checker locks after 16
 valid words in a row without a flag and unlocks after 16 valid words in a row each with at least one
 flag, and it is unlocked while ``m_rx_valid`` is low. ``CNT_PRBS_ERR`` adds the flags of every valid
-word that starts with the checker locked, and ``CNT_WORDS`` counts valid words.
+word that starts with the checker locked, and ``CNT_WORDS`` counts valid words. Both take a word at
+the same rx_clk edge, two cycles after it is delivered, so in every snapshot ``CNT_PRBS_ERR`` holds
+the flags of exactly the words that ``CNT_WORDS`` counts.
 
 ``CNT_SAT`` adds the ingress saturation count of every word, in every stage. The ``SATURATION``
 interrupt is raised by a word with more than ``MON_THR.SAT_THR`` saturated samples. ``CNT_DISAGREE``

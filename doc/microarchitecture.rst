@@ -1583,18 +1583,19 @@ errors two cycles later, the ingress saturation count and the detector's disagre
 
    * - output
      - changes at
-   * - ``m_word_count``, ``m_sat_event``
+   * - ``m_sat_event``
      - k
    * - ``m_prbs_lock``, ``m_sat_count``, ``m_disagree_count``
      - k + 1
-   * - ``m_prbs_err_count``, ``m_pe_count``
+   * - ``m_word_count``, ``m_prbs_err_count``, ``m_pe_count``
      - k + 2
    * - ``m_snr_sum``
      - k + 2 after the last sample of a window
 
 The PRBS checker forms the flags of a word in one XOR level from the word and the last 31 bits of
 the previous valid word, and counts them with the shared flag-count cell (``arx_count``), as the
-pseudo-error count does. Every counter is a 32-bit saturating counter with a clear
+pseudo-error count does. The word count is delayed to the edge of the flag count, so the two
+counters hold the same words at every edge. Every counter is a 32-bit saturating counter with a clear
 (``arx_mon_counter``).
 
 Each histogram is a 256 x 32 one-port RAM behind ``arx_ram_sp``, which maps to the ASAP7 macro

@@ -110,11 +110,16 @@ module arx_mon_prbs #(
     end
   end
 
+  // the word count waits for the flag count, so both counters hold the same words at every edge
+  reg word_valid_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      counted_reg <= 1'b0;
+      counted_reg    <= 1'b0;
+      word_valid_reg <= 1'b0;
     end else begin
-      counted_reg <= flag_valid_reg & lock_reg;
+      counted_reg    <= flag_valid_reg & lock_reg;
+      word_valid_reg <= flag_valid_reg;
     end
   end
 
@@ -125,7 +130,7 @@ module arx_mon_prbs #(
       .clk  (clk),
       .rst_n(rst_n),
       .clear(clear),
-      .add  (s_valid),
+      .add  (word_valid_reg),
       .step (1'b1),
       .count(m_word_count)
   );

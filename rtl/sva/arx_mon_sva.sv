@@ -184,6 +184,12 @@ module arx_mon_sva #(
   assert property (@(posedge clk) disable iff (!armed)
       !m_prbs_lock && lock_past_reg && lock_age_reg < RUN_LOCK - 1 |-> !valid_history_reg[1]);
 
+  // the flag count moves only with the word count, so a snapshot of both covers the same words
+  a_flags_with_words :
+  assert property (@(posedge clk) disable iff (!armed)
+      m_prbs_err_count != count_past_reg[1] && !clear_past_reg |->
+      m_word_count != count_past_reg[0] || count_past_reg[0] == COUNT_MAX);
+
   a_count_while_locked :
   assert property (@(posedge clk) disable iff (!armed)
       m_prbs_err_count != count_past_reg[1] && !clear_past_reg |-> $past(
