@@ -364,7 +364,10 @@ valid words in a row without a flag and unlocks after 16 valid words in a row ea
 flag, and it is unlocked while ``m_rx_valid`` is low. ``CNT_PRBS_ERR`` adds the flags of every valid
 word that starts with the checker locked, and ``CNT_WORDS`` counts valid words. Both take a word at
 the same rx_clk edge, two cycles after it is delivered, so in every snapshot ``CNT_PRBS_ERR`` holds
-the flags of exactly the words that ``CNT_WORDS`` counts.
+the flags of exactly the words that ``CNT_WORDS`` counts. ``CNT_SAT``, ``CNT_DISAGREE`` and
+``CNT_PSEUDO_ERR`` take a word at its own stage of the pipeline, before it is delivered, so in
+traffic a snapshot of them also covers words still in the pipeline that ``CNT_WORDS`` has not yet
+counted.
 
 ``CNT_SAT`` adds the ingress saturation count of every word, in every stage. The ``SATURATION``
 interrupt is raised by a word with more than ``MON_THR.SAT_THR`` saturated samples. ``CNT_DISAGREE``
@@ -421,8 +424,8 @@ synchronizer flops are not reset.
      - effect
    * - ``presetn``
      - A transfer in its setup or access phase when ``presetn`` falls is abandoned, because the
-       requester's own reset ends it by dropping ``s_apb_psel``, and no response is seen for it. A
-       write that is abandoned changes no register. A ``COMMIT`` or ``COMMAND`` write or an
+       requester's own reset ends it by dropping ``s_apb_psel``, and no response is seen for it. An
+       abandoned write changes no pclk register. A ``COMMIT`` or ``COMMAND`` write or an
        ``IND_DATA`` read whose setup phase the slave has sampled has already sent its request, so
        the commit or command can still take effect in the rx_clk domain and the answer is dropped.
        ``s_apb_pready`` is low during the reset. The pclk end sends a link-down request to the
