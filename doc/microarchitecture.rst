@@ -1575,6 +1575,12 @@ the link-down level only after every acknowledge has come back equal to its clea
 rx_clk end has seen the cleared toggles before it takes requests again, whatever the clock ratio.
 Transfers wait with PREADY low until the link is up. The synchronizer flops are not reset.
 
+PREADY and PSLVERR leave their registers through an AND with PSEL and PENABLE. A requester reset
+drops PSEL at once, while ``arx_csr_apb`` sees its own reset only two or three edges later through
+the synchronizer, so a ready registered for the cut transfer would otherwise show for a cycle outside
+an access phase. A transfer whose PSEL falls before completion clears the transfer state at the next
+edge, and a late answer of its handshake is ignored.
+
 Monitors
 --------
 
@@ -1586,18 +1592,19 @@ errors two cycles later, the ingress saturation count and the detector's disagre
 
    * - output
      - changes at
-   * - ``m_word_count``, ``m_sat_event``
+   * - ``m_sat_event``
      - k
    * - ``m_prbs_lock``, ``m_sat_count``, ``m_disagree_count``
      - k + 1
-   * - ``m_prbs_err_count``, ``m_pe_count``
+   * - ``m_word_count``, ``m_prbs_err_count``, ``m_pe_count``
      - k + 2
    * - ``m_snr_sum``
      - k + 2 after the last sample of a window
 
 The PRBS checker forms the flags of a word in one XOR level from the word and the last 31 bits of
 the previous valid word, and counts them with the shared flag-count cell (``arx_count``), as the
-pseudo-error count does. Every counter is a 32-bit saturating counter with a clear
+pseudo-error count does. The word count is delayed to the edge of the flag count, so the two
+counters hold the same words at every edge. Every counter is a 32-bit saturating counter with a clear
 (``arx_mon_counter``).
 
 Each histogram is a 256 x 32 one-port RAM behind ``arx_ram_sp``, which maps to the ASAP7 macro
