@@ -24,7 +24,7 @@ COVERAGE_MAKE = $(MAKE) BUILD=small BUILD_DIR=$(COVERAGE_BUILD_DIR) TOP_CASES=$(
 
 # every unit folder of the design list must appear in the data
 COVERAGE_UNITS = $(sort $(foreach f,$(filter rtl/%.v,$(UNIT_RTL)),$(word 2,$(subst /, ,$(f)))))
-COVERAGE_CASE_COUNT = $(shell grep -c '^[a-z]' $(COVERAGE_CASES) 2>/dev/null)
+COVERAGE_CASE_COUNT = $(shell cat $(COVERAGE_CASES) dv/tests/cases/random_small.txt 2>/dev/null | grep -c '^[a-z]')
 
 # Points are merged across instances, parameter copies and runs by file, line, kind and span, so
 # the hierarchy, page and point number are taken out of the keys before the merge.
@@ -50,12 +50,16 @@ coverage: coverage-build
 	$(MAKE) coverage-check
 
 # A run that ends without its final block leaves no data file, so the files are counted against
-# the runs.
+# the runs. Every unit run and every passing top-level case must leave one, and a known-failing
+# case may stop before its final block.
 coverage-check:
 	@runs=$$(ls $(COVERAGE_OUT)/data/*.dat 2>/dev/null | wc -l); \
-	expected=$$(( $(COVERAGE_UNIT_COUNT) + $(COVERAGE_CASE_COUNT) )); \
-	echo "coverage: $$runs data files for $$expected runs"; \
-	[ "$$runs" -eq "$$expected" ] || { echo "coverage: expected one data file per run" >&2; exit 1; }
+	passed=$$(cat $(COVERAGE_BUILD_DIR)/top/*.verdict 2>/dev/null | grep -c '^PASS '); \
+	least=$$(( $(COVERAGE_UNIT_COUNT) + passed )); \
+	most=$$(( $(COVERAGE_UNIT_COUNT) + $(COVERAGE_CASE_COUNT) )); \
+	echo "coverage: $$runs data files for $(COVERAGE_UNIT_COUNT) unit runs and $(COVERAGE_CASE_COUNT) cases, $$passed passed"; \
+	[ "$$runs" -ge "$$least" ] && [ "$$runs" -le "$$most" ] || \
+	  { echo "coverage: expected one data file per unit run and passing case" >&2; exit 1; }
 	@mkdir -p $(COVERAGE_OUT)/source
 	@for file in $(COVERAGE_OUT)/data/*.dat; do \
 	  sed -e '$(COVERAGE_KEYS)' "$$file" > $(COVERAGE_OUT)/source/$${file##*/} || exit 1; \
@@ -65,7 +69,7 @@ coverage-check:
 	$(VERILATOR_COVERAGE) --annotate $(COVERAGE_OUT)/annotated --annotate-min 1 \
 	  $(COVERAGE_OUT)/coverage.dat
 	@echo "coverage of the small build (LANES=72) over $(COVERAGE_UNIT_COUNT) unit testbench runs" \
-	  "and the $(COVERAGE_CASE_COUNT) top-level cases of $(COVERAGE_CASES)"
+	  "and the $(COVERAGE_CASE_COUNT) top-level cases of $(COVERAGE_CASES) and the random list"
 	@awk 'FNR == 1 { reason = "" } /coverage_off/ { print "excluded: " FILENAME ":" FNR ", " reason } \
 	  { sub(/^ *\/\/ */, ""); reason = $$0 }' $(UNIT_RTL)
 	@status=0; \
