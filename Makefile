@@ -159,3 +159,6 @@ float-sweep: python-deps
 
 clean:
 	rm -rf build
+
+# netlist runs outside CI
+include dv/gate/gate.mk

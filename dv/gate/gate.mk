@@ -1,0 +1,91 @@
+GATE_LANES ?= 72
+GATE_HIERARCHICAL ?= 1
+GATE_NAME = arx_top_$(GATE_LANES)
+GATE_DIR = build/gate/$(GATE_NAME)
+GATE_RESULTS = $(SYN_WORK)/results/asap7/$(GATE_NAME)/base
+GATE_NETLIST = $(GATE_RESULTS)/1_2_yosys.v
+GATE_RTL = $(filter %.v,$(shell cat $(RTL_F)))
+ICARUS ?= iverilog
+VVP ?= vvp
+
+# cell functions from the slow-corner Liberty files of the flow, cell models of the PDK for Icarus
+GATE_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GATE_LIBS = $(wildcard $(addprefix $(GATE_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+  INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  SEQ_RVT_SS_nldm_220123.lib))
+GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELL_MODELS = $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(wildcard $(GATE_CELL_DIR)/empty.v)
+
+.PHONY: gate-synth gate-sim gate-reset gate-tools
+
+gate-tools:
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "gate: FLOW_HOME does not point to OpenROAD-flow-scripts" >&2; exit 1; }
+	@test $(words $(GATE_LIBS)) -eq 5 || \
+	  { echo "gate: the five RVT slow-corner Liberty files are not under $(GATE_LIB_DIR)" >&2; exit 1; }
+	@test $(words $(GATE_CELL_MODELS)) -eq 6 || \
+	  { echo "gate: the RVT cell models and empty.v are not under $(GATE_CELL_DIR)" >&2; exit 1; }
+
+# synthesis of the whole block, the synthesis step of synth-unit without its timing report
+gate-synth: $(GATE_NETLIST)
+
+$(GATE_NETLIST): $(RTL_F) $(GATE_RTL) $(wildcard rtl/include/*.vh) syn/config.mk syn/constraint.sdc syn/merge_copies.tcl | gate-tools
+	rm -rf $(SYN_WORK)/*/asap7/$(GATE_NAME)
+	$(SYN_FLOW) $@
+
+$(GATE_NETLIST): UNIT = arx_top
+$(GATE_NETLIST): UNIT_LANES = $(GATE_LANES)
+$(GATE_NETLIST): SYNTH_HIERARCHICAL = $(GATE_HIERARCHICAL)
+
+# one cold start on the flat channel, with the harness reading the netlist
+GATE_SIM_OBJ = $(GATE_DIR)/sim_obj
+GATE_POINTS = ffe_y:$$(($(GATE_LANES) * 10)) ffe_valid:1 slicer_dec:$$(($(GATE_LANES) * 2)) \
+  retime_y:$$(($(GATE_LANES) * 10)) final_dec:$$(($(GATE_LANES) * 2)) seq_state:3 cdr_freq:28
+GATE_DEFINES = -DARX_LANES=$(GATE_LANES) \
+  $(filter -DARX_DETECTOR=% -DARX_ADAPT=% -DARX_TICAL=%,$(HARNESS_DEFINES)) \
+  -DARX_OBSERVE_ADAPT=0 -DARX_OBSERVE_INGRESS=0 -DARX_OBSERVE_VERSION=0
+GATE_SEED ?= 1
+GATE_RUN = --channel flat --snr 32 --ppm 150 --adc-offset 6 --adc-gain 0.05 --adc-skew 0.05 \
+  --pattern prbs31 --symbols 288000 --expect-detector --expect-errors 0 --prbs-check \
+  --watchdog 70000 --seed 31 --eye off +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED)
+
+$(GATE_DIR)/asap7_cells.v: | gate-tools
+	@mkdir -p $(GATE_DIR)
+	$(TOOL_ENV) $(YOSYS) -q -l $(GATE_DIR)/cells.log \
+	  -p 'read_liberty -ignore_miss_func $(GATE_LIBS); write_verilog -noattr $@'
+
+$(GATE_DIR)/arx_top_observed.v: $(GATE_NETLIST) dv/gate/observe.py
+	@mkdir -p $(GATE_DIR)
+	$(PYTHON) dv/gate/observe.py $(GATE_NETLIST) $@ $(GATE_POINTS)
+
+$(GATE_DIR)/arx_sim: $(GATE_DIR)/arx_top_observed.v $(GATE_DIR)/asap7_cells.v dv/gate/fakeram7_256x32.v \
+		dv/gate/arx_top_gate.vlt $(HARNESS_SRCS) $(HARNESS_HDRS) $(HARNESS_MODEL) dv/model/arx_model.h
+	@mkdir -p $(GATE_SIM_OBJ)
+	$(VERILATOR) --cc --exe --threads 1 -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
+	  --x-initial unique --x-assign unique \
+	  --top-module arx_top --Mdir $(GATE_SIM_OBJ) -o arx_sim \
+	  -CFLAGS "$(GATE_DEFINES)" \
+	  -CFLAGS "-I$(abspath $(HARNESS_DIR)) -I$(abspath dv/model) -I$(abspath sw)" \
+	  dv/gate/arx_top_gate.vlt $(GATE_DIR)/arx_top_observed.v $(GATE_DIR)/asap7_cells.v \
+	  dv/gate/fakeram7_256x32.v $(abspath $(HARNESS_SRCS) $(HARNESS_MODEL)) \
+	  > $(GATE_DIR)/verilate.log 2>&1 || { tail -20 $(GATE_DIR)/verilate.log; exit 1; }
+	$(MAKE) -C $(GATE_SIM_OBJ) -f Varx_top.mk $(SIM_OPT) $(call sim_jobs,2)
+	cp $(GATE_SIM_OBJ)/arx_sim $@
+
+gate-sim: $(GATE_DIR)/arx_sim
+	cd $(GATE_DIR) && ./arx_sim $(GATE_RUN) > sim.log 2>&1; status=$$?; \
+	  tail -20 sim.log; test $$status -eq 0 && grep -q '^RESULT PASS$$' sim.log
+
+# the netlist from unknown flops, through both resets, with every control output checked per bit
+GATE_RESET_NETLIST ?= $(GATE_NETLIST)
+GATE_RESET_OUT ?= $(GATE_DIR)/reset
+
+gate-reset: $(GATE_RESET_NETLIST) dv/gate/arx_gate_reset_tb.v dv/gate/fakeram7_256x32.v | gate-tools
+	@mkdir -p $(GATE_RESET_OUT)
+	$(ICARUS) -g2012 -o $(GATE_RESET_OUT)/reset.vvp -s arx_gate_reset_tb -Irtl/include \
+	  -Parx_gate_reset_tb.LANES=$(GATE_LANES) dv/gate/arx_gate_reset_tb.v dv/gate/fakeram7_256x32.v \
+	  $(GATE_RESET_NETLIST) $(GATE_CELL_MODELS) > $(GATE_RESET_OUT)/compile.log 2>&1 || \
+	  { tail -20 $(GATE_RESET_OUT)/compile.log; exit 1; }
+	$(VVP) -n $(GATE_RESET_OUT)/reset.vvp > $(GATE_RESET_OUT)/reset.log 2>&1; status=$$?; \
+	  cat $(GATE_RESET_OUT)/reset.log; test $$status -eq 0 && \
+	  grep -q '^RESULT PASS$$' $(GATE_RESET_OUT)/reset.log && ! grep -q '^FAIL' $(GATE_RESET_OUT)/reset.log
