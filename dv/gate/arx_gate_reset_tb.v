@@ -74,9 +74,9 @@ module arx_gate_reset_tb;
         end
       end
       if (unknown != 0) begin
-        $display("FAIL %0s: %0d of %0d bits unknown, %b", name, unknown, width, value[width-1:0]);
+        $display("FAIL %0s: %0d of %0d bits unknown, %b", name, unknown, width, value);
       end else begin
-        $display("known %0s: %0d bits, %h", name, width, value[width-1:0]);
+        $display("known %0s: %0d bits, %h", name, width, value);
       end
       unknown_total = unknown_total + unknown;
     end

@@ -45,29 +45,31 @@ GATE_DEFINES = -DARX_LANES=$(GATE_LANES) \
   $(filter -DARX_DETECTOR=% -DARX_ADAPT=% -DARX_TICAL=%,$(HARNESS_DEFINES)) \
   -DARX_OBSERVE_ADAPT=0 -DARX_OBSERVE_INGRESS=0 -DARX_OBSERVE_VERSION=0
 GATE_SEED ?= 1
+# Verilator's own optimizations of the gate graph need more than 6 GB on the small build
+GATE_VERILATOR_OPT ?= -O0
 GATE_RUN = --channel flat --snr 32 --ppm 150 --adc-offset 6 --adc-gain 0.05 --adc-skew 0.05 \
   --pattern prbs31 --symbols 288000 --expect-detector --expect-errors 0 --prbs-check \
   --watchdog 70000 --seed 31 --eye off +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED)
-
-$(GATE_DIR)/asap7_cells.v: | gate-tools
-	@mkdir -p $(GATE_DIR)
-	$(TOOL_ENV) $(YOSYS) -q -l $(GATE_DIR)/cells.log \
-	  -p 'read_liberty -ignore_miss_func $(GATE_LIBS); write_verilog -noattr $@'
 
 $(GATE_DIR)/arx_top_observed.v: $(GATE_NETLIST) dv/gate/observe.py
 	@mkdir -p $(GATE_DIR)
 	$(PYTHON) dv/gate/observe.py $(GATE_NETLIST) $@ $(GATE_POINTS)
 
-$(GATE_DIR)/arx_sim: $(GATE_DIR)/arx_top_observed.v $(GATE_DIR)/asap7_cells.v dv/gate/fakeram7_256x32.v \
-		dv/gate/arx_top_gate.vlt $(HARNESS_SRCS) $(HARNESS_HDRS) $(HARNESS_MODEL) dv/model/arx_model.h
+# Verilator runs out of memory on the cell instances of the small build, so each cell is written as
+# the logic of its Liberty function inside the unit that holds it
+$(GATE_DIR)/arx_top_mapped.v: $(GATE_DIR)/arx_top_observed.v dv/gate/cells_to_logic.py | gate-tools
+	$(PYTHON) dv/gate/cells_to_logic.py $< $@ --liberty $(GATE_LIBS)
+
+$(GATE_DIR)/arx_sim: $(GATE_DIR)/arx_top_mapped.v dv/gate/fakeram7_256x32.v dv/gate/arx_top_gate.vlt \
+		$(HARNESS_SRCS) $(HARNESS_HDRS) $(HARNESS_MODEL) dv/model/arx_model.h
 	@mkdir -p $(GATE_SIM_OBJ)
-	$(VERILATOR) --cc --exe --threads 1 -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
+	$(VERILATOR) --cc --exe --threads 1 $(GATE_VERILATOR_OPT) -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
 	  --x-initial unique --x-assign unique \
 	  --top-module arx_top --Mdir $(GATE_SIM_OBJ) -o arx_sim \
 	  -CFLAGS "$(GATE_DEFINES)" \
 	  -CFLAGS "-I$(abspath $(HARNESS_DIR)) -I$(abspath dv/model) -I$(abspath sw)" \
-	  dv/gate/arx_top_gate.vlt $(GATE_DIR)/arx_top_observed.v $(GATE_DIR)/asap7_cells.v \
-	  dv/gate/fakeram7_256x32.v $(abspath $(HARNESS_SRCS) $(HARNESS_MODEL)) \
+	  dv/gate/arx_top_gate.vlt $(GATE_DIR)/arx_top_mapped.v dv/gate/fakeram7_256x32.v \
+	  $(abspath $(HARNESS_SRCS) $(HARNESS_MODEL)) \
 	  > $(GATE_DIR)/verilate.log 2>&1 || { tail -20 $(GATE_DIR)/verilate.log; exit 1; }
 	$(MAKE) -C $(GATE_SIM_OBJ) -f Varx_top.mk $(SIM_OPT) $(call sim_jobs,2)
 	cp $(GATE_SIM_OBJ)/arx_sim $@
