@@ -360,6 +360,112 @@ domains ends at a synchronizer or starts at a bus that a handshake holds stable 
 cycles of the receiving clock. ``p_rst_n`` is a pclk port of ``arx_csr`` when it is synthesized
 alone.
 
+Gate-level runs
+---------------
+
+Two runs check the synthesized netlist of ``arx_top``: a cold start in the top-level harness
+(``make gate-sim``) and a reset from unknown flip-flop state in Icarus (``make gate-reset``). Both
+are outside CI. Their rules are in ``dv/gate/gate.mk``, and ``GATE_LANES`` (72) selects the lane
+count.
+
+``make gate-synth`` runs the synthesis step of ``synth-unit`` on the whole block, without the timing
+report, and the other two targets start from its netlist. It is hierarchical by default
+(``GATE_HIERARCHICAL=1``), because a flat synthesis of the small build needs more than 6 GB.
+
+``make gate-sim`` builds ``arx_sim`` around the netlist and runs one cold start on the flat channel
+to data valid, with the PRBS checked by the monitor's counter and the delivered data checked against
+the transmitted stream (``--prbs-check --expect-errors 0 --expect-detector``). Without the internal
+observation points the harness cannot compare with the bit-exact model, so ``--check-model`` is not
+given. The points the harness reads in every run (``seq_state``, ``ffe_y``, ``ffe_valid``,
+``slicer_dec``, ``retime_y``, ``final_dec``, ``cdr_freq``) survive synthesis as single-bit nets of
+the top, and ``dv/gate/observe.py`` gathers them back into vectors that ``dv/gate/arx_top_gate.vlt``
+makes public. Verilator runs out of memory on the cell instances, so
+``dv/gate/cells_to_logic.py`` writes each cell as the logic of its Liberty function (slow corner, RVT)
+inside the unit that holds it. The flip-flops start from random values
+(``--x-initial unique`` and ``+verilator+rand+reset+2``).
+
+``make gate-reset`` compiles the netlist in Icarus with the PDK's Verilog cell models and
+``dv/gate/fakeram7_256x32.v``, a model of the histogram RAM macro that returns unknown data after a
+cycle without its enable. The testbench ``dv/gate/arx_gate_reset_tb.v`` holds every input at a known
+idle value, leaves every flip-flop and RAM word unknown, asserts ``rx_rst_n`` and ``presetn`` for 16
+pclk cycles (about 59 rx_clk cycles), releases them and checks after 64 more pclk cycles that every
+bit of ``m_rx_valid``, ``irq``, ``m_pi_code``, ``m_skew_trim``, ``s_apb_pready`` and
+``s_apb_pslverr`` is 0 or 1. It prints each output, and the target fails on any ``FAIL`` line, on a
+missing ``RESULT PASS`` line or when the simulation stops before the check. ``GATE_RESET_NETLIST``
+runs the check on another netlist, such as a copy with a fault planted. ``make gate-reset-rtl``
+runs the testbench on the RTL.
+
+Results
+~~~~~~~
+
+The runs below were made in a memory limit of 6 GB on the 8-core host, on the RTL of revision
+5310a1e with the rules of this section. The same cold start on the RTL of the small build, run by
+hand with ``build/small/arx_sim`` and the options of ``make gate-sim``, passes, with data valid 17,267 cycles after the reset release and 22,927
+cycles in all, in 14 s.
+
+.. list-table:: ``make gate-synth``
+   :header-rows: 1
+
+   * - build
+     - cells
+     - cell instances in the netlist
+     - wall time
+     - peak memory
+   * - 72 lanes, flat (``GATE_HIERARCHICAL=0``)
+     - killed in technology mapping
+     -
+     - 14 min
+     - 6.3 GB
+   * - 72 lanes, hierarchical
+     - 2,031,895
+     - 463,240
+     - 38 min
+     - 1.9 GB
+   * - 36 lanes, hierarchical
+     - 1,186,181
+     - 349,178
+     - 25 min
+     - 1.4 GB
+
+The RTL does not run at 36 lanes. ``arx_sim`` builds with ``LANES=36``, but its register table knows
+only the two shipped builds, so the read of ``BUILD`` fails, and the sequencer stays in calibration
+for the 30,000 cycles of the run. The cold start is therefore run on the small build.
+
+Neither gate-level run has completed in 6 GB. Every attempt below was killed by the memory limit,
+so the small build has no gate-level cold start and no gate-level reset result, and
+``make gate-sim`` and ``make gate-reset`` fail on such a host.
+
+.. list-table:: Gate-level attempts, each killed at the 6 GB limit
+   :header-rows: 1
+
+   * - run
+     - build
+     - killed after
+   * - Icarus, PDK cell models (``make gate-reset``)
+     - 72 lanes
+     - 24 s of compilation
+   * - Icarus, PDK cell models (``make gate-reset GATE_LANES=36``)
+     - 36 lanes
+     - about 1 min of compilation
+   * - Icarus, cells written as their Liberty functions, by hand
+     - 72 and 36 lanes
+     - about 1 min of compilation
+   * - Verilator, cell instances
+     - 72 lanes
+     - under 1 min
+   * - Verilator with ``--hierarchical``, the largest units as blocks, by hand
+     - 72 lanes
+     - under 1 min, in the pass over the whole design
+   * - Verilator, cells written as their Liberty functions (``make gate-sim``)
+     - 72 lanes
+     - about 3 min, and about 2 min with ``-O0``
+
+``make gate-reset-rtl`` runs the same testbench on the RTL in Icarus, where the behavioural
+statements are less pessimistic about unknown values than the cells. At 72 lanes it passes, with every
+bit of the six outputs known, in 12 s and 0.4 GB. On a copy of the RTL without the assignment that
+drives ``m_valid`` in ``arx_decode`` it fails with ``m_rx_valid`` unknown, and on a copy whose
+``arx_cdr`` keeps ``code_reg`` through reset it fails with all six bits of ``m_pi_code`` unknown.
+
 Coverage
 --------
 

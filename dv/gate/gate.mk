@@ -16,7 +16,7 @@ GATE_LIBS = $(wildcard $(addprefix $(GATE_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_2
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELL_MODELS = $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(wildcard $(GATE_CELL_DIR)/empty.v)
 
-.PHONY: gate-synth gate-sim gate-reset gate-tools
+.PHONY: gate-synth gate-sim gate-reset gate-reset-rtl gate-tools
 
 gate-tools:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
@@ -45,8 +45,6 @@ GATE_DEFINES = -DARX_LANES=$(GATE_LANES) \
   $(filter -DARX_DETECTOR=% -DARX_ADAPT=% -DARX_TICAL=%,$(HARNESS_DEFINES)) \
   -DARX_OBSERVE_ADAPT=0 -DARX_OBSERVE_INGRESS=0 -DARX_OBSERVE_VERSION=0
 GATE_SEED ?= 1
-# Verilator's own optimizations of the gate graph need more than 6 GB on the small build
-GATE_VERILATOR_OPT ?= -O0
 GATE_RUN = --channel flat --snr 32 --ppm 150 --adc-offset 6 --adc-gain 0.05 --adc-skew 0.05 \
   --pattern prbs31 --symbols 288000 --expect-detector --expect-errors 0 --prbs-check \
   --watchdog 70000 --seed 31 --eye off +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED)
@@ -63,7 +61,7 @@ $(GATE_DIR)/arx_top_mapped.v: $(GATE_DIR)/arx_top_observed.v dv/gate/cells_to_lo
 $(GATE_DIR)/arx_sim: $(GATE_DIR)/arx_top_mapped.v dv/gate/fakeram7_256x32.v dv/gate/arx_top_gate.vlt \
 		$(HARNESS_SRCS) $(HARNESS_HDRS) $(HARNESS_MODEL) dv/model/arx_model.h
 	@mkdir -p $(GATE_SIM_OBJ)
-	$(VERILATOR) --cc --exe --threads 1 $(GATE_VERILATOR_OPT) -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
+	$(VERILATOR) --cc --exe --threads 1 -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
 	  --x-initial unique --x-assign unique \
 	  --top-module arx_top --Mdir $(GATE_SIM_OBJ) -o arx_sim \
 	  -CFLAGS "$(GATE_DEFINES)" \
@@ -91,3 +89,17 @@ gate-reset: $(GATE_RESET_NETLIST) dv/gate/arx_gate_reset_tb.v dv/gate/fakeram7_2
 	$(VVP) -n $(GATE_RESET_OUT)/reset.vvp > $(GATE_RESET_OUT)/reset.log 2>&1; status=$$?; \
 	  cat $(GATE_RESET_OUT)/reset.log; test $$status -eq 0 && \
 	  grep -q '^RESULT PASS$$' $(GATE_RESET_OUT)/reset.log && ! grep -q '^FAIL' $(GATE_RESET_OUT)/reset.log
+
+# the same testbench on the RTL, whose LANES is set from a second top because the netlist has none
+GATE_RTL_OUT = build/gate/rtl_$(GATE_LANES)
+
+gate-reset-rtl: dv/gate/arx_gate_reset_tb.v $(GATE_RTL)
+	@mkdir -p $(GATE_RTL_OUT)
+	printf 'module arx_gate_rtl_lanes;\n  defparam arx_gate_reset_tb.u_dut.LANES = $(GATE_LANES);\nendmodule\n' \
+	  > $(GATE_RTL_OUT)/lanes.v
+	$(ICARUS) -g2005 -o $(GATE_RTL_OUT)/reset.vvp -s arx_gate_reset_tb -s arx_gate_rtl_lanes -Irtl/include \
+	  -Parx_gate_reset_tb.LANES=$(GATE_LANES) dv/gate/arx_gate_reset_tb.v $(GATE_RTL_OUT)/lanes.v $(GATE_RTL) \
+	  > $(GATE_RTL_OUT)/compile.log 2>&1 || { tail -20 $(GATE_RTL_OUT)/compile.log; exit 1; }
+	$(VVP) -n $(GATE_RTL_OUT)/reset.vvp > $(GATE_RTL_OUT)/reset.log 2>&1; status=$$?; \
+	  cat $(GATE_RTL_OUT)/reset.log; test $$status -eq 0 && \
+	  grep -q '^RESULT PASS$$' $(GATE_RTL_OUT)/reset.log && ! grep -q '^FAIL' $(GATE_RTL_OUT)/reset.log
