@@ -392,8 +392,8 @@ pclk cycles (about 59 rx_clk cycles), releases them and checks after 64 more pcl
 bit of ``m_rx_valid``, ``irq``, ``m_pi_code``, ``m_skew_trim``, ``s_apb_pready`` and
 ``s_apb_pslverr`` is 0 or 1. It prints each output, and the target fails on any ``FAIL`` line, on a
 missing ``RESULT PASS`` line or when the simulation stops before the check. ``GATE_RESET_NETLIST``
-runs the check on another netlist, such as a copy with a fault planted. ``make gate-reset-rtl``
-runs the testbench on the RTL.
+runs the check on another netlist, such as a copy with a fault planted. ``make gate-reset-yosys``
+runs the same reset in Yosys's simulator, and ``make gate-reset-rtl`` runs the testbench on the RTL.
 
 Results
 ~~~~~~~
@@ -459,6 +459,18 @@ so the small build has no gate-level cold start and no gate-level reset result, 
    * - Verilator, cells written as their Liberty functions (``make gate-sim``)
      - 72 lanes
      - about 3 min, and about 2 min with ``-O0``
+
+``make gate-reset-yosys`` runs the reset in Yosys's simulator instead, on the netlist with every cell
+written as its Liberty function (``dv/gate/cells_to_logic.py``). The wrapper
+``dv/gate/arx_gate_ysim.v`` drives both clocks from one pin and both resets from another, holds the
+other inputs idle and registers the six outputs. Every flip-flop and RAM word starts unknown, the
+resets are held for 16 cycles and released, and after 64 more cycles ``dv/gate/check_vcd.py`` checks
+every bit of the registered outputs in the dump. At 36 lanes (``make gate-reset-yosys
+GATE_LANES=36``) it passes, with ``m_pi_code`` unknown until the third cycle of reset and every output
+known at the end, in 2 min and 5.1 GB. On a
+copy of that netlist without the assignment from the flip-flop that drives ``m_rx_valid`` it fails
+with ``m_rx_valid`` unknown. At 72 lanes Yosys is killed at 6 GB while reading the netlist, so the
+small build has no gate-level reset result.
 
 ``make gate-reset-rtl`` runs the same testbench on the RTL in Icarus, where the behavioural
 statements are less pessimistic about unknown values than the cells. At 72 lanes it passes, with every

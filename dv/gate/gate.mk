@@ -16,7 +16,7 @@ GATE_LIBS = $(wildcard $(addprefix $(GATE_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_2
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELL_MODELS = $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(wildcard $(GATE_CELL_DIR)/empty.v)
 
-.PHONY: gate-synth gate-sim gate-reset gate-reset-rtl gate-tools
+.PHONY: gate-synth gate-sim gate-reset gate-reset-yosys gate-reset-rtl gate-tools
 
 gate-tools:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
@@ -103,3 +103,24 @@ gate-reset-rtl: dv/gate/arx_gate_reset_tb.v $(GATE_RTL)
 	$(VVP) -n $(GATE_RTL_OUT)/reset.vvp > $(GATE_RTL_OUT)/reset.log 2>&1; status=$$?; \
 	  cat $(GATE_RTL_OUT)/reset.log; test $$status -eq 0 && \
 	  grep -q '^RESULT PASS$$' $(GATE_RTL_OUT)/reset.log && ! grep -q '^FAIL' $(GATE_RTL_OUT)/reset.log
+
+# The same reset from unknown state in Yosys's simulator, on the netlist with every cell written as
+# its Liberty function, because Icarus needs more than 6 GB for the netlist. One pin drives both
+# clocks and one both resets, and the outputs are captured in the wrapper, whose nets are the only
+# public ones, so the dump stays small.
+GATE_YSIM_NETLIST ?= $(GATE_DIR)/arx_top_logic.v
+GATE_YSIM_OUT ?= $(GATE_DIR)/ysim
+
+$(GATE_DIR)/arx_top_logic.v: $(GATE_NETLIST) dv/gate/cells_to_logic.py | gate-tools
+	@mkdir -p $(GATE_DIR)
+	$(PYTHON) dv/gate/cells_to_logic.py $< $@ --liberty $(GATE_LIBS)
+
+GATE_YSIM_SCRIPT = read_verilog $(GATE_YSIM_NETLIST) dv/gate/fakeram7_256x32.v; \
+  read_verilog -Irtl/include dv/gate/arx_gate_ysim.v; chparam -set LANES $(GATE_LANES) arx_gate_ysim; \
+  hierarchy -top arx_gate_ysim; proc; rename -hide */w:* arx_gate_ysim/w:* %d; \
+  sim -clock clk -resetn rst_n -rstlen 16 -n 80 -q -vcd $(GATE_YSIM_OUT)/reset.vcd
+
+gate-reset-yosys: $(GATE_YSIM_NETLIST) dv/gate/arx_gate_ysim.v dv/gate/fakeram7_256x32.v dv/gate/check_vcd.py
+	@mkdir -p $(GATE_YSIM_OUT)
+	$(TOOL_ENV) $(YOSYS) -q -l $(GATE_YSIM_OUT)/sim.log -p '$(GATE_YSIM_SCRIPT)'
+	$(PYTHON) dv/gate/check_vcd.py $(GATE_YSIM_OUT)/reset.vcd
