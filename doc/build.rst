@@ -431,9 +431,9 @@ The RTL does not run at 36 lanes. ``arx_sim`` builds with ``LANES=36``, but its 
 only the two shipped builds, so the read of ``BUILD`` fails, and the sequencer stays in calibration
 for the 30,000 cycles of the run. The cold start is therefore run on the small build.
 
-Neither gate-level run has completed in 6 GB. Every attempt below was killed by the memory limit,
-so the small build has no gate-level cold start and no gate-level reset result, and
-``make gate-sim`` and ``make gate-reset`` fail on such a host.
+Neither ``make gate-sim`` nor ``make gate-reset`` has completed in 6 GB, at 72 lanes or at 36. Every
+attempt below was killed by the memory limit, so the netlist has no cold start and no reset run in
+Icarus, and both targets fail on such a host.
 
 .. list-table:: Gate-level attempts, each killed at the 6 GB limit
    :header-rows: 1
@@ -467,9 +467,9 @@ other inputs idle and registers the six outputs. Every flip-flop and RAM word st
 resets are held for 16 cycles and released, and after 64 more cycles ``dv/gate/check_vcd.py`` checks
 every bit of the registered outputs in the dump. At 36 lanes (``make gate-reset-yosys
 GATE_LANES=36``) it passes, with ``m_pi_code`` unknown until the third cycle of reset and every output
-known at the end, in 2 min and 5.1 GB. On a
-copy of that netlist without the assignment from the flip-flop that drives ``m_rx_valid`` it fails
-with ``m_rx_valid`` unknown. At 72 lanes Yosys is killed at 6 GB while reading the netlist, so the
+known at the end, in 2 min and 5.1 GB. On a copy of that netlist without the assignment from the
+flip-flop that drives ``m_rx_valid``, named by ``GATE_YSIM_NETLIST``, the target fails with
+``m_rx_valid`` unknown. At 72 lanes Yosys is killed at 6 GB while reading the netlist, so the
 small build has no gate-level reset result.
 
 ``make gate-reset-rtl`` runs the same testbench on the RTL in Icarus, where the behavioural
