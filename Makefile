@@ -121,8 +121,52 @@ SYN_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp TERM=xterm \
   ARX_UNBUFFERED_RESET=1 SYNTH_HIERARCHICAL=$(SYNTH_HIERARCHICAL) NUM_CORES=$(SYN_THREADS) \
   $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK)
 
+# The large build is too big to time flat, so it is timed by hierarchy: every repeated block alone,
+# then the top with the blocks' timing models in their place.
+SYN_RESULTS = $(SYN_WORK)/results/asap7/$(SYN_NAME)/base
+SYN_REPORTS = $(SYN_WORK)/reports/asap7/$(SYN_NAME)/base
+SYN_HIER = $(SYN_WORK)/hier/$(SYN_NAME)
+STA ?= sta
+SYN_JOBS ?= 1
+SYN_LIBS = $(SYN_FLOW) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'
+.PHONY: synth-hier synth-netlist synth-timing synth-compare synth-flow-check
+
 synth:
-	$(MAKE) synth-unit UNIT=arx_top UNIT_LANES=144 SYNTH_HIERARCHICAL=1
+	$(MAKE) synth-hier UNIT=arx_top UNIT_LANES=144
+
+synth-hier:
+	$(MAKE) synth-netlist
+	$(MAKE) synth-timing
+
+synth-flow-check:
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "synth: FLOW_HOME does not point to OpenROAD-flow-scripts" >&2; exit 1; }
+	@command -v $(STA) > /dev/null || { echo "synth: $(STA) is not on PATH" >&2; exit 1; }
+
+synth-netlist: synth-flow-check
+	rm -rf $(SYN_WORK)/*/asap7/$(SYN_NAME) $(SYN_HIER)
+	$(PYTHON) syn/hier_timing.py step $(SYN_HIER)/steps.tsv netlist -- \
+	  $(SYN_FLOW) SYNTH_HIERARCHICAL=1 $(SYN_RESULTS)/1_2_yosys.v
+
+# the netlist step's line is kept, so that a netlist can be timed again
+synth-timing: synth-flow-check
+	@test -f $(SYN_HIER)/steps.tsv || { echo "synth-timing: run make synth-netlist first" >&2; exit 1; }
+	sed -i '/^netlist\t/!d' $(SYN_HIER)/steps.tsv
+	libs="$$($(SYN_LIBS))"; test -n "$$libs" && \
+	$(TOOL_ENV) $(PYTHON) syn/hier_timing.py time --hier $(SYN_HIER) --top $(UNIT) \
+	  --netlist $(SYN_RESULTS)/1_2_yosys.v --sdc $(SYN_RESULTS)/1_2_yosys.sdc --libs "$$libs" \
+	  --sta $(STA) --threads $(SYN_THREADS) --jobs $(SYN_JOBS)
+	$(PYTHON) syn/hier_summary.py $(SYN_HIER) $(SYN_REPORTS)/synth_stat.txt
+
+# flat timing of the same netlist through the blocks' worst boundary pins, at reduced sizes only
+synth-compare: synth-flow-check
+	libs="$$($(SYN_LIBS))"; test -n "$$libs" && \
+	$(TOOL_ENV) $(PYTHON) syn/hier_timing.py step $(SYN_HIER)/compare-steps.tsv flat -- \
+	  env ARX_LIBS="$$libs" ARX_NETLIST=$(SYN_RESULTS)/1_2_yosys.v ARX_TOP=$(UNIT) \
+	  ARX_SDC=$(SYN_RESULTS)/1_2_yosys.sdc ARX_PINS=$(SYN_HIER)/top.rpt \
+	  ARX_REPORT=$(SYN_HIER)/flat.rpt \
+	  $(STA) -no_splash -no_init -threads $(SYN_THREADS) -exit syn/flat_compare.tcl
+	$(PYTHON) syn/hier_compare.py $(SYN_HIER)
 
 synth-unit:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
