@@ -128,7 +128,9 @@ SYN_REPORTS = $(SYN_WORK)/reports/asap7/$(SYN_NAME)/base
 SYN_HIER = $(SYN_WORK)/hier/$(SYN_NAME)
 STA ?= sta
 SYN_JOBS ?= 1
-SYN_LIBS = $(SYN_FLOW) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'
+syn_variable = $(SYN_FLOW) -s print-$(1) | sed -n 's/^$(1): //p'
+# the timing steps take the same reset exceptions as the flow
+SYN_STA_ENV = $(TOOL_ENV) ARX_UNBUFFERED_RESET=1
 .PHONY: synth-hier synth-netlist synth-timing synth-compare synth-flow-check
 
 synth:
@@ -152,16 +154,17 @@ synth-netlist: synth-flow-check
 synth-timing: synth-flow-check
 	@test -f $(SYN_HIER)/steps.tsv || { echo "synth-timing: run make synth-netlist first" >&2; exit 1; }
 	sed -i '/^netlist\t/!d' $(SYN_HIER)/steps.tsv
-	libs="$$($(SYN_LIBS))"; test -n "$$libs" && \
-	$(TOOL_ENV) $(PYTHON) syn/hier_timing.py time --hier $(SYN_HIER) --top $(UNIT) \
+	libs="$$($(call syn_variable,WC_LIB_FILES))"; test -n "$$libs" && \
+	cell_libs="$$($(call syn_variable,WC_NLDM_LIB_FILES))"; test -n "$$cell_libs" && \
+	$(SYN_STA_ENV) $(PYTHON) syn/hier_timing.py time --hier $(SYN_HIER) --top $(UNIT) \
 	  --netlist $(SYN_RESULTS)/1_2_yosys.v --sdc $(SYN_RESULTS)/1_2_yosys.sdc --libs "$$libs" \
-	  --sta $(STA) --threads $(SYN_THREADS) --jobs $(SYN_JOBS)
+	  --cell-libs "$$cell_libs" --sta $(STA) --threads $(SYN_THREADS) --jobs $(SYN_JOBS)
 	$(PYTHON) syn/hier_summary.py $(SYN_HIER) $(SYN_REPORTS)/synth_stat.txt
 
 # flat timing of the same netlist through the blocks' worst boundary pins, at reduced sizes only
 synth-compare: synth-flow-check
-	libs="$$($(SYN_LIBS))"; test -n "$$libs" && \
-	$(TOOL_ENV) $(PYTHON) syn/hier_timing.py step $(SYN_HIER)/compare-steps.tsv flat -- \
+	libs="$$($(call syn_variable,WC_LIB_FILES))"; test -n "$$libs" && \
+	$(SYN_STA_ENV) $(PYTHON) syn/hier_timing.py step $(SYN_HIER)/compare-steps.tsv flat -- \
 	  env ARX_LIBS="$$libs" ARX_NETLIST=$(SYN_RESULTS)/1_2_yosys.v ARX_TOP=$(UNIT) \
 	  ARX_SDC=$(SYN_RESULTS)/1_2_yosys.sdc ARX_PINS=$(SYN_HIER)/top.rpt \
 	  ARX_REPORT=$(SYN_HIER)/flat.rpt \

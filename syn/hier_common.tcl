@@ -11,24 +11,30 @@ proc arx_read_libraries {} {
   }
 }
 
-# the tightest default_max_transition of the cell libraries
+# the tightest default_max_transition of the standard-cell libraries, in ps
 proc arx_library_slew_limit {} {
   set limit ""
-  foreach library [arx_env ARX_LIBS] {
+  foreach library [arx_env ARX_CELL_LIBS] {
     set channel [open $library rb]
     if {[string match *.gz $library]} {
       zlib push gunzip $channel
     }
     set text [read $channel]
     close $channel
+    if {![regexp {time_unit\s*:\s*"?1(ps|ns)"?} $text -> unit]} {
+      error "no time unit of ps or ns in $library"
+    }
     if {[regexp {default_max_transition\s*:\s*([0-9.]+)} $text -> value]} {
+      if {$unit eq "ns"} {
+        set value [expr {$value * 1000.0}]
+      }
       if {$limit eq "" || $value < $limit} {
         set limit $value
       }
     }
   }
   if {$limit eq ""} {
-    error "no library gives a default_max_transition"
+    error "no standard-cell library gives a default_max_transition"
   }
   return $limit
 }

@@ -121,6 +121,11 @@ def main():
                   (r"\S+", r"\d+", r"\d+", NUMBER, r"\S+", r"\S+"), path)
     boundary = table(lines, ("boundary", "module", "pin", "direction", "slack"),
                      ("boundary", r"\S+", r"\S+", "input|output", NUMBER), path)
+    budgets = table(lines, ("budget", "module", "latest input arrival", "longest output delay"),
+                    ("budget", r"\S+", NUMBER, NUMBER), path)
+    budgets = {row[1]: (float(row[2]), float(row[3])) for row in budgets}
+    if set(budgets) != set(blocks):
+        fail(f"the budget table of {path} does not list every block")
     limits = table(lines, ("limit", "kind", "pin", "value", "limit", "net"),
                    ("limit", "slew|capacitance", r"\S+", NUMBER, NUMBER, r"\S+"), path)
     slew_count = int(field(lines, "model pins over the slew limit", path, r"\d+"))
@@ -180,9 +185,11 @@ def main():
     for name, block in blocks.items():
         entry = layout["blocks"][name]
         rows.append((name, entry["count"], f"{entry['cells']:,}", f"{block['slew']:.1f}",
-                     ps(block["internal"][0]), ps(block["inputs"][0]), ps(block["outputs"][0])))
+                     ps(block["internal"][0]), ps(block["inputs"][0]), ps(block["outputs"][0]),
+                     f"{budgets[name][0]:.0f}", f"{budgets[name][1]:.0f}"))
     print_table(("repeated block", "instances", "cells each", "input slew, ps", "internal, ps",
-                 "inputs at budget, ps", "outputs at budget, ps"), rows)
+                 "inputs at budget, ps", "outputs at budget, ps", "top arrival at inputs, ps",
+                 "top delay after outputs, ps"), rows)
     print()
 
     for unit, (slack, start, end) in sorted(top_worst.items()):
@@ -197,10 +204,24 @@ def main():
                 [(row[2], row[3], ps(float(row[4]))) for row in boundary])
     print()
 
+    # limit failures by block, with the nets that carry them
     print(f"model pins over the slew limit: {slew_count}")
     print(f"drivers of model pins over the capacitance limit: {cap_count}")
-    for row in limits:
-        print(f"  {row[1]} {row[3]} against {row[4]} at {row[2]}, net {row[5]}")
+    instances = {path: name for name, block in layout["blocks"].items() for path in block["instances"]}
+    groups = {}
+    for _, kind, pin, value, limit, net in limits:
+        owner = instances.get(pin.rsplit("/", 1)[0], "driver") if kind == "slew" else "driver"
+        group = groups.setdefault((kind, owner), {"pins": 0, "worst": 0.0, "limit": limit, "nets": {}})
+        group["pins"] += 1
+        group["worst"] = max(group["worst"], float(value))
+        group["nets"][net] = max(group["nets"].get(net, 0.0), float(value))
+    for (kind, owner), group in sorted(groups.items()):
+        nets = sorted(group["nets"], key=lambda net: -group["nets"][net])
+        where = f"inputs and outputs of {owner}" if kind == "slew" else "drivers of model inputs"
+        print(f"  {kind} over {group['limit']}: {group['pins']} {where}, worst {group['worst']:.1f}, "
+              f"on {len(nets)} nets, the worst {', '.join(nets[:6])}")
+    if limits:
+        print(f"  every pin and net is listed in {path}")
     print()
 
     print_table(("step", "seconds", "peak RSS, GB", "cgroup peak, GB"),

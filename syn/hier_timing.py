@@ -100,7 +100,7 @@ def time_hierarchy(args):
     threads = max(1, args.threads // args.jobs)
     sta = [args.sta, "-no_splash", "-no_init", "-threads", str(threads), "-exit"]
     top_sta = [args.sta, "-no_splash", "-no_init", "-threads", str(args.threads), "-exit"]
-    base = {"ARX_LIBS": args.libs, "ARX_SDC": str(args.sdc)}
+    base = {"ARX_LIBS": args.libs, "ARX_CELL_LIBS": args.cell_libs, "ARX_SDC": str(args.sdc)}
 
     def blocks_pass(label, slews):
         folder = hier / label
@@ -155,6 +155,7 @@ def main():
     timing.add_argument("--top", required=True)
     timing.add_argument("--sdc", type=pathlib.Path, required=True)
     timing.add_argument("--libs", required=True)
+    timing.add_argument("--cell-libs", required=True, help="standard-cell libraries, for their limits")
     timing.add_argument("--sta", default="sta")
     timing.add_argument("--threads", type=int, default=1)
     timing.add_argument("--jobs", type=int, default=1)

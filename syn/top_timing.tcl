@@ -170,6 +170,48 @@ dict for {module cells} $instances {
 }
 puts $report "----"
 
+# Latest arrival at the block inputs, and the longest delay after the block outputs, which the
+# port budgets of the block runs stand for.
+proc pin_arrival {pin} {
+  set latest ""
+  foreach property {arrival_max_rise arrival_max_fall} {
+    set arrival [get_property $pin $property]
+    if {[string is double -strict $arrival] && abs($arrival) < 1e20
+        && ($latest eq "" || $arrival > $latest)} {
+      set latest $arrival
+    }
+  }
+  return $latest
+}
+set rx_period [get_property [get_clocks rx_clk] period]
+puts $report "budget\tmodule\tlatest input arrival\tlongest output delay"
+puts $report "----"
+dict for {module cells} $instances {
+  set arrival_worst 0.0
+  set output_worst 0.0
+  foreach cell $cells {
+    foreach pin [get_pins -of_objects $cell] {
+      if {[get_property $pin is_register_clock]} {
+        continue
+      }
+      set arrival [pin_arrival $pin]
+      if {$arrival eq ""} {
+        continue
+      }
+      if {[get_property $pin direction] eq "input"} {
+        set arrival_worst [expr {max($arrival_worst, $arrival)}]
+      } else {
+        set slack [pin_slack $pin]
+        if {$slack ne ""} {
+          set output_worst [expr {max($output_worst, $rx_period - $arrival - $slack)}]
+        }
+      }
+    }
+  }
+  puts $report [join [list budget $module [format %.1f $arrival_worst] [format %.1f $output_worst]] "\t"]
+}
+puts $report "----"
+
 # slew at the model pins, and capacitance of the nets that drive them
 puts $report "limit\tkind\tpin\tvalue\tlimit\tnet"
 puts $report "----"
