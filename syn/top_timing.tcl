@@ -124,8 +124,20 @@ proc add_endpoint {pin unit} {
   }
   dict set ::units $unit [list $count $failing $worst $worst_pin]
 }
+# a block instantiated at the top is a unit of its own
+set model_cells {}
+dict for {module cells} $instances {
+  foreach cell $cells {
+    dict set model_cells [get_full_name $cell] 1
+  }
+}
 foreach pin [all_registers -data_pins] {
-  add_endpoint $pin [unit_of [file dirname [get_full_name $pin]]]
+  set cell [file dirname [get_full_name $pin]]
+  if {[dict exists $model_cells $cell] && [string first / $cell] < 0} {
+    add_endpoint $pin $cell
+  } else {
+    add_endpoint $pin [unit_of $cell]
+  }
 }
 foreach port [all_outputs] {
   add_endpoint $port $top
