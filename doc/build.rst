@@ -22,7 +22,11 @@ lists, ``rtl/arx_rx.f`` for the design and ``rtl/arx_sva.f`` for the bound Syste
      - tool commands
    * - ``UNIT``, ``UNIT_LANES``
      - ``arx_top``, 144
-     - design and lane count of ``make synth-unit``
+     - design and lane count of ``make synth-unit`` and ``make synth-hier``
+   * - ``SYN_THREADS``, ``SYN_JOBS``
+     - 2, 1
+     - threads of a synthesis or timing tool, and timing runs of repeated blocks side by side
+       (the threads are shared among them)
 
 Targets
 -------
@@ -81,7 +85,16 @@ Targets
      - Synthesizes ``UNIT`` at ``UNIT_LANES`` with OpenROAD-flow-scripts for ASAP7 and prints the
        cell count and the slow-corner timing summary.
    * - ``synth``
-     - Synthesizes and times the large build of ``arx_top`` hierarchically.
+     - Synthesizes the large build of ``arx_top`` and signs off its setup timing by hierarchy
+       (``synth-hier`` at 144 lanes). Hold is left to ``pnr``.
+   * - ``synth-hier``
+     - Runs ``synth-netlist`` and then ``synth-timing`` for ``UNIT`` at ``UNIT_LANES``.
+   * - ``synth-netlist``, ``synth-timing``
+     - Synthesize the hierarchical netlist, or time an existing one by hierarchy and print the
+       summary.
+   * - ``synth-compare``
+     - Times the netlist of a ``synth-hier`` run flat through the worst boundary pins of its
+       repeated blocks and compares the slacks with the hierarchical figures. For reduced sizes only.
    * - ``pnr``
      - Not implemented yet. The target fails with a message.
    * - ``sweep``
@@ -249,7 +262,85 @@ failing endpoints, worst setup slack and worst path of every instance of the top
 ``syn/synth_summary.py`` reads the reports and prints the design figures and the per-unit table. It
 fails when a report or a section is missing, when the unit cells do not add up to the total, or when
 the worst unit slack differs from the design's. ``SYN_THREADS`` (2) sets the thread count of the
-timing steps.
+timing steps. ``make synth-unit`` times its netlist flat, which suits a single unit.
+
+Hierarchical timing
+~~~~~~~~~~~~~~~~~~~
+
+The large build holds about 3.8 million cells, and a flat timing run of it needs more memory than the
+24 GB host has, so ``make synth`` signs it off by hierarchy. ``make synth-netlist`` runs the flow up
+to its gate-level netlist with ``SYNTH_HIERARCHICAL=1``, so that every unique module is synthesized
+once. ``make synth-timing`` then times the netlist with OpenSTA (``sta``, installed with OpenROAD),
+at the slow corner (WC), with the constraints of ``syn/constraint.sdc`` and the same reset
+exceptions as the flow. ``make synth`` checks setup only. The timing models carry maximum delays
+and scalar margins, and the reset network and clock tree are not yet built, so hold is checked by
+``make pnr`` on the placed design.
+
+A repeated block is the outermost module with more than one instance in the hierarchy. In the large
+build these are the equalizer lane group (16 instances), the detector decoder (8), the two slicers,
+the calibration slice (36), the free tap integrator of the adaptation (15) and the RAM wrapper of the
+monitors (4). A block's own submodules, such as the decoder's stages, are timed inside it.
+
+.. list-table:: Steps of ``make synth-timing``
+   :header-rows: 1
+   :widths: 22 78
+
+   * - step
+     - action
+   * - ``split``
+     - ``syn/hier_split.py`` finds the repeated blocks, writes a netlist of each block and one of the
+       top without them, gives each block a plain name and counts the cells of every unit and
+       block. The counts must add up to the netlist's, and the total must equal the flow's
+       statistics report.
+   * - ``blocks-first``
+     - ``syn/block_timing.tcl`` writes a first model of each block with ``write_timing_model`` and the
+       paths from its inputs cut. The model gives the top the block's pin loads and its
+       clock-to-output delays.
+   * - ``top-first``
+     - ``syn/top_timing.tcl`` links ``arx_top`` with these models and records the slowest slew at
+       every input of each block, over all of its instances.
+   * - ``blocks``
+     - Each block is timed alone at 2,711 ps, with its inputs driven at the slews of the first top
+       pass. The run reports the worst path between the block's own registers and its boundary
+       paths against the port budget, and writes the block's model.
+   * - ``top``
+     - ``arx_top`` is timed with these models in place of the blocks, the pclk domain included. The
+       run reports the worst setup slack of the endpoints of each unit, the slowest arrival at the
+       inputs of each block and the longest delay after its outputs, and the slew and
+       capacitance limits at the model pins.
+
+Every setup path is timed exactly once. A path between two registers of one block is timed in the
+block's run. A path that enters or leaves a block is timed at the top, through the model's setup
+margins and delay tables with the real arrival, slew and load. Every other path, including those
+between blocks and in the pclk domain, is timed at the top.
+
+The block runs apply the unit budget of 20 % of the period (542 ps) as the maximum input and output
+delay, because a block's inputs come from registers of its parent and its outputs go to registers or
+short logic of the parent, as for a unit. These figures only locate a failure and are not the
+sign-off of the boundary paths, which is the top run. The summary lists the arrival at each block's
+inputs and the delay after its outputs as the top saw them, beside the budget.
+
+A model's input margins are scalars taken at one input slew, so the blocks are extracted at the
+slowest slew that any of their instances sees at the top, rounded up to 0.1 ps. The final top run
+fails when a model input sees a slower slew than its model was taken at. Model pins are held to the
+standard-cell libraries' ``default_max_transition`` (320 ps), and every driver of a model input to its
+own ``max_capacitance``. A failure of either limit is listed by pin and net, grouped by block, and
+does not fail the target: the synthesized netlist carries no buffering, which layout adds, and the
+repair of a heavily loaded broadcast (a register and replicas per group of blocks) belongs to the
+unit that drives it.
+
+``syn/hier_summary.py`` prints the cells and the worst setup slack of each unit (at the top and inside
+its blocks), each block's input slew, internal and budget slacks, the worst paths, the boundary pins,
+the limit failures, and the run time and peak memory of every step. The time and memory of each step
+are recorded by ``syn/hier_timing.py``, with the peak resident set of the step's process and, when
+the job runs in a memory cgroup, the cgroup's peak. The target fails on a negative setup slack at the
+top or inside a block, on a model taken below the top's slew, on a failed step, on a missing report,
+table or line, and on a line it cannot parse.
+
+``make synth-compare`` checks the method on a netlist small enough to time flat. It links the whole
+netlist of a ``synth-hier`` run, and for the two worst input and the two worst output pins of every
+block at the top it compares the worst slack through the pin with the hierarchical figure. The target
+fails when a hierarchical figure is above the flat one, or more than 5 ps below it.
 
 Results
 -------

@@ -6,14 +6,15 @@ read_verilog [arx_env ARX_NETLIST]
 link_design $block
 read_sdc [arx_env ARX_SDC]
 
-# Inputs are driven at the slowest slew that any instance of the block sees at the top. The
-# model's input margins are scalars taken at this slew, so it must not be below the top's.
+# Inputs are driven at the slowest rising and falling slews that any instance of the block sees at
+# the top. The model's input margins are scalars taken at these slews, so they must not be below
+# the top's.
 set slews [arx_env ARX_SLEWS]
 set slew_max none
 if {$slews ne "none"} {
   set channel [open $slews]
   foreach line [split [read $channel] "\n"] {
-    if {[regexp {^set_input_transition ([0-9.]+) } $line -> value]} {
+    if {[regexp {^set_input_transition -(rise|fall) ([0-9.]+) } $line -> edge value]} {
       eval $line
       if {$slew_max eq "none" || $value > $slew_max} {
         set slew_max $value

@@ -110,7 +110,8 @@ def main():
                 continue
             if unit is None:
                 units[here] = {"module": kind, "cells": 0, "blocks": {}}
-            if count[kind] > 1:
+            # a wrapper around one library cell gains nothing from a model of its own
+            if count[kind] > 1 and cells[kind] > 1:
                 block = blocks.setdefault(kind, {"count": count[kind], "cells": cells[kind],
                                                  "instances": []})
                 block["instances"].append(here)

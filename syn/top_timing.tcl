@@ -47,7 +47,7 @@ proc pin_slack {pin} {
   return $slack
 }
 
-# worst slew at every model input, over the instances of its block
+# worst rising and falling slew at every model input, over the instances of its block
 set slews {}
 set model_pins {}
 dict for {module cells} $instances {
@@ -58,9 +58,11 @@ dict for {module cells} $instances {
         continue
       }
       set port [get_property $pin lib_pin_name]
-      set slew [get_property $pin slew_max]
-      if {![dict exists $slews $module $port] || $slew > [dict get $slews $module $port]} {
-        dict set slews $module $port $slew
+      foreach edge {rise fall} {
+        set slew [get_property $pin slew_max_$edge]
+        if {![dict exists $slews $module $port $edge] || $slew > [dict get $slews $module $port $edge]} {
+          dict set slews $module $port $edge $slew
+        }
       }
     }
   }
@@ -69,9 +71,12 @@ set slew_dir [arx_env ARX_SLEWS_DIR]
 file mkdir $slew_dir
 dict for {module ports} $slews {
   set channel [open $slew_dir/$module.tcl w]
-  dict for {port slew} $ports {
-    # rounded up, so the model is taken at no less than the slew seen here
-    puts $channel "set_input_transition [format %.1f [expr {ceil($slew * 10.0) / 10.0}]] \[get_ports {$port}\]"
+  dict for {port edges} $ports {
+    dict for {edge slew} $edges {
+      # rounded up, so the model is taken at no less than the slew seen here
+      set value [format %.1f [expr {ceil($slew * 10.0) / 10.0}]]
+      puts $channel "set_input_transition -$edge $value \[get_ports {$port}\]"
+    }
   }
   close $channel
 }
@@ -88,15 +93,17 @@ if {$extracted ne "none"} {
     set channel [open $extracted/$module.tcl]
     set used {}
     foreach line [split [read $channel] "\n"] {
-      if {[regexp {^set_input_transition ([0-9.]+) \[get_ports \{(.*)\}\]$} $line -> value port]} {
-        dict set used $port $value
+      if {[regexp {^set_input_transition -(rise|fall) ([0-9.]+) \[get_ports \{(.*)\}\]$} $line -> edge value port]} {
+        dict set used $port $edge $value
       }
     }
     close $channel
-    dict for {port slew} $ports {
-      if {![dict exists $used $port] || $slew > [dict get $used $port] + 0.05} {
-        incr too_fast
-        puts "top_timing: $module/$port sees $slew ps at the top, above its model's input slew"
+    dict for {port edges} $ports {
+      dict for {edge slew} $edges {
+        if {![dict exists $used $port $edge] || $slew > [dict get $used $port $edge] + 0.05} {
+          incr too_fast
+          puts "top_timing: $module/$port sees a $edge slew of $slew ps at the top, above its model's"
+        }
       }
     }
   }
