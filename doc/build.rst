@@ -278,8 +278,10 @@ and scalar margins, and the reset network and clock tree are not yet built, so h
 
 A repeated block is the outermost module with more than one instance in the hierarchy. In the large
 build these are the equalizer lane group (16 instances), the detector decoder (8), the two slicers,
-the calibration slice (36), the free tap integrator of the adaptation (15) and the RAM wrapper of the
-monitors (4). A block's own submodules, such as the decoder's stages, are timed inside it.
+the calibration slice (36) and the free tap integrator of the adaptation (15). A block's own
+submodules, such as the decoder's stages, are timed inside it. A module that holds a single library
+cell, such as the monitors' RAM wrapper, stays in the top, because a model would add nothing to the
+cell's own.
 
 .. list-table:: Steps of ``make synth-timing``
    :header-rows: 1
@@ -320,8 +322,9 @@ short logic of the parent, as for a unit. These figures only locate a failure an
 sign-off of the boundary paths, which is the top run. The summary lists the arrival at each block's
 inputs and the delay after its outputs as the top saw them, beside the budget.
 
-A model's input margins are scalars taken at one input slew, so the blocks are extracted at the
-slowest slew that any of their instances sees at the top, rounded up to 0.1 ps. The final top run
+A model's input margins are scalars taken at one input slew per edge, so each block input is driven
+at the slowest rising and the slowest falling slew that any instance of the block sees at the top,
+rounded up to 0.1 ps. The final top run
 fails when a model input sees a slower slew than its model was taken at. Model pins are held to the
 standard-cell libraries' ``default_max_transition`` (320 ps), and every driver of a model input to its
 own ``max_capacitance``. A failure of either limit is listed by pin and net, grouped by block, and
@@ -340,7 +343,10 @@ table or line, and on a line it cannot parse.
 ``make synth-compare`` checks the method on a netlist small enough to time flat. It links the whole
 netlist of a ``synth-hier`` run, and for the two worst input and the two worst output pins of every
 block at the top it compares the worst slack through the pin with the hierarchical figure. The target
-fails when a hierarchical figure is above the flat one, or more than 5 ps below it.
+fails when a hierarchical figure is above the flat one. A figure below the flat one is pessimism of
+the model, which has two sources. A block timed alone takes the slowest slew of all its instances,
+and it sees none of the constants that the top ties to some of its inputs (the free tap integrators'
+limits, for example), so it times paths that the flat run drops.
 
 Results
 -------

@@ -4,9 +4,9 @@ import re
 import sys
 
 NUMBER = r"-?\d+(?:\.\d+)?"
-# The models' input margins are taken at the slowest slew of all instances, so the model-based
-# figure may sit below the flat one by a few picoseconds, never above it.
-TOLERANCE = 5.0
+# A block timed alone sees no constant at its inputs and takes the slowest slew of all its
+# instances, so a model-based figure may sit below the flat one, but never above it.
+ROUNDING = 0.05
 
 
 def fail(message):
@@ -42,15 +42,20 @@ def main():
         fail(f"{path} lacks the comparison or the flat worst slack")
 
     print(f"{'pin':60} {'direction':9} {'models, ps':>10} {'flat, ps':>10} {'difference':>10}")
-    bad = 0
+    optimistic = 0
+    equal = 0
     for _, module, pin, direction, model, flat in rows:
         difference = float(model) - float(flat)
-        if difference > 0.05 or difference < -TOLERANCE:
-            bad += 1
+        if difference > ROUNDING:
+            optimistic += 1
+        elif difference > -0.5:
+            equal += 1
         print(f"{pin:60} {direction:9} {float(model):10.1f} {float(flat):10.1f} {difference:+10.1f}")
     print(f"flat worst setup slack of the whole design: {worst:.1f} ps")
-    if bad:
-        fail(f"{bad} boundary pins disagree by more than {TOLERANCE} ps or are optimistic")
+    print(f"{equal} of {len(rows)} boundary pins agree within 0.5 ps, "
+          f"{len(rows) - equal - optimistic} are pessimistic and {optimistic} optimistic")
+    if optimistic:
+        fail(f"{optimistic} boundary pins are timed optimistically by the models")
 
 
 if __name__ == "__main__":
