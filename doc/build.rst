@@ -351,7 +351,226 @@ limits, for example), so it times paths that the flat run drops.
 Results
 -------
 
-The figures below were measured on an 8-core host shared with other jobs. ``make synth`` ran on a copy
+``make synth`` signs off the large build with a worst setup slack of +290 ps at the slow corner and
+no failing endpoint. The netlist of 3,826,297 cells was synthesized from the RTL of revision 5310a1e
+and timed by the scripts of revision 41463d8. The synthesis configuration and the RTL are the same in
+both. The netlist step was started with the flow command of ``make synth-netlist`` before the target
+existed, and its time and memory were taken from GNU time and the job's memory cgroup. The timing
+steps ran as ``make synth-timing UNIT=arx_top UNIT_LANES=144 SYN_THREADS=1``, with one core beside
+another job of the same host. Every step ran in a memory cgroup capped at 9 GB.
+
+.. list-table:: ``make synth``, large build, slow corner, per unit of ``arx_top``
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - worst setup slack at the top, ps
+     - worst setup slack inside its blocks, ps
+   * - ``u_mlse``, eight detector decoders
+     - 2,170,048
+     - +1,624
+     - +731
+   * - ``u_ffe``, sixteen lane groups
+     - 796,252
+     - +1,509
+     - +1,570
+   * - ``u_tical``, 36 calibration slices
+     - 188,649
+     - +290
+     - +1,750
+   * - ``u_slicer``, ``u_slicer_final``
+     - 171,198 each
+     - +1,407
+     - +865
+   * - ``u_ingress``
+     - 138,001
+     - +1,080
+     - none
+   * - ``u_retime``
+     - 62,961
+     - +1,370
+     - none
+   * - ``u_cdr``
+     - 36,188
+     - +448
+     - none
+   * - ``u_adapt``, fifteen free tap integrators
+     - 34,600
+     - +762
+     - +1,671
+   * - ``u_mon``
+     - 19,745
+     - +1,514
+     - none
+   * - ``u_csr`` (APB and rx_clk ends)
+     - 22,192
+     - +7,451, +2,008
+     - none
+   * - ``u_table``
+     - 8,928
+     - +1,392
+     - none
+   * - ``u_seq``
+     - 3,072
+     - +1,886
+     - none
+   * - ``u_decode``
+     - 3,044
+     - +2,322
+     - none
+   * - top-level cells
+     - 221
+     - +2,055
+     - none
+   * - whole block
+     - 3,826,297
+     - +290
+     - +731
+
+The worst path of the block runs from a calibration setting in the register file's rx_clk end into
+the ``window_log`` input of the calibration slices, over a net whose slew at the slices is
+1,360 ps. The worst path inside a block runs from a detector stage's path metric to the decoder's
+decision register. The clock loop's timing detector, fed by the tentative slicer's decisions, has +448 ps.
+
+.. list-table:: Repeated blocks of the large build
+   :header-rows: 1
+
+   * - block
+     - instances
+     - cells each
+     - slowest input slew at the top, ps
+     - slowest arrival at an input, ps
+     - longest delay after an output, ps
+   * - ``arx_mlse_decoder``
+     - 8
+     - 263,625
+     - 295
+     - 234
+     - 91
+   * - ``arx_ffe_group``
+     - 16
+     - 49,565
+     - 239
+     - 208
+     - 691
+   * - ``arx_slicer``
+     - 2
+     - 171,198
+     - 283
+     - 114
+     - 2,156
+   * - ``arx_tical_slice``
+     - 36
+     - 3,407
+     - 2,297
+     - 1,332
+     - 1,522
+   * - ``arx_adapt_integrator`` (free taps)
+     - 15
+     - 1,097
+     - 765
+     - 1,184
+     - 913
+
+The slicers' outputs feed the clock loop's timing detector, and the calibration slices and the tap
+integrators take settings over heavily loaded nets, so these blocks use more than the 542 ps budget
+of a unit at the top. Their boundary paths still pass there, because the top times them with their
+real arrivals.
+
+Slew and capacitance limits fail on 1,191 model pins and 26 drivers. Every slew failure is at the
+inputs of the calibration slices (1,116 pins on 31 nets, worst 2,296 ps on the settings
+``gain_shift``, ``window_log`` and ``offset_shift``) or of the free tap integrators (75 pins on 5
+nets, worst 765 ps on ``tap_step``, ``restore`` and the update strobe). The drivers over their
+capacitance limit are 16 registers of the register file's rx_clk end that hold calibration settings
+(``cfg_target_mag``, ``cfg_settle_step``, ``cfg_level_min``, ``cfg_offset_shift``), 8 drivers in the
+calibration block (``first``, ``window_log``, ``offset_shift``, ``gain_shift``) and 2 in the
+adaptation (``tap_step`` and the update strobe), each fanning out to every slice or integrator. The two broadcasts of the heaviest blocks are within both limits: the
+expected-value table reaches the decoders at 295 ps and the coefficient digits reach the lane groups
+at 239 ps. The nets that fail are listed in ``top.rpt`` and are known issues.
+
+.. list-table:: Run time and peak memory of ``make synth``, large build
+   :header-rows: 1
+
+   * - step
+     - wall time
+     - peak resident set, GB
+     - cgroup peak, GB
+   * - ``netlist`` (the flow to the gate-level netlist)
+     - 4,430 s
+     - 2.85
+     - 3.18
+   * - ``split``
+     - 20 s
+     - 0.37
+     - 0.59
+   * - ``blocks-first``, five blocks
+     - 278 s
+     - 0.75
+     - 0.99
+   * - ``top-first``
+     - 372 s
+     - 1.51
+     - 1.75
+   * - ``blocks``, five blocks (decoder 357 s, slicer 347 s, lane group 201 s)
+     - 917 s
+     - 0.92
+     - 1.07
+   * - ``top``
+     - 220 s
+     - 1.56
+     - 1.64
+   * - whole target
+     - 6,237 s (104 minutes)
+     - 2.85
+     - 3.18
+
+The method was first proved at 36 lanes, where ``arx_top`` has two detector decoders and four lane
+groups (1,186,181 cells), small enough to be timed flat. ``make synth-timing UNIT=arx_top
+UNIT_LANES=36 SYN_THREADS=1`` on revision 41463d8 gave a worst setup slack of +435 ps (+734 ps inside
+the decoder). Its netlist took 2,111 s and 1.49 GB, and the timing steps 1,093 s with a peak of
+1.23 GB. ``make synth-compare UNIT=arx_top UNIT_LANES=36`` on revision 1f5fd85 timed the same netlist
+flat in 113 s and 3.34 GB, with a worst setup slack of +453 ps.
+
+.. list-table:: Worst slack through boundary pins at 36 lanes, with models and flat
+   :header-rows: 1
+
+   * - pin
+     - with models, ps
+     - flat, ps
+   * - ``u_mlse/decoder[0].u_decoder/s_table[4681]`` (expected-value table in)
+     - +1,768.6
+     - +1,768.6
+   * - ``u_mlse/decoder[0].u_decoder/m_dec[35]`` (decisions out)
+     - +2,518.7
+     - +2,518.7
+   * - ``u_ffe/g_group[1].u_group/samples[73]``
+     - +1,586.2
+     - +1,586.2
+   * - ``u_ffe/g_group[3].u_group/y[42]``
+     - +1,943.9
+     - +1,943.9
+   * - ``u_slicer/expected[230]``
+     - +1,550.9
+     - +1,550.9
+   * - ``u_slicer/m_dec[61]`` (into the timing detector)
+     - +865.4
+     - +865.4
+   * - ``u_tical/g_slice[20].u_slice/m_offset[0]``
+     - +1,172.3
+     - +1,172.3
+   * - ``u_tical/g_slice[0].u_slice/window_end``
+     - +473.1
+     - +490.9
+   * - ``u_adapt/g_tap[0].g_free.u_tap/restore``
+     - +852.8
+     - +886.5
+
+Of the 20 pins compared, 16 agree to 0.1 ps. The other four, the ``restore`` and ``window_end``
+inputs of two instances each, are 17.8 ps and 33.7 ps pessimistic: the integrators' ``lower`` and
+``upper`` limits are tied to constants at the top, which removes paths that the block timed alone
+keeps. No figure with models is above the flat one.
+
+The earlier figures below were measured on an 8-core host shared with other jobs. ``make synth`` ran on a copy
 of the design taken before the table stage, the detector, adaptation and calibration were at the top,
 and took about 97 minutes (67 in Yosys). Its fastest rx_clk period is 2,143 ps, and no unit has a
 negative setup slack. The worst path runs from the tentative slicer's decisions into the clock loop's
@@ -449,8 +668,8 @@ runs from the tentative decisions into the timing detector's word sum.
 The synthesis of ``arx_mlse`` at 144 lanes stopped when the host ran out of memory, so the detector
 has no figure of its own. A ``make synth`` of a later copy, with the detector, adaptation and
 calibration at the top but before the register file and monitors, synthesized the whole block in
-2 hours 14 minutes (3,834,100 cells), and the flow's timing report was then killed at 19.2 GB of
-memory, so that run has no slack figure.
+2 hours 14 minutes (3,834,100 cells), and the flow's flat timing report was then killed at 19.2 GB
+of memory, so that run has no slack figure. The hierarchical timing above replaced that report.
 
 The register file's crossings are cut by ``set_clock_groups -asynchronous``. Every path between the
 domains ends at a synchronizer or starts at a bus that a handshake holds stable for at least two

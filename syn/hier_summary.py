@@ -217,9 +217,12 @@ def main():
         group["nets"][net] = max(group["nets"].get(net, 0.0), float(value))
     for (kind, owner), group in sorted(groups.items()):
         nets = sorted(group["nets"], key=lambda net: -group["nets"][net])
-        where = f"inputs and outputs of {owner}" if kind == "slew" else "drivers of model inputs"
-        print(f"  {kind} over {group['limit']}: {group['pins']} {where}, worst {group['worst']:.1f}, "
-              f"on {len(nets)} nets, the worst {', '.join(nets[:6])}")
+        if kind == "slew":
+            where = f"slew over {group['limit']} ps: {group['pins']} pins of {owner}"
+        else:
+            where = f"capacitance over the driver's limit: {group['pins']} drivers of model inputs"
+        print(f"  {where}, worst {group['worst']:.1f}, on {len(nets)} nets, "
+              f"the worst {', '.join(nets[:6])}")
     if limits:
         print(f"  every pin and net is listed in {path}")
     print()
