@@ -290,7 +290,7 @@ cell's own.
    * - step
      - action
    * - ``split``
-     - ``syn/hier_split.py`` finds the repeated blocks, writes a netlist of each block and one of the
+     - ``syn/hier_timing.py`` runs the steps in turn. ``syn/hier_split.py`` finds the repeated blocks, writes a netlist of each block and one of the
        top without them, gives each block a plain name and counts the cells of every unit and
        block. The counts must add up to the netlist's, and the total must equal the flow's
        statistics report.
@@ -311,21 +311,22 @@ cell's own.
        inputs of each block and the longest delay after its outputs, and the slew and
        capacitance limits at the model pins.
 
-Every setup path is timed exactly once. A path between two registers of one block is timed in the
+For the sign-off every setup path is timed once. A path between two registers of one block is timed in the
 block's run. A path that enters or leaves a block is timed at the top, through the model's setup
 margins and delay tables with the real arrival, slew and load. Every other path, including those
 between blocks and in the pclk domain, is timed at the top.
 
-The block runs apply the unit budget of 20 % of the period (542 ps) as the maximum input and output
-delay, because a block's inputs come from registers of its parent and its outputs go to registers or
-short logic of the parent, as for a unit. These figures only locate a failure and are not the
-sign-off of the boundary paths, which is the top run. The summary lists the arrival at each block's
-inputs and the delay after its outputs as the top saw them, beside the budget.
+The block runs apply the budget of the unit constraints, 20 % of the period (542 ps), as the maximum
+input and output delay. Most block inputs are driven from registers of the parent, and the decoders
+and lane groups see their inputs arrive within 240 ps at the top, but the slicers, the calibration
+slices and the tap integrators use more of the cycle outside the block (Results). The budget slacks
+therefore only locate a failure and are not the sign-off of the boundary paths, which is the top
+run. The summary lists the arrival at each block's inputs and the delay after its outputs as the top
+saw them, beside the budget slacks.
 
 A model's input margins are scalars taken at one input slew per edge, so each block input is driven
 at the slowest rising and the slowest falling slew that any instance of the block sees at the top,
-rounded up to 0.1 ps. The final top run
-fails when a model input sees a slower slew than its model was taken at. Model pins are held to the
+rounded up to 0.1 ps. The final top run fails when a model input sees a slower slew than its model was taken at. Model pins are held to the
 standard-cell libraries' ``default_max_transition`` (320 ps), and every driver of a model input to its
 own ``max_capacitance``. A failure of either limit is listed by pin and net, grouped by block, and
 does not fail the target: the synthesized netlist carries no buffering, which layout adds, and the
