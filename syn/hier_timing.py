@@ -117,7 +117,7 @@ def time_hierarchy(args):
                          folder / f"{name}.log", env))
         # the largest blocks first, so that the jobs end together
         runs.sort(key=lambda run: -layout["blocks"][run[0].split()[-1]]["cells"])
-        if args.jobs > 1:
+        if args.jobs > 1 and runs:
             run_parallel(steps, label, args.jobs, runs)
         else:
             for run in runs:

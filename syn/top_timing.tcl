@@ -2,7 +2,8 @@ source [file join [file dirname [info script]] hier_common.tcl]
 
 set top [arx_env ARX_TOP]
 arx_read_libraries
-foreach model [arx_env ARX_MODELS] {
+# a design without repeated blocks has no model
+foreach model [expr {[info exists ::env(ARX_MODELS)] ? $::env(ARX_MODELS) : ""}] {
   read_liberty $model
 }
 read_verilog [arx_env ARX_NETLIST]
