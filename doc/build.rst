@@ -525,6 +525,10 @@ at 239 ps. The nets that fail are listed in ``top.rpt`` and are known issues.
      - 2.85
      - 3.18
 
+``make synth-timing UNIT=arx_top UNIT_LANES=144 SYN_THREADS=2 SYN_JOBS=2`` on revision dc8c3ca
+timed the same netlist again with two blocks side by side and gave the same figures in 709 s (first
+blocks 64 s, first top 142 s, blocks 337 s, top 156 s), with a cgroup peak of 1.79 GB.
+
 The method was first proved at 36 lanes, where ``arx_top`` has two detector decoders and four lane
 groups (1,186,181 cells), small enough to be timed flat. ``make synth-timing UNIT=arx_top
 UNIT_LANES=36 SYN_THREADS=1`` on revision 41463d8 gave a worst setup slack of +435 ps (+734 ps inside
