@@ -22,7 +22,11 @@ lists, ``rtl/arx_rx.f`` for the design and ``rtl/arx_sva.f`` for the bound Syste
      - tool commands
    * - ``UNIT``, ``UNIT_LANES``
      - ``arx_top``, 144
-     - design and lane count of ``make synth-unit``
+     - design and lane count of ``make synth-unit`` and ``make synth-hier``
+   * - ``SYN_THREADS``, ``SYN_JOBS``
+     - 2, 1
+     - threads of a synthesis or timing tool, and timing runs of repeated blocks side by side
+       (the threads are shared among them)
 
 Targets
 -------
@@ -81,7 +85,16 @@ Targets
      - Synthesizes ``UNIT`` at ``UNIT_LANES`` with OpenROAD-flow-scripts for ASAP7 and prints the
        cell count and the slow-corner timing summary.
    * - ``synth``
-     - Synthesizes and times the large build of ``arx_top`` hierarchically.
+     - Synthesizes the large build of ``arx_top`` and signs off its setup timing by hierarchy
+       (``synth-hier`` at 144 lanes). Hold is left to ``pnr``.
+   * - ``synth-hier``
+     - Runs ``synth-netlist`` and then ``synth-timing`` for ``UNIT`` at ``UNIT_LANES``.
+   * - ``synth-netlist``, ``synth-timing``
+     - Synthesize the hierarchical netlist, or time an existing one by hierarchy and print the
+       summary.
+   * - ``synth-compare``
+     - Times the netlist of a ``synth-hier`` run flat through the worst boundary pins of its
+       repeated blocks and compares the slacks with the hierarchical figures. For reduced sizes only.
    * - ``pnr``
      - Not implemented yet. The target fails with a message.
    * - ``sweep``
@@ -290,12 +303,320 @@ failing endpoints, worst setup slack and worst path of every instance of the top
 ``syn/synth_summary.py`` reads the reports and prints the design figures and the per-unit table. It
 fails when a report or a section is missing, when the unit cells do not add up to the total, or when
 the worst unit slack differs from the design's. ``SYN_THREADS`` (2) sets the thread count of the
-timing steps.
+timing steps. ``make synth-unit`` times its netlist flat, which suits a single unit.
+
+Hierarchical timing
+~~~~~~~~~~~~~~~~~~~
+
+The large build holds about 3.8 million cells, and a flat timing run of it needs more memory than the
+24 GB host has, so ``make synth`` signs it off by hierarchy. ``make synth-netlist`` runs the flow up
+to its gate-level netlist with ``SYNTH_HIERARCHICAL=1``, so that every unique module is synthesized
+once. ``make synth-timing`` then times the netlist with OpenSTA (``sta``, installed with OpenROAD),
+at the slow corner (WC), with the constraints of ``syn/constraint.sdc`` and the same reset
+exceptions as the flow. ``make synth`` checks setup only. The timing models carry maximum delays
+and scalar margins, and the reset network and clock tree are not yet built, so hold is checked by
+``make pnr`` on the placed design.
+
+A repeated block is the outermost module with more than one instance in the hierarchy. In the large
+build these are the equalizer lane group (16 instances), the detector decoder (8), the two slicers,
+the calibration slice (36) and the free tap integrator of the adaptation (15). A block's own
+submodules, such as the decoder's stages, are timed inside it. A module that holds a single library
+cell, such as the monitors' RAM wrapper, stays in the top, because a model would add nothing to the
+cell's own.
+
+.. list-table:: Steps of ``make synth-timing``
+   :header-rows: 1
+   :widths: 22 78
+
+   * - step
+     - action
+   * - ``split``
+     - ``syn/hier_timing.py`` runs the steps in turn. ``syn/hier_split.py`` finds the repeated blocks, writes a netlist of each block and one of the
+       top without them, gives each block a plain name and counts the cells of every unit and
+       block. The counts must add up to the netlist's, and the total must equal the flow's
+       statistics report.
+   * - ``blocks-first``
+     - ``syn/block_timing.tcl`` writes a first model of each block with ``write_timing_model`` and the
+       paths from its inputs cut. The model gives the top the block's pin loads and its
+       clock-to-output delays.
+   * - ``top-first``
+     - ``syn/top_timing.tcl`` links ``arx_top`` with these models and records the slowest slew at
+       every input of each block, over all of its instances.
+   * - ``blocks``
+     - Each block is timed alone at 2,711 ps, with its inputs driven at the slews of the first top
+       pass. The run reports the worst path between the block's own registers and its boundary
+       paths against the port budget, and writes the block's model.
+   * - ``top``
+     - ``arx_top`` is timed with these models in place of the blocks, the pclk domain included. The
+       run reports the worst setup slack of the endpoints of each unit, the slowest arrival at the
+       inputs of each block and the longest delay after its outputs, and the slew and
+       capacitance limits at the model pins.
+
+For the sign-off every setup path is timed once. A path between two registers of one block is timed in the
+block's run. A path that enters or leaves a block is timed at the top, through the model's setup
+margins and delay tables with the real arrival, slew and load. Every other path, including those
+between blocks and in the pclk domain, is timed at the top.
+
+The block runs apply the budget of the unit constraints, 20 % of the period (542 ps), as the maximum
+input and output delay. Most block inputs are driven from registers of the parent, and the decoders
+and lane groups see their inputs arrive within 240 ps at the top, but the slicers, the calibration
+slices and the tap integrators use more of the cycle outside the block (Results). The budget slacks
+therefore only locate a failure and are not the sign-off of the boundary paths, which is the top
+run. The summary lists the arrival at each block's inputs and the delay after its outputs as the top
+saw them, beside the budget slacks.
+
+A model's input margins are scalars taken at one input slew per edge, so each block input is driven
+at the slowest rising and the slowest falling slew that any instance of the block sees at the top,
+rounded up to 0.1 ps. The final top run fails when a model input sees a slower slew than its model was taken at. Model pins are held to the
+standard-cell libraries' ``default_max_transition`` (320 ps), and every driver of a model input to its
+own ``max_capacitance``. A failure of either limit is listed by pin and net, grouped by block, and
+does not fail the target: the synthesized netlist carries no buffering, which layout adds, and the
+repair of a heavily loaded broadcast (a register and replicas per group of blocks) belongs to the
+unit that drives it.
+
+``syn/hier_summary.py`` prints the cells and the worst setup slack of each unit (at the top and inside
+its blocks), each block's input slew, internal and budget slacks, the worst paths, the boundary pins,
+the limit failures, and the run time and peak memory of every step. The time and memory of each step
+are recorded by ``syn/hier_timing.py``, with the peak resident set of the step's process and, when
+the job runs in a memory cgroup, the cgroup's peak. The target fails on a negative setup slack at the
+top or inside a block, on a model taken below the top's slew, on a failed step, on a missing report,
+table or line, and on a line it cannot parse.
+
+``make synth-compare`` checks the method on a netlist small enough to time flat. It links the whole
+netlist of a ``synth-hier`` run, and for the two worst input and the two worst output pins of every
+block at the top it compares the worst slack through the pin with the hierarchical figure. The target
+fails when a hierarchical figure is above the flat one. A figure below the flat one is pessimism of
+the model, which has two sources. A block timed alone takes the slowest slew of all its instances,
+and it sees none of the constants that the top ties to some of its inputs (the free tap integrators'
+limits, for example), so it times paths that the flat run drops.
 
 Results
 -------
 
-The figures below were measured on an 8-core host shared with other jobs. ``make synth`` ran on a copy
+``make synth`` signs off the large build with a worst setup slack of +290 ps at the slow corner and
+no failing endpoint. The netlist of 3,826,297 cells was synthesized from the RTL of revision 5310a1e
+and timed by the scripts of revision 41463d8. The synthesis configuration and the RTL are the same in
+both. The netlist step was started with the flow command of ``make synth-netlist`` before the target
+existed, and its time and memory were taken from GNU time and the job's memory cgroup. The timing
+steps ran as ``make synth-timing UNIT=arx_top UNIT_LANES=144 SYN_THREADS=1``, with one core beside
+another job of the same host. Every step ran in a memory cgroup capped at 9 GB.
+
+.. list-table:: ``make synth``, large build, slow corner, per unit of ``arx_top``
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - worst setup slack at the top, ps
+     - worst setup slack inside its blocks, ps
+   * - ``u_mlse``, eight detector decoders
+     - 2,170,048
+     - +1,624
+     - +731
+   * - ``u_ffe``, sixteen lane groups
+     - 796,252
+     - +1,509
+     - +1,570
+   * - ``u_tical``, 36 calibration slices
+     - 188,649
+     - +290
+     - +1,750
+   * - ``u_slicer``, ``u_slicer_final``
+     - 171,198 each
+     - +1,407
+     - +865
+   * - ``u_ingress``
+     - 138,001
+     - +1,080
+     - none
+   * - ``u_retime``
+     - 62,961
+     - +1,370
+     - none
+   * - ``u_cdr``
+     - 36,188
+     - +448
+     - none
+   * - ``u_adapt``, fifteen free tap integrators
+     - 34,600
+     - +762
+     - +1,671
+   * - ``u_mon``
+     - 19,745
+     - +1,514
+     - none
+   * - ``u_csr`` (APB and rx_clk ends)
+     - 22,192
+     - +7,451, +2,008
+     - none
+   * - ``u_table``
+     - 8,928
+     - +1,392
+     - none
+   * - ``u_seq``
+     - 3,072
+     - +1,886
+     - none
+   * - ``u_decode``
+     - 3,044
+     - +2,322
+     - none
+   * - top-level cells
+     - 221
+     - +2,055
+     - none
+   * - whole block
+     - 3,826,297
+     - +290
+     - +731
+
+The worst path of the block runs from a calibration setting in the register file's rx_clk end into
+the ``window_log`` input of the calibration slices, over a net whose slew at the slices is
+1,360 ps. The worst path inside a block runs from a detector stage's path metric to the decoder's
+decision register. The clock loop's timing detector, fed by the tentative slicer's decisions, has +448 ps.
+
+.. list-table:: Repeated blocks of the large build
+   :header-rows: 1
+
+   * - block
+     - instances
+     - cells each
+     - slowest input slew at the top, ps
+     - slowest arrival at an input, ps
+     - longest delay after an output, ps
+   * - ``arx_mlse_decoder``
+     - 8
+     - 263,625
+     - 295
+     - 234
+     - 91
+   * - ``arx_ffe_group``
+     - 16
+     - 49,565
+     - 239
+     - 208
+     - 691
+   * - ``arx_slicer``
+     - 2
+     - 171,198
+     - 283
+     - 114
+     - 2,156
+   * - ``arx_tical_slice``
+     - 36
+     - 3,407
+     - 2,297
+     - 1,332
+     - 1,522
+   * - ``arx_adapt_integrator`` (free taps)
+     - 15
+     - 1,097
+     - 765
+     - 1,184
+     - 913
+
+The slicers' outputs feed the clock loop's timing detector, and the calibration slices and the tap
+integrators take settings over heavily loaded nets, so these blocks use more than the 542 ps budget
+of a unit at the top. Their boundary paths still pass there, because the top times them with their
+real arrivals.
+
+Slew and capacitance limits fail on 1,191 model pins and 26 drivers. Every slew failure is at the
+inputs of the calibration slices (1,116 pins on 31 nets, worst 2,296 ps on the settings
+``gain_shift``, ``window_log`` and ``offset_shift``) or of the free tap integrators (75 pins on 5
+nets, worst 765 ps on ``tap_step``, ``restore`` and the update strobe). The drivers over their
+capacitance limit are 16 registers of the register file's rx_clk end that hold calibration settings
+(``cfg_target_mag``, ``cfg_settle_step``, ``cfg_level_min``, ``cfg_offset_shift``), 8 drivers in the
+calibration block (``first``, ``window_log``, ``offset_shift``, ``gain_shift``) and 2 in the
+adaptation (``tap_step`` and the update strobe), each fanning out to every slice or integrator. The two broadcasts of the heaviest blocks are within both limits: the
+expected-value table reaches the decoders at 295 ps and the coefficient digits reach the lane groups
+at 239 ps. The nets that fail are listed in ``top.rpt`` and are known issues.
+
+.. list-table:: Run time and peak memory of ``make synth``, large build
+   :header-rows: 1
+
+   * - step
+     - wall time
+     - peak resident set, GB
+     - cgroup peak, GB
+   * - ``netlist`` (the flow to the gate-level netlist)
+     - 4,430 s
+     - 2.85
+     - 3.18
+   * - ``split``
+     - 20 s
+     - 0.37
+     - 0.59
+   * - ``blocks-first``, five blocks
+     - 278 s
+     - 0.75
+     - 0.99
+   * - ``top-first``
+     - 372 s
+     - 1.51
+     - 1.75
+   * - ``blocks``, five blocks (decoder 357 s, slicer 347 s, lane group 201 s)
+     - 917 s
+     - 0.92
+     - 1.07
+   * - ``top``
+     - 220 s
+     - 1.56
+     - 1.64
+   * - whole target
+     - 6,237 s (104 minutes)
+     - 2.85
+     - 3.18
+
+``make synth-timing UNIT=arx_top UNIT_LANES=144 SYN_THREADS=2 SYN_JOBS=2`` on revision dc8c3ca
+timed the same netlist again with two blocks side by side and gave the same figures in 709 s (first
+blocks 64 s, first top 142 s, blocks 337 s, top 156 s), with a cgroup peak of 1.79 GB.
+
+The method was first proved at 36 lanes, where ``arx_top`` has two detector decoders and four lane
+groups (1,186,181 cells), small enough to be timed flat. ``make synth-timing UNIT=arx_top
+UNIT_LANES=36 SYN_THREADS=1`` on revision 41463d8 gave a worst setup slack of +435 ps (+734 ps inside
+the decoder). Its netlist took 2,111 s and 1.49 GB, and the timing steps 1,093 s with a peak of
+1.23 GB. ``make synth-compare UNIT=arx_top UNIT_LANES=36`` on revision 1f5fd85 timed the same netlist
+flat in 113 s and 3.34 GB, with a worst setup slack of +453 ps.
+
+.. list-table:: Worst slack through boundary pins at 36 lanes, with models and flat
+   :header-rows: 1
+
+   * - pin
+     - with models, ps
+     - flat, ps
+   * - ``u_mlse/decoder[0].u_decoder/s_table[4681]`` (expected-value table in)
+     - +1,768.6
+     - +1,768.6
+   * - ``u_mlse/decoder[0].u_decoder/m_dec[35]`` (decisions out)
+     - +2,518.7
+     - +2,518.7
+   * - ``u_ffe/g_group[1].u_group/samples[73]``
+     - +1,586.2
+     - +1,586.2
+   * - ``u_ffe/g_group[3].u_group/y[42]``
+     - +1,943.9
+     - +1,943.9
+   * - ``u_slicer/expected[230]``
+     - +1,550.9
+     - +1,550.9
+   * - ``u_slicer/m_dec[61]`` (into the timing detector)
+     - +865.4
+     - +865.4
+   * - ``u_tical/g_slice[20].u_slice/m_offset[0]``
+     - +1,172.3
+     - +1,172.3
+   * - ``u_tical/g_slice[0].u_slice/window_end``
+     - +473.1
+     - +490.9
+   * - ``u_adapt/g_tap[0].g_free.u_tap/restore``
+     - +852.8
+     - +886.5
+
+Of the 20 pins compared, 16 agree to 0.1 ps. The other four, the ``restore`` and ``window_end``
+inputs of two instances each, are 17.8 ps and 33.7 ps pessimistic: the integrators' ``lower`` and
+``upper`` limits are tied to constants at the top, which removes paths that the block timed alone
+keeps. No figure with models is above the flat one.
+
+The earlier figures below were measured on an 8-core host shared with other jobs. ``make synth`` ran on a copy
 of the design taken before the table stage, the detector, adaptation and calibration were at the top,
 and took about 97 minutes (67 in Yosys). Its fastest rx_clk period is 2,143 ps, and no unit has a
 negative setup slack. The worst path runs from the tentative slicer's decisions into the clock loop's
@@ -396,8 +717,8 @@ runs from the tentative decisions into the timing detector's word sum.
 A synthesis of the whole of ``arx_mlse`` at 144 lanes stopped when the host ran out of memory, so the
 detector figure is a projection from its parts (`Detector area`_). A ``make synth`` of a later copy, with the detector, adaptation and
 calibration at the top but before the register file and monitors, synthesized the whole block in
-2 hours 14 minutes (3,834,100 cells), and the flow's timing report was then killed at 19.2 GB of
-memory, so that run has no slack figure.
+2 hours 14 minutes (3,834,100 cells), and the flow's flat timing report was then killed at 19.2 GB
+of memory, so that run has no slack figure. The hierarchical timing above replaced that report.
 
 The register file's crossings are cut by ``set_clock_groups -asynchronous``. Every path between the
 domains ends at a synchronizer or starts at a bus that a handshake holds stable for at least two
