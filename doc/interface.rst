@@ -257,8 +257,10 @@ this, and the detector keeps the old and new expected-value tables until the wor
 version have left it. A further commit is not accepted until then. Interleave calibration changes the
 ingress offsets and gains and the skew trims between words. A window of calibration or adaptation in
 which a level is under-represented or saturation is excessive is discarded and changes nothing, so a
-long single-level run leaves every correction, trim, tap, target and rho unchanged. None of these
-updates makes a gap, loss or duplicate.
+long single-level run leaves every correction, trim, tap, target and rho unchanged. The clock loop
+takes no timing update from a word with more than half of its samples saturated, nor from the words
+on either side of it, so a saturation burst leaves the phase and frequency as they were. None of
+these updates makes a gap, loss or duplicate.
 
 Registers
 ---------

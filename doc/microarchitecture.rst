@@ -282,7 +282,7 @@ ki the tracking gains when ``track`` is high and the acquisition gains otherwise
 
 .. code-block:: text
 
-   g     = 1 if s_trans >= cfg_min_trans, else 0
+   g     = 1 if s_trans >= cfg_min_trans and the word is not overloaded, else 0
    P     = g sat_32((TED << 24) >>> kp)
    F'    = sat_28(F + g ((TED << 24) >>> ki) + a D)
    V     = H >>> n if track is high and g is 0, else F
@@ -299,6 +299,19 @@ back, so a step is delayed and never lost. The saturation of R at 128 codes is r
 demand exceeds the slew limit for a long time. A word with fewer transitions than ``cfg_min_trans``
 gives no detector update. While tracking, such a word advances the phase by the mean of F, so the
 code keeps following the frequency offset through a long single-level run.
+
+A word is overloaded when more than ``LANES``/2 of its ingress samples, or of the samples of the word
+before or after it, are saturated (``s_sat_count``). The detector sum of such a word comes from rail
+samples and has no relation to the sampling phase. On the strong-postcursor and optical channels a
+burst of a few rail words gives sums large enough to kick the phase by a third of a UI and F by
+0.2 code per cycle, after which the loop slips and does not recover. An overloaded word is therefore
+treated like a word with too few transitions: it moves neither R nor F, advances the phase by the mean
+of F while tracking, counts for no frequency-lock window and lowers ``m_ted_update``. The neighbours
+are included because the equalizer spreads the rail samples into them. A channel that clips in normal
+traffic stays far below the limit (about 13 percent of the samples on the strong-postcursor channel).
+The count of a word arrives ``SAT_LATENCY`` cycles ahead of its registered TED (4 at the top, for the
+equalizer and the slicer), and a delay line of ``SAT_LATENCY`` + 1 flags, cleared by reset, holds
+the flags of the three words.
 
 .. list-table:: Loop filter registers
    :header-rows: 1

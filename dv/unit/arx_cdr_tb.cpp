@@ -23,6 +23,9 @@ constexpr int kSliceTedW = 13;
 constexpr int kFreqW = 28;
 constexpr int kFrac = 24;
 constexpr int kSlew = 4;
+// a word's saturation count leads its detector sum by this many cycles
+constexpr int kSatLatency = 4;
+constexpr int kSatLimit = kLanes / 2;
 
 int64_t saturate(int64_t value, int bits) {
   const int64_t high = (int64_t(1) << (bits - 1)) - 1;
@@ -47,6 +50,7 @@ struct Inputs {
   std::vector<int> err = std::vector<int>(kLanes);
   int trans = 0;
   int err_sum = 0;
+  int sat_count = 0;
   bool enable = false;
   bool track = false;
   bool restart = false;
@@ -57,6 +61,7 @@ struct Coverage {
   long unqualified = 0, detector_terms = 0, tracking = 0, acquiring = 0, held = 0;
   long lock_rises = 0, lock_falls = 0, restarts = 0, lock_held_runs = 0;
   long mean_advances = 0, tracking_shift_changes = 0;
+  long overloaded = 0;
 };
 
 class Cdr {
@@ -78,8 +83,14 @@ class Cdr {
     freq = 0;
     hold = 0;
     hold_shift = cfg.hold_shift;
+    overload_.fill(false);
     clear_lock();
     clear_detector();
+  }
+
+  // the word after the detector's word, the word itself and the word before it
+  bool overloaded() const {
+    return overload_[kSatLatency - 2] || overload_[kSatLatency - 1] || overload_[kSatLatency];
   }
 
   // the qualifier is the detector's only reset state, so D is 0 for the next three updates
@@ -121,8 +132,13 @@ class Cdr {
     last_dec_ = in.dec[tail];
     before_last_dec_ = in.dec[tail - 1];
 
+    // saturation flags of the words around the detector's word
+    const bool overload = overloaded();
+    for (int k = kSatLatency; k > 0; --k) overload_[k] = overload_[k - 1];
+    overload_[0] = in.sat_count > kSatLimit;
+
     // frequency detector pipeline runs in every cycle
-    const bool qualified = in.trans >= cfg.min_trans;
+    const bool qualified = in.trans >= cfg.min_trans && !overload;
     const int64_t d_old = detector_;
     detector_ = product_qualified_ ? shift_right(product_a_ - product_b_, cfg.kf_acq) : 0;
     product_a_ = prev_ted_ * int64_t(in.err_sum);
@@ -176,6 +192,7 @@ class Cdr {
     cov.phase_saturations += phase_next != accumulated - step * (int64_t(1) << kFrac);
     cov.freq_saturations += freq_next != freq_sum;
     cov.unqualified += !qualified;
+    cov.overloaded += overload && in.trans >= cfg.min_trans;
     cov.detector_terms += a && d_old != 0;
     cov.tracking += in.track;
     cov.acquiring += !in.track;
@@ -223,6 +240,7 @@ class Cdr {
     }
   }
 
+  std::array<bool, kSatLatency + 1> overload_{};
   int last_err_ = 0;
   int last_dec_ = 0;
   int before_last_dec_ = 0;
@@ -270,6 +288,7 @@ int main(int argc, char** argv) {
   int phase_left = 0;
   int data_mode = 0, trans_mode = 0, bias = 1;
   bool kick = false;
+  int burst_left = 0;
   double p_enable = 1.0, p_track = 0.0, p_restart = 0.0;
 
   dut->clk = 0;
@@ -345,6 +364,15 @@ int main(int argc, char** argv) {
       default: in.trans = kLanes; break;
     }
     in.err_sum = random.chance(0.1) ? 65535 : random.range(0, 65535);
+
+    // saturation bursts of whole words, and counts on either side of the limit
+    if (burst_left == 0 && !push && random.chance(1.0 / 200)) burst_left = random.range(1, 8);
+    if (burst_left > 0) {
+      --burst_left;
+      in.sat_count = random.chance(0.3) ? kSatLimit + 1 : random.range(kSatLimit + 1, kLanes);
+    } else {
+      in.sat_count = random.chance(0.05) ? kSatLimit : random.range(0, kLanes / 5);
+    }
     in.enable = random.chance(p_enable);
     in.track = random.chance(p_track < 0.25 ? 0.0 : p_track > 0.75 ? 1.0 : 0.5);
     in.restart = !push && random.chance(p_restart);
@@ -360,6 +388,7 @@ int main(int argc, char** argv) {
     }
     dut->s_trans = uint16_t(in.trans);
     dut->s_err_sum = uint16_t(in.err_sum);
+    dut->s_sat_count = uint16_t(in.sat_count);
     dut->enable = in.enable;
     dut->track = in.track;
     dut->restart = in.restart;
@@ -391,7 +420,8 @@ int main(int argc, char** argv) {
     if (freq != model.freq) report.fail(t, "m_freq", -1, long(model.freq), freq);
     if (dut->m_pi_code != model.code) report.fail(t, "m_pi_code", -1, model.code, dut->m_pi_code);
     if (dut->m_freq_lock != model.lock) report.fail(t, "m_freq_lock", -1, model.lock, dut->m_freq_lock);
-    const bool qualified = in.trans >= cfg.min_trans;
+    // after the edge the flags already hold this cycle's count
+    const bool qualified = in.trans >= cfg.min_trans && !model.overloaded();
     if (dut->m_ted_update != qualified) report.fail(t, "m_ted_update", -1, qualified, dut->m_ted_update);
 
     // a run of words without transitions long enough to hold two lock windows
@@ -408,16 +438,17 @@ int main(int argc, char** argv) {
   report.require(cov.tracking >= 100 && cov.acquiring >= 100 && cov.held >= 20, "both gain sets and holds");
   report.require(cov.lock_rises >= 2 && cov.lock_falls >= 1, "frequency lock rising and falling");
   report.require(cov.restarts >= 2 && resets >= 2 && gain_changes >= 5, "restarts, resets and gain changes");
+  report.require(cov.overloaded >= 20, "words with transitions held back by a saturation burst");
   report.require(cov.lock_held_runs >= 2, "runs without detector updates over two lock windows");
   report.require(cov.mean_advances >= 50 && cov.tracking_shift_changes >= 20,
                  "phase advanced by the mean and hold shifts changed while tracking");
   std::printf(
       "PASS arx_cdr lanes=%d seed=%u cycles=%d clamped=%ld wraps=%ld phase_sat=%ld freq_sat=%ld "
       "unqualified=%ld detector_terms=%ld lock_rises=%ld lock_falls=%ld held_runs=%ld restarts=%ld resets=%d "
-      "mean_advances=%ld\n",
+      "mean_advances=%ld overloaded=%ld\n",
       kLanes, options.seed, cycles, cov.clamped_steps, cov.wraps, cov.phase_saturations, cov.freq_saturations,
       cov.unqualified, cov.detector_terms, cov.lock_rises, cov.lock_falls, cov.lock_held_runs, cov.restarts, resets,
-      cov.mean_advances);
+      cov.mean_advances, cov.overloaded);
   dut->final();
   return 0;
 }

@@ -1,7 +1,8 @@
 `include "arx_defs.vh"
 
 module arx_cdr #(
-    parameter integer LANES = 144
+    parameter integer LANES = 144,
+    parameter integer SAT_LATENCY = 4
 ) (
     input  wire                                    clk,
     input  wire                                    rst_n,
@@ -9,6 +10,7 @@ module arx_cdr #(
     input  wire [            LANES*`ARX_ERR_W-1:0] s_err,
     input  wire [                `ARX_COUNT_W-1:0] s_trans,
     input  wire [               `ARX_ERRSUM_W-1:0] s_err_sum,
+    input  wire [                `ARX_COUNT_W-1:0] s_sat_count,
     input  wire                                    enable,
     input  wire                                    track,
     input  wire                                    restart,
@@ -53,6 +55,9 @@ module arx_cdr #(
   localparam integer SUM_W = SHIFTED_W + 2;
   localparam integer HOLD_SHIFT_W = `ARX_CDR_HOLD_SHIFT_W;
   localparam integer HOLD_W = FREQ_W + (1 << HOLD_SHIFT_W) - 1;
+  localparam integer COUNT_W = `ARX_COUNT_W;
+  localparam integer OVERLOAD_DEPTH = SAT_LATENCY + 1;
+  localparam integer SAT_LIMIT = LANES / 2;
 
   wire signed [        TED_W-1:0] ted;
 
@@ -98,8 +103,23 @@ module arx_cdr #(
 
   assign ted = m_ted;
 
+  // overloaded words, counted from the word after the detector's word to the word before it
+  reg [OVERLOAD_DEPTH-1:0] overload_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      overload_reg <= {OVERLOAD_DEPTH{1'b0}};
+    end else begin
+      overload_reg <= {overload_reg[OVERLOAD_DEPTH-2:0], s_sat_count > SAT_LIMIT[COUNT_W-1:0]};
+    end
+  end
+
+  // a word next to a saturation burst carries a detector sum of rail samples, which would kick the
+  // phase and F far off, so it is treated like a word without transitions
+  wire overload = |overload_reg[OVERLOAD_DEPTH-1:OVERLOAD_DEPTH-3];
+
   // gains and update qualifier
-  wire update = s_trans >= cfg_min_trans;
+  wire update = s_trans >= cfg_min_trans && !overload;
   wire [`ARX_SHIFT_W-1:0] kp = track ? cfg_kp_trk : cfg_kp_acq;
   wire [`ARX_SHIFT_W-1:0] ki = track ? cfg_ki_trk : cfg_ki_acq;
 

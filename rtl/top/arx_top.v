@@ -364,8 +364,10 @@ module arx_top #(
   wire [`ARX_SLICES*`ARX_SLICE_TED_W-1:0] cdr_slice_ted;
   wire [`ARX_FREQ_W-1:0] cdr_freq;
 
+  // the saturation count of a word leads its detector sum by the equalizer and the slicer
   arx_cdr #(
-      .LANES(LANES)
+      .LANES      (LANES),
+      .SAT_LATENCY(4)
   ) u_cdr (
       .clk           (rx_clk),
       .rst_n         (rx_rst_sync_n),
@@ -373,6 +375,7 @@ module arx_top #(
       .s_err         (slicer_err),
       .s_trans       (slicer_trans),
       .s_err_sum     (slicer_err_sum),
+      .s_sat_count   (ingress_sat_count),
       .enable        (seq_en_cdr & ~seq_hold),
       .track         (seq_cdr_track),
       .restart       (seq_restart),
