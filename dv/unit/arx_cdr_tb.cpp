@@ -275,6 +275,8 @@ int main(int argc, char** argv) {
   const bench::Report report{"arx_cdr", kLanes, options.seed};
   auto dut = std::make_unique<Varx_cdr>(context.get());
   bench::Random random(options.seed);
+  // bursts draw from a stream of their own, so the rest of the stimulus is that of the seed
+  bench::Random burst_random(options.seed ^ 0x5a7b0u);
   const int cycles = options.cycles;
 
   Cdr model;
@@ -289,6 +291,7 @@ int main(int argc, char** argv) {
   int data_mode = 0, trans_mode = 0, bias = 1;
   bool kick = false;
   int burst_left = 0;
+  bool quiet = false;
   double p_enable = 1.0, p_track = 0.0, p_restart = 0.0;
 
   dut->clk = 0;
@@ -316,6 +319,7 @@ int main(int argc, char** argv) {
       p_track = random.range(0, 2) / 2.0;
       p_restart = random.chance(0.5) ? 0.0 : 1.0 / 60;
       kick = random.chance(0.5);
+      quiet = false;
       // quiet phases: small errors on counted words let the lock rise, and words without
       // transitions must leave it where it was
       if (random.chance(0.3)) {
@@ -323,6 +327,7 @@ int main(int argc, char** argv) {
         trans_mode = random.chance(0.6) ? 4 : 3;
         p_enable = 1.0;
         p_restart = 0.0;
+        quiet = true;
       }
     }
     if (random.chance(1.0 / 150)) {
@@ -365,13 +370,16 @@ int main(int argc, char** argv) {
     }
     in.err_sum = random.chance(0.1) ? 65535 : random.range(0, 65535);
 
-    // saturation bursts of whole words, and counts on either side of the limit
-    if (burst_left == 0 && !push && random.chance(1.0 / 200)) burst_left = random.range(1, 8);
+    // saturation bursts of whole words outside the quiet phases, and counts on either side of the
+    // limit
+    if (burst_left == 0 && !push && !quiet && burst_random.chance(1.0 / 150))
+      burst_left = burst_random.range(1, 8);
     if (burst_left > 0) {
       --burst_left;
-      in.sat_count = random.chance(0.3) ? kSatLimit + 1 : random.range(kSatLimit + 1, kLanes);
+      in.sat_count =
+          burst_random.chance(0.3) ? kSatLimit + 1 : burst_random.range(kSatLimit + 1, kLanes);
     } else {
-      in.sat_count = random.chance(0.05) ? kSatLimit : random.range(0, kLanes / 5);
+      in.sat_count = burst_random.chance(0.05) ? kSatLimit : burst_random.range(0, kLanes / 5);
     }
     in.enable = random.chance(p_enable);
     in.track = random.chance(p_track < 0.25 ? 0.0 : p_track > 0.75 ? 1.0 : 0.5);
