@@ -67,23 +67,23 @@ Targets and tests
      - The harness ADC clips this channel (its largest noiseless samples are about 144 LSB against
        the 8-bit limit of 127), and the float model does not clip, so its SER is about three times
        the float model's at the same SNR. No target names this channel's accuracy.
-   * - mutant rows judged by top-level cases, outside CI
-     - A mutant copy of ``arx_sim`` takes 3 to 8 minutes to compile, so the rows of the table stage,
-       adaptation, calibration and monitors (M23, M34, M35, M39, M40, M41, M42, M45, M46, all killed
-       by their cases) are outside ``make mutants``. M38 and M44 survive their testbenches, and eqy
-       proves both equivalent (``make formal-equiv``, about six minutes at one job each), which is
-       also outside CI.
+   * - equivalent mutants outside CI
+     - M38 and M44 survive their testbenches, and eqy proves both equivalent (``make formal-equiv``,
+       about six minutes at one job each), which is outside CI.
    * - code that no test reaches
      - ``make coverage`` gives 99.9 percent of lines and 99.3 percent of branches, and lists what no
        unit testbench or top-level case reaches (verification plan, Code coverage): the saturation
        of the 32-bit counters, the histogram bins and the SNR sum, and the sequencer's stage timer
        at its top value. No test checks these paths.
    * - detector area
-     - The detector at 144 lanes projects to 1,435,387 cells, eight decoders of 74,741 and a top of
-       837,459 (build document, Detector area), inside the specification's 0.6 to 1.5 M. It is a
-       projection from a decoder synthesized flat and a top synthesized with stub decoders, because
-       the whole of arx_mlse at 144 lanes does not fit in memory on the shared host. The top has no
-       slack figure of its own.
+     - Not shown to meet the plan's 0.6 to 1.5 M cells. With the branch metrics shared between
+       decoders, the detector at 144 lanes projects to 1,435,387 cells, eight decoders of 74,741 and
+       a top of 837,459 (build document, Detector area). The projection adds a decoder synthesized
+       flat to a top synthesized with stub decoders, because the whole of arx_mlse at 144 lanes does
+       not fit in memory alone. The same method gives 1,696,782 cells for the design before the
+       change, where ``make synth`` of the whole block measured the detector at 2,170,048 cells, so
+       the projection may be low by a similar share. ``make synth`` has not been repeated on the
+       changed detector, and its top has no slack figure of its own.
    * - equalizer area
      - The 18-lane synthesis gives 101,781 cells, which projects to about 0.8 M cells at 144 lanes,
        above the plan's 0.25 to 0.45 M.
@@ -102,11 +102,48 @@ Targets and tests
    * - formal proof of the four-state ACS step
      - The proof covers the step at two states, as the requirements ask. The four-state step was
        undecided after ten minutes and is not in the target.
-   * - ``make synth`` of the whole block, timing
-     - A run on a copy with the detector, adaptation and calibration but before the register file
-       and monitors synthesized the large build hierarchically in 2 hours 14 minutes (3,834,100
-       cells), but the flow's timing report was killed when it reached 19.2 GB, on the 24 GB host
-       shared with other jobs, so that run gives no slack and no per-unit table. The earlier run
-       without those units closed with +568 ps. This is the second attempt at a whole-block figure
-       with the detector, and the units are timed one by one instead (README and build document).
-       The register file and monitors were synthesized alone.
+   * - ``make synth`` figures and the present RTL
+     - ``make synth`` signs off the large build by hierarchical timing with +290 ps (3,826,297
+       cells), on the RTL of revision 5310a1e. The detector, the register file, the monitors and the
+       clock loop have changed since, and the whole block has not been synthesized again. The time
+       of one end-to-end run is about 104 minutes.
+   * - slew and capacitance limits at block inputs
+     - At the top of ``make synth``, 1,191 model pins of the calibration slices and the free tap
+       integrators exceed the libraries' 320 ps slew limit (worst 2,296 ps on ``gain_shift``,
+       ``window_log`` and ``offset_shift``), and 26 drivers exceed their capacitance limit (16
+       calibration settings in the register file's rx_clk end, 8 in ``u_tical``, 2 in ``u_adapt``).
+       These settings fan out unbuffered to every slice or integrator. The fix is a register and
+       replicas per group of blocks in the driving unit, which is not yet made. The two broadcasts
+       named in the plan (the expected-value table into the decoders and the coefficients into the
+       lane groups) meet both limits.
+   * - pessimism of hierarchical timing
+     - A block timed alone sees neither the constants that the top ties to its inputs nor the slew of
+       each instance, so ``make synth-compare`` at 36 lanes found four of 20 boundary pins up to
+       33.7 ps pessimistic against flat timing, and none optimistic.
+   * - gate-level runs
+     - No synthesized netlist of ``arx_top`` has passed a top-level test, and the Icarus reset check
+       has not run. ``make gate-sim`` (Verilator) and ``make gate-reset`` (Icarus with the PDK's
+       cell models) were stopped by a 6 GB memory limit at 72 lanes, and ``make gate-reset`` also at
+       36 lanes. The harness does not run ``arx_top`` at 36 lanes (next row). The one gate-level
+       result is ``make gate-reset-yosys GATE_LANES=36``, a reset from unknown state in Yosys's own
+       simulator with cells written as their Liberty functions and both clocks on one pin, which
+       leaves every control output known (build document, Gate-level runs).
+   * - ``arx_sim`` at 36 lanes
+     - The harness register table holds the 72 and 144-lane builds only, so the BUILD register check
+       fails at 36 lanes, and the sequencer stays in ADC calibration for 30,000 cycles.
+   * - monitor counters in a snapshot
+     - CNT_WORDS and CNT_PRBS_ERR take a word at the same edge, but CNT_SAT, CNT_DISAGREE and
+       CNT_PSEUDO_ERR take it at their own pipeline stage, earlier, so in traffic a snapshot of these
+       three covers a slightly different set of words. The monitor checker's rule on the PRBS pair
+       (``a_flags_with_words``) only fires when flags fall at the end of a valid run.
+   * - relock on the strong-postcursor channel after a cut adaptation stage
+     - ``random_long_26`` (small build, seed 3026, 19.81 dB, ``make test-random-long``) does not relock
+       within its 70,000-cycle watchdog. A second signal loss cuts the adaptation stage short, and
+       after every later timeout frequency acquisition settles its frequency register near zero
+       instead of the value of the cold start, so the phase-lock stage times out again. A timeout
+       restart keeps the adapted taps and rho, which is the likely cause.
+   * - delivered errors after an rx_rst_n pulse under jitter
+     - ``random_long_40`` (small build, seed 3040) relocks after the pulse in 24,947 cycles but
+       delivers 10 symbol errors at 25.51 dB on the strong-postcursor channel with the jitter tone,
+       where none are expected. ``random_long_04`` passes, but its relock took 49,902 cycles with one
+       stage timeout.
