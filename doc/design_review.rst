@@ -36,9 +36,10 @@ whether that test or run has been done on the design as it stands.
        state, or the two-step look-ahead form.
      - synthesis of one decoder stage at the slow corner, then ``make synth``
      - run: one decoder stage of two steps synthesized at the slow corner inside a register wrapper
-       (the ``synth-unit`` recipe in a separate folder), 11,593 cells and +1,142 ps, and one whole
-       decoder, 294,024 cells and +982 ps (an earlier compare form), so two sequential steps close
-       without the look-ahead form; ``make synth`` with the detector has not finished
+       (the ``synth-unit`` recipe in a separate folder), 11,593 cells and +1,142 ps, so two sequential
+       steps close without the look-ahead form. ``make synth`` of the whole large build gives +731 ps
+       inside the decoders and +1,624 ps on the detector's paths at the top (revision 5310a1e). A
+       decoder with the branch metrics moved out and shared gives +961 ps in a register wrapper
    * - R3
      - The path-metric width rule was one bit short: two candidates can differ by twice the largest
        branch metric, so a difference of 25,345 wraps and the worse path survives while the spread
@@ -111,12 +112,11 @@ whether that test or run has been done on the design as it stands.
      - Area table corrected, repeated modules synthesized once, arx_ffe and arx_mlse take reduced-size
        parameters for layout.
      - ``make synth`` on the large build, ``make pnr`` on the small build unit by unit
-     - partly run: ``make synth`` of the large build before the detector, adaptation and calibration
-       were added, 1,424,192 cells and +568 ps, with the equalizer lane groups synthesized once; with
-       them, 3,834,100 cells and no timing figure, because the timing report ran out of memory; the
-       detector is far above the plan (one decoder about 290,000 cells). Every unit other than the
-       detector, synthesized alone at 144 lanes, closes with positive slack, the least +136 ps in
-       ``arx_cdr`` (build document); ``make pnr`` not run
+     - partly run: ``make synth`` synthesizes every unique module once and times the large build
+       hierarchically, 3,826,297 cells and +290 ps (revision 5310a1e), with the detector at 2,170,048
+       cells, above the plan. Sharing the branch metrics between decoders projects the detector to
+       1,435,387 cells, a projection not yet confirmed by a whole-block run (known issues).
+       ``make pnr`` lays out the small build unit by unit at the sizes of the build document
    * - R10
      - An rx_clk reset alone returns the phase code to its reset value, a step of up to 32 codes.
      - medium
@@ -172,3 +172,53 @@ whether that test or run has been done on the design as it stands.
        and checks that they reach the same word, against the model and the PRBS count, and
        ``force_release`` forces the targets with adaptation frozen and checks every commit, in
        both builds
+   * - T1
+     - Normalizing the adaptation steps by the signal scale brings the amplitude dependence back:
+       at twice the amplitude the targets converge four times slower and the adaptation stage times
+       out.
+     - high
+     - Only the timing detector and correction gains are normalized by the outer target, and the
+       level-target step scales with it.
+     - cold starts on all three channels at about half and twice the analog gain of the harness
+     - not built: the loops still take fixed gains, and no test runs other analog gains
+   * - T2
+     - Amplitude-bound thresholds kept in LSB let a low-SNR sweep point drop valid or hide a real
+       lock loss once the calibration no longer sets the amplitude.
+     - high
+     - Lock-monitor and reliability thresholds and the branch-metric scale are defined relative to
+       the outer target.
+     - a sweep to 15 dB on every channel with no lock loss, and a forced SNR drop at each analog gain
+     - not built: the thresholds are still in LSB, and the calibration still sets the amplitude
+   * - T3
+     - Calibration that keeps adjusting through frozen adaptation moves the gains during a long
+       outer-level run or a saturation burst.
+     - high
+     - Offset and gain windows are discarded by adaptation's rules, and the common gain holds once
+       ADC calibration ends.
+     - single-level runs at the outer and inner levels and saturation bursts on the strong-postcursor
+       channel, corrections unchanged across the event
+     - partly run: windows are discarded by adaptation's rules, and ``single_level_top``,
+       ``single_level_inner`` and ``cal_sat_discard`` leave the corrections unchanged on the flat
+       channel; the common gain is not yet held after ADC calibration, and the strong-postcursor
+       case is not run
+   * - T4
+     - A clip-rate servo cannot keep calibration from clipping, because at a negligible clip rate it
+       sees too few clips to converge.
+     - medium
+     - The common gain follows a peak target below full scale.
+     - optical channel, clipped fraction at the ingress output no higher than at the ADC
+     - not built: the calibration still drives the mean magnitude of every slice to a fixed target
+   * - T5
+     - Extracted timing models are optimistic on heavily loaded broadcast nets, and hold between
+       blocks is not checked.
+     - medium
+     - Models are taken at the worst slew seen at the top, slew and capacitance limits are checked at
+       the model pins, and broadcasts are registered and replicated where they fail. ``make synth``
+       checks setup only, and ``make pnr`` checks hold.
+     - ``make synth`` report with the slew and capacitance sections on the model pins
+     - run: ``make synth`` takes each model at the slowest slew that any instance sees and fails on a
+       slower one. The expected-value table reaches the decoders at 295 ps and the coefficients the
+       lane groups at 239 ps, within the 320 ps limit, but 1,191 pins of the calibration slices and
+       free tap integrators and 26 of their drivers exceed the limits, and their settings are not
+       yet replicated (known issues). ``make synth-compare`` at 36 lanes found the models never
+       optimistic against flat timing

@@ -64,8 +64,7 @@ the clock loop's frequency hold and were not repeated. The requirements give the
 
 | unit, slow corner (ASAP7 WC, 2.711 ns) | cells | worst setup slack | make target |
 |---|---|---|---|
-| arx_top at 144 lanes, before the table stage, detector, adaptation and calibration | 1,424,192 | +568 ps | `make synth` |
-| arx_top at 144 lanes, with the detector, adaptation and calibration, before the register file and monitors | 3,834,100 | not reported: the timing step ran out of memory at 19.2 GB | `make synth` |
+| arx_top at 144 lanes, whole block, hierarchical timing, RTL of revision 5310a1e | 3,826,297 | +290 ps | `make synth` |
 | arx_ingress | 145,096 | +656 ps | `make synth-unit UNIT=arx_ingress` |
 | arx_ffe (hierarchical) | 791,324 | +1,224 ps | `make synth-unit UNIT=arx_ffe SYNTH_HIERARCHICAL=1` |
 | arx_table | 9,078 | +1,400 ps | `make synth-unit UNIT=arx_table` |
@@ -78,11 +77,15 @@ the clock loop's frequency hold and were not repeated. The requirements give the
 | arx_adapt | 23,236 | +996 ps | `make synth-unit UNIT=arx_adapt` |
 | arx_csr | 14,596 | +1,769 ps | `make synth-unit UNIT=arx_csr` |
 | arx_mon, four `fakeram7_256x32` macros | 20,564 | +1,373 ps | `make synth-unit UNIT=arx_mon` |
+| one detector decoder in a register wrapper, branch metrics shared (revision cb05bc4) | 74,741 | +961 ps | `make synth-unit` on a wrapper |
 
-Units are synthesized at 144 lanes (`UNIT_LANES` defaults to 144). The unit rows were measured on
-this revision, except arx_ffe, arx_tical and arx_adapt, which were measured on earlier revisions:
-arx_ffe and arx_tical are unchanged since, and arx_adapt differs only by a `$clog2` in place of a
-log2 function. The detector has no unit figure (known issues).
+Units are synthesized at 144 lanes (`UNIT_LANES` defaults to 144). `make synth` checks setup only,
+at the slow corner, and times every repeated block alone against its timing model at the top (build
+document, Hierarchical timing). Its figure and the unit rows were measured on revision 5310a1e or
+earlier (arx_ffe, arx_tical and arx_adapt), before the detector's branch metrics were shared, the
+clock loop learned to ignore saturated words and the register file and monitors were changed, and
+they have not been repeated since. With the shared branch metrics the detector projects to 1,435,387
+cells at 144 lanes, a projection that the known-issues list qualifies.
 
 The per-unit table of the whole-block run and the detector figures are in `doc/build.rst`.
 
