@@ -114,9 +114,14 @@ python3 model/arx_float.py --sweep snr=15:22:0.5 --channel optical
 
 `arx_sim` sets the block up through APB with the register header as firmware would, and reads the
 lock state, counters, taps and eye histogram back from the block. `--precode on` sets
-`CTRL.PRECODE`. Other targets are
-`make sweep`, `make jitter`, `make test-top-long`, `make invariant`, `make jitter-study`,
-`make float-sweep CHANNEL=<channel>`, `make formal-equiv`, `make coverage`, `make synth-unit UNIT=<unit> UNIT_LANES=<n>` and `make synth`.
+`CTRL.PRECODE`. `arx_sim --random --seed N` draws a whole link and a list of events in traffic from
+its seed and prints the option line that repeats it; `make test` runs the directed cases and the
+random seeds of `dv/tests/cases/random_<build>.txt` together. Other targets are
+`make sweep`, `make jitter`, `make test-top-long`, `make test-random-long`, `make invariant`,
+`make jitter-study`, `make float-sweep CHANNEL=<channel>`, `make formal-equiv`, `make coverage`,
+`make synth-unit UNIT=<unit> UNIT_LANES=<n>`, `make synth`, `make synth-compare` and the gate-level
+runs `make gate-synth`, `make gate-sim`, `make gate-reset` and `make gate-reset-yosys` (build
+document, Gate-level runs; the netlist simulations do not yet fit in memory, see known issues).
 `make pnr` is not implemented yet and fails. Tools: Verilator 5.052, slang, Yosys with read_slang,
 SymbiYosys with Yices, Python 3 with NumPy and SciPy, and OpenROAD-flow-scripts with the ASAP7
 platform for synthesis.
