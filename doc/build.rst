@@ -1003,7 +1003,9 @@ background under one job server, with its log in ``build/test-build.log``, and t
 waits for it. In the same way ``make coverage-build`` compiles the coverage simulators beside elab,
 formal and model-checks, which keep at most two processors busy, and the coverage step waits for
 it. Verilated builds are compiled one generated file at a time at -O1, which takes less than half
-the compile time of -O2 with no slower runs, and mutant copies at -O0. Each step prints
+the compile time of -O2 with no slower runs, with the code that runs once at -O0. They go through
+ccache with paths taken relative to the tree, in ``build/.ccache``, so a mutant copy takes every
+object that its change leaves alone from the clean build. Each step prints
 its own time, and the run fails at the first step that fails.
 
 A run of ``bash .ci/run`` in a clean clone with an empty ``HOME`` on the 8-core host took 26 minutes
@@ -1014,9 +1016,15 @@ test of the large build 134 s (46 cases), elab 173 s, formal 46 s, model-checks 
 (29 of 31 killed, two waived as equivalent). The run was made on the revision before the last
 documentation change. Before the file-by-file build at -O1 the same steps took 35 minutes.
 
-A run of an earlier revision, with 38 top-level cases and no coverage step, pinned to two cores with
-taskset while the other jobs of the host were kept on the other six cores, took 63 minutes
-(3,776 s), within the aim of 120 minutes. Its steps took: lint 274 s, with ``make test-build-all`` ending 1,924 s after the start,
-test of the small build 265 s, test of the large build 512 s, elab 151 s, formal 47 s,
-model-checks 23 s and mutants 850 s. The other six cores ran compiles and simulations throughout.
-The coverage step and the eight cases added since have not been timed on two cores.
+A run of revision c9d17b0, with the random cases, the coverage step and every mutant row but M38
+and M44, was pinned to two cores with taskset while every other job of the host was moved to the
+other six cores every five seconds. Up to the coverage check it took 3,044 s: lint 291 s, with ``make
+test-build-all`` ending 1,271 s after the start, test of the small build 318 s (62 cases), test of
+the large build 513 s (54 cases), elab 239 s, formal 41 s, model-checks 18 s and the coverage runs,
+with ``make coverage-build`` (644 s) beside elab, formal and model-checks. The coverage check then
+failed on its count of data files, which took no account of the random cases, and the run stopped.
+After the count was mended (revision 7c9ddbe), the check passed on the data of that run, and ``make
+mutants MUTANT_JOBS=2`` was run in the same clone on the same two cores: 1,253 s, 38 of 40 rows
+killed and two waived, with the unmutated copy built in 438 s and the compiler cache giving 2,006
+hits against 643 misses. The steps add up to about 73 minutes, within the aim of 120 minutes. The
+check itself and the two changes that mended it were not timed on two cores.
