@@ -222,11 +222,12 @@ outside, such as the memory limit. The runner prints one line per row with its b
 the hits and misses of the compiler cache, and fails when any row is neither killed nor waived. Rows
 that are not in CI are listed with their note.
 
-Every copy is verilated from its own mutated RTL, and its C++ is compiled through ccache, the
-evaluation code (``OPT_FAST``) at ``-O1`` and the rest at ``-O0``. Top-level cases built wholly at
-``-O0`` ran for 200 s and more each, where the longest case takes 15 s at ``-O1``. The unmutated
-copy fills the cache, and the paths in the compiler commands are made relative to the copy, so a
-generated file that matches the unmutated one byte for byte is not compiled again. The gain depends
+Every copy is verilated from its own mutated RTL, and its C++ is compiled through ccache with the
+options of the clean build (``SIM_OPT``). Top-level cases built wholly at ``-O0`` ran for 200 s and
+more each, where the longest case takes 15 s at ``-O1``. The clean build and the copies share the
+cache in ``build/.ccache``, and the Makefile of every tree makes the paths in the compiler commands
+relative to that tree, so the unmutated copy comes from the cache after ``make test-build-all``, and
+a generated file of a mutant that matches the clean one byte for byte is not compiled again. The gain depends
 on the fault. A fault that leaves the set of variables alone (M41) changes two of the 173 generated
 C++ files of ``arx_sim``. A fault that adds or removes a variable of the flattened top module (M35)
 changes ``Varx_top___024root.h``, which reaches every generated file through the precompiled header,
@@ -261,7 +262,9 @@ an idle machine. Of the 40 rows in CI, 37 were killed, M22 and M36 are waived, a
 build error when the 6 GB limit stopped its verilation. The compiler cache gave 1,797 hits against
 649 misses. Run again alone (``scripts/run_mutants.py --ids M23`` with the options of the target),
 M23 was killed by the table checker in 217 s, of which 98 s were its build, with 364 cache hits and
-2 misses. The step has not been timed on an idle host or inside a full CI run.
+2 misses. That run shared no cache with the clean build. Inside a CI run on two cores, with the
+shared cache, the step took 1,253 s (Continuous integration). M36 left the table later, when its
+line went with the detector's branch metrics.
 
 Synthesis
 ---------
