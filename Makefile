@@ -132,9 +132,51 @@ synth-unit:
 	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/unit_timing.tcl RUN_LOG_NAME_STEM=1_3_unit_timing
 	$(PYTHON) syn/synth_summary.py $(SYN_WORK) $(SYN_NAME)
 
-pnr:
-	@echo "pnr: unit placement and routing is not implemented yet" >&2
-	@exit 1
+# layout of the small build, unit by unit
+# A unit under 40,000 cells at 72 lanes is laid out whole. A larger one is laid out at the parameters
+# below, which keep a run near an hour.
+PNR_UNITS = arx_seq arx_decode arx_table arx_csr arx_mon arx_adapt arx_cdr arx_retime \
+  arx_ingress arx_slicer arx_tical arx_ffe arx_mlse
+PNR_SIZE_arx_seq = LANES 72
+PNR_SIZE_arx_decode = LANES 72
+PNR_SIZE_arx_table =
+PNR_SIZE_arx_csr = LANES 72
+PNR_SIZE_arx_mon = LANES 72
+PNR_SIZE_arx_adapt = LANES 72
+PNR_SIZE_arx_cdr = LANES 72
+PNR_SIZE_arx_retime = LANES 18
+PNR_SIZE_arx_ingress = LANES 8
+PNR_SIZE_arx_slicer = LANES 8
+PNR_SIZE_arx_tical = LANES 36
+PNR_SIZE_arx_ffe = LANES 15
+PNR_SIZE_arx_mlse = LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1
+PNR_THREADS ?= 2
+PNR_WORK = $(CURDIR)/build/pnr
+PNR_TARGETS = $(addprefix pnr-,$(PNR_UNITS))
+pnr_name = $(subst $(eval) ,_,$(strip $(1) $(PNR_SIZE_$(1))))
+PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp TERM=xterm \
+  ARX_ROOT=$(CURDIR) ARX_UNIT=$* ARX_PARAMS='$(PNR_SIZE_$*)' ARX_NAME=$(call pnr_name,$*) \
+  NUM_CORES=$(PNR_THREADS) $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+  WORK_HOME=$(PNR_WORK)
+.PHONY: $(PNR_TARGETS) pnr-sizes pnr-check flow-home
+
+pnr: $(PNR_TARGETS)
+	$(MAKE) pnr-check
+
+pnr-sizes:
+	@$(foreach unit,$(PNR_UNITS),printf '%-12s %s\n' $(unit) '$(or $(PNR_SIZE_$(unit)),no parameters)';)
+
+pnr-check:
+	$(PYTHON) syn/pnr/check_layout.py $(PNR_WORK) \
+	  $(foreach unit,$(PNR_UNITS),$(unit)=$(call pnr_name,$(unit)):'$(PNR_SIZE_$(unit))')
+
+flow-home:
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "FLOW_HOME does not point to OpenROAD-flow-scripts" >&2; exit 1; }
+
+$(PNR_TARGETS): pnr-%: flow-home
+	$(PNR_FLOW) finish
+	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr/corners.tcl RUN_LOG_NAME_STEM=7_corners
 
 # proofs at small sizes
 formal: formal-acs formal-seq formal-csr
