@@ -72,7 +72,11 @@ def read_runs(log_dir):
 def check_unit(work, unit, name):
     reports = work / "reports" / "asap7" / name / "base"
     logs = work / "logs" / "asap7" / name / "base"
-    values = read_corners(reports / "7_corners.rpt")
+    corners = reports / "7_corners.rpt"
+    final = work / "results" / "asap7" / name / "base" / "6_final.odb"
+    if not final.exists() or corners.stat().st_mtime < final.stat().st_mtime:
+        raise ValueError(f"{corners}: older than the final database or no final database")
+    values = read_corners(corners)
     if values["design"] != unit:
         raise ValueError(f"{reports}: design {values['design']}, expected {unit}")
     values["drc"] = read_drc(logs / "5_2_route.json")
