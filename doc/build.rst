@@ -83,7 +83,8 @@ Targets
    * - ``synth``
      - Synthesizes and times the large build of ``arx_top`` hierarchically.
    * - ``pnr``
-     - Not implemented yet. The target fails with a message.
+     - Lays out every unit of the small build with OpenROAD-flow-scripts for ASAP7 and checks the
+       final reports (Layout). Outside CI.
    * - ``sweep``
      - Writes the SER curve of the selected build on the flat channel.
    * - ``jitter-study``
@@ -359,6 +360,241 @@ The register file's crossings are cut by ``set_clock_groups -asynchronous``. Eve
 domains ends at a synchronizer or starts at a bus that a handshake holds stable for at least two
 cycles of the receiving clock. ``p_rst_n`` is a pclk port of ``arx_csr`` when it is synthesized
 alone.
+
+Layout
+------
+
+``make pnr`` lays out every unit of the small build on its own through the stock flow of
+OpenROAD-flow-scripts (``make -f $FLOW_HOME/Makefile``), from synthesis to the final report, with the
+unit as ``DESIGN_NAME``. The configuration is ``syn/pnr/config.mk`` and the constraints are
+``syn/constraint.sdc``, the same file as for synthesis. The target fails at once when ``FLOW_HOME``
+does not hold the flow's makefile, and it is not part of CI.
+
+The configuration reads the RTL as synthesis does (slang frontend, the whole design list, merged
+copies, no adder map) and synthesizes the unit flat. Timing is at the slow corner (``CORNER = WC``)
+with the fast corner as a second corner (``CORNERS = WC BC``), so the flow's timing repair and its
+hold repair see both. The hold and setup margins are the flow's defaults. The die is sized for a
+core utilization of 40 percent and a placement density of 0.55. The four ``fakeram7_256x32``
+histogram RAMs of ``arx_mon`` are placed as macros with a halo of 2 um, and their LEF and Liberty
+views are added to every run.
+
+.. list-table:: Layout variables
+   :header-rows: 1
+
+   * - variable
+     - default
+     - meaning
+   * - ``PNR_SIZE_<unit>``
+     - table below
+     - top parameters of the unit, as ``NAME value`` pairs
+   * - ``PNR_THREADS``
+     - 2
+     - ``NUM_CORES`` of each run
+   * - ``FLOW_HOME``
+     - none
+     - the ``flow`` folder of OpenROAD-flow-scripts
+
+Each unit has its own target (``make pnr-<unit>``), so units can run side by side with ``make -j``.
+``make pnr-sizes`` prints the size table and ``make pnr-check`` checks the reports that are already
+there. Results are written under ``build/pnr``, in folders named by the unit and its parameters.
+
+Sizes
+~~~~~
+
+A unit is laid out whole when it has fewer than 40,000 cells at 72 lanes, and otherwise at a
+smaller size chosen through its own parameters. The sizes are set in the Makefile
+(``PNR_SIZE_<unit>``). A reduced size keeps every kind of path of a unit whose lanes are
+independent copies. The slicer's prefix over the word is an exception: its depth is the base-2
+logarithm of the lane count, so at 8 lanes it has three of the seven levels of the 72-lane word.
+
+.. list-table:: Layout sizes
+   :header-rows: 1
+
+   * - unit
+     - parameters
+     - reason
+   * - ``arx_seq``, ``arx_decode``, ``arx_csr``, ``arx_mon``, ``arx_adapt``, ``arx_cdr``
+     - ``LANES 72``
+     - whole
+   * - ``arx_table``
+     - none (the unit has no lane parameter)
+     - whole
+   * - ``arx_retime``
+     - ``LANES 8``
+     - 40,523 cells at 72 lanes
+   * - ``arx_ingress``
+     - ``LANES 4``
+     - about 72,000 cells at 72 lanes, from the 144-lane synthesis
+   * - ``arx_slicer``
+     - ``LANES 8``
+     - about 85,000 cells at 72 lanes, from the 144-lane synthesis
+   * - ``arx_tical``
+     - ``LANES 36``
+     - the calibration has 36 slices, so 36 lanes is its smallest size
+   * - ``arx_ffe``
+     - ``LANES 15``
+     - the previous word's tail is 15 samples long, so 15 lanes is its smallest size
+   * - ``arx_mlse``
+     - ``LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1``
+     - every lane must be read by a decoder, and with one decoder no window shorter than seven
+       steps (four stages) elaborates
+
+The reduced lane counts were chosen for a run time of under an hour on one processor of the shared
+host, which ran two to three jobs per processor during the runs below. At that load a unit of
+2,000 to 3,000 cells took about 45 minutes, most of it in the detailed router.
+
+Constraints
+~~~~~~~~~~~
+
+Layout uses the constraints of synthesis without ``ARX_UNBUFFERED_RESET``, so the reset ports are
+timed like every other data port once the flow has buffered the reset nets. Every input and output
+port other than the clocks has a minimum and a maximum delay in the domain of its clock. The only
+exception is the asynchronous clock group of ``arx_csr``, whose reason is given in the constraint
+file.
+
+Check
+~~~~~
+
+After the flow's final report, ``syn/pnr/corners.tcl`` reads the final database, its constraints
+and the parasitics extracted by OpenRCX (``6_final.spef``) and writes ``7_corners.rpt``: the cells
+and their area (fillers, tap cells and spacers left out), routed and unrouted signal nets, the port
+counts, the ports that lack a minimum or a maximum delay in the applied constraints, and the worst
+setup and hold slack at WC and at BC. The worst paths of each corner are written beside it. The
+flow's own final report (``6_finish.rpt``) gives one worst setup slack over both corners and no
+worst hold slack, so the script asks for each corner by name.
+
+``syn/pnr/check_layout.py`` reads that report, the router's DRC count (``5_2_route.json``) and the
+step logs, and prints one row per unit with the run time and the peak memory of the largest step.
+It fails on a negative slack, an unrouted net, a router DRC violation or a port without both
+delays, and also when a report or a field is missing, a line cannot be parsed, the report does
+not end with its end line or it is older than the final database.
+
+Layout results
+~~~~~~~~~~~~~~
+
+The runs below were made with ``make pnr-<unit> PNR_THREADS=1`` on the RTL and flow settings of
+revision ab2ab49, four to six units at a time under a common memory limit of 10 GB, on the shared
+8-core host. Each flow step ran at 30 to 45 percent of one processor because of the host's load.
+Run time is the sum of the flow steps and peak memory is that of the largest step.
+
+.. list-table:: Layout of the small build, ``make pnr-<unit>``, checked by ``make pnr-check``
+   :header-rows: 1
+
+   * - unit
+     - size
+     - cells
+     - area, um2
+     - setup WC, ps
+     - hold WC, ps
+     - setup BC, ps
+     - hold BC, ps
+     - routed nets, unrouted, DRC
+     - run time
+     - peak memory
+   * - ``arx_seq``
+     - whole
+     - 3,127
+     - 377.9
+     - +1,345.6
+     - +33.9
+     - +1,797.9
+     - +51.6
+     - 3,354, 0, 0
+     - 47 min
+     - 2.4 GB
+   * - ``arx_decode``
+     - whole
+     - 2,104
+     - 282.3
+     - +1,762.6
+     - +9.6
+     - +1,958.9
+     - +74.3
+     - 2,386, 0, 0
+     - 42 min
+     - 2.1 GB
+   * - ``arx_table``
+     - whole
+     - 9,439
+     - 1,250.0
+     - +1,074.5
+     - +64.3
+     - +1,939.6
+     - +56.1
+     - 9,455, 0, 0
+     - 37 min
+     - 6.0 GB
+
+The worst hold slack of the sequencer and the decoder is at the slow corner, on a path from an
+input port, where the clock tree is slower than the port's minimum delay assumes. The detailed router of ``arx_table`` ran with four threads in 11 minutes
+and reached 6.0 GB. A first attempt with one thread had come down to five violations after 88
+minutes when the memory limit stopped it, together with the router of ``arx_csr`` beside it, so
+the routers now run one at a time.
+
+The other units had no final result when this revision was written. Their state, with the worst
+slack that the flow estimates after global routing (over both corners, before detailed routing),
+is:
+
+.. list-table:: Units without a layout result
+   :header-rows: 1
+
+   * - unit
+     - size
+     - cells after global routing
+     - setup, hold after global routing, ps
+     - state
+   * - ``arx_csr``
+     - whole
+     - 17,061
+     - +1,487.6, +12.9
+     - detailed routing, second attempt (the first, with one thread, was stopped by the memory
+       limit after 54 minutes with 2,848 violations in its first pass)
+   * - ``arx_mon``
+     - whole, four macros
+     - 13,735
+     - +1,071.3, +12.7
+     - waiting for the router (a first attempt with one thread was stopped to free memory with
+       2,447 violations in its second pass)
+   * - ``arx_adapt``
+     - whole
+     - 19,170
+     - +633.0, +16.6
+     - waiting for the router
+   * - ``arx_cdr``
+     - whole
+     - 27,823
+     - +295.9, +33.4
+     - waiting for the router
+   * - ``arx_retime``
+     - ``LANES 8``
+     - 21,736
+     - +801.8, +14.2
+     - waiting for the router
+   * - ``arx_ingress``
+     - ``LANES 4``
+     - 5,113
+     - +699.1, +29.2
+     - waiting for the router
+   * - ``arx_slicer``
+     - ``LANES 8``
+     - 9,041
+     - +1,035.9, +32.6
+     - waiting for the router
+   * - ``arx_tical``, ``arx_mlse``
+     - as above
+     - not synthesized yet
+     - none
+     - waiting, to run alone after the others
+   * - ``arx_ffe``
+     - ``LANES 15``
+     - not run
+     - none
+     - about 80,000 cells at its smallest size, scaled from the 144-lane synthesis, which is
+       beyond what the memory limit allows for one router
+
+``arx_retime`` has 20,808 cells after synthesis at 8 lanes against 40,523 at 72, so most of it does
+not scale with the lane count. A figure in this section is a result only where the first table
+gives it.
 
 Coverage
 --------

@@ -86,6 +86,19 @@ log2 function. The detector has no unit figure (known issues).
 
 The per-unit table of the whole-block run and the detector figures are in `doc/build.rst`.
 
+Layout of the small build, unit by unit (`make pnr-<unit>`, checked by `make pnr-check`), RTL and flow
+settings of revision ab2ab49. A unit is laid out whole (72 lanes) unless the size column says
+otherwise. Slack is in ps at the slow (WC) and fast (BC) corners, with 2,711 ps on `clk`.
+
+| unit | size | cells | area, um2 | setup WC | hold WC | setup BC | hold BC | routed, DRC | make target |
+|---|---|---|---|---|---|---|---|---|---|
+| arx_seq | whole | 3,127 | 377.9 | +1,345.6 | +33.9 | +1,797.9 | +51.6 | every net, 0 | `make pnr-arx_seq` |
+| arx_decode | whole | 2,104 | 282.3 | +1,762.6 | +9.6 | +1,958.9 | +74.3 | every net, 0 | `make pnr-arx_decode` |
+| arx_table | whole | 9,439 | 1,250.0 | +1,074.5 | +64.3 | +1,939.6 | +56.1 | every net, 0 | `make pnr-arx_table` |
+
+The other ten units have no layout result yet, so `make pnr` has not passed (known issues). Their
+sizes and state are in the build document (Layout).
+
 ## Running
 
 CI runs `bash .ci/run`, which installs what it needs, compiles the simulators and testbenches of both
@@ -114,9 +127,9 @@ lock state, counters, taps and eye histogram back from the block. `--precode on`
 `CTRL.PRECODE`. Other targets are
 `make sweep`, `make jitter`, `make test-top-long`, `make invariant`, `make jitter-study`,
 `make float-sweep CHANNEL=<channel>`, `make formal-equiv`, `make coverage`, `make synth-unit UNIT=<unit> UNIT_LANES=<n>` and `make synth`.
-`make pnr` is not implemented yet and fails. Tools: Verilator 5.052, slang, Yosys with read_slang,
+`make pnr` lays out the small build unit by unit and is not part of CI. Tools: Verilator 5.052, slang, Yosys with read_slang,
 SymbiYosys with Yices, Python 3 with NumPy and SciPy, and OpenROAD-flow-scripts with the ASAP7
-platform for synthesis.
+platform for synthesis and layout.
 
 ## Layout
 
