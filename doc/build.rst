@@ -371,9 +371,9 @@ unit as ``DESIGN_NAME``. The configuration is ``syn/pnr/config.mk`` and the cons
 does not hold the flow's makefile, and it is not part of CI.
 
 The configuration reads the RTL as synthesis does (slang frontend, the whole design list, merged
-copies, no adder map) and synthesizes the unit flat. Timing is at the slow corner (``CORNER = WC``)
-with the fast corner as a second corner (``CORNERS = WC BC``), so the flow's timing repair and its
-hold repair see both. The hold and setup margins are the flow's defaults. The die is sized for a
+copies, no adder map) and synthesizes the unit flat. Timing is at the slow corner (``CORNER = WC``),
+and the fast corner is loaded beside it (``CORNERS = WC BC``) for the flow's timing and hold repair.
+The hold and setup margins are the flow's defaults. The die is sized for a
 core utilization of 40 percent and a placement density of 0.55. The four ``fakeram7_256x32``
 histogram RAMs of ``arx_mon`` are placed as macros with a halo of 2 um, and their LEF and Liberty
 views are added to every run.
