@@ -116,7 +116,9 @@ whether that test or run has been done on the design as it stands.
        hierarchically, 3,826,297 cells and +290 ps (revision 5310a1e), with the detector at 2,170,048
        cells, above the plan. Sharing the branch metrics between decoders projects the detector to
        1,435,387 cells, a projection not yet confirmed by a whole-block run (known issues).
-       ``make pnr`` lays out the small build unit by unit at the sizes of the build document
+       ``make pnr`` lays out the small build unit by unit at the sizes of the build document, and
+       three units have passed it; the equalizer's smallest legal size is 15 lanes, about 80,000
+       cells, which has not been laid out
    * - R10
      - An rx_clk reset alone returns the phase code to its reset value, a step of up to 32 codes.
      - medium

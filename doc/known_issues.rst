@@ -13,8 +13,18 @@ Features not yet built
 
    * - item
      - reason and effect
-   * - ``make pnr``
-     - Fails with a message.
+   * - ``make pnr`` passing
+     - Three units are laid out and pass every check at both corners: ``arx_seq``, ``arx_decode``
+       and ``arx_table`` (README, layout table). ``arx_csr``, ``arx_mon``, ``arx_adapt``, ``arx_cdr``,
+       ``arx_retime`` (8 lanes), ``arx_ingress`` (4 lanes) and ``arx_slicer`` (8 lanes) reached global
+       routing with positive estimated slack but have no routed result, ``arx_tical`` (36 lanes) and
+       ``arx_mlse`` (``LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1``) have not started, and ``arx_ffe``
+       has not been run, because its smallest legal size (15 lanes, about 80,000 cells) needs more
+       memory for one router than a layout may take beside other jobs. One router took 5 to 6 GB
+       even for the small units, so the units are routed one at a time.
+   * - release
+     - No release is made, because ``make pnr`` has not passed and no synthesized netlist has passed
+       a top-level test (gate-level runs, below).
 
 Targets and tests
 -----------------
@@ -147,3 +157,10 @@ Targets and tests
        delivers 10 symbol errors at 25.51 dB on the strong-postcursor channel with the jitter tone,
        where none are expected. ``random_long_04`` passes, but its relock took 49,902 cycles with one
        stage timeout.
+   * - slicer layout at 8 lanes
+     - At 8 lanes the slicer's prefix over the word has 3 of the 7 levels that it has at 72 lanes, so
+       its layout timing will not show the critical path of the full word.
+   * - fast-corner timing arcs
+     - STA reports 28 XOR and XNOR timing arcs that it cannot match between the platform's fast-corner
+       and slow-corner libraries (STA-1111). Their effect on the BC figures of the layout has not
+       been examined.

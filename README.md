@@ -135,7 +135,7 @@ random seeds of `dv/tests/cases/random_<build>.txt` together. Other targets are
 `make synth-unit UNIT=<unit> UNIT_LANES=<n>`, `make synth`, `make synth-compare` and the gate-level
 runs `make gate-synth`, `make gate-sim`, `make gate-reset` and `make gate-reset-yosys` (build
 document, Gate-level runs; the netlist simulations do not yet fit in memory, see known issues).
-`make pnr` lays out the small build unit by unit and is not part of CI (Layout results). Tools: Verilator 5.052, slang, Yosys with read_slang,
+`make pnr` lays out the small build unit by unit and is not part of CI (the layout table above). Tools: Verilator 5.052, slang, Yosys with read_slang,
 SymbiYosys with Yices, Python 3 with NumPy and SciPy, and OpenROAD-flow-scripts with the ASAP7
 platform for synthesis and layout.
 
