@@ -43,7 +43,8 @@ target.
 ## Measured results
 
 Figures were measured on the RTL of this revision unless the row says otherwise, with the make target
-named beside them. The two accuracy rows were measured on the revision before the register file and
+named beside them. The rows of `make test` and `make coverage` come from a CI run of revision 1a1c615,
+whose RTL is that of this revision. The two accuracy rows were measured on the revision before the register file and
 the clock loop's frequency hold and were not repeated. The requirements give the targets. SER is that of the delivered data
 (`m_rx_data`, decided by the sequence detector) against the transmitted symbols.
 
@@ -54,13 +55,14 @@ the clock loop's frequency hold and were not repeated. The requirements give the
 | SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm, against no jitter, 3 million symbols | at most 2 | small build: flat (18.3 dB) 1.50, optical (19.0 dB) 2.53 missed, postcursor (19.0 dB) 2.97 missed; large build: flat 1.53, optical 2.83 missed, postcursor 2.30 missed | `make jitter BUILD=small` and `BUILD=large` for flat, the same runs with `--channel` for the others |
 | cold start to data valid with the detector on (random phase, ±150 ppm, offsets up to 6 LSB, gain spread, skews up to 0.05 UI) | 60,000 cycles | small build: 17,267 to 20,339 cycles on the flat, optical and strong-postcursor channels; large build: 17,779 to 22,389 cycles on the same three channels | `make test` (`cold_*` cases) |
 | bits per cycle from data valid on, no gap, loss or duplicate across phase wraps, commits and calibration updates | 288 large, 144 small | met in every top-level case, including a phase wrap forced onto a commit edge | `make test` (`prbs_wraps`, `commit_*`) |
+| directed and random top-level suites on fixed seeds, every delivered word PRBS-checked, events in traffic drawn from the seed (signal loss, saturation bursts, resets of either domain, register writes and commits, freeze, force, snapshots) | every case passes | small build 62 of 62 (46 directed, 16 random), large build 54 of 54 (46 directed, 8 random) | `make test`, `make test-random-long` |
 | equalizer, corrected word, detector output and decoded bits against the bit-exact model, with every commit and calibration update replayed | exact | exact | `make test` (`model_match`, `commit_traffic` and unit testbenches) |
 | sliding-block decisions against a full-length Viterbi on the model, 10 million symbols per case | under 1e-5 | 0 on flat, postcursor, optical and postcursor with rho at its cap | `make invariant` |
 | float model, SNR at SER 2e-4 with adaptation and the detector | reference | flat 18.228 dB, optical 18.692 dB, postcursor 18.410 dB | `make float-sweep CHANNEL=<channel>` |
 | 60,000-cycle single-level run on the flat channel at +150 ppm: phase drift and errors | clock loop holds, no error | small build: 0.035 UI rms over 16 seeds (largest 0.0625 UI), no error or slip; large build: 0.0625 UI on seed 51, no error | `make test-top-long` (`single_level_long`) |
 | register writes and commits of every set in traffic, resets of each domain alone after odd and even commits and during a commit | no gap, loss or duplicate | met in both builds | `make test` (`reg_traffic`, `reset_*`) |
 | the block's PRBS error count against the harness count by the same rule | equal | equal, 619 flags at 17.5 dB in the small build | `make test` (`prbs_noise`) |
-| line and branch coverage of the RTL, small build, unit testbenches and 46 top-level cases, and the test plan's cover points | 90 percent, every cover point | 99.9 percent of lines, 99.3 percent of branches, 35 of 35 cover points | `make coverage` |
+| line and branch coverage of the RTL, small build, unit testbenches and 62 top-level cases, and the test plan's cover points | 90 percent, every cover point | 99.9 percent of lines, 99.3 percent of branches, 35 of 35 cover points | `make coverage` |
 
 | unit, slow corner (ASAP7 WC, 2.711 ns) | cells | worst setup slack | make target |
 |---|---|---|---|
