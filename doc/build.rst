@@ -1247,7 +1247,15 @@ ccache with paths taken relative to the tree, in ``build/.ccache``, so a mutant 
 object that its change leaves alone from the clean build. Each step prints
 its own time, and the run fails at the first step that fails.
 
-A run of ``bash .ci/run`` in a clean clone with an empty ``HOME`` on the 8-core host took 26 minutes
+A run of revision 1a1c615, with the random cases and every mutant row in CI, in a clean clone with an
+empty ``HOME``, pinned with taskset to six cores of the 8-core host while a layout job shared them,
+took 38 minutes (2,288 s). The steps took: lint 416 s, with ``make test-build-all`` beside it ending
+739 s after the start, test of the small build 209 s (62 cases), test of the large build 303 s (54
+cases), elab 157 s, formal 43 s, model-checks 16 s, coverage 137 s after ``make coverage-build``
+(245 s, beside elab, formal and model-checks) and mutants 655 s (38 of 39 rows killed, M22 waived,
+with 1,757 cache hits against 627 misses). It has not been timed on eight free cores.
+
+An earlier run of ``bash .ci/run`` in a clean clone with an empty ``HOME`` on the 8-core host took 26 minutes
 (1,569 s), within the aim of about 30 minutes. The steps took: lint 195 s, with ``make
 test-build-all`` beside it ending 509 s after the start, test of the small build 70 s (46 cases),
 test of the large build 134 s (46 cases), elab 173 s, formal 46 s, model-checks 19 s, coverage

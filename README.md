@@ -55,7 +55,7 @@ the clock loop's frequency hold and were not repeated. The requirements give the
 | SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm, against no jitter, 3 million symbols | at most 2 | small build: flat (18.3 dB) 1.50, optical (19.0 dB) 2.53 missed, postcursor (19.0 dB) 2.97 missed; large build: flat 1.53, optical 2.83 missed, postcursor 2.30 missed | `make jitter BUILD=small` and `BUILD=large` for flat, the same runs with `--channel` for the others |
 | cold start to data valid with the detector on (random phase, ±150 ppm, offsets up to 6 LSB, gain spread, skews up to 0.05 UI) | 60,000 cycles | small build: 17,267 to 20,339 cycles on the flat, optical and strong-postcursor channels; large build: 17,779 to 22,389 cycles on the same three channels | `make test` (`cold_*` cases) |
 | bits per cycle from data valid on, no gap, loss or duplicate across phase wraps, commits and calibration updates | 288 large, 144 small | met in every top-level case, including a phase wrap forced onto a commit edge | `make test` (`prbs_wraps`, `commit_*`) |
-| directed and random top-level suites on fixed seeds, every delivered word PRBS-checked, events in traffic drawn from the seed (signal loss, saturation bursts, resets of either domain, register writes and commits, freeze, force, snapshots) | every case passes | small build 62 of 62 (46 directed, 16 random), large build 54 of 54 (46 directed, 8 random) | `make test`, `make test-random-long` |
+| directed and random top-level suites on fixed seeds, every delivered word PRBS-checked, events in traffic drawn from the seed (signal loss, saturation bursts, resets of either domain, register writes and commits, freeze, force, snapshots) | every case passes | small build 62 of 62 (46 directed, 16 random), large build 54 of 54 (46 directed, 8 random); of 48 longer random seeds of the small build 46 pass and two are listed | `make test`, `make test-random-long` |
 | equalizer, corrected word, detector output and decoded bits against the bit-exact model, with every commit and calibration update replayed | exact | exact | `make test` (`model_match`, `commit_traffic` and unit testbenches) |
 | sliding-block decisions against a full-length Viterbi on the model, 10 million symbols per case | under 1e-5 | 0 on flat, postcursor, optical and postcursor with rho at its cap | `make invariant` |
 | float model, SNR at SER 2e-4 with adaptation and the detector | reference | flat 18.228 dB, optical 18.692 dB, postcursor 18.410 dB | `make float-sweep CHANNEL=<channel>` |
