@@ -1081,23 +1081,21 @@ random test stays in its list and is named in the known-failing list like a dire
      - 16 (1001 to 1016)
      - 200,000 to 400,000
      - 111 s with four at a time on the shared 8-core machine, 122 s of processor time in all, 14 to
-       37 s each (revision 17c00b6, the 16 tests run by ``run_top.sh``): 13 passed and 3 are
-       known-failing. Spread over 8 runs at a time this is well within the 90 s that CI allows, but
-       it was not measured on an idle machine.
+       37 s each (revision 17c00b6, the 16 tests run by ``run_top.sh``). In the CI run of revision
+       1a1c615 all 16 passed within the 209 s that the 62 cases of ``make test BUILD=small`` took on
+       six shared cores.
    * - ``make test-random BUILD=large``
      - 8 (2001 to 2008)
      - 200,000 to 400,000
      - 129 s with ``TOP_JOBS=4`` on the shared machine, 145 s of processor time in all, 20 to 104 s
-       each (revision 8bd1fe4). Spread over 8 runs at a time this is about 20 s, within the 150 s
-       that CI allows, but it was not measured on an idle machine.
+       each (revision 8bd1fe4). In the CI run of revision 1a1c615 all 8 passed within the 303 s
+       that the 54 cases of ``make test BUILD=large`` took.
    * - ``make test-random-long BUILD=small``
      - 48 (3001 to 3048)
      - 2,000,000
-     - 1,576 s with ``TOP_JOBS=4`` on the shared machine, 935 s of processor time in all, 46 to 359
-       s each (revision 1afb9b1, before the saturation interrupt was limited to the flat channel
-       and freezes were released in tests with an ``rx_rst_n`` pulse). It was not run in the large
-       build. 32 of the 48 tests passed. Seven failures came from the two testbench limits fixed
-       after that run, and the other nine are listed as known-failing.
+     - 441 s with two at a time on two otherwise free cores, 907 s of processor time in all, 9 to
+       44 s each (revision 1a1c615): 46 passed and ``random_long_26`` and ``random_long_40`` are
+       known-failing. It was not run in the large build.
 
 Cover points
 ------------
