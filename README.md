@@ -42,11 +42,13 @@ target.
 
 ## Measured results
 
-Figures were measured on the RTL of this revision unless the row says otherwise, with the make target
-named beside them. The rows of `make test` and `make coverage` come from a CI run of revision 1a1c615,
-whose RTL is that of this revision. The two accuracy rows were measured on the revision before the register file and
-the clock loop's frequency hold and were not repeated. The requirements give the targets. SER is that of the delivered data
-(`m_rx_data`, decided by the sequence detector) against the transmitted symbols.
+Each figure names the make target that measured it. The rows of `make test` and `make coverage` come
+from a CI run of revision 1a1c615, whose RTL is that of this revision. The other rows were measured on
+earlier revisions and have not been repeated: the two accuracy rows before the register file and the
+clock loop's frequency hold, and the rest on revision 5310a1e or earlier, before the detector,
+clock-loop, register-file and monitor changes of this revision. The requirements give the targets.
+SER is that of the delivered data (`m_rx_data`, decided by the sequence detector) against the
+transmitted symbols.
 
 | target | required | measured | make target |
 |---|---|---|---|
