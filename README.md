@@ -119,7 +119,9 @@ make -j"$jobs" lint && make -j"$jobs" test BUILD=small && make -j"$jobs" test BU
 ```
 
 `start_coverage_build` compiles the coverage simulators (`make coverage-build`) in the background
-beside elab, formal and model-checks, and the coverage step waits for them.
+beside elab, formal and model-checks, and the coverage step waits for them. A run of revision
+1a1c615 took 38 minutes on six cores shared with a layout job, and a run of the same steps on two
+cores took about 73 minutes (build document, Continuous integration).
 
 The simulator built by `make test` runs one link from cold start:
 
@@ -148,10 +150,10 @@ platform for synthesis and layout.
 | folder | contents |
 |---|---|
 | `rtl/` | RTL, one folder per unit, `rtl/arx_rx.f` and `rtl/arx_sva.f` file lists, bound checkers in `rtl/sva/` |
-| `dv/` | testbench harness, bit-exact model, unit testbenches, mutant table, test cases in `dv/tests/cases/` |
+| `dv/` | testbench harness with the random scenario drawer, bit-exact model, unit testbenches, gate-level runs in `dv/gate/`, mutant table, test cases in `dv/tests/cases/` |
 | `formal/` | proofs of the detector's add-compare-select step, the sequencer's stage order and progress, and the register file's commit |
 | `model/` | floating-point model |
 | `doc/` | specification (`interface.rst`), microarchitecture, float model, verification plan, design review, build, known issues |
-| `syn/` | elaboration script, synthesis configuration, constraints and report scripts |
+| `syn/` | elaboration script, synthesis configuration, constraints, hierarchical timing and report scripts, layout configuration and check in `syn/pnr/` |
 | `sw/` | register table, its generator and the generated C header |
 | `scripts/` | mutant draw and run scripts |
