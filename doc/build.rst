@@ -1253,7 +1253,12 @@ took 38 minutes (2,288 s). The steps took: lint 416 s, with ``make test-build-al
 739 s after the start, test of the small build 209 s (62 cases), test of the large build 303 s (54
 cases), elab 157 s, formal 43 s, model-checks 16 s, coverage 137 s after ``make coverage-build``
 (245 s, beside elab, formal and model-checks) and mutants 655 s (38 of 39 rows killed, M22 waived,
-with 1,757 cache hits against 627 misses). It has not been timed on eight free cores.
+with 1,757 cache hits against 627 misses). A run of revision acf2aa6, which differs only in documents
+and the layout targets of the Makefile, on six otherwise free cores took 26 minutes (1,535 s): lint
+208 s, with ``make test-build-all`` ending 408 s after the start, test of the small build 66 s, test of
+the large build 134 s, elab 126 s, formal 41 s, model-checks 13 s, coverage 109 s after ``make
+coverage-build`` (183 s) and mutants 635 s (38 of 39 killed, M22 waived). It has not been timed on
+eight free cores.
 
 An earlier run of ``bash .ci/run`` in a clean clone with an empty ``HOME`` on the 8-core host took 26 minutes
 (1,569 s), within the aim of about 30 minutes. The steps took: lint 195 s, with ``make

@@ -120,8 +120,8 @@ make -j"$jobs" lint && make -j"$jobs" test BUILD=small && make -j"$jobs" test BU
 
 `start_coverage_build` compiles the coverage simulators (`make coverage-build`) in the background
 beside elab, formal and model-checks, and the coverage step waits for them. A run of revision
-1a1c615 took 38 minutes on six cores shared with a layout job, and a run of the same steps on two
-cores took about 73 minutes (build document, Continuous integration).
+acf2aa6 took 26 minutes on six free cores, and a run of the same steps on two cores took about 73
+minutes (build document, Continuous integration).
 
 The simulator built by `make test` runs one link from cold start:
 
