@@ -1676,8 +1676,10 @@ void Link::force_step() {
   });
 }
 
-void Link::force_write() {
-  Observed value = force_base_;
+// forced values near those of base written to the force set, and what the adaptation commits from
+// them: the main tap pinned, c(-1), c(+1) and rho in their windows
+Observed Link::write_force_values(const Observed& base) {
+  Observed value = base;
   value.coef[2] = int16_t(value.coef[2] - 2);
   value.coef[6] = int16_t(value.coef[6] + 2);
   value.level[0] = int16_t(value.level[0] - 2);
@@ -1696,22 +1698,24 @@ void Link::force_write() {
   write(ARX_FORCE_RHO_ADDR, with_field(0, ARX_FORCE_RHO_VALUE_MASK, uint32_t(value.rho)),
         "FORCE_RHO");
 
-  // what the adaptation commits: the main tap pinned, c(-1), c(+1) and rho in their windows
   const uint32_t pre = shadow(ARX_ADAPT_PRE_ADDR);
   const uint32_t post = shadow(ARX_ADAPT_POST_ADDR);
   auto clamp = [](int v, int low, int high) { return std::min(std::max(v, low), high); };
-  force_value_ = value;
-  for (int i = 0; i < 16; ++i) force_value_.coef[i] = int16_t(clamp(value.coef[i], -512, 511));
-  force_value_.coef[3] = int16_t(clamp(value.coef[3], signed_of(pre, ARX_ADAPT_PRE_MIN_MASK),
-                                       signed_of(pre, ARX_ADAPT_PRE_MAX_MASK)));
-  force_value_.coef[5] = int16_t(clamp(value.coef[5], signed_of(post, ARX_ADAPT_POST_MIN_MASK),
-                                       signed_of(post, ARX_ADAPT_POST_MAX_MASK)));
-  force_value_.coef[4] =
-      int16_t(signed_of(shadow(ARX_ADAPT_MAIN_ADDR), ARX_ADAPT_MAIN_MAIN_MASK));
-  for (int j = 0; j < 4; ++j) force_value_.level[j] = int16_t(clamp(value.level[j], -512, 511));
-  const int cap = std::min(127, int((shadow(ARX_ADAPT_RHO_ADDR) & ARX_ADAPT_RHO_MAX_MASK) >>
-                                    __builtin_ctz(ARX_ADAPT_RHO_MAX_MASK)));
-  force_value_.rho = int16_t(clamp(value.rho, 0, cap));
+  Observed forced = value;
+  for (int i = 0; i < 16; ++i) forced.coef[i] = int16_t(clamp(value.coef[i], -512, 511));
+  forced.coef[3] = int16_t(clamp(value.coef[3], signed_of(pre, ARX_ADAPT_PRE_MIN_MASK),
+                                 signed_of(pre, ARX_ADAPT_PRE_MAX_MASK)));
+  forced.coef[5] = int16_t(clamp(value.coef[5], signed_of(post, ARX_ADAPT_POST_MIN_MASK),
+                                 signed_of(post, ARX_ADAPT_POST_MAX_MASK)));
+  forced.coef[4] = int16_t(signed_of(shadow(ARX_ADAPT_MAIN_ADDR), ARX_ADAPT_MAIN_MAIN_MASK));
+  for (int j = 0; j < 4; ++j) forced.level[j] = int16_t(clamp(value.level[j], -512, 511));
+  const int cap = std::min(127, int(field_of(shadow(ARX_ADAPT_RHO_ADDR), ARX_ADAPT_RHO_MAX_MASK)));
+  forced.rho = int16_t(clamp(value.rho, 0, cap));
+  return forced;
+}
+
+void Link::force_write() {
+  force_value_ = write_force_values(force_base_);
 
   const uint32_t control = with_field(shadow(ARX_ADAPT_CTRL_ADDR), ARX_ADAPT_CTRL_FORCE_MASK,
                                      uint32_t(options_.force_groups));

@@ -403,6 +403,7 @@ class Link {
   void commit_all(const std::string& label, std::function<void(const Response&)> done = nullptr);
   void check_forced_rho();
   void force_step();
+  Observed write_force_values(const Observed& base);
   void force_write();
   void force_release();
   void check_force();

@@ -252,38 +252,7 @@ void Link::adapt_groups_step(int freeze, int force) {
 
 // forced values near those in force, held for a while and then released
 void Link::force_groups(int groups, long long hold) {
-  Observed value = held_;
-  value.coef[2] = int16_t(value.coef[2] - 2);
-  value.coef[6] = int16_t(value.coef[6] + 2);
-  value.level[0] = int16_t(value.level[0] - 2);
-  value.level[1] = int16_t(value.level[1] - 1);
-  value.level[2] = int16_t(value.level[2] + 1);
-  value.level[3] = int16_t(value.level[3] + 2);
-  value.rho = int16_t(value.rho + 2);
-  for (unsigned n = 0; n < ARX_FORCE_TAP_COUNT; ++n)
-    write(ARX_FORCE_TAP_ADDR(n), with_field(0, ARX_FORCE_TAP_VALUE_MASK, uint32_t(value.coef[n])),
-          "FORCE_TAP" + std::to_string(n));
-  for (unsigned n = 0; n < ARX_FORCE_LEVEL_COUNT; ++n)
-    write(ARX_FORCE_LEVEL_ADDR(n),
-          with_field(0, ARX_FORCE_LEVEL_VALUE_MASK, uint32_t(value.level[n])),
-          "FORCE_LEVEL" + std::to_string(n));
-  write(ARX_FORCE_RHO_ADDR, with_field(0, ARX_FORCE_RHO_VALUE_MASK, uint32_t(value.rho)),
-        "FORCE_RHO");
-
-  // the main tap pinned, c(-1), c(+1) and rho in their windows
-  auto clamp = [](int v, int low, int high) { return std::min(std::max(v, low), high); };
-  const uint32_t pre = shadow(ARX_ADAPT_PRE_ADDR);
-  const uint32_t post = shadow(ARX_ADAPT_POST_ADDR);
-  Observed forced = value;
-  for (int i = 0; i < 16; ++i) forced.coef[i] = int16_t(clamp(value.coef[i], -512, 511));
-  forced.coef[3] = int16_t(clamp(value.coef[3], signed_of(pre, ARX_ADAPT_PRE_MIN_MASK),
-                                 signed_of(pre, ARX_ADAPT_PRE_MAX_MASK)));
-  forced.coef[5] = int16_t(clamp(value.coef[5], signed_of(post, ARX_ADAPT_POST_MIN_MASK),
-                                 signed_of(post, ARX_ADAPT_POST_MAX_MASK)));
-  forced.coef[4] = int16_t(signed_of(shadow(ARX_ADAPT_MAIN_ADDR), ARX_ADAPT_MAIN_MAIN_MASK));
-  for (int j = 0; j < 4; ++j) forced.level[j] = int16_t(clamp(value.level[j], -512, 511));
-  const int cap = std::min(127, int(field_of(shadow(ARX_ADAPT_RHO_ADDR), ARX_ADAPT_RHO_MAX_MASK)));
-  forced.rho = int16_t(clamp(value.rho, 0, cap));
+  const Observed forced = write_force_values(held_);
 
   force_mask_ = groups;
   const long long epoch = adapt_epoch_;
