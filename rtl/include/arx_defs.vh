@@ -66,7 +66,7 @@
 // clock loop and sequencer reset values
 `define ARX_CDR_KP_ACQ_RST 5'd12
 `define ARX_CDR_KI_ACQ_RST 5'd18
-`define ARX_CDR_KP_TRK_RST 5'd12
+`define ARX_CDR_KP_TRK_RST 5'd11
 `define ARX_CDR_KI_TRK_RST 5'd18
 `define ARX_CDR_KF_ACQ_RST 5'd0
 `define ARX_CDR_MIN_TRANS_RST 9'd8
@@ -83,8 +83,8 @@
 `define ARX_SEQ_TIMEOUT_ADAPT_RST 16'd28000
 `define ARX_SEQ_TIMEOUT_DET_RST 16'd2000
 `define ARX_SEQ_LOCK_WIN_RST 4'd9
-`define ARX_SEQ_LOCK_THR_RST 16'd192
-`define ARX_SEQ_UNLOCK_THR_RST 16'd240
+`define ARX_SEQ_LOCK_THR_RST 16'd256
+`define ARX_SEQ_UNLOCK_THR_RST 16'd320
 
 // timing correction
 `define ARX_RETIME_GAIN_W 10
@@ -105,13 +105,17 @@
 `define ARX_MARGIN_W 8
 `define ARX_MLSE_LATENCY 24
 
-// detector reliability thresholds, metric margin and slicer error magnitude
-`define ARX_REL_THR0_RST 8'd32
-`define ARX_REL_THR1_RST 8'd80
-`define ARX_REL_THR2_RST 8'd144
-`define ARX_SREL_THR0_RST 8'd14
-`define ARX_SREL_THR1_RST 8'd22
-`define ARX_SREL_THR2_RST 8'd28
+// detector reliability thresholds, metric margin and slicer error magnitude, relative to the
+// signal scale
+`define ARX_REL_THR0_RST 8'd28
+`define ARX_REL_THR1_RST 8'd71
+`define ARX_REL_THR2_RST 8'd128
+`define ARX_SREL_THR0_RST 8'd19
+`define ARX_SREL_THR1_RST 8'd29
+`define ARX_SREL_THR2_RST 8'd37
+
+// pseudo-error threshold, relative to the signal scale
+`define ARX_MON_PE_THR_RST 8'd32
 
 // adaptation settings
 `define ARX_ADAPT_FRAC 12
@@ -135,12 +139,11 @@
 `define ARX_BLIND_WINDOWS_RST 8'd8
 
 // calibration settings
-`define ARX_SEQ_TED_THR_RST 16'd32
+`define ARX_SEQ_TED_THR_RST 16'd43
 `define ARX_TICAL_WINDOW_BASE 4
 `define ARX_TICAL_WINDOW_RST 4'd5
 `define ARX_TICAL_LEVEL_MIN_RST 16'd96
 `define ARX_TICAL_SAT_MAX_BASE 8192
-`define ARX_TICAL_TARGET_MAG_RST 8'd64
 `define ARX_TICAL_OFFSET_SHIFT_RST 5'd1
 `define ARX_TICAL_GAIN_SHIFT_RST 5'd1
 `define ARX_TICAL_SETTLE_STEP_RST 8'd16
@@ -152,5 +155,24 @@
 `define ARX_TICAL_TRACK_SHIFT 5'd2
 `define ARX_TRIM_MAX 30
 `define ARX_TRIM_MIN -31
+
+// signal scale, half the span of the outer targets, and its reciprocal against the reference span
+`define ARX_OUTER_W 9
+`define ARX_OUTER_MIN 9'd16
+`define ARX_OUTER_REF 96
+`define ARX_RECIP_W 8
+`define ARX_RECIP_FRAC 6
+`define ARX_RELATIVE_FRAC 7
+`define ARX_MAG_W 8
+`define ARX_TICAL_PEAK_TARGET_RST 8'd124
+
+// common gain and mean magnitude of the interleave calibration
+`define ARX_TICAL_GROUPS 6
+`define ARX_TICAL_PEAK_SHIFT 7
+`define ARX_TICAL_PEAK_SKIP 8
+`define ARX_TICAL_MAG_RST 8'd64
+`define ARX_TICAL_MAG_FRAC 3
+`define ARX_TICAL_RECIP_SLICES 13'd7282
+`define ARX_TICAL_RECIP_SHIFT 18
 
 `endif
