@@ -1,52 +1,69 @@
 `include "arx_defs.vh"
 
 module arx_tical_sva (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 restart,
-    input logic                                 apply,
-    input logic                                 window_valid,
-    input logic                                 qualified,
-    input logic                                 skew_step,
-    input logic                                 skew_recenter,
-    input logic                                 settled,
-    input logic                                 freeze_offset_gain,
-    input logic                                 cal_done,
-    input logic [`ARX_SLICES*`ARX_OFFSET_W-1:0] offset,
-    input logic [  `ARX_SLICES*`ARX_GAIN_W-1:0] gain,
-    input logic [  `ARX_SLICES*`ARX_TRIM_W-1:0] trim
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   restart,
+    input logic                                   apply,
+    input logic                                   reload,
+    input logic                                   gain_hold,
+    input logic                                   window_valid,
+    input logic                                   qualified,
+    input logic                                   skew_step,
+    input logic                                   skew_recenter,
+    input logic                                   settled,
+    input logic                                   freeze_offset_gain,
+    input logic                                   cal_done,
+    input logic [  `ARX_SLICES*`ARX_OFFSET_W-1:0] offset,
+    input logic [    `ARX_SLICES*`ARX_GAIN_W-1:0] gain,
+    input logic [`ARX_SLICES*(`ARX_GAIN_W-1)-1:0] match,
+    input logic [                `ARX_GAIN_W-1:0] common,
+    input logic [    `ARX_SLICES*`ARX_TRIM_W-1:0] trim
 );
 
   localparam int SLICES = `ARX_SLICES;
   localparam int OFFSET_W = `ARX_OFFSET_W;
   localparam int TRIM_W = `ARX_TRIM_W;
   localparam int GAIN_W = `ARX_GAIN_W;
+  localparam int MATCH_W = GAIN_W - 1;
   localparam logic signed [OFFSET_W:0] STEP_MAX = `ARX_TICAL_STEP_MAX;
+  localparam logic signed [GAIN_W+1:0] GAIN_MAX = (1 << GAIN_W) - 1;
+  localparam logic signed [MATCH_W:0] MATCH_STEP_MAX = `ARX_TICAL_STEP_MAX + 1;
   localparam logic signed [TRIM_W-1:0] TRIM_MAX = `ARX_TRIM_MAX;
   localparam logic signed [TRIM_W-1:0] TRIM_MIN = `ARX_TRIM_MIN;
 
   // history kept by the checker so that the formal forms need no $past
   // the two flags start cleared at time zero because they describe the checker, not the design
   /* verilator lint_off PROCASSINIT */
-  logic                                 started_reg = 1'b0;
-  logic                                 reset_seen_reg = 1'b0;
+  logic                                   started_reg = 1'b0;
+  logic                                   reset_seen_reg = 1'b0;
   /* verilator lint_on PROCASSINIT */
-  logic                                 prev_rst_n_reg;
-  logic                                 prev_restart_reg;
-  logic                                 prev_apply_reg;
-  logic                                 prev_step_reg;
-  logic                                 prev_recenter_reg;
-  logic                                 prev_settled_reg;
-  logic                                 prev_freeze_reg;
-  logic [`ARX_SLICES*`ARX_OFFSET_W-1:0] prev_offset_reg;
-  logic [  `ARX_SLICES*`ARX_GAIN_W-1:0] prev_gain_reg;
-  logic [  `ARX_SLICES*`ARX_TRIM_W-1:0] prev_trim_reg;
+  logic                                   prev_rst_n_reg;
+  logic                                   prev_restart_reg;
+  logic                                   prev_apply_reg;
+  logic                                   prev_reload_reg;
+  logic                                   prev_hold_reg;
+  logic                                   prev2_hold_reg;
+  logic [                `ARX_GAIN_W-1:0] prev_common_reg;
+  logic [`ARX_SLICES*(`ARX_GAIN_W-1)-1:0] prev_match_reg;
+  logic                                   prev_step_reg;
+  logic                                   prev_recenter_reg;
+  logic                                   prev_settled_reg;
+  logic                                   prev_freeze_reg;
+  logic [  `ARX_SLICES*`ARX_OFFSET_W-1:0] prev_offset_reg;
+  logic [    `ARX_SLICES*`ARX_GAIN_W-1:0] prev_gain_reg;
+  logic [    `ARX_SLICES*`ARX_TRIM_W-1:0] prev_trim_reg;
 
   always_ff @(posedge clk) begin
     started_reg       <= 1'b1;
     prev_rst_n_reg    <= rst_n;
     prev_restart_reg  <= restart;
     prev_apply_reg    <= apply;
+    prev_reload_reg   <= reload;
+    prev_hold_reg     <= gain_hold;
+    prev2_hold_reg    <= prev_hold_reg;
+    prev_common_reg   <= common;
+    prev_match_reg    <= match;
     prev_step_reg     <= skew_step;
     prev_recenter_reg <= skew_recenter;
     prev_settled_reg  <= settled;
@@ -66,24 +83,32 @@ module arx_tical_sva (
   logic trims_off_rails;
   logic steps_bounded;
   logic done_ok;
+  logic gains_formed;
+  logic common_held;
 
-  assign checked = reset_seen_reg && prev_rst_n_reg && !prev_restart_reg;
+  assign checked = reset_seen_reg && prev_rst_n_reg && !prev_restart_reg && !prev_reload_reg;
 
   // corrections move only when a qualifying window is applied, so a discarded window moves nothing
-  assign corrections_held = prev_apply_reg || (offset == prev_offset_reg && gain == prev_gain_reg);
+  assign corrections_held = prev_apply_reg || (offset == prev_offset_reg && gain == prev_gain_reg
+      && match == prev_match_reg && common == prev_common_reg);
+
+  // the step of a window was decided with the gain hold of the cycle before it was applied
+  assign common_held = !(prev_hold_reg && prev2_hold_reg) || common == prev_common_reg;
   assign trims_held = prev_step_reg || prev_recenter_reg || trim == prev_trim_reg;
 
   always_comb begin
     trims_one_code  = 1'b1;
     trims_off_rails = 1'b1;
     steps_bounded   = 1'b1;
+    gains_formed    = 1'b1;
     for (int s = 0; s < SLICES; s++) begin
       automatic logic signed [TRIM_W-1:0] trim_now = trim[s*TRIM_W+:TRIM_W];
       automatic logic signed [TRIM_W-1:0] trim_was = prev_trim_reg[s*TRIM_W+:TRIM_W];
       automatic logic signed [OFFSET_W-1:0] offset_now = offset[s*OFFSET_W+:OFFSET_W];
       automatic logic signed [OFFSET_W-1:0] offset_was = prev_offset_reg[s*OFFSET_W+:OFFSET_W];
       automatic logic [GAIN_W-1:0] gain_now = gain[s*GAIN_W+:GAIN_W];
-      automatic logic [GAIN_W-1:0] gain_was = prev_gain_reg[s*GAIN_W+:GAIN_W];
+      automatic logic signed [MATCH_W-1:0] match_now = match[s*MATCH_W+:MATCH_W];
+      automatic logic signed [MATCH_W-1:0] match_was = prev_match_reg[s*MATCH_W+:MATCH_W];
       automatic
       logic signed [TRIM_W:0]
       trim_move = (TRIM_W + 1)'(trim_now) - (TRIM_W + 1)'(trim_was);
@@ -91,16 +116,21 @@ module arx_tical_sva (
       logic signed [OFFSET_W:0]
       offset_move = (OFFSET_W + 1)'(offset_now) - (OFFSET_W + 1)'(offset_was);
       automatic
-      logic signed [GAIN_W:0]
-      gain_move = $signed(
-          {1'b0, gain_now}
-      ) - $signed(
-          {1'b0, gain_was}
-      );
+      logic signed [MATCH_W:0]
+      match_move = (MATCH_W + 1)'(match_now) - (MATCH_W + 1)'(match_was);
+      automatic
+      logic signed [GAIN_W+1:0]
+      gain_formed = $signed(
+          {2'b00, common}
+      ) + (GAIN_W + 2)'(match_now);
+      automatic
+      logic signed [GAIN_W+1:0]
+      gain_expected = gain_formed < 0 ? '0 : (gain_formed > GAIN_MAX ? GAIN_MAX : gain_formed);
       if (trim_move > 1 || trim_move < -1) trims_one_code = 1'b0;
       if (trim_now > TRIM_MAX || trim_now < TRIM_MIN) trims_off_rails = 1'b0;
       if (offset_move > STEP_MAX || offset_move < -STEP_MAX) steps_bounded = 1'b0;
-      if (gain_move > STEP_MAX || gain_move < -STEP_MAX) steps_bounded = 1'b0;
+      if (match_move > MATCH_STEP_MAX || match_move < -MATCH_STEP_MAX) steps_bounded = 1'b0;
+      if ($signed({2'b00, gain_now}) != gain_expected) gains_formed = 1'b0;
     end
   end
 
@@ -115,6 +145,8 @@ module arx_tical_sva (
   assert property (@(posedge clk) !checked || steps_bounded);
   assert property (@(posedge clk) !checked || !(skew_step && skew_recenter));
   assert property (@(posedge clk) !checked || done_ok);
+  assert property (@(posedge clk) !checked || gains_formed);
+  assert property (@(posedge clk) !checked || common_held);
   assert property (@(posedge clk)
       !started_reg || prev_rst_n_reg || (trim == '0 && !cal_done && gain == {SLICES{`ARX_GAIN_RST}}));
 `else
@@ -131,9 +163,16 @@ module arx_tical_sva (
   trims_inside_rails :
   assert property (@(posedge clk) reset_seen_reg |-> trims_off_rails);
 
-  // a window moves an offset or a gain by at most the step limit, saturation included
+  // a window moves an offset or a gain match by at most the step limit, re-centring included
   correction_steps_bounded :
   assert property (@(posedge clk) checked |-> steps_bounded);
+
+  // every slice gain is its match on top of the common gain, saturated to the ingress format
+  gain_is_common_plus_match :
+  assert property (@(posedge clk) checked |-> gains_formed);
+
+  common_gain_held :
+  assert property (@(posedge clk) checked |-> common_held);
 
   step_or_recenter :
   assert property (@(posedge clk) checked |-> !(skew_step && skew_recenter));
@@ -144,17 +183,18 @@ module arx_tical_sva (
   done_when_settled :
   assert property (@(posedge clk) checked |-> done_ok);
 
-  // the verdict of a window is two cycles old when it is applied
+  // the verdict of a window is four cycles old when it is applied
   apply_after_verdict :
   assert property (@(posedge clk) checked && apply |-> $past(
-      qualified, 2
+      qualified, 4
   ) && $past(
-      window_valid, 2
+      window_valid, 4
   ));
 
   reset_values :
   assert property (@(posedge clk) started_reg && !prev_rst_n_reg |->
-      trim == '0 && !cal_done && offset == '0 && gain == {SLICES{`ARX_GAIN_RST}});
+      trim == '0 && !cal_done && offset == '0 && gain == {SLICES{`ARX_GAIN_RST}} &&
+      match == '0 && common == `ARX_GAIN_RST);
 
   corrections_known :
   assert property (@(posedge clk) reset_seen_reg |-> !$isunknown(
@@ -165,6 +205,8 @@ module arx_tical_sva (
       gain
   ) && !$isunknown(
       cal_done
+  ) && !$isunknown(
+      common
   ));
 `endif
 
@@ -174,7 +216,9 @@ bind arx_tical arx_tical_sva u_arx_tical_sva (
     .clk               (clk),
     .rst_n             (rst_n),
     .restart           (restart),
-    .apply             (apply),
+    .apply             (apply_reg),
+    .reload            (reload_group_reg[0]),
+    .gain_hold         (gain_hold),
     .window_valid      (window_valid_reg),
     .qualified         (qualified_reg),
     .skew_step         (skew_step),
@@ -184,5 +228,7 @@ bind arx_tical arx_tical_sva u_arx_tical_sva (
     .cal_done          (cal_done_reg),
     .offset            (m_offset),
     .gain              (m_gain),
+    .match             (match_bus),
+    .common            (common_reg),
     .trim              (m_skew_trim)
 );

@@ -12,10 +12,11 @@ module arx_tical #(
     input  wire                                    skew_enable,
     input  wire                                    hold,
     input  wire                                    restart,
+    input  wire                                    gain_hold,
     input  wire [                             3:0] cfg_window,
     input  wire [                `ARX_TIMER_W-1:0] cfg_level_min,
     input  wire [                `ARX_TIMER_W-1:0] cfg_sat_max,
-    input  wire [                             7:0] cfg_target_mag,
+    input  wire [                             7:0] cfg_peak_target,
     input  wire [                `ARX_SHIFT_W-1:0] cfg_offset_shift,
     input  wire [                `ARX_SHIFT_W-1:0] cfg_gain_shift,
     input  wire [                             7:0] cfg_settle_step,
@@ -26,6 +27,7 @@ module arx_tical #(
     output wire [     `ARX_SLICES*`ARX_GAIN_W-1:0] m_gain,
     output wire [     `ARX_SLICES*`ARX_TRIM_W-1:0] m_skew_trim,
     output wire                                    m_cal_done,
+    output wire [                  `ARX_MAG_W-1:0] m_mag,
     output wire [                `ARX_EVENT_W-1:0] m_discard_count
 );
 
@@ -34,12 +36,36 @@ module arx_tical #(
   localparam integer TIMER_W = `ARX_TIMER_W;
   localparam integer EVENT_W = `ARX_EVENT_W;
   localparam integer COUNT_W = `ARX_COUNT_W;
+  localparam integer GAIN_W = `ARX_GAIN_W;
+  localparam integer MATCH_W = GAIN_W - 1;
+  localparam integer MAG_W = `ARX_MAG_W;
   localparam integer PER_SLICE = LANES / SLICES;
   localparam integer PER_LOG = PER_SLICE >= 8 ? 3 : PER_SLICE >= 4 ? 2 : PER_SLICE >= 2 ? 1 : 0;
   localparam integer BASE = `ARX_TICAL_WINDOW_BASE;
   localparam integer WINDOW_W = 15 + BASE;
   localparam integer SETTLE = `ARX_TICAL_SETTLE_WINDOWS;
   localparam integer SETTLE_W = 3;
+  localparam integer GROUPS = `ARX_TICAL_GROUPS;
+  localparam integer GROUP_SIZE = SLICES / GROUPS;
+  localparam integer WORD_W = SAMPLE_W + PER_LOG + 2;
+  localparam integer SUM_W = WORD_W + 19;
+  localparam integer TOTAL_W = SUM_W + 6;
+  localparam integer GROUP_SUM_W = WORD_W + 3;
+  localparam integer ALL_SUM_W = WORD_W + 6;
+  localparam integer GROUP_MATCH_W = MATCH_W + 3;
+  localparam integer ALL_MATCH_W = MATCH_W + 6;
+  localparam integer PRODUCT_W = GAIN_W + 10;
+  localparam integer PEAK_SHIFT = `ARX_TICAL_PEAK_SHIFT;
+  localparam integer COMMON_STEP_W = PRODUCT_W - PEAK_SHIFT;
+  localparam integer MAG_SCALED_W = 16;
+  localparam integer RECIP_W = 13;
+  localparam integer MAG_PRODUCT_W = MAG_SCALED_W + RECIP_W;
+  localparam integer MAG_DROP = `ARX_TICAL_RECIP_SHIFT + `ARX_TICAL_MAG_FRAC;
+  localparam [RECIP_W-1:0] RECIP_SLICES = `ARX_TICAL_RECIP_SLICES;
+  localparam [GAIN_W-1:0] GAIN_MAX = {GAIN_W{1'b1}};
+  localparam signed [ALL_MATCH_W-1:0] MATCH_BOUND = SLICES[ALL_MATCH_W-1:0];
+  localparam signed [PRODUCT_W-1:0] COMMON_HALF = 1 << (PEAK_SHIFT - 1);
+  localparam [MAG_PRODUCT_W-1:0] MAG_HALF = 1 << (MAG_DROP - 1);
 
   // window timing, a window in progress is dropped when the unit stops
   reg [WINDOW_W-1:0] timer_reg;
@@ -60,6 +86,8 @@ module arx_tical #(
   wire [`ARX_SHIFT_W-1:0] track_shift = cal_done_reg ? `ARX_TICAL_TRACK_SHIFT : {`ARX_SHIFT_W{1'b0}};
   wire [`ARX_SHIFT_W:0] offset_shift = {1'b0, cfg_offset_shift} + {1'b0, track_shift};
   wire [`ARX_SHIFT_W:0] gain_shift = {1'b0, cfg_gain_shift} + {1'b0, track_shift};
+  wire [6:0] offset_exponent = {1'b0, window_log} + {1'b0, offset_shift} - 7'd3;
+  wire [6:0] gain_exponent = {1'b0, window_log} + {1'b0, gain_shift} + 7'd2;
 
   // saturated samples still allowed in the window
   wire [TIMER_W-1:0] sat_count = {{(TIMER_W - COUNT_W) {1'b0}}, s_sat_count};
@@ -81,80 +109,47 @@ module arx_tical #(
     end
   end
 
-  // offset and gain of every slice
-  wire [SLICES-1:0] sparse;
-  wire [SLICES-1:0] quiet;
-  wire estimate;
-  wire apply;
-
-  genvar slice;
-  genvar member;
-
-  generate
-    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
-      wire [PER_SLICE*SAMPLE_W-1:0] samples;
-
-      for (member = 0; member < PER_SLICE; member = member + 1) begin : g_member
-        assign samples[member*SAMPLE_W+:SAMPLE_W] = s_data[(slice+member*SLICES)*SAMPLE_W+:SAMPLE_W];
-      end
-
-      arx_tical_slice #(
-          .PER_SLICE(PER_SLICE),
-          .PER_LOG  (PER_LOG)
-      ) u_slice (
-          .clk            (clk),
-          .rst_n          (rst_n),
-          .s_data         (samples),
-          .first          (first),
-          .window_end     (window_end),
-          .estimate       (estimate),
-          .apply          (apply),
-          .reload         (restart),
-          .window_log     (window_log),
-          .cfg_level_min  (cfg_level_min),
-          .cfg_target_mag (cfg_target_mag),
-          .offset_shift   (offset_shift),
-          .gain_shift     (gain_shift),
-          .cfg_settle_step(cfg_settle_step),
-          .m_sparse       (sparse[slice]),
-          .m_quiet        (quiet[slice]),
-          .m_offset       (m_offset[slice*`ARX_OFFSET_W+:`ARX_OFFSET_W]),
-          .m_gain         (m_gain[slice*`ARX_GAIN_W+:`ARX_GAIN_W])
-      );
-    end
-  endgenerate
-
-  // window verdict, then estimate and apply two and three cycles after the window
+  // window verdict, then the update pipeline, applied five cycles after the window
   reg                 window_valid_reg;
   reg                 qualified_reg;
-  reg                 estimate_reg;
-  reg                 estimate_qualified_reg;
-  reg                 apply_valid_reg;
-  reg                 apply_qualified_reg;
+  reg                 sat_ok_reg;
+  reg  [         3:0] valid_pipe_reg;
+  reg  [         3:0] qualified_pipe_reg;
+  reg  [         3:0] sat_ok_pipe_reg;
+  reg                 counted_reg;
+  reg                 apply_reg;
   reg  [SETTLE_W-1:0] settle_count_reg;
   reg  [ EVENT_W-1:0] discard_count_reg;
 
+  wire [  SLICES-1:0] sparse;
+  wire [  SLICES-1:0] quiet;
+  reg                 common_quiet_reg;
+
   wire                settled = settle_count_reg == SETTLE[SETTLE_W-1:0];
-  wire                counted = apply_valid_reg && apply_qualified_reg && run;
+  wire                estimate_stage = valid_pipe_reg[2];
+  wire                apply_stage = valid_pipe_reg[3];
 
   always @(posedge clk) begin
     if (!rst_n || restart || !run) begin
       window_valid_reg <= 1'b0;
-      estimate_reg     <= 1'b0;
-      apply_valid_reg  <= 1'b0;
+      valid_pipe_reg   <= 4'd0;
+      counted_reg      <= 1'b0;
+      apply_reg        <= 1'b0;
     end else begin
       window_valid_reg <= window_end;
-      estimate_reg     <= window_valid_reg;
-      apply_valid_reg  <= estimate_reg;
+      valid_pipe_reg   <= {valid_pipe_reg[2:0], window_valid_reg};
+      counted_reg      <= estimate_stage && qualified_pipe_reg[2];
+      apply_reg        <= estimate_stage && qualified_pipe_reg[2] && !cfg_freeze[0];
     end
   end
 
   always @(posedge clk) begin
     if (window_end) begin
       qualified_reg <= !(|sparse) && !sat_over_next;
+      sat_ok_reg    <= !sat_over_next;
     end
-    estimate_qualified_reg <= qualified_reg;
-    apply_qualified_reg    <= estimate_qualified_reg;
+    qualified_pipe_reg <= {qualified_pipe_reg[2:0], qualified_reg};
+    sat_ok_pipe_reg    <= {sat_ok_pipe_reg[2:0], sat_ok_reg};
   end
 
   always @(posedge clk) begin
@@ -162,8 +157,8 @@ module arx_tical #(
       settle_count_reg <= {SETTLE_W{1'b0}};
       cal_done_reg     <= 1'b0;
     end else begin
-      if (counted && !settled) begin
-        settle_count_reg <= &quiet ? settle_count_reg + 1'b1 : {SETTLE_W{1'b0}};
+      if (counted_reg && !settled) begin
+        settle_count_reg <= &quiet && common_quiet_reg ? settle_count_reg + 1'b1 : {SETTLE_W{1'b0}};
       end
       cal_done_reg <= settled || cfg_freeze[0];
     end
@@ -177,8 +172,324 @@ module arx_tical #(
     end
   end
 
-  assign estimate = estimate_reg;
-  assign apply = counted && !cfg_freeze[0];
+  // window boundaries of the sums across slices, two cycles behind the slices
+  reg [1:0] first_pipe_reg;
+  reg [1:0] end_pipe_reg;
+  reg [1:0] fresh_pipe_reg;
+
+  // the first words of a window were corrected before the update of the last window landed
+  wire fresh = timer_reg >= `ARX_TICAL_PEAK_SKIP;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_pipe_reg <= 2'b11;
+      end_pipe_reg   <= 2'b00;
+    end else begin
+      first_pipe_reg <= {first_pipe_reg[0], first_reg};
+      end_pipe_reg   <= {end_pipe_reg[0], window_end};
+    end
+    fresh_pipe_reg <= {fresh_pipe_reg[0], fresh};
+  end
+
+  // settings and strobes, one registered copy per group of slices
+  reg [GROUPS-1:0] first_group_reg;
+  reg [GROUPS-1:0] estimate_group_reg;
+  reg [GROUPS-1:0] apply_group_reg;
+  reg [GROUPS-1:0] reload_group_reg;
+  reg [GROUPS*TIMER_W-1:0] level_min_group_reg;
+  reg [GROUPS*MAG_W-1:0] level_edge_group_reg;
+  reg [GROUPS*7-1:0] offset_exponent_group_reg;
+  reg [GROUPS*7-1:0] gain_exponent_group_reg;
+  reg [GROUPS*8-1:0] settle_group_reg;
+  reg [GROUPS*TOTAL_W-1:0] total_group_reg;
+  reg [GROUPS*GAIN_W-1:0] common_group_reg;
+  reg [GROUPS*2-1:0] recentre_group_reg;
+
+  reg [7:0] settle_scaled_reg;
+  reg [MAG_W-1:0] level_edge_reg;
+  reg [TOTAL_W-1:0] total_reg;
+  reg [TOTAL_W-1:0] total_acc_reg;
+  reg [ALL_SUM_W-1:0] all_abs_reg;
+  reg [SAMPLE_W-1:0] peak_acc_reg;
+  reg [SAMPLE_W-1:0] peak_reg;
+  reg [SAMPLE_W-1:0] all_peak_reg;
+  reg [ALL_MATCH_W-1:0] all_match_reg;
+  reg [GAIN_W-1:0] common_reg;
+  reg [GAIN_W-1:0] common_next_reg;
+  reg [1:0] recentre;
+  wire [GROUPS*GROUP_SUM_W-1:0] group_abs;
+  wire [GROUPS*SAMPLE_W-1:0] group_peak;
+  wire [GROUPS*GROUP_MATCH_W-1:0] group_match;
+  wire [SLICES*MATCH_W-1:0] match_bus;
+
+  wire [TOTAL_W-1:0] all_abs_wide = {{(TOTAL_W - ALL_SUM_W) {1'b0}}, all_abs_reg};
+  wire [TOTAL_W-1:0] total_next = first_pipe_reg[1] ? all_abs_wide : total_acc_reg + all_abs_wide;
+  wire [SAMPLE_W-1:0] fresh_peak = fresh_pipe_reg[1] ? all_peak_reg : {SAMPLE_W{1'b0}};
+  wire [            SAMPLE_W-1:0] peak_next =
+      first_pipe_reg[1] || fresh_peak > peak_acc_reg ? fresh_peak : peak_acc_reg;
+  wire [GAIN_W-1:0] common_update;
+
+  always @(posedge clk) begin
+    if (!rst_n || restart || !run) begin
+      first_group_reg    <= {GROUPS{1'b1}};
+      estimate_group_reg <= {GROUPS{1'b0}};
+      apply_group_reg    <= {GROUPS{1'b0}};
+    end else begin
+      first_group_reg    <= {GROUPS{window_end}};
+      estimate_group_reg <= {GROUPS{valid_pipe_reg[1]}};
+      apply_group_reg    <= {GROUPS{estimate_stage && qualified_pipe_reg[2] && !cfg_freeze[0]}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reload_group_reg <= {GROUPS{1'b0}};
+    end else begin
+      reload_group_reg <= {GROUPS{restart}};
+    end
+  end
+
+  always @(posedge clk) begin
+    level_min_group_reg       <= {GROUPS{cfg_level_min}};
+    level_edge_group_reg      <= {GROUPS{level_edge_reg}};
+    offset_exponent_group_reg <= {GROUPS{offset_exponent}};
+    gain_exponent_group_reg   <= {GROUPS{gain_exponent}};
+    settle_group_reg          <= {GROUPS{settle_scaled_reg}};
+    if (end_pipe_reg[1]) begin
+      total_group_reg <= {GROUPS{total_next}};
+      total_reg       <= total_next;
+      peak_reg        <= peak_next;
+    end
+    if (estimate_stage) begin
+      common_group_reg   <= {GROUPS{common_update}};
+      common_next_reg    <= common_update;
+      recentre_group_reg <= {GROUPS{recentre}};
+    end
+  end
+
+  // window sum of magnitudes and window peak over every slice
+  reg [ALL_SUM_W-1:0] all_abs_next;
+  reg [SAMPLE_W-1:0] all_peak_next;
+  reg [ALL_MATCH_W-1:0] all_match_next;
+
+  always @(*) begin : across_slices
+    integer index;
+    reg [GROUP_MATCH_W-1:0] part;
+
+    all_abs_next   = {ALL_SUM_W{1'b0}};
+    all_peak_next  = {SAMPLE_W{1'b0}};
+    all_match_next = {ALL_MATCH_W{1'b0}};
+    for (index = 0; index < GROUPS; index = index + 1) begin
+      all_abs_next = all_abs_next + {{(ALL_SUM_W - GROUP_SUM_W) {1'b0}},
+                                     group_abs[index*GROUP_SUM_W+:GROUP_SUM_W]};
+      if (group_peak[index*SAMPLE_W+:SAMPLE_W] > all_peak_next) begin
+        all_peak_next = group_peak[index*SAMPLE_W+:SAMPLE_W];
+      end
+      part = group_match[index*GROUP_MATCH_W+:GROUP_MATCH_W];
+      all_match_next = all_match_next + {{(ALL_MATCH_W - GROUP_MATCH_W) {part[GROUP_MATCH_W-1]}},
+                                         part};
+    end
+  end
+
+  always @(posedge clk) begin
+    all_abs_reg   <= all_abs_next;
+    all_peak_reg  <= all_peak_next;
+    all_match_reg <= all_match_next;
+    total_acc_reg <= total_next;
+    peak_acc_reg  <= peak_next;
+  end
+
+  // the settling limit of the slices scales with the common gain, because their steps are taken at
+  // the ingress output, where the pattern noise of a window grows with the gain
+  // the fraction bits of the product only carry into the rounded limit
+  // verilator lint_off UNUSEDSIGNAL
+  wire [17:0] settle_product = cfg_settle_step * common_reg + 18'd256;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [ 8:0] settle_scaled = settle_product[17:9];
+
+  always @(posedge clk) begin
+    settle_scaled_reg <= settle_scaled[8] ? 8'hff : settle_scaled[7:0];
+  end
+
+  // common gain from the window peak against the peak target, in ADC calibration only
+  reg signed [PRODUCT_W-1:0] common_product_reg;
+
+  wire signed [8:0] peak_error = $signed({1'b0, cfg_peak_target}) - $signed({1'b0, peak_reg});
+  wire signed [PRODUCT_W-1:0] common_product_next = $signed({1'b0, common_reg}) * peak_error;
+  // the product of a 10-bit gain and a 9-bit error leaves the top bits as copies of the sign
+  // verilator lint_off UNUSEDSIGNAL
+  wire signed [PRODUCT_W-1:0] common_rounded = (common_product_reg + COMMON_HALF) >>> PEAK_SHIFT;
+  // verilator lint_on UNUSEDSIGNAL
+  wire signed [COMMON_STEP_W-1:0] common_step = common_rounded[COMMON_STEP_W-1:0];
+  wire signed [COMMON_STEP_W:0] common_sum = $signed(
+      {{(COMMON_STEP_W - GAIN_W + 1) {1'b0}}, common_reg}
+  ) + $signed(
+      {common_step[COMMON_STEP_W-1], common_step}
+  );
+  wire [GAIN_W-1:0] common_limited =
+      common_sum[COMMON_STEP_W] ? {GAIN_W{1'b0}} :
+      (|common_sum[COMMON_STEP_W-1:GAIN_W] ? GAIN_MAX : common_sum[GAIN_W-1:0]);
+  // the common gain counts as settled while the window peak is within settle_step/2 of the target,
+  // which is wider than the slices' limit because the peak of a window jitters by several LSB, and a
+  // gain held at its limit counts as settled too, so a weak signal still ends the stage
+  wire [8:0] peak_distance = peak_error[8] ? -peak_error : peak_error;
+  wire common_still = common_limited == common_reg;
+  wire common_small = {peak_distance, 1'b0} <= {2'b00, cfg_settle_step};
+
+  assign common_update = gain_hold ? common_reg : common_limited;
+
+  always @(posedge clk) begin
+    common_product_reg <= common_product_next;
+  end
+
+  always @(posedge clk) begin
+    if (estimate_stage) begin
+      common_quiet_reg <= gain_hold || common_still || common_small;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || restart) begin
+      common_reg <= `ARX_GAIN_RST;
+    end else if (apply_reg) begin
+      common_reg <= common_next_reg;
+    end
+  end
+
+  // the matches are kept centred on zero, so that the common gain alone sets the mean gain
+  always @(*) begin
+    if ($signed(all_match_reg) >= MATCH_BOUND) begin
+      recentre = 2'b11;
+    end else if ($signed(all_match_reg) <= -MATCH_BOUND) begin
+      recentre = 2'b01;
+    end else begin
+      recentre = 2'b00;
+    end
+  end
+
+  // common mean magnitude per sample, the division by 36 taken as a multiply
+  reg [MAG_SCALED_W-1:0] mag_scaled_reg;
+  reg [MAG_PRODUCT_W-1:0] mag_product_reg;
+  reg [MAG_W-1:0] mag_reg;
+
+  wire [TOTAL_W+`ARX_TICAL_MAG_FRAC-1:0] total_fraction = {total_reg, {`ARX_TICAL_MAG_FRAC{1'b0}}};
+  // the window total of magnitudes is at most 36 x 128 times the window length
+  // verilator lint_off UNUSEDSIGNAL
+  wire [TOTAL_W+`ARX_TICAL_MAG_FRAC-1:0] total_per_sample = total_fraction >> window_log;
+  wire [MAG_PRODUCT_W-1:0] mag_rounded = (mag_product_reg + MAG_HALF) >> MAG_DROP;
+  // verilator lint_on UNUSEDSIGNAL
+  wire mag_over = |mag_rounded[MAG_PRODUCT_W-1:MAG_W];
+  wire [MAG_W-1:0] mag_mean = mag_over ? {MAG_W{1'b1}} : mag_rounded[MAG_W-1:0];
+
+  always @(posedge clk) begin
+    mag_scaled_reg  <= total_per_sample[MAG_SCALED_W-1:0];
+    mag_product_reg <= mag_scaled_reg * RECIP_SLICES;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || restart) begin
+      mag_reg        <= `ARX_TICAL_MAG_RST;
+      level_edge_reg <= `ARX_TICAL_MAG_RST;
+    end else if (apply_stage) begin
+      if (qualified_pipe_reg[3]) begin
+        mag_reg <= mag_mean;
+      end
+      // a single-level run still moves the bin edge, so the window after it is judged fairly
+      if (sat_ok_pipe_reg[3]) begin
+        level_edge_reg <= mag_mean;
+      end
+    end
+  end
+
+  // offset and gain of every slice, in groups that share their copies of the settings
+  genvar group;
+  genvar slice;
+  genvar member;
+
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      wire [GROUP_SIZE*WORD_W-1:0] word_abs;
+      wire [GROUP_SIZE*SAMPLE_W-1:0] word_peak;
+      wire [GROUP_SIZE*MATCH_W-1:0] match;
+      reg [GROUP_SUM_W-1:0] abs_sum_reg;
+      reg [SAMPLE_W-1:0] peak_max_reg;
+      reg [GROUP_MATCH_W-1:0] match_sum_reg;
+
+      for (slice = 0; slice < GROUP_SIZE; slice = slice + 1) begin : g_slice
+        localparam integer INDEX = group * GROUP_SIZE + slice;
+
+        wire [PER_SLICE*SAMPLE_W-1:0] samples;
+
+        for (member = 0; member < PER_SLICE; member = member + 1) begin : g_member
+          localparam integer LANE = INDEX + member * SLICES;
+
+          assign samples[member*SAMPLE_W+:SAMPLE_W] = s_data[LANE*SAMPLE_W+:SAMPLE_W];
+        end
+
+        arx_tical_slice #(
+            .PER_SLICE(PER_SLICE),
+            .PER_LOG  (PER_LOG)
+        ) u_slice (
+            .clk            (clk),
+            .rst_n          (rst_n),
+            .s_data         (samples),
+            .first          (first_group_reg[group]),
+            .estimate       (estimate_group_reg[group]),
+            .apply          (apply_group_reg[group]),
+            .reload         (reload_group_reg[group]),
+            .cfg_level_min  (level_min_group_reg[group*TIMER_W+:TIMER_W]),
+            .level_edge     (level_edge_group_reg[group*MAG_W+:MAG_W]),
+            .offset_exponent(offset_exponent_group_reg[group*7+:7]),
+            .gain_exponent  (gain_exponent_group_reg[group*7+:7]),
+            .cfg_settle_step(settle_group_reg[group*8+:8]),
+            .s_total        (total_group_reg[group*TOTAL_W+:TOTAL_W]),
+            .common_gain    (common_group_reg[group*GAIN_W+:GAIN_W]),
+            .recentre       (recentre_group_reg[group*2+:2]),
+            .m_sparse       (sparse[INDEX]),
+            .m_quiet        (quiet[INDEX]),
+            .m_word_abs     (word_abs[slice*WORD_W+:WORD_W]),
+            .m_word_peak    (word_peak[slice*SAMPLE_W+:SAMPLE_W]),
+            .m_match        (match[slice*MATCH_W+:MATCH_W]),
+            .m_offset       (m_offset[INDEX*`ARX_OFFSET_W+:`ARX_OFFSET_W]),
+            .m_gain         (m_gain[INDEX*`ARX_GAIN_W+:`ARX_GAIN_W])
+        );
+      end
+
+      // group sums and peak, one cycle behind the slices
+      reg [GROUP_SUM_W-1:0] abs_sum_next;
+      reg [SAMPLE_W-1:0] peak_max_next;
+      reg [GROUP_MATCH_W-1:0] match_sum_next;
+
+      always @(*) begin : group_stats
+        integer index;
+        reg [MATCH_W-1:0] value;
+
+        abs_sum_next   = {GROUP_SUM_W{1'b0}};
+        peak_max_next  = {SAMPLE_W{1'b0}};
+        match_sum_next = {GROUP_MATCH_W{1'b0}};
+        for (index = 0; index < GROUP_SIZE; index = index + 1) begin
+          abs_sum_next = abs_sum_next + {{(GROUP_SUM_W - WORD_W) {1'b0}},
+                                         word_abs[index*WORD_W+:WORD_W]};
+          if (word_peak[index*SAMPLE_W+:SAMPLE_W] > peak_max_next) begin
+            peak_max_next = word_peak[index*SAMPLE_W+:SAMPLE_W];
+          end
+          value = match[index*MATCH_W+:MATCH_W];
+          match_sum_next = match_sum_next + {{(GROUP_MATCH_W - MATCH_W) {value[MATCH_W-1]}}, value};
+        end
+      end
+
+      always @(posedge clk) begin
+        abs_sum_reg   <= abs_sum_next;
+        peak_max_reg  <= peak_max_next;
+        match_sum_reg <= match_sum_next;
+      end
+
+      assign group_abs[group*GROUP_SUM_W+:GROUP_SUM_W] = abs_sum_reg;
+      assign group_peak[group*SAMPLE_W+:SAMPLE_W] = peak_max_reg;
+      assign group_match[group*GROUP_MATCH_W+:GROUP_MATCH_W] = match_sum_reg;
+      assign match_bus[group*GROUP_SIZE*MATCH_W+:GROUP_SIZE*MATCH_W] = match;
+    end
+  endgenerate
 
   // skew trims
   wire skew_step;
@@ -203,6 +514,7 @@ module arx_tical #(
   );
 
   assign m_cal_done = cal_done_reg;
+  assign m_mag = mag_reg;
   assign m_discard_count = discard_count_reg;
 
 endmodule

@@ -8,18 +8,22 @@ module arx_tical_slice #(
     input  wire                               rst_n,
     input  wire [PER_SLICE*`ARX_SAMPLE_W-1:0] s_data,
     input  wire                               first,
-    input  wire                               window_end,
     input  wire                               estimate,
     input  wire                               apply,
     input  wire                               reload,
-    input  wire [                        5:0] window_log,
     input  wire [           `ARX_TIMER_W-1:0] cfg_level_min,
-    input  wire [                        7:0] cfg_target_mag,
-    input  wire [             `ARX_SHIFT_W:0] offset_shift,
-    input  wire [             `ARX_SHIFT_W:0] gain_shift,
+    input  wire [             `ARX_MAG_W-1:0] level_edge,
+    input  wire [                        6:0] offset_exponent,
+    input  wire [                        6:0] gain_exponent,
     input  wire [                        7:0] cfg_settle_step,
+    input  wire [ `ARX_SAMPLE_W+PER_LOG+26:0] s_total,
+    input  wire [            `ARX_GAIN_W-1:0] common_gain,
+    input  wire [                        1:0] recentre,
     output wire                               m_sparse,
     output wire                               m_quiet,
+    output wire [  `ARX_SAMPLE_W+PER_LOG+1:0] m_word_abs,
+    output wire [          `ARX_SAMPLE_W-1:0] m_word_peak,
+    output wire [            `ARX_GAIN_W-2:0] m_match,
     output wire [          `ARX_OFFSET_W-1:0] m_offset,
     output wire [            `ARX_GAIN_W-1:0] m_gain
 );
@@ -29,24 +33,31 @@ module arx_tical_slice #(
   localparam integer TIMER_W = `ARX_TIMER_W;
   localparam integer OFFSET_W = `ARX_OFFSET_W;
   localparam integer GAIN_W = `ARX_GAIN_W;
+  localparam integer MATCH_W = GAIN_W - 1;
+  localparam integer MAG_W = `ARX_MAG_W;
   localparam integer DELTA_W = `ARX_TICAL_DELTA_W;
   localparam integer WORD_W = SAMPLE_W + PER_LOG + 2;
   localparam integer COUNT_W = PER_LOG + 1;
   localparam integer MAX_WINDOW_LOG = 19;
   localparam integer SUM_W = WORD_W + MAX_WINDOW_LOG;
   localparam integer TARGET_W = SUM_W + 1;
+  localparam integer TOTAL_W = SUM_W + 6;
+  localparam integer ERROR_W = TOTAL_W + 1;
   localparam [GAIN_W-1:0] GAIN_MAX = {GAIN_W{1'b1}};
   localparam signed [TARGET_W-1:0] ROUND_ONE = 1;
+  localparam signed [ERROR_W-1:0] ERROR_ONE = 1;
   localparam signed [DELTA_W-1:0] STEP_UP = `ARX_TICAL_STEP_MAX;
   localparam signed [DELTA_W-1:0] STEP_DOWN = -STEP_UP;
 
   // word statistics
   reg signed [        WORD_W-1:0] word_sum_reg;
   reg        [        WORD_W-1:0] word_abs_reg;
+  reg        [      SAMPLE_W-1:0] word_peak_reg;
   reg        [LEVELS*COUNT_W-1:0] word_count_reg;
 
   reg signed [        WORD_W-1:0] word_sum_next;
   reg        [        WORD_W-1:0] word_abs_next;
+  reg        [      SAMPLE_W-1:0] word_peak_next;
   reg        [LEVELS*COUNT_W-1:0] word_count_next;
 
   always @(*) begin : word_stats
@@ -54,26 +65,32 @@ module arx_tical_slice #(
     integer                   level;
     reg signed [SAMPLE_W-1:0] sample;
     reg signed [  SAMPLE_W:0] wide;
-    reg signed [  SAMPLE_W:0] target;
-    reg        [ COUNT_W-1:0] counts [0:LEVELS-1];
+    reg signed [  SAMPLE_W:0] boundary;
+    reg        [  SAMPLE_W:0] magnitude;
+    reg        [ COUNT_W-1:0] counts    [0:LEVELS-1];
 
     word_sum_next = {WORD_W{1'b0}};
     word_abs_next = {WORD_W{1'b0}};
-    target = $signed({1'b0, cfg_target_mag});
+    word_peak_next = {SAMPLE_W{1'b0}};
+    boundary = $signed({{(SAMPLE_W + 1 - MAG_W) {1'b0}}, level_edge});
     for (level = 0; level < LEVELS; level = level + 1) begin
       counts[level] = {COUNT_W{1'b0}};
     end
     for (lane = 0; lane < PER_SLICE; lane = lane + 1) begin
       sample = s_data[lane*SAMPLE_W+:SAMPLE_W];
       wide = {sample[SAMPLE_W-1], sample};
+      magnitude = sample[SAMPLE_W-1] ? -wide : wide;
       word_sum_next = word_sum_next + {{(WORD_W - SAMPLE_W) {sample[SAMPLE_W-1]}}, sample};
-      word_abs_next = word_abs_next + {{(WORD_W - SAMPLE_W - 1) {1'b0}},
-                                       (sample[SAMPLE_W-1] ? -wide : wide)};
-      if (wide < -target) begin
+      word_abs_next = word_abs_next + {{(WORD_W - SAMPLE_W - 1) {1'b0}}, magnitude};
+      // the magnitude of -128 is 128, which still fits the unsigned sample width
+      if (magnitude[SAMPLE_W-1:0] > word_peak_next) begin
+        word_peak_next = magnitude[SAMPLE_W-1:0];
+      end
+      if (wide < -boundary) begin
         counts[0] = counts[0] + 1'b1;
       end else if (wide < 0) begin
         counts[1] = counts[1] + 1'b1;
-      end else if (wide < target) begin
+      end else if (wide < boundary) begin
         counts[2] = counts[2] + 1'b1;
       end else begin
         counts[3] = counts[3] + 1'b1;
@@ -87,10 +104,11 @@ module arx_tical_slice #(
   always @(posedge clk) begin
     word_sum_reg   <= word_sum_next;
     word_abs_reg   <= word_abs_next;
+    word_peak_reg  <= word_peak_next;
     word_count_reg <= word_count_next;
   end
 
-  // window sums
+  // window sums, captured in the first cycle of the next window
   reg signed [SUM_W-1:0] sum_reg;
   reg [SUM_W-1:0] abs_reg;
   reg [LEVELS*TIMER_W-1:0] left_reg;
@@ -126,19 +144,20 @@ module arx_tical_slice #(
     sum_reg  <= sum_next;
     abs_reg  <= abs_next;
     left_reg <= left_next;
-    if (window_end) begin
-      snap_sum_reg <= sum_next;
-      snap_abs_reg <= abs_next;
+    if (first) begin
+      snap_sum_reg <= sum_reg;
+      snap_abs_reg <= abs_reg;
     end
   end
 
-  // distance of the mean magnitude from the target, both scaled by the window length
-  reg signed [TARGET_W-1:0] magnitude_error_reg;
+  // distance from the common mean, 36 times the window sum of the slice against the sum of all
+  reg signed [ERROR_W-1:0] magnitude_error_reg;
 
-  wire [TARGET_W-1:0] target_scaled = {{(TARGET_W - 8) {1'b0}}, cfg_target_mag} << window_log;
+  wire [TOTAL_W-1:0] abs_total_w = {{(TOTAL_W - SUM_W) {1'b0}}, snap_abs_reg};
+  wire [TOTAL_W-1:0] abs_times_slices = (abs_total_w << 5) + (abs_total_w << 2);
 
   always @(posedge clk) begin
-    magnitude_error_reg <= $signed(target_scaled) - $signed({1'b0, snap_abs_reg});
+    magnitude_error_reg <= $signed({1'b0, s_total}) - $signed({1'b0, abs_times_slices});
   end
 
   // estimates in correction codes, round half up
@@ -146,16 +165,14 @@ module arx_tical_slice #(
   reg signed [DELTA_W-1:0] gain_delta_reg;
   reg quiet_reg;
 
-  wire [6:0] offset_exponent = {1'b0, window_log} + {1'b0, offset_shift} - 7'd3;
-  wire [6:0] gain_exponent = {1'b0, window_log} + {1'b0, gain_shift} - 7'd3;
   wire signed [TARGET_W-1:0] offset_half = $signed(
       {snap_sum_reg[SUM_W-1], snap_sum_reg}
   ) >>> offset_exponent;
-  wire signed [TARGET_W-1:0] gain_half = magnitude_error_reg >>> gain_exponent;
+  wire signed [ERROR_W-1:0] gain_half = magnitude_error_reg >>> gain_exponent;
   // a correction step is at most four times the sample range, so the upper bits only copy the sign
   // verilator lint_off UNUSEDSIGNAL
   wire signed [TARGET_W-1:0] offset_rounded = (offset_half + ROUND_ONE) >>> 1;
-  wire signed [TARGET_W-1:0] gain_rounded = (gain_half + ROUND_ONE) >>> 1;
+  wire signed [ERROR_W-1:0] gain_rounded = (gain_half + ERROR_ONE) >>> 1;
   // verilator lint_on UNUSEDSIGNAL
   wire signed [DELTA_W-1:0] offset_delta = offset_rounded[DELTA_W-1:0];
   wire signed [DELTA_W-1:0] gain_delta = gain_rounded[DELTA_W-1:0];
@@ -179,8 +196,9 @@ module arx_tical_slice #(
     end
   end
 
-  // corrections, saturated to their formats
+  // corrections, saturated to their formats, the gain being the common gain plus this slice's match
   reg [OFFSET_W-1:0] offset_reg;
+  reg [MATCH_W-1:0] match_reg;
   reg [GAIN_W-1:0] gain_reg;
 
   wire signed [DELTA_W:0] offset_sum = $signed(
@@ -188,31 +206,47 @@ module arx_tical_slice #(
   ) + $signed(
       {offset_delta_reg[DELTA_W-1], offset_delta_reg}
   );
-  wire signed [DELTA_W:0] gain_sum = $signed(
-      {{(DELTA_W - GAIN_W + 1) {1'b0}}, gain_reg}
+  wire signed [DELTA_W:0] match_sum = $signed(
+      {{(DELTA_W - MATCH_W + 1) {match_reg[MATCH_W-1]}}, match_reg}
   ) + $signed(
       {gain_delta_reg[DELTA_W-1], gain_delta_reg}
+  ) + $signed(
+      {{(DELTA_W - 1) {recentre[1]}}, recentre}
   );
   wire offset_fits = (&offset_sum[DELTA_W:OFFSET_W-1]) | ~(|offset_sum[DELTA_W:OFFSET_W-1]);
+  wire match_fits = (&match_sum[DELTA_W:MATCH_W-1]) | ~(|match_sum[DELTA_W:MATCH_W-1]);
   wire [OFFSET_W-1:0] offset_limited =
       offset_fits ? offset_sum[OFFSET_W-1:0]
                   : {offset_sum[DELTA_W], {(OFFSET_W - 1) {~offset_sum[DELTA_W]}}};
+  wire [MATCH_W-1:0] match_limited =
+      match_fits ? match_sum[MATCH_W-1:0]
+                 : {match_sum[DELTA_W], {(MATCH_W - 1) {~match_sum[DELTA_W]}}};
+  wire signed [GAIN_W+1:0] gain_sum = $signed(
+      {2'b00, common_gain}
+  ) + $signed(
+      {{3{match_limited[MATCH_W-1]}}, match_limited}
+  );
   wire [GAIN_W-1:0] gain_limited =
-      gain_sum[DELTA_W] ? {GAIN_W{1'b0}} : (|gain_sum[DELTA_W-1:GAIN_W] ? GAIN_MAX : gain_sum[GAIN_W-1:0]);
+      gain_sum[GAIN_W+1] ? {GAIN_W{1'b0}} : (gain_sum[GAIN_W] ? GAIN_MAX : gain_sum[GAIN_W-1:0]);
 
   always @(posedge clk) begin
     if (!rst_n || reload) begin
       offset_reg <= {OFFSET_W{1'b0}};
+      match_reg  <= {MATCH_W{1'b0}};
       gain_reg   <= `ARX_GAIN_RST;
     end else if (apply) begin
       offset_reg <= offset_limited;
+      match_reg  <= match_limited;
       gain_reg   <= gain_limited;
     end
   end
 
-  assign m_sparse = sparse_next;
-  assign m_quiet  = quiet_reg;
-  assign m_offset = offset_reg;
-  assign m_gain   = gain_reg;
+  assign m_sparse    = sparse_next;
+  assign m_quiet     = quiet_reg;
+  assign m_word_abs  = word_abs_reg;
+  assign m_word_peak = word_peak_reg;
+  assign m_match     = match_reg;
+  assign m_offset    = offset_reg;
+  assign m_gain      = gain_reg;
 
 endmodule
