@@ -11,7 +11,9 @@ module arx_table_sva (
     input logic [                 `ARX_BANKS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] m_level,
     input logic [     `ARX_BANKS*`ARX_LEVELS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] m_expected,
     input logic [`ARX_BANKS*`ARX_LEVELS*(`ARX_LEVELS-1)*`ARX_THRESH_W-1:0] m_threshold,
-    input logic [                               `ARX_BANKS*`ARX_RHO_W-1:0] rho_reg
+    input logic [                               `ARX_BANKS*`ARX_RHO_W-1:0] rho_reg,
+    input logic [                              `ARX_BANKS*`ARX_OUTER_W-1:0] m_outer,
+    input logic [                              `ARX_BANKS*`ARX_RECIP_W-1:0] m_recip
 );
 
   // checks start at the first reset, because the state before it is arbitrary
@@ -29,6 +31,9 @@ module arx_table_sva (
   localparam int LEVELS = `ARX_LEVELS;
   localparam int BOUNDS = `ARX_LEVELS - 1;
   localparam int LEVEL_W = `ARX_LEVEL_W;
+  localparam int OUTER_W = `ARX_OUTER_W;
+  localparam int RECIP_W = `ARX_RECIP_W;
+  localparam int RECIP_ONE = `ARX_OUTER_REF << `ARX_RECIP_FRAC;
   localparam int RHO_W = `ARX_RHO_W;
   localparam int THRESH_W = `ARX_THRESH_W;
   localparam int SET_W = LEVELS * LEVEL_W;
@@ -123,6 +128,22 @@ module arx_table_sva (
     hold_ok = m_version == version_past_reg && m_level == level_past_reg && rho_reg == rho_past_reg;
   end
 
+  function automatic int outer_of(input logic [SET_W-1:0] levels);
+    int span;
+    span = target(levels, LEVELS - 1) - target(levels, 0);
+    outer_of = span < 32 ? 16 : span >>> 1;
+  endfunction
+
+  // the reciprocal within 4 percent of RECIP_ONE / outer, plus half a code of rounding
+  function automatic logic recip_ok(input int outer, input int recip);
+    int product;
+    int error;
+    product = outer * recip;
+    error = product > RECIP_ONE ? product - RECIP_ONE : RECIP_ONE - product;
+    if (recip == (1 << RECIP_W) - 1) recip_ok = product * 25 <= RECIP_ONE * 26 + 25 * outer;
+    else recip_ok = error * 25 <= RECIP_ONE + 25 * ((outer + 1) / 2);
+  endfunction
+
   // derived tables follow their bank one edge later
   logic tables_ok;
 
@@ -136,6 +157,10 @@ module arx_table_sva (
       if (m_threshold[b*THRESH_TABLE_W+:THRESH_TABLE_W] != threshold_table(
               level_past_reg[b*SET_W+:SET_W], rho_past_reg[b*RHO_W+:RHO_W]
           ))
+        tables_ok = 1'b0;
+      if (int'(m_outer[b*OUTER_W+:OUTER_W]) != outer_of(level_past_reg[b*SET_W+:SET_W]))
+        tables_ok = 1'b0;
+      if (!recip_ok(int'(m_outer[b*OUTER_W+:OUTER_W]), int'(m_recip[b*RECIP_W+:RECIP_W])))
         tables_ok = 1'b0;
     end
   end
@@ -172,5 +197,7 @@ bind arx_table arx_table_sva u_arx_table_sva (
     .m_level    (m_level),
     .m_expected (m_expected),
     .m_threshold(m_threshold),
-    .rho_reg    (rho_reg)
+    .rho_reg    (rho_reg),
+    .m_outer    (m_outer),
+    .m_recip    (m_recip)
 );

@@ -10,7 +10,9 @@ module arx_table (
     output wire                                                            m_ready,
     output wire [                 `ARX_BANKS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] m_level,
     output wire [     `ARX_BANKS*`ARX_LEVELS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] m_expected,
-    output wire [`ARX_BANKS*`ARX_LEVELS*(`ARX_LEVELS-1)*`ARX_THRESH_W-1:0] m_threshold
+    output wire [`ARX_BANKS*`ARX_LEVELS*(`ARX_LEVELS-1)*`ARX_THRESH_W-1:0] m_threshold,
+    output wire [                              `ARX_BANKS*`ARX_OUTER_W-1:0] m_outer,
+    output wire [                              `ARX_BANKS*`ARX_RECIP_W-1:0] m_recip
 );
 
   localparam integer BANKS = `ARX_BANKS;
@@ -32,6 +34,35 @@ module arx_table (
     `ARX_LEVEL3_RST, `ARX_LEVEL2_RST, `ARX_LEVEL1_RST, `ARX_LEVEL0_RST
   };
   localparam integer DRAIN_LAST = DRAIN - 1;
+  localparam integer OUTER_W = `ARX_OUTER_W;
+  localparam integer RECIP_W = `ARX_RECIP_W;
+  localparam integer SEED_W = 13;
+  localparam [OUTER_W-1:0] OUTER_MIN = `ARX_OUTER_MIN;
+
+  // 2^(RECIP_FRAC+4) OUTER_REF / (16.5 + m), the reciprocal at the middle of each mantissa step
+  function automatic [SEED_W-1:0] recip_seed;
+    input [3:0] index;
+    begin
+      case (index)
+        4'd0: recip_seed = 13'd5958;
+        4'd1: recip_seed = 13'd5617;
+        4'd2: recip_seed = 13'd5314;
+        4'd3: recip_seed = 13'd5041;
+        4'd4: recip_seed = 13'd4795;
+        4'd5: recip_seed = 13'd4572;
+        4'd6: recip_seed = 13'd4369;
+        4'd7: recip_seed = 13'd4183;
+        4'd8: recip_seed = 13'd4012;
+        4'd9: recip_seed = 13'd3855;
+        4'd10: recip_seed = 13'd3710;
+        4'd11: recip_seed = 13'd3575;
+        4'd12: recip_seed = 13'd3449;
+        4'd13: recip_seed = 13'd3332;
+        4'd14: recip_seed = 13'd3223;
+        default: recip_seed = 13'd3121;
+      endcase
+    end
+  endfunction
 
   reg  [BANKS*SET_W-1:0] level_reg;
   reg  [BANKS*RHO_W-1:0] rho_reg;
@@ -78,6 +109,8 @@ module arx_table (
       wire [THRESH_TABLE_W-1:0] threshold_next;
       reg  [       TABLE_W-1:0] expected_reg;
       reg  [THRESH_TABLE_W-1:0] threshold_reg;
+      reg  [       OUTER_W-1:0] outer_reg;
+      reg  [       RECIP_W-1:0] recip_reg;
 
       // threshold midpoints
       for (k = 0; k < BOUNDS; k = k + 1) begin : g_bound
@@ -124,13 +157,51 @@ module arx_table (
         end
       end
 
+      // signal scale and its reciprocal
+      wire signed [LEVEL_W:0] span = $signed(targets[(LEVELS-1)*LEVEL_W+:LEVEL_W]) -
+          $signed(targets[0+:LEVEL_W]);
+      wire [OUTER_W-1:0] half_span = span[OUTER_W:1];
+      wire [OUTER_W-1:0] outer_next =
+          (span[LEVEL_W] || half_span < OUTER_MIN) ? OUTER_MIN : half_span;
+      reg [2:0] lead;
+      reg [3:0] mantissa;
+      reg [SEED_W-1:0] seed;
+      reg [SEED_W-1:0] quotient;
+      reg [RECIP_W-1:0] recip_next;
+
+      always @(*) begin
+        if (outer_next[8]) begin
+          lead = 3'd4;
+          mantissa = outer_next[7:4];
+        end else if (outer_next[7]) begin
+          lead = 3'd3;
+          mantissa = outer_next[6:3];
+        end else if (outer_next[6]) begin
+          lead = 3'd2;
+          mantissa = outer_next[5:2];
+        end else if (outer_next[5]) begin
+          lead = 3'd1;
+          mantissa = outer_next[4:1];
+        end else begin
+          lead = 3'd0;
+          mantissa = outer_next[3:0];
+        end
+        seed = recip_seed(mantissa);
+        quotient = (seed + (13'd8 << lead)) >> ({1'b0, lead} + 4'd4);
+        recip_next = |quotient[SEED_W-1:RECIP_W] ? {RECIP_W{1'b1}} : quotient[RECIP_W-1:0];
+      end
+
       always @(posedge clk) begin
         expected_reg  <= expected_next;
         threshold_reg <= threshold_next;
+        outer_reg     <= outer_next;
+        recip_reg     <= recip_next;
       end
 
       assign m_expected[bank*TABLE_W+:TABLE_W] = expected_reg;
       assign m_threshold[bank*THRESH_TABLE_W+:THRESH_TABLE_W] = threshold_reg;
+      assign m_outer[bank*OUTER_W+:OUTER_W] = outer_reg;
+      assign m_recip[bank*RECIP_W+:RECIP_W] = recip_reg;
     end
   endgenerate
 
