@@ -14,6 +14,7 @@ module arx_cdr #(
     input  wire                                    enable,
     input  wire                                    track,
     input  wire                                    restart,
+    input  wire [                `ARX_RECIP_W-1:0] s_recip,
     input  wire [                `ARX_SHIFT_W-1:0] cfg_kp_acq,
     input  wire [                `ARX_SHIFT_W-1:0] cfg_ki_acq,
     input  wire [                `ARX_SHIFT_W-1:0] cfg_kp_trk,
@@ -38,7 +39,13 @@ module arx_cdr #(
   localparam integer TIMER_W = `ARX_TIMER_W;
   localparam integer PHASE_INT_W = 8;
   localparam integer PHASE_W = FRAC + PHASE_INT_W;
-  localparam integer SHIFTED_W = TED_W + FRAC;
+  localparam integer RECIP_W = `ARX_RECIP_W;
+  localparam integer SQUARE_W = 2 * RECIP_W;
+  localparam integer GAIN_HEAD = 2;
+  localparam integer FD_HEAD = 4;
+  localparam integer TERM_SHIFT_W = 6;
+  localparam integer TERMS_W = 5;
+  localparam integer SHIFTED_W = TED_W + FRAC + GAIN_HEAD;
   localparam integer ACC_W = PHASE_W + 2;
   localparam integer ACC_INT_W = ACC_W - FRAC;
   localparam integer STEP_W = 4;
@@ -52,6 +59,7 @@ module arx_cdr #(
   localparam integer ERRSUM_W = `ARX_ERRSUM_W;
   localparam integer PRODUCT_W = TED_W + ERRSUM_W + 1;
   localparam integer FD_W = PRODUCT_W + 1;
+  localparam integer FD_SCALED_W = FD_W + FD_HEAD;
   localparam integer SUM_W = SHIFTED_W + 2;
   localparam integer HOLD_SHIFT_W = `ARX_CDR_HOLD_SHIFT_W;
   localparam integer HOLD_W = FREQ_W + (1 << HOLD_SHIFT_W) - 1;
@@ -86,9 +94,23 @@ module arx_cdr #(
   reg signed  [    PRODUCT_W-1:0] fd_lead_reg;
   reg signed  [    PRODUCT_W-1:0] fd_lag_reg;
   reg signed  [         FD_W-1:0] fd_reg;
+  reg signed  [  FD_SCALED_W-1:0] fd_scaled_reg;
   reg                             fd_update_reg;
   reg                             fd_product_valid_reg;
+  reg                             fd_difference_valid_reg;
   reg                             fd_valid_reg;
+
+  // gains folded with the signal scale, two shifted terms each
+  reg         [ TERM_SHIFT_W-1:0] prop_acq_shift_reg[0:1];
+  reg         [ TERM_SHIFT_W-1:0] prop_trk_shift_reg[0:1];
+  reg         [ TERM_SHIFT_W-1:0] integral_acq_shift_reg[0:1];
+  reg         [ TERM_SHIFT_W-1:0] integral_trk_shift_reg[0:1];
+  reg         [ TERM_SHIFT_W-1:0] fd_shift_reg[0:1];
+  reg                             gain_second_reg;
+  reg                             gain_subtract_reg;
+  reg                             fd_second_reg;
+  reg                             fd_subtract_reg;
+  reg         [     SQUARE_W-1:0] recip_square_reg;
 
   // detector
   arx_cdr_ted #(
@@ -118,14 +140,103 @@ module arx_cdr #(
   // phase and F far off, so it is treated like a word without transitions
   wire overload = |overload_reg[OVERLOAD_DEPTH-1:OVERLOAD_DEPTH-3];
 
-  // gains and update qualifier
-  wire update = s_trans >= cfg_min_trans && !overload;
-  wire [`ARX_SHIFT_W-1:0] kp = track ? cfg_kp_trk : cfg_kp_acq;
-  wire [`ARX_SHIFT_W-1:0] ki = track ? cfg_ki_trk : cfg_ki_acq;
+  // signal scale as 2^u (1 + s 2^-k), m the value shifted to a leading one at bit 7
+  function [TERMS_W-1:0] scale_terms;
+    input [7:0] m;
+    begin
+      if (m < 8'd132) begin
+        scale_terms = {1'b0, 3'd0, 1'b0};
+      end else if (m < 8'd140) begin
+        scale_terms = {1'b0, 3'd4, 1'b0};
+      end else if (m < 8'd152) begin
+        scale_terms = {1'b0, 3'd3, 1'b0};
+      end else if (m < 8'd176) begin
+        scale_terms = {1'b0, 3'd2, 1'b0};
+      end else if (m < 8'd208) begin
+        scale_terms = {1'b0, 3'd1, 1'b0};
+      end else if (m < 8'd232) begin
+        scale_terms = {1'b1, 3'd3, 1'b1};
+      end else if (m < 8'd244) begin
+        scale_terms = {1'b1, 3'd4, 1'b1};
+      end else if (m < 8'd252) begin
+        scale_terms = {1'b1, 3'd5, 1'b1};
+      end else begin
+        scale_terms = {1'b1, 3'd0, 1'b0};
+      end
+    end
+  endfunction
 
-  wire signed [SHIFTED_W-1:0] ted_scaled = {ted, {FRAC{1'b0}}};
-  wire signed [SHIFTED_W-1:0] prop_shifted = ted_scaled >>> kp;
-  wire signed [SHIFTED_W-1:0] integral_shifted = ted_scaled >>> ki;
+  // leading one of the reciprocal and of its square
+  reg [3:0] recip_lead;
+  reg [4:0] square_lead;
+  reg [RECIP_W-1:0] recip_mantissa;
+  // only the top byte of the normalized square selects its terms
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [SQUARE_W-1:0] square_normal;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin : p_lead
+    integer b;
+    recip_lead = 4'd0;
+    square_lead = 5'd0;
+    for (b = 0; b < RECIP_W; b = b + 1) begin
+      if (s_recip[b]) begin
+        recip_lead = b[3:0];
+      end
+    end
+    for (b = 0; b < SQUARE_W; b = b + 1) begin
+      if (recip_square_reg[b]) begin
+        square_lead = b[4:0];
+      end
+    end
+    recip_mantissa  = s_recip << (4'd7 - recip_lead);
+    square_normal   = recip_square_reg << (5'd15 - square_lead);
+  end
+
+  wire [TERMS_W-1:0] recip_terms = scale_terms(recip_mantissa);
+  wire [TERMS_W-1:0] square_terms = scale_terms(square_normal[SQUARE_W-1-:8]);
+  wire [TERM_SHIFT_W-1:0] recip_base = 6'd8 - {2'b0, recip_lead} - {5'b0, recip_terms[4]};
+  wire [TERM_SHIFT_W-1:0] recip_offset = {3'b0, recip_terms[3:1]};
+  wire [TERM_SHIFT_W-1:0] square_base = 6'd16 - {1'b0, square_lead} - {5'b0, square_terms[4]};
+  wire [TERM_SHIFT_W-1:0] square_offset = {3'b0, square_terms[3:1]};
+
+  // settings change rarely, so the folded shifts are registered off the loop
+  always @(posedge clk) begin
+    recip_square_reg <= s_recip * s_recip;
+    prop_acq_shift_reg[0] <= {1'b0, cfg_kp_acq} + recip_base;
+    prop_acq_shift_reg[1] <= {1'b0, cfg_kp_acq} + recip_base + recip_offset;
+    prop_trk_shift_reg[0] <= {1'b0, cfg_kp_trk} + recip_base;
+    prop_trk_shift_reg[1] <= {1'b0, cfg_kp_trk} + recip_base + recip_offset;
+    integral_acq_shift_reg[0] <= {1'b0, cfg_ki_acq} + recip_base;
+    integral_acq_shift_reg[1] <= {1'b0, cfg_ki_acq} + recip_base + recip_offset;
+    integral_trk_shift_reg[0] <= {1'b0, cfg_ki_trk} + recip_base;
+    integral_trk_shift_reg[1] <= {1'b0, cfg_ki_trk} + recip_base + recip_offset;
+    fd_shift_reg[0] <= square_base;
+    fd_shift_reg[1] <= square_base + square_offset;
+    gain_second_reg <= |recip_terms[3:1];
+    gain_subtract_reg <= recip_terms[0];
+    fd_second_reg <= |square_terms[3:1];
+    fd_subtract_reg <= square_terms[0];
+  end
+
+  // update qualifier and gains of the gear in use
+  wire update = s_trans >= cfg_min_trans && !overload;
+  wire [TERM_SHIFT_W-1:0] prop_shift_a = track ? prop_trk_shift_reg[0] : prop_acq_shift_reg[0];
+  wire [TERM_SHIFT_W-1:0] prop_shift_b = track ? prop_trk_shift_reg[1] : prop_acq_shift_reg[1];
+  wire [TERM_SHIFT_W-1:0] integral_shift_a =
+      track ? integral_trk_shift_reg[0] : integral_acq_shift_reg[0];
+  wire [TERM_SHIFT_W-1:0] integral_shift_b =
+      track ? integral_trk_shift_reg[1] : integral_acq_shift_reg[1];
+
+  // the second term is subtracted as its complement plus one carry
+  wire signed [SHIFTED_W-1:0] ted_scaled = {ted, {(FRAC + GAIN_HEAD) {1'b0}}};
+  wire signed [SHIFTED_W-1:0] ted_flipped = gain_subtract_reg ? ~ted_scaled : ted_scaled;
+  wire signed [SHIFTED_W-1:0] prop_shifted_a = ted_scaled >>> prop_shift_a;
+  wire signed [SHIFTED_W-1:0] prop_shifted_b = ted_flipped >>> prop_shift_b;
+  wire signed [SHIFTED_W-1:0] integral_shifted_a = ted_scaled >>> integral_shift_a;
+  wire signed [SHIFTED_W-1:0] integral_shifted_b = ted_flipped >>> integral_shift_b;
+  wire second = update && gain_second_reg;
+  wire carry = second && gain_subtract_reg;
 
   // rotational frequency detector
   wire signed [PRODUCT_W-1:0] ted_wide = {{(PRODUCT_W - TED_W) {ted[TED_W-1]}}, ted};
@@ -142,44 +253,70 @@ module arx_cdr #(
       {fd_lag_reg[PRODUCT_W-1], fd_lag_reg}
   );
 
+  // D is scaled by the square of the reciprocal, because both TED and Q follow the amplitude
+  wire signed [FD_SCALED_W-1:0] fd_wide = {fd_reg, {FD_HEAD{1'b0}}};
+  wire signed [FD_SCALED_W-1:0] fd_flipped = fd_subtract_reg ? ~fd_wide : fd_wide;
+  wire signed [FD_SCALED_W-1:0] fd_scaled_a = fd_wide >>> fd_shift_reg[0];
+  wire signed [FD_SCALED_W-1:0] fd_shifted_b = fd_flipped >>> fd_shift_reg[1];
+  wire signed [FD_SCALED_W-1:0] fd_scaled_b = fd_second_reg ? fd_shifted_b : {FD_SCALED_W{1'b0}};
+  wire signed [FD_SCALED_W-1:0] fd_carry = {
+    {(FD_SCALED_W - 1) {1'b0}}, fd_second_reg && fd_subtract_reg
+  };
+
   always @(posedge clk) begin
     fd_ted_reg     <= ted;
     fd_err_sum_reg <= s_err_sum;
     fd_lead_reg    <= ted_before_wide * err_sum_wide;
     fd_lag_reg     <= ted_wide * err_sum_before_wide;
     fd_reg         <= fd_difference >>> cfg_kf_acq;
+    fd_scaled_reg  <= fd_scaled_a + fd_scaled_b + fd_carry;
   end
 
   always @(posedge clk) begin
     if (!rst_n || restart) begin
-      fd_update_reg        <= 1'b0;
-      fd_product_valid_reg <= 1'b0;
-      fd_valid_reg         <= 1'b0;
+      fd_update_reg           <= 1'b0;
+      fd_product_valid_reg    <= 1'b0;
+      fd_difference_valid_reg <= 1'b0;
+      fd_valid_reg            <= 1'b0;
     end else begin
-      fd_update_reg        <= update;
-      fd_product_valid_reg <= update && fd_update_reg;
-      fd_valid_reg         <= fd_product_valid_reg;
+      fd_update_reg           <= update;
+      fd_product_valid_reg    <= update && fd_update_reg;
+      fd_difference_valid_reg <= fd_product_valid_reg;
+      fd_valid_reg            <= fd_difference_valid_reg;
     end
   end
 
   wire fd_active = fd_valid_reg && !track;
-  wire signed [FD_W-1:0] fd_term = fd_active ? fd_reg : {FD_W{1'b0}};
+  wire signed [FD_SCALED_W-1:0] fd_term = fd_active ? fd_scaled_reg : {FD_SCALED_W{1'b0}};
 
-  // proportional term limited to the accumulator range
-  wire prop_fits = (&prop_shifted[SHIFTED_W-1:PHASE_W-1]) | ~(|prop_shifted[SHIFTED_W-1:PHASE_W-1]);
-  wire signed [       PHASE_W-1:0] prop_limited =
-      prop_fits ? prop_shifted[PHASE_W-1:0]
-                : {prop_shifted[SHIFTED_W-1], {(PHASE_W - 1) {~prop_shifted[SHIFTED_W-1]}}};
-  wire signed [PHASE_W-1:0] prop = update ? prop_limited : {PHASE_W{1'b0}};
+  // proportional terms, each limited to the accumulator range
+  function [PHASE_W-1:0] limit_phase;
+    input [SHIFTED_W-1:0] value;
+    begin
+      if ((&value[SHIFTED_W-1:PHASE_W-1]) | ~(|value[SHIFTED_W-1:PHASE_W-1])) begin
+        limit_phase = value[PHASE_W-1:0];
+      end else begin
+        limit_phase = {value[SHIFTED_W-1], {(PHASE_W - 1) {~value[SHIFTED_W-1]}}};
+      end
+    end
+  endfunction
+
+  wire signed [PHASE_W-1:0] prop_a = update ? limit_phase(prop_shifted_a) : {PHASE_W{1'b0}};
+  wire signed [PHASE_W-1:0] prop_b = second ? limit_phase(prop_shifted_b) : {PHASE_W{1'b0}};
 
   // frequency accumulator, saturating
-  wire signed [SHIFTED_W-1:0] integral = update ? integral_shifted : {SHIFTED_W{1'b0}};
+  wire signed [SHIFTED_W-1:0] integral_a = update ? integral_shifted_a : {SHIFTED_W{1'b0}};
+  wire signed [SHIFTED_W-1:0] integral_b = second ? integral_shifted_b : {SHIFTED_W{1'b0}};
   wire signed [SUM_W-1:0] freq_sum = $signed(
       {{(SUM_W - FREQ_W) {freq_reg[FREQ_W-1]}}, freq_reg}
   ) + $signed(
-      {{(SUM_W - SHIFTED_W) {integral[SHIFTED_W-1]}}, integral}
+      {{(SUM_W - SHIFTED_W) {integral_a[SHIFTED_W-1]}}, integral_a}
   ) + $signed(
-      {{(SUM_W - FD_W) {fd_term[FD_W-1]}}, fd_term}
+      {{(SUM_W - SHIFTED_W) {integral_b[SHIFTED_W-1]}}, integral_b}
+  ) + $signed(
+      {{(SUM_W - FD_SCALED_W) {fd_term[FD_SCALED_W-1]}}, fd_term}
+  ) + $signed(
+      {{(SUM_W - 1) {1'b0}}, carry}
   );
   wire freq_fits = (&freq_sum[SUM_W-1:FREQ_W-1]) | ~(|freq_sum[SUM_W-1:FREQ_W-1]);
   wire signed [        FREQ_W-1:0] freq_limited =
@@ -210,9 +347,13 @@ module arx_cdr #(
   wire signed [ACC_W-1:0] acc = $signed(
       {{2{residual_reg[PHASE_W-1]}}, residual_reg}
   ) + $signed(
-      {{2{prop[PHASE_W-1]}}, prop}
+      {{2{prop_a[PHASE_W-1]}}, prop_a}
+  ) + $signed(
+      {{2{prop_b[PHASE_W-1]}}, prop_b}
   ) + $signed(
       {{(ACC_W - FREQ_W) {advance[FREQ_W-1]}}, advance}
+  ) + $signed(
+      {{(ACC_W - 1) {1'b0}}, carry}
   );
   wire signed [ACC_INT_W-1:0] acc_int = acc[ACC_W-1:FRAC];
   wire above = acc_int > STEP_UP;

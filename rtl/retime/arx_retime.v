@@ -11,6 +11,7 @@ module arx_retime #(
     input  wire [                   LANES*`ARX_SYM_W-1:0] s_dec,
     input  wire [                         `ARX_TED_W-1:0] s_ted,
     input  wire [`ARX_BANKS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] level,
+    input  wire [            `ARX_BANKS*`ARX_RECIP_W-1:0] recip,
     input  wire                                           enable,
     input  wire [                 `ARX_RETIME_GAIN_W-1:0] cfg_gain,
     input  wire [                       `ARX_SHIFT_W-1:0] cfg_shift,
@@ -27,11 +28,14 @@ module arx_retime #(
   localparam integer SET_W = LEVELS * LEVEL_W;
   localparam integer GAIN_W = `ARX_RETIME_GAIN_W;
   localparam integer SHIFT_W = `ARX_SHIFT_W;
+  localparam integer RECIP_W = `ARX_RECIP_W;
+  localparam integer RECIP_FRAC = `ARX_RECIP_FRAC;
+  localparam integer SCALED_GAIN_W = GAIN_W + RECIP_W - RECIP_FRAC;
   localparam integer PAIR_W = TED_W + 1;
   localparam integer SUM_W = TED_W + 2;
-  localparam integer PAIR_PRODUCT_W = PAIR_W + GAIN_W;
-  localparam integer TED_PRODUCT_W = TED_W + GAIN_W;
-  localparam integer PRODUCT_W = SUM_W + GAIN_W;
+  localparam integer PAIR_PRODUCT_W = PAIR_W + SCALED_GAIN_W;
+  localparam integer TED_PRODUCT_W = TED_W + SCALED_GAIN_W;
+  localparam integer PRODUCT_W = SUM_W + SCALED_GAIN_W;
   localparam integer ESTIMATE_W = 16;
   localparam integer SLOPE_W = LEVEL_W + 1;
   localparam integer SLOPES = LEVELS * (LEVELS - 1);
@@ -63,6 +67,9 @@ module arx_retime #(
   reg [TED_PRODUCT_W-1:0] ted_product_reg;
   reg [ESTIMATE_W-1:0] estimate_reg;
 
+  // gain of each bank, scaled by its reciprocal
+  reg [SCALED_GAIN_W-1:0] scaled_gain_reg[0:`ARX_BANKS-1];
+
   // settings of the word
   reg [SHIFT_W-1:0] shift_reg;
   reg [SET_W-1:0] level_reg;
@@ -93,12 +100,32 @@ module arx_retime #(
   // targets of the bank named by the word's own version
   assign level_word = version_reg[SETTING_AGE-1] ? level[SET_W+:SET_W] : level[0+:SET_W];
 
+  // the products of the gain with both reciprocals change only with a setting or a commit, so
+  // they are registered ahead of the word and picked by its version like the targets
+  genvar bank;
+
+  generate
+    for (bank = 0; bank < `ARX_BANKS; bank = bank + 1) begin : g_bank
+      // the dropped bits are the fraction of the reciprocal
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [GAIN_W+RECIP_W-1:0] product = cfg_gain * recip[bank*RECIP_W+:RECIP_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk) begin
+        scaled_gain_reg[bank] <= product[GAIN_W+RECIP_W-1:RECIP_FRAC];
+      end
+    end
+  endgenerate
+
+  wire [SCALED_GAIN_W-1:0] scaled_gain =
+      version_reg[SETTING_AGE-1] ? scaled_gain_reg[1] : scaled_gain_reg[0];
+
   // neighbour timing sums
   assign pair_next = $signed(s_ted) + $signed(ted_reg);
 
   // S g is formed as two products because TED(w+1) arrives at the product edge
-  assign pair_product_next = $signed(pair_reg) * $signed({1'b0, cfg_gain});
-  assign ted_product_next = $signed(s_ted) * $signed({1'b0, cfg_gain});
+  assign pair_product_next = $signed(pair_reg) * $signed({1'b0, scaled_gain});
+  assign ted_product_next = $signed(s_ted) * $signed({1'b0, scaled_gain});
 
   always @(posedge clk) begin
     ted_reg          <= s_ted;

@@ -13,6 +13,7 @@ module arx_retime_sva #(
     input logic [                   LANES*`ARX_SYM_W-1:0] s_dec,
     input logic [                         `ARX_TED_W-1:0] s_ted,
     input logic [`ARX_BANKS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] level,
+    input logic [            `ARX_BANKS*`ARX_RECIP_W-1:0] recip,
     input logic                                           enable,
     input logic [                 `ARX_RETIME_GAIN_W-1:0] cfg_gain,
     input logic [                       `ARX_SHIFT_W-1:0] cfg_shift,
@@ -66,7 +67,8 @@ module arx_retime_sva #(
   logic [WORD_W-1:0] data_history_reg[LATENCY];
   logic [DEC_WORD_W-1:0] dec_history_reg[LATENCY-1];
   logic [TED_W-1:0] ted_history_reg[SETTING_AGE];
-  logic [`ARX_RETIME_GAIN_W-1:0] gain_history_reg[2];
+  logic [`ARX_RETIME_GAIN_W-1:0] gain_history_reg[3];
+  logic [`ARX_BANKS*`ARX_RECIP_W-1:0] recip_history_reg[3];
   logic [`ARX_SHIFT_W-1:0] shift_history_reg[2];
   logic [BANKS*SET_W-1:0] level_history_reg[3];
   logic [ESTIMATE_W-1:0] estimate_past_reg;
@@ -80,7 +82,8 @@ module arx_retime_sva #(
     data_history_reg <= {s_data, data_history_reg[0:LATENCY-2]};
     dec_history_reg <= {s_dec, dec_history_reg[0:LATENCY-3]};
     ted_history_reg <= {s_ted, ted_history_reg[0:SETTING_AGE-2]};
-    gain_history_reg <= {cfg_gain, gain_history_reg[0]};
+    gain_history_reg <= {cfg_gain, gain_history_reg[0:1]};
+    recip_history_reg <= {recip, recip_history_reg[0:1]};
     shift_history_reg <= {cfg_shift, shift_history_reg[0]};
     level_history_reg <= {level, level_history_reg[0:1]};
     estimate_past_reg <= estimate_reg;
@@ -105,6 +108,7 @@ module arx_retime_sva #(
 
   always_comb begin
     longint sum;
+    longint gain;
     longint estimate;
     longint scaled;
     int correction;
@@ -113,10 +117,14 @@ module arx_retime_sva #(
     int y;
     int expected;
 
-    // t(w) at edge f + 6, from TED at f + 2 .. f + 4 and settings at f + 4
+    // t(w) at edge f + 6, from TED at f + 2 .. f + 4, the shift at f + 4, and the gain and the
+    // reciprocal of the word's bank at f + 3
     sum = longint'($signed(ted_history_reg[3])) + longint'($signed(ted_history_reg[2])) +
         longint'($signed(ted_history_reg[1]));
-    estimate = clamp((sum * longint'(gain_history_reg[1])) >>> shift_history_reg[1], ESTIMATE_W);
+    gain = (longint'(gain_history_reg[2]) *
+            longint'(recip_history_reg[2][version_history_reg[5]*`ARX_RECIP_W+:`ARX_RECIP_W])) >>>
+        `ARX_RECIP_FRAC;
+    estimate = clamp((sum * gain) >>> shift_history_reg[1], ESTIMATE_W);
     estimate_ok = longint'($signed(estimate_reg)) == estimate;
 
     // table of word w at edge f + 7, targets sampled at f + 4
@@ -216,6 +224,7 @@ bind arx_retime arx_retime_sva #(
     .s_dec         (s_dec),
     .s_ted         (s_ted),
     .level         (level),
+    .recip         (recip),
     .enable        (enable),
     .cfg_gain      (cfg_gain),
     .cfg_shift     (cfg_shift),
