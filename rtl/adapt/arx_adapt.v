@@ -15,6 +15,10 @@ module arx_adapt #(
     input  wire                                enable,
     input  wire                                track,
     input  wire                                commit_ready,
+    input  wire                                restart,
+    input  wire                                start,
+    input  wire [              `ARX_MAG_W-1:0] s_mag,
+    input  wire [            `ARX_OUTER_W-1:0] s_outer,
     input  wire [             `ARX_COEF_W-1:0] cfg_main,
     input  wire [             `ARX_COEF_W-1:0] cfg_pre_min,
     input  wire [             `ARX_COEF_W-1:0] cfg_pre_max,
@@ -65,6 +69,12 @@ module arx_adapt #(
   localparam integer GROUP_TAPS = 0;
   localparam integer GROUP_LEVELS = 1;
   localparam integer GROUP_RHO = 2;
+  localparam integer FREE_TAPS = TAPS - 1;
+  localparam integer TAP_GROUPS = 5;
+  localparam integer GROUP_SIZE = FREE_TAPS / TAP_GROUPS;
+  localparam integer MAG_W = `ARX_MAG_W;
+  localparam integer OUTER_W = `ARX_OUTER_W;
+  localparam integer OUTER_LEAD_REF = 6;
 
   localparam [COEF_W-1:0] COEF_LOW = {1'b1, {(COEF_W - 1) {1'b0}}};
   localparam [COEF_W-1:0] COEF_HIGH = {1'b0, {(COEF_W - 1) {1'b1}}};
@@ -76,7 +86,9 @@ module arx_adapt #(
   };
 
   // sampled lane
-  wire             sample_valid;
+  wire                  sample_valid;
+  wire [TAP_GROUPS-1:0] valid_copy;
+  wire [TAP_GROUPS-1:0] moving_copy;
   wire             err_negative;
   wire             err_nonzero;
   wire [SYM_W-1:0] sample_dec;
@@ -87,7 +99,8 @@ module arx_adapt #(
 
   arx_adapt_sample #(
       .LANES      (LANES),
-      .ERR_LATENCY(ERR_LATENCY)
+      .ERR_LATENCY(ERR_LATENCY),
+      .COPIES     (TAP_GROUPS)
   ) u_sample (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -99,6 +112,8 @@ module arx_adapt #(
       .rho           (m_rho),
       .blind_shift   (cfg_blind_shift),
       .m_valid       (sample_valid),
+      .m_valid_copy  (valid_copy),
+      .m_moving_copy (moving_copy),
       .m_err_negative(err_negative),
       .m_err_nonzero (err_nonzero),
       .m_dec         (sample_dec),
@@ -133,9 +148,57 @@ module arx_adapt #(
     end
   endfunction
 
-  wire [FRAC:0] tap_step = step_of(track ? cfg_tap_shift_trk : cfg_tap_shift_acq);
-  wire [FRAC:0] level_step = step_of(track ? cfg_level_shift_trk : cfg_level_shift_acq);
-  wire [FRAC:0] rho_step = step_of(track ? cfg_rho_shift_trk : cfg_rho_shift_acq);
+  // the target step follows the signal scale, one octave of the outer target per step of the shift
+  reg [3:0] outer_lead;
+
+  always @(*) begin : p_outer_lead
+    integer b;
+    outer_lead = 4'd0;
+    for (b = 0; b < OUTER_W; b = b + 1) begin
+      if (s_outer[b]) begin
+        outer_lead = b[3:0];
+      end
+    end
+  end
+
+  function [SHIFT_W-1:0] scaled_shift;
+    input [SHIFT_W-1:0] shift;
+    input [3:0] lead;
+    reg [SHIFT_W+1:0] sum;
+    begin
+      sum = {2'b0, shift} + OUTER_LEAD_REF[SHIFT_W+1:0] - {{(SHIFT_W - 2) {1'b0}}, lead};
+      if (sum[SHIFT_W+1]) begin
+        scaled_shift = {SHIFT_W{1'b0}};
+      end else if (sum[SHIFT_W]) begin
+        scaled_shift = {SHIFT_W{1'b1}};
+      end else begin
+        scaled_shift = sum[SHIFT_W-1:0];
+      end
+    end
+  endfunction
+
+  // step settings registered per gear, and the tap steps once per group of integrators
+  (* keep *) reg [FRAC:0] tap_step_acq_reg[0:TAP_GROUPS-1];
+  (* keep *) reg [FRAC:0] tap_step_trk_reg[0:TAP_GROUPS-1];
+  reg [FRAC:0] level_step_acq_reg;
+  reg [FRAC:0] level_step_trk_reg;
+  reg [FRAC:0] rho_step_acq_reg;
+  reg [FRAC:0] rho_step_trk_reg;
+
+  always @(posedge clk) begin : p_steps
+    integer g;
+    for (g = 0; g < TAP_GROUPS; g = g + 1) begin
+      tap_step_acq_reg[g] <= step_of(cfg_tap_shift_acq);
+      tap_step_trk_reg[g] <= step_of(cfg_tap_shift_trk);
+    end
+    level_step_acq_reg <= step_of(scaled_shift(cfg_level_shift_acq, outer_lead));
+    level_step_trk_reg <= step_of(scaled_shift(cfg_level_shift_trk, outer_lead));
+    rho_step_acq_reg   <= step_of(cfg_rho_shift_acq);
+    rho_step_trk_reg   <= step_of(cfg_rho_shift_trk);
+  end
+
+  wire [FRAC:0] level_step = track ? level_step_trk_reg : level_step_acq_reg;
+  wire [FRAC:0] rho_step = track ? rho_step_trk_reg : rho_step_acq_reg;
 
   // window state
   reg [TIMER_W-1:0] sample_count_reg;
@@ -170,8 +233,16 @@ module arx_adapt #(
   end
 
   wire       qualified = (&level_used) && sat_sum_next <= {1'b0, cfg_sat_max};
-  wire [2:0] keep = {3{window_end && qualified}} & ~cfg_freeze;
-  wire [2:0] restore = {3{!enable || window_end}} & ~keep;
+  wire [GROUP_RHO:GROUP_LEVELS] keep = {2{window_end && qualified}} & ~cfg_freeze[2:1];
+  wire [GROUP_RHO:GROUP_LEVELS] restore = {2{!enable || window_end}} & ~keep;
+
+  // window end, keep and restore of each group of taps, from the group's own strobes
+  wire window_full = sample_count_next >= {1'b0, cfg_window};
+  wire [TAP_GROUPS-1:0] group_end = {TAP_GROUPS{enable && window_full}} & valid_copy;
+  wire [TAP_GROUPS-1:0] group_keep = group_end & {TAP_GROUPS{qualified && !cfg_freeze[GROUP_TAPS]}};
+  wire [TAP_GROUPS-1:0] group_restore = ({TAP_GROUPS{!enable}} | group_end) & ~group_keep;
+  wire [TAP_GROUPS-1:0] group_update =
+      moving_copy & {TAP_GROUPS{enable && !blind && !cfg_freeze[GROUP_TAPS]}};
 
   always @(posedge clk) begin : p_window
     integer j;
@@ -190,9 +261,26 @@ module arx_adapt #(
     end
   end
 
+  // a timeout restart reloads every group that is not frozen from its force value, the preset,
+  // because a restart must not keep taps that a cut adaptation stage left behind
+  wire [2:0] load_group = cfg_force | ({3{restart}} & ~cfg_freeze);
+
+  // starting targets at -1.5, -0.5, 0.5 and 1.5 times the calibrated mean magnitude, loaded when
+  // calibration hands over to frequency acquisition, unless no magnitude was measured or the
+  // targets are frozen
+  wire [MAG_W-1:0] mag_half = {1'b0, s_mag[MAG_W-1:1]} + {{(MAG_W - 1) {1'b0}}, s_mag[0]};
+  wire [LEVEL_W-1:0] start_inner = {{(LEVEL_W - MAG_W) {1'b0}}, mag_half};
+  wire [LEVEL_W-1:0] start_outer =
+      {{(LEVEL_W - MAG_W) {1'b0}}, s_mag} + {{(LEVEL_W - MAG_W) {1'b0}}, mag_half};
+  wire [LEVELS*LEVEL_W-1:0] start_level = {start_outer, start_inner, -start_inner, -start_outer};
+  wire start_load = start && |s_mag && !cfg_freeze[GROUP_LEVELS];
+  wire level_load = load_group[GROUP_LEVELS] || start_load;
+  wire [LEVELS*LEVEL_W-1:0] level_load_value =
+      load_group[GROUP_LEVELS] ? cfg_force_level : start_level;
+
   // discards and commits
   wire window_request = window_end && qualified && !(&cfg_freeze);
-  wire force_request = |cfg_force;
+  wire force_request = |load_group || start_load;
 
   assign m_commit = commit_ready && (force_request_reg || (window_request_reg && enable));
 
@@ -230,8 +318,11 @@ module arx_adapt #(
       if (element == MAIN) begin : g_main
         assign m_coef[element*COEF_W+:COEF_W] = main_reg;
       end else begin : g_free
+        localparam integer GROUP = (element < MAIN ? element : element - 1) / GROUP_SIZE;
+
         wire [COEF_W-1:0] lower;
         wire [COEF_W-1:0] upper;
+        wire [  FRAC:0] tap_step = track ? tap_step_trk_reg[GROUP] : tap_step_acq_reg[GROUP];
 
         if (element == PRE) begin : g_pre
           assign lower = pre_lower_reg;
@@ -251,12 +342,12 @@ module arx_adapt #(
         ) u_tap (
             .clk       (clk),
             .rst_n     (rst_n),
-            .update    (moving && !blind && !cfg_freeze[GROUP_TAPS]),
+            .update    (group_update[GROUP]),
             .up        (err_negative != sample_sign[TAPS-1-element]),
             .step      (tap_step),
-            .keep      (keep[GROUP_TAPS]),
-            .restore   (restore[GROUP_TAPS]),
-            .load      (cfg_force[GROUP_TAPS]),
+            .keep      (group_keep[GROUP]),
+            .restore   (group_restore[GROUP]),
+            .load      (load_group[GROUP_TAPS]),
             .load_value(cfg_force_coef[element*COEF_W+:COEF_W]),
             .lower     (lower),
             .upper     (upper),
@@ -287,8 +378,8 @@ module arx_adapt #(
           .step      (level_step),
           .keep      (keep[GROUP_LEVELS]),
           .restore   (restore[GROUP_LEVELS]),
-          .load      (cfg_force[GROUP_LEVELS]),
-          .load_value(cfg_force_level[level*LEVEL_W+:LEVEL_W]),
+          .load      (level_load),
+          .load_value(level_load_value[level*LEVEL_W+:LEVEL_W]),
           .lower     (LEVEL_LOW),
           .upper     (LEVEL_HIGH),
           .m_value   (m_level[level*LEVEL_W+:LEVEL_W])
@@ -321,7 +412,7 @@ module arx_adapt #(
       .step      (rho_step_used),
       .keep      (keep[GROUP_RHO]),
       .restore   (restore[GROUP_RHO]),
-      .load      (cfg_force[GROUP_RHO]),
+      .load      (load_group[GROUP_RHO]),
       .load_value(cfg_force_rho),
       .lower     ({RHO_W{1'b0}}),
       .upper     (rho_upper_reg),

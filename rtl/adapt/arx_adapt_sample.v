@@ -2,7 +2,8 @@
 
 module arx_adapt_sample #(
     parameter integer LANES = 144,
-    parameter integer ERR_LATENCY = 4
+    parameter integer ERR_LATENCY = 4,
+    parameter integer COPIES = 1
 ) (
     input  wire                           clk,
     input  wire                           rst_n,
@@ -14,6 +15,8 @@ module arx_adapt_sample #(
     input  wire [         `ARX_RHO_W-1:0] rho,
     input  wire [       `ARX_SHIFT_W-1:0] blind_shift,
     output wire                           m_valid,
+    output wire [             COPIES-1:0] m_valid_copy,
+    output wire [             COPIES-1:0] m_moving_copy,
     output wire                           m_err_negative,
     output wire                           m_err_nonzero,
     output wire [         `ARX_SYM_W-1:0] m_dec,
@@ -169,6 +172,20 @@ module arx_adapt_sample #(
     end
   end
 
+  // copies of the sample strobes, one per group of integrators, so that no strobe drives them all
+  (* keep *) reg [COPIES-1:0] valid_copy_reg;
+  (* keep *) reg [COPIES-1:0] moving_copy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_copy_reg  <= {COPIES{1'b0}};
+      moving_copy_reg <= {COPIES{1'b0}};
+    end else begin
+      valid_copy_reg  <= {COPIES{aligned_valid}};
+      moving_copy_reg <= {COPIES{aligned_valid && |err_lane}};
+    end
+  end
+
   // equalizer output of the lane and of the lane before it, two edges ahead of the decisions
   wire [LANE_W-1:0] y_lane;
 
@@ -225,6 +242,8 @@ module arx_adapt_sample #(
   end
 
   assign m_valid = valid_reg;
+  assign m_valid_copy = valid_copy_reg;
+  assign m_moving_copy = moving_copy_reg;
   assign m_err_negative = err_negative_reg;
   assign m_err_nonzero = err_nonzero_reg;
   assign m_dec = dec_reg;

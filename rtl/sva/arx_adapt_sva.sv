@@ -12,6 +12,8 @@ module arx_adapt_sva (
     input logic [             `ARX_COEF_W-1:0] cfg_post_max,
     input logic [              `ARX_RHO_W-1:0] cfg_rho_max,
     input logic [                         2:0] cfg_force,
+    input logic                                start_load,
+    input logic [`ARX_LEVELS*`ARX_LEVEL_W-1:0] start_level,
     input logic [            `ARX_BLIND_W-1:0] cfg_blind_windows,
     input logic [   `ARX_TAPS*`ARX_COEF_W-1:0] m_coef,
     input logic [`ARX_LEVELS*`ARX_LEVEL_W-1:0] m_level,
@@ -40,6 +42,8 @@ module arx_adapt_sva (
   logic                                prev_rst_n_reg;
   logic                                prev_enable_reg;
   logic                                prev_force_reg;
+  logic                                prev_start_only_reg;
+  logic [`ARX_LEVELS*`ARX_LEVEL_W-1:0] prev_start_level_reg;
   logic                                prev_window_end_reg;
   logic                                prev_qualified_reg;
   logic                                force_open_reg;
@@ -62,10 +66,13 @@ module arx_adapt_sva (
     end
     prev_rst_n_reg <= rst_n;
     prev_enable_reg <= enable;
-    prev_force_reg <= |cfg_force;
+    // the start load moves the targets and requests a commit like a force
+    prev_force_reg <= |cfg_force || start_load;
+    prev_start_only_reg <= start_load && !cfg_force[1];
+    prev_start_level_reg <= start_level;
     prev_window_end_reg <= window_end;
     prev_qualified_reg <= qualified;
-    force_open_reg <= rst_n && ((|cfg_force) || (force_open_reg && !m_commit));
+    force_open_reg <= rst_n && ((|cfg_force) || start_load || (force_open_reg && !m_commit));
     prev_main_reg <= cfg_main;
     bounds_past_reg <= {cfg_post_max, cfg_post_min, cfg_pre_max, cfg_pre_min};
     bounds_older_reg <= bounds_past_reg;
@@ -175,6 +182,7 @@ module arx_adapt_sva (
   assert property (@(posedge clk) !checked || !prev_window_end_reg || m_frozen == !prev_qualified_reg);
   assert property (@(posedge clk) !checked || blind_ok);
   assert property (@(posedge clk) !checked || !prev_blind_only_reg || prev_force_reg || still_taps_levels);
+  assert property (@(posedge clk) !checked || !prev_start_only_reg || m_level == prev_start_level_reg);
 `else
   // concurrent forms
   commit_when_ready :
@@ -211,6 +219,9 @@ module arx_adapt_sva (
   blind_phase :
   assert property (@(posedge clk) checked |-> blind_ok);
 
+  start_targets_loaded :
+  assert property (@(posedge clk) checked && prev_start_only_reg |-> m_level == prev_start_level_reg);
+
   blind_holds_taps_and_targets :
   assert property (@(posedge clk) checked && prev_blind_only_reg && !prev_force_reg |-> still_taps_levels);
 
@@ -239,7 +250,9 @@ bind arx_adapt arx_adapt_sva u_arx_adapt_sva (
     .cfg_post_min     (cfg_post_min),
     .cfg_post_max     (cfg_post_max),
     .cfg_rho_max      (cfg_rho_max),
-    .cfg_force        (cfg_force),
+    .cfg_force        (load_group),
+    .start_load       (start_load),
+    .start_level      (start_level),
     .cfg_blind_windows(cfg_blind_windows),
     .m_coef           (m_coef),
     .m_level          (m_level),
