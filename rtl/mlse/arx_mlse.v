@@ -15,6 +15,7 @@ module arx_mlse #(
     input  wire [                                LANES*`ARX_SYM_W-1:0] s_dec,
     input  wire [                                LANES*`ARX_ERR_W-1:0] s_err,
     input  wire [`ARX_BANKS*`ARX_LEVELS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] expected,
+    input  wire [                         `ARX_BANKS*`ARX_OUTER_W-1:0] outer,
     input  wire                                                        enable,
     input  wire [                               3*`ARX_MARGIN_W-1:0] cfg_rel_thr,
     input  wire [                               3*`ARX_MARGIN_W-1:0] cfg_slicer_rel_thr,
@@ -32,6 +33,17 @@ module arx_mlse #(
   localparam integer COUNT_W = `ARX_COUNT_W;
   localparam integer MARGIN_W = `ARX_MARGIN_W;
   localparam integer THR_W = 3 * MARGIN_W;
+  localparam integer BANKS = `ARX_BANKS;
+  localparam integer OUTER_W = `ARX_OUTER_W;
+  localparam integer RELATIVE_FRAC = `ARX_RELATIVE_FRAC;
+  localparam integer SQUARE_W = 2 * OUTER_W;
+  localparam integer SQUARE_FRAC = 2 * RELATIVE_FRAC - 1;
+  localparam integer MARGIN_PRODUCT_W = MARGIN_W + SQUARE_W;
+  localparam integer MARGIN_SCALED_W = MARGIN_PRODUCT_W - SQUARE_FRAC;
+  localparam integer LIMIT_W = MARGIN_W + 1;
+  localparam integer LIMIT_SET_W = 3 * LIMIT_W;
+  localparam integer SLICER_PRODUCT_W = MARGIN_W + OUTER_W;
+  localparam integer SLICER_SCALED_W = SLICER_PRODUCT_W - RELATIVE_FRAC;
   localparam integer LATENCY = `ARX_MLSE_LATENCY;
   localparam integer TABLE_W = STATES * STATES * `ARX_LEVEL_W;
   localparam integer BM_SET_W = STATES * STATES * `ARX_BM_W;
@@ -128,17 +140,76 @@ module arx_mlse #(
   localparam integer VERSION_DEPTH = MAX_TAP;
   localparam integer PAD = LATENCY - STAGES - 3;
 
-  // word settings, element d loaded with the word d edges after the input register
-  reg [VERSION_DEPTH-1:0] version_reg;
-  reg [(STAGES+1)*THR_W-1:0] rel_thr_reg;
-  reg [2*THR_W-1:0] slicer_thr_reg;
-  reg [LATENCY-1:0] enable_reg;
+  // relative thresholds of both banks, recomputed every cycle from the settings and the bank's
+  // signal scale
+  reg [BANKS*OUTER_W-1:0] outer_reg;
+  reg [BANKS*SQUARE_W-1:0] square_reg;
+  reg [BANKS*LIMIT_SET_W-1:0] margin_limit_reg;
+  reg [BANKS*THR_W-1:0] slicer_limit_reg;
+  reg [THR_W-1:0] slicer_thr_reg;
 
   always @(posedge clk) begin
-    version_reg    <= {version_reg[VERSION_DEPTH-2:0], s_version};
-    rel_thr_reg    <= {rel_thr_reg[STAGES*THR_W-1:0], cfg_rel_thr};
-    slicer_thr_reg <= {slicer_thr_reg[THR_W-1:0], cfg_slicer_rel_thr};
-    enable_reg     <= {enable_reg[LATENCY-2:0], enable};
+    slicer_thr_reg <= cfg_slicer_rel_thr;
+  end
+
+  genvar bank;
+  genvar level;
+
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : scale
+      wire [OUTER_W-1:0] bank_outer;
+
+      assign bank_outer = outer[bank*OUTER_W+:OUTER_W];
+
+      always @(posedge clk) begin
+        outer_reg[bank*OUTER_W+:OUTER_W] <= bank_outer;
+        square_reg[bank*SQUARE_W+:SQUARE_W] <=
+            {{OUTER_W{1'b0}}, bank_outer} * {{OUTER_W{1'b0}}, bank_outer};
+      end
+
+      for (level = 0; level < 3; level = level + 1) begin : grade
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [MARGIN_PRODUCT_W-1:0] margin_product;
+        wire [SLICER_PRODUCT_W-1:0] slicer_product;
+        /* verilator lint_on UNUSEDSIGNAL */
+        wire [MARGIN_SCALED_W-1:0] margin_scaled;
+        wire [SLICER_SCALED_W-1:0] slicer_scaled;
+
+        assign margin_product = {{SQUARE_W{1'b0}}, cfg_rel_thr[level*MARGIN_W+:MARGIN_W]} *
+            {{MARGIN_W{1'b0}}, square_reg[bank*SQUARE_W+:SQUARE_W]};
+        assign slicer_product = {{OUTER_W{1'b0}}, slicer_thr_reg[level*MARGIN_W+:MARGIN_W]} *
+            {{MARGIN_W{1'b0}}, outer_reg[bank*OUTER_W+:OUTER_W]};
+        assign margin_scaled = margin_product[MARGIN_PRODUCT_W-1:SQUARE_FRAC];
+        assign slicer_scaled = slicer_product[SLICER_PRODUCT_W-1:RELATIVE_FRAC];
+
+        // A margin limit of 256 or more is never reached by the 8-bit margin, and an error
+        // magnitude never exceeds 128, so both saturate without changing a grade.
+        always @(posedge clk) begin
+          margin_limit_reg[(bank*3+level)*LIMIT_W+:LIMIT_W] <=
+              |margin_scaled[MARGIN_SCALED_W-1:LIMIT_W] ? {LIMIT_W{1'b1}} :
+              margin_scaled[LIMIT_W-1:0];
+          slicer_limit_reg[(bank*3+level)*MARGIN_W+:MARGIN_W] <=
+              |slicer_scaled[SLICER_SCALED_W-1:MARGIN_W] ? {MARGIN_W{1'b1}} :
+              slicer_scaled[MARGIN_W-1:0];
+        end
+      end
+    end
+  endgenerate
+
+  // word settings, element d loaded with the word d edges after the input register, the margin
+  // limits from element 1 on
+  reg [VERSION_DEPTH-1:0] version_reg;
+  reg [STAGES*LIMIT_SET_W-1:0] rel_thr_reg;
+  reg [LATENCY-1:0] enable_reg;
+  wire [LIMIT_SET_W-1:0] word_margin_limit;
+
+  assign word_margin_limit = version_reg[0] ? margin_limit_reg[LIMIT_SET_W+:LIMIT_SET_W] :
+      margin_limit_reg[0+:LIMIT_SET_W];
+
+  always @(posedge clk) begin
+    version_reg <= {version_reg[VERSION_DEPTH-2:0], s_version};
+    rel_thr_reg <= {rel_thr_reg[(STAGES-1)*LIMIT_SET_W-1:0], word_margin_limit};
+    enable_reg  <= {enable_reg[LATENCY-2:0], enable};
   end
 
   reg [LATENCY:0] valid_reg;
@@ -262,7 +333,7 @@ module arx_mlse #(
       ) u_decoder (
           .clk      (clk),
           .s_bm     (metric),
-          .s_rel_thr(rel_thr_reg[THR_W+:STAGES*THR_W]),
+          .s_rel_thr(rel_thr_reg),
           .m_dec    (detector_dec[k*BLOCK*SYM_W+:BLOCK*SYM_W]),
           .m_rel    (detector_rel[k*BLOCK*REL_W+:BLOCK*REL_W])
       );
@@ -296,7 +367,9 @@ module arx_mlse #(
   wire [LANES*LANE_W-1:0] slicer_word;
   wire [THR_W-1:0] slicer_thr;
 
-  assign slicer_thr = slicer_thr_reg[THR_W+:THR_W];
+  // the final slicer's word arrives two edges after its samples
+  assign slicer_thr = version_reg[1] ? slicer_limit_reg[THR_W+:THR_W] :
+      slicer_limit_reg[0+:THR_W];
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : slicer_reliability

@@ -9,7 +9,7 @@ module arx_mlse_decoder #(
 ) (
     input  wire                                                  clk,
     input  wire [    WINDOW*`ARX_LEVELS*`ARX_LEVELS*`ARX_BM_W-1:0] s_bm,
-    input  wire [                    STAGES*3*`ARX_MARGIN_W-1:0] s_rel_thr,
+    input  wire [                  STAGES*3*(`ARX_MARGIN_W+1)-1:0] s_rel_thr,
     output wire [                            BLOCK*`ARX_SYM_W-1:0] m_dec,
     output wire [                            BLOCK*`ARX_REL_W-1:0] m_rel
 );
@@ -19,7 +19,7 @@ module arx_mlse_decoder #(
   localparam integer BM_W = `ARX_BM_W;
   localparam integer SYM_W = `ARX_SYM_W;
   localparam integer REL_W = `ARX_REL_W;
-  localparam integer THR_W = 3 * `ARX_MARGIN_W;
+  localparam integer THR_W = 3 * (`ARX_MARGIN_W + 1);
   localparam integer BM_SET_W = STATES * STATES * BM_W;
   localparam integer PM_SET_W = STATES * PM_W;
   localparam integer SYM_SET_W = STATES * SYM_W;

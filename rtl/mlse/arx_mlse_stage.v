@@ -8,7 +8,7 @@ module arx_mlse_stage #(
 ) (
     input  wire                                                clk,
     input  wire [  STEPS*`ARX_LEVELS*`ARX_LEVELS*`ARX_BM_W-1:0] s_bm,
-    input  wire [                        3*`ARX_MARGIN_W-1:0] s_rel_thr,
+    input  wire [                     3*(`ARX_MARGIN_W+1)-1:0] s_rel_thr,
     input  wire [                   `ARX_LEVELS*`ARX_PM_W-1:0] s_pm,
     input  wire [                   `ARX_LEVELS*`ARX_PM_W-1:0] s_second,
     input  wire [                  `ARX_LEVELS*`ARX_SYM_W-1:0] s_pointer_a,
@@ -27,6 +27,7 @@ module arx_mlse_stage #(
   localparam integer SYM_W = `ARX_SYM_W;
   localparam integer REL_W = `ARX_REL_W;
   localparam integer MARGIN_W = `ARX_MARGIN_W;
+  localparam integer LIMIT_W = MARGIN_W + 1;
   localparam integer BM_SET_W = STATES * STATES * BM_W;
   localparam integer PM_SET_W = STATES * PM_W;
   localparam integer SYM_SET_W = STATES * SYM_W;
@@ -41,7 +42,7 @@ module arx_mlse_stage #(
   function [REL_SET_W-1:0] reliability;
     input [PM_SET_W-1:0] second;
     input [PM_SET_W-1:0] pm;
-    input [3*MARGIN_W-1:0] threshold;
+    input [3*LIMIT_W-1:0] threshold;
     integer j;
     integer k;
     reg [PM_W-1:0] diff;
@@ -54,7 +55,7 @@ module arx_mlse_stage #(
         margin = |diff[PM_W-1:MARGIN_W] ? {MARGIN_W{1'b1}} : diff[MARGIN_W-1:0];
         count = {REL_W{1'b0}};
         for (k = 0; k < 3; k = k + 1) begin
-          if (margin >= threshold[k*MARGIN_W+:MARGIN_W]) begin
+          if ({1'b0, margin} >= threshold[k*LIMIT_W+:LIMIT_W]) begin
             count = count + 1'b1;
           end
         end

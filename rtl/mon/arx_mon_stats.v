@@ -13,6 +13,7 @@ module arx_mon_stats #(
     input  wire [      `ARX_ERR_W-1:0] s_snr_err,
     input  wire                        s_snr_valid,
     input  wire [                 4:0] cfg_snr_window,
+    input  wire [    `ARX_OUTER_W-1:0] s_outer,
     input  wire [                 7:0] cfg_pe_thr,
     input  wire [    `ARX_COUNT_W-1:0] cfg_sat_thr,
     input  wire                        clear,
@@ -33,6 +34,10 @@ module arx_mon_stats #(
   localparam [WINDOW_W-1:0] WINDOW_MAX = 5'd24;
   localparam [SUM_W-1:0] SUM_MAX = {SUM_W{1'b1}};
   localparam [SAMPLE_COUNT_W-1:0] LAST_SAMPLE_RST = ~({SAMPLE_COUNT_W{1'b1}} << WINDOW_MIN);
+  localparam integer OUTER_W = `ARX_OUTER_W;
+  localparam integer RELATIVE_FRAC = `ARX_RELATIVE_FRAC;
+  localparam integer PE_PRODUCT_W = ERR_W + OUTER_W;
+  localparam integer PE_SCALED_W = PE_PRODUCT_W - RELATIVE_FRAC;
 
   // saturation
   reg [COUNT_W-1:0] sat_count_reg;
@@ -83,6 +88,17 @@ module arx_mon_stats #(
       .count(m_disagree_count)
   );
 
+  // pseudo-error threshold at the newest signal scale, saturated above the largest magnitude
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PE_PRODUCT_W-1:0] pe_product = {{OUTER_W{1'b0}}, cfg_pe_thr} * {{ERR_W{1'b0}}, s_outer};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ PE_SCALED_W-1:0] pe_scaled = pe_product[PE_PRODUCT_W-1:RELATIVE_FRAC];
+  reg  [       ERR_W-1:0] pe_limit_reg;
+
+  always @(posedge clk) begin
+    pe_limit_reg <= |pe_scaled[PE_SCALED_W-1:ERR_W] ? {ERR_W{1'b1}} : pe_scaled[ERR_W-1:0];
+  end
+
   // pseudo-errors
   reg  [  LANES-1:0] pe_flag_reg;
   reg                pe_flag_valid_reg;
@@ -99,7 +115,7 @@ module arx_mon_stats #(
       // -128 negates to 128, which the unsigned magnitude holds
       wire [ERR_W-1:0] magnitude = err[ERR_W-1] ? ~err + 1'b1 : err;
 
-      assign pe_flag_next[lane] = magnitude >= cfg_pe_thr;
+      assign pe_flag_next[lane] = magnitude >= pe_limit_reg;
     end
   endgenerate
 

@@ -11,6 +11,7 @@ module arx_seq #(
     input  wire [`ARX_ERRSUM_W-1:0] err_sum,
     input  wire [   `ARX_TED_W-1:0] ted,
     input  wire                     ted_update,
+    input  wire [ `ARX_OUTER_W-1:0] s_outer,
     input  wire [ `ARX_TIMER_W-1:0] cfg_sigdet_min,
     input  wire [ `ARX_TIMER_W-1:0] cfg_cal_min,
     input  wire [ `ARX_TIMER_W-1:0] cfg_adapt_min,
@@ -52,6 +53,10 @@ module arx_seq #(
   localparam integer LANES_W = 10;
   localparam integer TED_SUM_W = TED_W + WINDOW_W;
   localparam integer TED_SCALED_W = TED_SUM_W + MEAN_FRAC;
+  localparam integer OUTER_W = `ARX_OUTER_W;
+  localparam integer RELATIVE_FRAC = `ARX_RELATIVE_FRAC;
+  localparam integer PRODUCT_W = ERRSUM_W + OUTER_W;
+  localparam integer THR_W = PRODUCT_W - RELATIVE_FRAC;
 
   reg  [     STATE_W-1:0] state_reg;
   reg  [     STATE_W-1:0] state_next;
@@ -186,12 +191,31 @@ module arx_seq #(
   wire [WINDOW_SUM_W-1:0] window_total =
       window_acc_reg + {{(WINDOW_SUM_W - ERRSUM_W) {1'b0}}, err_sum};
 
+  // thresholds at the newest signal scale
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PRODUCT_W-1:0] lock_product =
+      {{OUTER_W{1'b0}}, cfg_lock_thr} * {{ERRSUM_W{1'b0}}, s_outer};
+  wire [PRODUCT_W-1:0] unlock_product =
+      {{OUTER_W{1'b0}}, cfg_unlock_thr} * {{ERRSUM_W{1'b0}}, s_outer};
+  wire [PRODUCT_W-1:0] ted_product =
+      {{OUTER_W{1'b0}}, cfg_ted_thr} * {{ERRSUM_W{1'b0}}, s_outer};
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [THR_W-1:0] lock_thr_reg;
+  reg [THR_W-1:0] unlock_thr_reg;
+  reg [THR_W-1:0] ted_thr_reg;
+
+  always @(posedge clk) begin
+    lock_thr_reg   <= lock_product[PRODUCT_W-1:RELATIVE_FRAC];
+    unlock_thr_reg <= unlock_product[PRODUCT_W-1:RELATIVE_FRAC];
+    ted_thr_reg    <= ted_product[PRODUCT_W-1:RELATIVE_FRAC];
+  end
+
   // mean per lane in 1/16 LSB, compared without a divide
   wire [SCALED_W-1:0] window_scaled = {window_sum_reg, {MEAN_FRAC{1'b0}}} >> cfg_lock_win;
   wire [SCALED_W-1:0] lanes_constant = {{(SCALED_W - LANES_W) {1'b0}}, LANES[LANES_W-1:0]};
-  wire [SCALED_W-1:0] lock_limit = {{(SCALED_W - ERRSUM_W) {1'b0}}, cfg_lock_thr} * lanes_constant;
+  wire [SCALED_W-1:0] lock_limit = {{(SCALED_W - THR_W) {1'b0}}, lock_thr_reg} * lanes_constant;
   wire [SCALED_W-1:0] unlock_limit =
-      {{(SCALED_W - ERRSUM_W) {1'b0}}, cfg_unlock_thr} * lanes_constant;
+      {{(SCALED_W - THR_W) {1'b0}}, unlock_thr_reg} * lanes_constant;
 
   // timing detector mean per lane in 1/16 of its unit, signed
   wire [TED_SUM_W-1:0] ted_wide = {{(TED_SUM_W - TED_W) {ted[TED_W-1]}}, ted};
@@ -200,7 +224,7 @@ module arx_seq #(
       {ted_sum_reg, {MEAN_FRAC{1'b0}}}
   ) >>> cfg_lock_win;
   wire signed [TED_SCALED_W-1:0] ted_limit = {
-    {(TED_SCALED_W - ERRSUM_W) {1'b0}}, cfg_ted_thr
+    {(TED_SCALED_W - THR_W) {1'b0}}, ted_thr_reg
   } * {{(TED_SCALED_W - LANES_W) {1'b0}}, LANES[LANES_W-1:0]};
   wire ted_inside = ted_scaled < ted_limit && ted_scaled > -ted_limit;
 

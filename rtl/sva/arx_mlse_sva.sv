@@ -15,6 +15,7 @@ module arx_mlse_sva #(
     input logic [                               LANES*`ARX_SYM_W-1:0] s_dec,
     input logic [                               LANES*`ARX_ERR_W-1:0] s_err,
     input logic [`ARX_BANKS*`ARX_LEVELS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] expected,
+    input logic [                        `ARX_BANKS*`ARX_OUTER_W-1:0] outer,
     input logic                                                       enable,
     input logic [                              3*`ARX_MARGIN_W-1:0] cfg_slicer_rel_thr,
     input logic [                               LANES*`ARX_SYM_W-1:0] m_dec,
@@ -45,6 +46,8 @@ module arx_mlse_sva #(
   localparam int LATENCY = `ARX_MLSE_LATENCY;
   localparam int SLICER_AGE = LATENCY - 2;
   localparam int WINDOW = ACQ + BLOCK + TRUNC;
+  localparam int OUTER_W = `ARX_OUTER_W;
+  localparam int RELATIVE_FRAC = `ARX_RELATIVE_FRAC;
 
   // tap of step t of decoder k, the word in the input register being tap 0
   function automatic int step_tap(input int k, input int t);
@@ -81,8 +84,15 @@ module arx_mlse_sva #(
   logic [LANES*SYM_W-1:0] dec_history_reg[SLICER_AGE+2];
   logic [LANES*ERR_W-1:0] err_history_reg[SLICER_AGE+1];
   logic [3*MARGIN_W-1:0] slicer_thr_history_reg[LATENCY+1];
+  logic [OUTER_W-1:0] word_outer_history_reg[LATENCY];
+  logic [`ARX_BANKS*OUTER_W-1:0] outer_history_reg[2];
   logic [LANES*SYM_W-1:0] aligned_dec_history_reg[2];
   logic [LANES*REL_W-1:0] aligned_rel_past_reg;
+
+  // signal scale of the bank named by the word of the last edge, as it was at that edge
+  logic [OUTER_W-1:0] word_outer;
+
+  assign word_outer = outer_history_reg[0][version_history_reg[0]*OUTER_W+:OUTER_W];
 
   always_ff @(posedge clk) begin
     rst_history_reg <= {rst_history_reg[LATENCY-1:0], rst_n};
@@ -93,6 +103,8 @@ module arx_mlse_sva #(
     dec_history_reg <= {s_dec, dec_history_reg[0:SLICER_AGE]};
     err_history_reg <= {s_err, err_history_reg[0:SLICER_AGE-1]};
     slicer_thr_history_reg <= {cfg_slicer_rel_thr, slicer_thr_history_reg[0:LATENCY-1]};
+    word_outer_history_reg <= {word_outer, word_outer_history_reg[0:LATENCY-2]};
+    outer_history_reg <= {outer, outer_history_reg[0]};
     aligned_dec_history_reg <= {aligned_dec, aligned_dec_history_reg[0]};
     aligned_rel_past_reg <= aligned_rel;
   end
@@ -102,6 +114,12 @@ module arx_mlse_sva #(
 
   assign armed = rst_n & reset_seen_reg & (&rst_history_reg);
   assign valid_expected = (&rst_history_reg) & valid_history_reg[LATENCY];
+
+  // The margin limits take a bank's scale from the edge before a word enters and the slicer limits
+  // from the edge it enters, so the scale of the bank that the word names must not change between.
+  logic outer_ok;
+
+  assign outer_ok = word_outer == outer_history_reg[1][version_history_reg[0]*OUTER_W+:OUTER_W];
 
   // every tap holds the bank named by the version of its own word
   logic bank_ok;
@@ -125,18 +143,22 @@ module arx_mlse_sva #(
     int magnitude;
     int count;
     int expected_rel;
-    logic [3*MARGIN_W-1:0] threshold;
+    int limit[3];
 
     detector_ok = m_dec == aligned_dec_history_reg[0] && m_rel == aligned_rel_past_reg;
 
     slicer_ok = m_dec == dec_history_reg[SLICER_AGE];
-    threshold = slicer_thr_history_reg[LATENCY];
+    // the slicer's thresholds apply at (R * outer) >> 7 of the word's bank
+    for (int i = 0; i < 3; i++) begin
+      limit[i] = (int'(slicer_thr_history_reg[LATENCY][i*MARGIN_W+:MARGIN_W]) *
+                  int'(word_outer_history_reg[LATENCY-1])) >>> RELATIVE_FRAC;
+    end
     for (int n = 0; n < LANES; n++) begin
       magnitude = int'($signed(err_history_reg[SLICER_AGE][n*ERR_W+:ERR_W]));
       magnitude = magnitude < 0 ? -magnitude : magnitude;
       expected_rel = 3;
       for (int i = 0; i < 3; i++) begin
-        if (magnitude >= int'(threshold[i*MARGIN_W+:MARGIN_W])) expected_rel--;
+        if (magnitude >= limit[i]) expected_rel--;
       end
       if (int'(m_rel[n*REL_W+:REL_W]) != expected_rel) slicer_ok = 1'b0;
     end
@@ -168,6 +190,8 @@ module arx_mlse_sva #(
   assert property (@(posedge clk) !formal_age_reg[0] || rst_history_reg[0] || !m_valid);
   f_bank :
   assert property (@(posedge clk) !settled || bank_ok);
+  f_outer :
+  assert property (@(posedge clk) !settled || outer_ok);
   f_detector :
   assert property (@(posedge clk) !settled || !enable_history_reg[LATENCY] || detector_ok);
   f_slicer :
@@ -183,6 +207,9 @@ module arx_mlse_sva #(
 
   a_bank :
   assert property (@(posedge clk) disable iff (!armed) bank_ok);
+
+  a_outer :
+  assert property (@(posedge clk) disable iff (!armed) outer_ok);
 
   a_detector :
   assert property (@(posedge clk) disable iff (!armed) enable_history_reg[LATENCY] |-> detector_ok);
@@ -211,6 +238,7 @@ bind arx_mlse arx_mlse_sva #(
     .s_dec             (s_dec),
     .s_err             (s_err),
     .expected          (expected),
+    .outer             (outer),
     .enable            (enable),
     .cfg_slicer_rel_thr(cfg_slicer_rel_thr),
     .m_dec             (m_dec),

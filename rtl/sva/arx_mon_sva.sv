@@ -6,6 +6,10 @@ module arx_mon_sva #(
     input logic                      clk,
     input logic                      rst_n,
     input logic                      s_valid,
+    input logic [ LANES*`ARX_ERR_W-1:0] s_err,
+    input logic                      s_dec_valid,
+    input logic [    `ARX_OUTER_W-1:0] s_outer,
+    input logic [               7:0] cfg_pe_thr,
     input logic                      clear_counters,
     input logic                      hist_rd_req,
     input logic                      hist_rd_valid,
@@ -35,6 +39,8 @@ module arx_mon_sva #(
   localparam int RUN_LOCK = 16;
   localparam int ANSWER_LIMIT = 8;
   localparam logic [31:0] COUNT_MAX = '1;
+  localparam int ERR_W = `ARX_ERR_W;
+  localparam int PE_DELAY = 3;
 
   // checks start at the first reset, because the state before it is arbitrary
   /* verilator lint_off PROCASSINIT */
@@ -58,6 +64,16 @@ module arx_mon_sva #(
   end
 
   assign armed = rst_n & reset_seen_reg & (&rst_history_reg);
+
+  // the pseudo-error check needs its own history of PE_DELAY + 1 edges out of reset
+  logic [PE_DELAY:0] pe_rst_history_reg;
+  logic              armed_pe;
+
+  always_ff @(posedge clk) begin
+    pe_rst_history_reg <= {pe_rst_history_reg[PE_DELAY-1:0], rst_n};
+  end
+
+  assign armed_pe = armed & (&pe_rst_history_reg);
 
   // histogram ram, one access source per cycle
   a_one_access :
@@ -156,6 +172,46 @@ module arx_mon_sva #(
   a_counters :
   assert property (@(posedge clk) disable iff (!armed) counters_ok);
 
+  // Each word's pseudo-errors are the lanes whose error magnitude reaches (R * outer) >> 7, with R
+  // and outer as they were one edge before the word, and reach the count three edges later.
+  logic [               7:0] pe_thr_past_reg;
+  logic [`ARX_OUTER_W-1:0] outer_past_reg;
+  int                        pe_expected_reg [PE_DELAY];
+  logic [      PE_DELAY-1:0] pe_valid_reg;
+  int                        pe_expected;
+  logic                      pe_ok;
+
+  always_comb begin
+    int limit;
+    int magnitude;
+    limit = (int'(pe_thr_past_reg) * int'(outer_past_reg)) >>> `ARX_RELATIVE_FRAC;
+    pe_expected = 0;
+    for (int n = 0; n < LANES; n++) begin
+      magnitude = int'($signed(s_err[n*ERR_W+:ERR_W]));
+      magnitude = magnitude < 0 ? -magnitude : magnitude;
+      if (magnitude >= limit) pe_expected++;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pe_thr_past_reg <= cfg_pe_thr;
+    outer_past_reg  <= s_outer;
+    pe_expected_reg <= {pe_expected, pe_expected_reg[0:PE_DELAY-2]};
+    pe_valid_reg    <= {pe_valid_reg[PE_DELAY-2:0], s_dec_valid};
+  end
+
+  always_comb begin
+    longint step;
+    step = longint'(m_pe_count) - longint'(count_past_reg[4]);
+    pe_ok = 1'b1;
+    if (!clear_past_reg && count_past_reg[4] != COUNT_MAX && m_pe_count != COUNT_MAX) begin
+      pe_ok = step == (pe_valid_reg[PE_DELAY-1] ? longint'(pe_expected_reg[PE_DELAY-1]) : 0);
+    end
+  end
+
+  a_pseudo_errors :
+  assert property (@(posedge clk) disable iff (!armed_pe) pe_ok);
+
   a_counters_reset :
   assert property (@(posedge clk) !rst_n |=> m_word_count == '0 && m_prbs_err_count == '0 &&
       m_sat_count == '0 && m_disagree_count == '0 && m_pe_count == '0);
@@ -204,6 +260,10 @@ bind arx_mon arx_mon_sva #(
     .clk             (clk),
     .rst_n           (rst_n),
     .s_valid         (s_valid),
+    .s_err           (s_err),
+    .s_dec_valid     (s_dec_valid),
+    .s_outer         (s_outer),
+    .cfg_pe_thr      (cfg_pe_thr),
     .clear_counters  (clear_counters),
     .hist_rd_req     (hist_rd_req),
     .hist_rd_valid   (hist_rd_valid),
