@@ -19,7 +19,8 @@ module arx_ffe #(
   localparam integer DIGITS = (`ARX_COEF_W + 1) / 2;
   localparam integer DIGIT_W = 3;
   localparam integer ACC_W = `ARX_SAMPLE_W + `ARX_COEF_W + 4;
-  localparam integer ROW_W = `ARX_SAMPLE_W + 2;
+  localparam integer ROW_W = `ARX_SAMPLE_W + 1;
+  localparam integer COUNT_W = 32;
   localparam integer SET_W = `ARX_TAPS * `ARX_COEF_W;
   localparam integer DIGIT_SET_W = `ARX_TAPS * DIGITS * DIGIT_W;
 
@@ -53,18 +54,6 @@ module arx_ffe #(
     end
   endfunction
 
-  // negate ones of a digit set, weighted by digit position
-  function automatic [ACC_W-1:0] negate_term;
-    input [DIGITS*DIGIT_W-1:0] tap_digits;
-    integer digit;
-    begin
-      negate_term = {ACC_W{1'b0}};
-      for (digit = 0; digit < DIGITS; digit = digit + 1) begin
-        negate_term[2*digit] = tap_digits[digit*DIGIT_W+2];
-      end
-    end
-  endfunction
-
   // coverage is off here, because these functions only compute parameters during elaboration
   /* verilator coverage_off */
   // rounding half minus the bias of every inverted row sign bit
@@ -84,11 +73,27 @@ module arx_ffe #(
   function automatic [ACC_W-1:0] correction_of;
     input [DIGIT_SET_W-1:0] digit_set;
     integer index;
+    integer digit;
     begin
       correction_of = correction_base(`ARX_TAPS);
       for (index = 0; index < `ARX_TAPS; index = index + 1) begin
-        correction_of = correction_of +
-            negate_term(digit_set[index*DIGITS*DIGIT_W+:DIGITS*DIGIT_W]);
+        for (digit = 0; digit < DIGITS; digit = digit + 1) begin
+          if (digit_set[(index*DIGITS+digit)*DIGIT_W+2]) begin
+            correction_of = correction_of + (1 << (2 * digit));
+          end
+        end
+      end
+    end
+  endfunction
+
+  // the negate flags of every tap in the even columns
+  function automatic [ACC_W*COUNT_W-1:0] negate_heights;
+    input integer taps;
+    integer column;
+    begin
+      negate_heights = {(ACC_W * COUNT_W) {1'b0}};
+      for (column = 0; column < 2 * DIGITS; column = column + 2) begin
+        negate_heights[column*COUNT_W+:COUNT_W] = $unsigned(taps);
       end
     end
   endfunction
@@ -106,6 +111,7 @@ module arx_ffe #(
   localparam [DIGIT_SET_W-1:0] DIGIT_RESET = booth_set(COEF_RESET);
   localparam [ACC_W-1:0] CORRECTION_RESET = correction_of(DIGIT_RESET);
   localparam [ACC_W-1:0] CORRECTION_BASE = correction_base(`ARX_TAPS);
+  localparam [ACC_W*COUNT_W-1:0] NEGATE_HEIGHTS = negate_heights(`ARX_TAPS);
 
   reg  [                SET_W-1:0] coef_active_reg;
   reg  [          DIGIT_SET_W-1:0] digit_reg;
@@ -118,7 +124,7 @@ module arx_ffe #(
   reg                              version_out_reg;
 
   wire [          DIGIT_SET_W-1:0] digit_shadow;
-  wire [  (`ARX_TAPS+1)*ACC_W-1:0] negate_rows;
+  wire [     `ARX_TAPS*DIGITS-1:0] negate_flags;
   wire [              2*ACC_W-1:0] negate_sum;
   wire [                ACC_W-1:0] correction_shadow;
 
@@ -127,32 +133,35 @@ module arx_ffe #(
   wire [                ACC_W-1:0] correction_next;
 
   genvar tap;
+  genvar position;
   genvar group;
 
   // shadow recoding
   assign digit_shadow = booth_set(coef_shadow);
 
+  // negate flags of digit i of every tap go to column 2i
   generate
     for (tap = 0; tap < `ARX_TAPS; tap = tap + 1) begin : g_negate
-      assign negate_rows[tap*ACC_W+:ACC_W] = negate_term(
-          digit_shadow[tap*DIGITS*DIGIT_W+:DIGITS*DIGIT_W]
-      );
+      for (position = 0; position < DIGITS; position = position + 1) begin : g_digit
+        assign negate_flags[position*`ARX_TAPS+tap] = digit_shadow[(tap*DIGITS+position)*DIGIT_W+2];
+      end
     end
   endgenerate
 
-  assign negate_rows[`ARX_TAPS*ACC_W+:ACC_W] = CORRECTION_BASE;
-
   arx_ffe_csa_tree #(
-      .ROWS_IN (`ARX_TAPS + 1),
-      .ROWS_OUT(2),
-      .WIDTH   (ACC_W),
-      .FIELD   (ACC_W)
+      .COLUMNS   (ACC_W),
+      .WIDTH     (1),
+      .BITS      (`ARX_TAPS * DIGITS),
+      .COUNT_W   (COUNT_W),
+      .HEIGHTS   (NEGATE_HEIGHTS),
+      .SPLIT_ROWS(0)
   ) u_negate_tree (
-      .in_rows (negate_rows),
+      .clk     (clk),
+      .in_bits (negate_flags),
       .out_rows(negate_sum)
   );
 
-  assign correction_shadow = negate_sum[ACC_W-1:0] + negate_sum[2*ACC_W-1:ACC_W];
+  assign correction_shadow = CORRECTION_BASE + negate_sum[ACC_W-1:0] + negate_sum[2*ACC_W-1:ACC_W];
 
   // active set
   assign coef_next = coef_commit ? coef_shadow : coef_active_reg;

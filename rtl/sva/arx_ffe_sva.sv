@@ -31,7 +31,7 @@ module arx_ffe_sva #(
   end
 
   localparam integer SET_W = `ARX_TAPS * `ARX_COEF_W;
-  localparam integer ROW_W = `ARX_SAMPLE_W + 2;
+  localparam integer ROW_W = `ARX_SAMPLE_W + 1;
 
   function automatic logic [SET_W-1:0] reset_set();
     logic [SET_W-1:0] set = '0;
