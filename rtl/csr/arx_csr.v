@@ -75,7 +75,7 @@ module arx_csr #(
     output wire                           [3:0] cfg_cal_window,
     output wire              [`ARX_TIMER_W-1:0] cfg_cal_level_min,
     output wire              [`ARX_TIMER_W-1:0] cfg_cal_sat_max,
-    output wire                           [7:0] cfg_target_mag,
+    output wire                           [7:0] cfg_peak_target,
     output wire              [`ARX_SHIFT_W-1:0] cfg_offset_shift,
     output wire              [`ARX_SHIFT_W-1:0] cfg_gain_shift,
     output wire                           [7:0] cfg_settle_step,
@@ -130,7 +130,6 @@ module arx_csr #(
   localparam integer CTRL_RETIME_ENABLE_RST = 1;
   localparam integer MON_PRBS_SEL_RST = 2;
   localparam integer MON_SNR_WINDOW_RST = 16;
-  localparam integer MON_PE_THR_RST = 24;
 
   localparam integer RETIME_GAIN_SCALED = (133 * 144 + LANES / 2) / LANES;
   localparam integer RETIME_GAIN_MAX = (1 << `ARX_RETIME_GAIN_W) - 1;
@@ -425,8 +424,8 @@ module arx_csr #(
           CAL_GAIN: begin
             address = `ARX_REG_CAL_GAIN;
             set = `ARX_SET_CAL;
-            bits = field(`ARX_TICAL_TARGET_MAG_RST, `ARX_F_CAL_GAIN_TARGET_MAG_LSB,
-                         `ARX_F_CAL_GAIN_TARGET_MAG_W) |
+            bits = field(`ARX_TICAL_PEAK_TARGET_RST, `ARX_F_CAL_GAIN_PEAK_TARGET_LSB,
+                         `ARX_F_CAL_GAIN_PEAK_TARGET_W) |
                 field(`ARX_TICAL_OFFSET_SHIFT_RST, `ARX_F_CAL_GAIN_OFFSET_SHIFT_LSB,
                       `ARX_F_CAL_GAIN_OFFSET_SHIFT_W) |
                 field(`ARX_TICAL_GAIN_SHIFT_RST, `ARX_F_CAL_GAIN_GAIN_SHIFT_LSB,
@@ -452,7 +451,8 @@ module arx_csr #(
           default: begin
             address = `ARX_REG_MON_THR;
             set = `ARX_SET_MON;
-            bits = field(MON_PE_THR_RST, `ARX_F_MON_THR_PE_THR_LSB, `ARX_F_MON_THR_PE_THR_W) |
+            bits = field(`ARX_MON_PE_THR_RST, `ARX_F_MON_THR_PE_THR_LSB,
+                         `ARX_F_MON_THR_PE_THR_W) |
                 field(0, `ARX_F_MON_THR_SAT_THR_LSB, `ARX_F_MON_THR_SAT_THR_W);
           end
         endcase
@@ -811,8 +811,8 @@ module arx_csr #(
       setting[CAL_LEVEL][`ARX_F_CAL_LEVEL_LEVEL_MIN_LSB+:`ARX_F_CAL_LEVEL_LEVEL_MIN_W];
   assign cfg_cal_sat_max =
       setting[CAL_LEVEL][`ARX_F_CAL_LEVEL_SAT_MAX_LSB+:`ARX_F_CAL_LEVEL_SAT_MAX_W];
-  assign cfg_target_mag =
-      setting[CAL_GAIN][`ARX_F_CAL_GAIN_TARGET_MAG_LSB+:`ARX_F_CAL_GAIN_TARGET_MAG_W];
+  assign cfg_peak_target =
+      setting[CAL_GAIN][`ARX_F_CAL_GAIN_PEAK_TARGET_LSB+:`ARX_F_CAL_GAIN_PEAK_TARGET_W];
   assign cfg_offset_shift =
       setting[CAL_GAIN][`ARX_F_CAL_GAIN_OFFSET_SHIFT_LSB+:`ARX_F_CAL_GAIN_OFFSET_SHIFT_W];
   assign cfg_gain_shift =

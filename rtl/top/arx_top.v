@@ -114,7 +114,7 @@ module arx_top #(
   wire [3:0] cfg_cal_window;
   wire [`ARX_TIMER_W-1:0] cfg_cal_level_min;
   wire [`ARX_TIMER_W-1:0] cfg_cal_sat_max;
-  wire [7:0] cfg_target_mag;
+  wire [7:0] cfg_peak_target;
   wire [`ARX_SHIFT_W-1:0] cfg_offset_shift;
   wire [`ARX_SHIFT_W-1:0] cfg_gain_shift;
   wire [7:0] cfg_settle_step;
@@ -159,6 +159,12 @@ module arx_top #(
   wire seq_adapt_track;
   wire [`ARX_ERRSUM_W-1:0] slicer_err_sum;
 
+  // signal scale from the table stage
+  wire [`ARX_BANKS*`ARX_OUTER_W-1:0] table_outer;
+  wire [`ARX_BANKS*`ARX_RECIP_W-1:0] table_recip;
+  wire [`ARX_OUTER_W-1:0] scale_outer;
+  wire [`ARX_RECIP_W-1:0] scale_recip;
+
   arx_seq #(
       .LANES(LANES)
   ) u_seq (
@@ -169,6 +175,7 @@ module arx_top #(
       .freq_lock        (cdr_freq_lock),
       .ted              (cdr_ted),
       .ted_update       (cdr_ted_update),
+      .s_outer          (scale_outer),
       .err_sum          (slicer_err_sum),
       .cfg_sigdet_min   (cfg_sigdet_min),
       .cfg_cal_min      (cfg_cal_min),
@@ -198,6 +205,23 @@ module arx_top #(
       .en_skew          (seq_en_skew),
       .adapt_track      (seq_adapt_track)
   );
+
+  // end of ADC calibration, and the common gain held from then on
+  reg cal_stage_reg;
+  wire cal_end;
+  wire cal_gain_hold;
+  wire [`ARX_MAG_W-1:0] tical_mag;
+
+  always @(posedge rx_clk) begin
+    if (!rx_rst_sync_n) begin
+      cal_stage_reg <= 1'b0;
+    end else begin
+      cal_stage_reg <= seq_state == `ARX_ST_CAL;
+    end
+  end
+
+  assign cal_end = cal_stage_reg && seq_state == `ARX_ST_FACQ;
+  assign cal_gain_hold = seq_state != `ARX_ST_CAL;
 
   // the first valid word needs a valid predecessor, because its first lanes reach back into it
   reg  link_up_d1_reg;
@@ -247,6 +271,23 @@ module arx_top #(
 
   assign adapt_commit = adapt_request & table_ready;
 
+  // signal scale of the newest bank, for the loops that do not follow a word's version
+  //
+  // The scale of a bank is registered one edge after the bank loads, so the select follows the
+  // version one edge late and never shows the spare bank's old scale.
+  reg scale_version_reg;
+
+  always @(posedge rx_clk) begin
+    if (!rx_rst_sync_n) begin
+      scale_version_reg <= 1'b0;
+    end else begin
+      scale_version_reg <= table_version;
+    end
+  end
+
+  assign scale_outer = table_outer[scale_version_reg*`ARX_OUTER_W+:`ARX_OUTER_W];
+  assign scale_recip = table_recip[scale_version_reg*`ARX_RECIP_W+:`ARX_RECIP_W];
+
   arx_table u_table (
       .clk        (rx_clk),
       .rst_n      (rx_rst_sync_n),
@@ -257,7 +298,9 @@ module arx_top #(
       .m_ready    (table_ready),
       .m_level    (table_level),
       .m_expected (table_expected),
-      .m_threshold(table_threshold)
+      .m_threshold(table_threshold),
+      .m_outer    (table_outer),
+      .m_recip    (table_recip)
   );
 
   // equalizer
@@ -329,6 +372,10 @@ module arx_top #(
       .enable             (seq_en_adapt),
       .track              (seq_adapt_track),
       .commit_ready       (table_ready),
+      .restart            (seq_restart),
+      .start              (cal_end),
+      .s_mag              (tical_mag),
+      .s_outer            (scale_outer),
       .cfg_main           (cfg_main),
       .cfg_pre_min        (cfg_pre_min),
       .cfg_pre_max        (cfg_pre_max),
@@ -379,6 +426,7 @@ module arx_top #(
       .enable        (seq_en_cdr & ~seq_hold),
       .track         (seq_cdr_track),
       .restart       (seq_restart),
+      .s_recip       (scale_recip),
       .cfg_kp_acq    (cfg_kp_acq),
       .cfg_ki_acq    (cfg_ki_acq),
       .cfg_kp_trk    (cfg_kp_trk),
@@ -418,6 +466,7 @@ module arx_top #(
       .s_dec    (slicer_dec),
       .s_ted    (cdr_ted),
       .level    (table_level),
+      .recip    (table_recip),
       .enable   (cfg_retime_enable),
       .cfg_gain (cfg_retime_gain),
       .cfg_shift(cfg_retime_shift),
@@ -459,10 +508,11 @@ module arx_top #(
       .skew_enable      (seq_en_skew),
       .hold             (seq_hold),
       .restart          (seq_restart),
+      .gain_hold        (cal_gain_hold),
       .cfg_window       (cfg_cal_window),
       .cfg_level_min    (cfg_cal_level_min),
       .cfg_sat_max      (cfg_cal_sat_max),
-      .cfg_target_mag   (cfg_target_mag),
+      .cfg_peak_target  (cfg_peak_target),
       .cfg_offset_shift (cfg_offset_shift),
       .cfg_gain_shift   (cfg_gain_shift),
       .cfg_settle_step  (cfg_settle_step),
@@ -473,6 +523,7 @@ module arx_top #(
       .m_gain           (ingress_gain),
       .m_skew_trim      (m_skew_trim),
       .m_cal_done       (tical_cal_done),
+      .m_mag            (tical_mag),
       .m_discard_count  (tical_discard_count)
   );
 
@@ -493,6 +544,7 @@ module arx_top #(
       .s_dec             (final_dec),
       .s_err             (final_err),
       .expected          (table_expected),
+      .outer             (table_outer),
       .enable            (seq_en_det & cfg_det_enable),
       .cfg_rel_thr       (cfg_rel_thr),
       .cfg_slicer_rel_thr(cfg_slicer_rel_thr),
@@ -564,6 +616,7 @@ module arx_top #(
       .s_sat_count     (ingress_sat_count),
       .s_disagree      (mlse_disagree),
       .s_disagree_valid(mlse_valid),
+      .s_outer         (scale_outer),
       .cfg_bit_swap    (cfg_bit_swap),
       .cfg_prbs_sel    (cfg_prbs_sel),
       .cfg_hist_freeze (cfg_hist_freeze),
@@ -663,7 +716,7 @@ module arx_top #(
       .cfg_cal_window     (cfg_cal_window),
       .cfg_cal_level_min  (cfg_cal_level_min),
       .cfg_cal_sat_max    (cfg_cal_sat_max),
-      .cfg_target_mag     (cfg_target_mag),
+      .cfg_peak_target    (cfg_peak_target),
       .cfg_offset_shift   (cfg_offset_shift),
       .cfg_gain_shift     (cfg_gain_shift),
       .cfg_settle_step    (cfg_settle_step),
