@@ -160,18 +160,69 @@ int branch_metric(int y, int expected) {
   return (difference * difference + 8) >> 4;
 }
 
-int margin_grade(int margin, const uint8_t threshold[3]) {
+int margin_grade(int margin, const int threshold[3]) {
   return (margin >= threshold[0]) + (margin >= threshold[1]) + (margin >= threshold[2]);
 }
 
-int slicer_grade(int err, const uint8_t threshold[3]) {
+int slicer_grade(int err, const int threshold[3]) {
   const int magnitude = std::abs(err);
   return 3 - ((magnitude >= threshold[0]) + (magnitude >= threshold[1]) +
               (magnitude >= threshold[2]));
 }
 
+int margin_grade(int margin, const uint8_t threshold[3]) {
+  const int wide[3] = {threshold[0], threshold[1], threshold[2]};
+  return margin_grade(margin, wide);
+}
+
+int slicer_grade(int err, const uint8_t threshold[3]) {
+  const int wide[3] = {threshold[0], threshold[1], threshold[2]};
+  return slicer_grade(err, wide);
+}
+
+int signal_outer(const int16_t level[kLevels]) {
+  const int64_t half = shift_right(int64_t(level[kLevels - 1]) - level[0], 1);
+  return int(std::max<int64_t>(kOuterMin, half));
+}
+
+// microarchitecture, Signal scale: a 16-entry table of 98,304 / (16.5 + m) on the four bits below
+// the leading one of outer, shifted right by that position plus four with rounding
+int signal_recip(const int16_t level[kLevels]) {
+  static const int kSeed[16] = {5958, 5617, 5314, 5041, 4795, 4572, 4369, 4183,
+                                4012, 3855, 3710, 3575, 3449, 3332, 3223, 3121};
+  const int outer = signal_outer(level);
+  int position = 0;
+  while ((outer >> (position + 5)) != 0 && position < 4) ++position;
+  const int mantissa = (outer >> position) & 15;
+  const int recip = (kSeed[mantissa] + (8 << position)) >> (4 + position);
+  return std::min(recip, 255);
+}
+
+int relative_linear(int setting, int outer) {
+  return int(shift_right(int64_t(setting) * outer, kRelativeFrac));
+}
+
+int relative_square(int setting, int outer) {
+  return int(shift_right(int64_t(setting) * outer * outer, kSquareFrac));
+}
+
+void margin_thresholds(const uint8_t setting[3], int outer, int threshold[3]) {
+  for (int k = 0; k < 3; ++k) threshold[k] = relative_square(setting[k], outer);
+}
+
+void slicer_thresholds(const uint8_t setting[3], int outer, int threshold[3]) {
+  for (int k = 0; k < 3; ++k) threshold[k] = relative_linear(setting[k], outer);
+}
+
 void mlse_window(int steps, int acquire, int block, const int16_t* y,
                  const int16_t* const* expected, const uint8_t rel_thr[3], uint8_t* dec,
+                 uint8_t* rel) {
+  const int wide[3] = {rel_thr[0], rel_thr[1], rel_thr[2]};
+  mlse_window(steps, acquire, block, y, expected, wide, dec, rel);
+}
+
+void mlse_window(int steps, int acquire, int block, const int16_t* y,
+                 const int16_t* const* expected, const int rel_thr[3], uint8_t* dec,
                  uint8_t* rel) {
   std::vector<uint8_t> predecessor(size_t(steps) * kStates);
   std::vector<int> margin(size_t(steps) * kStates);
@@ -215,6 +266,14 @@ void mlse_word(const MlseShape& shape, const int16_t* y_before, const int16_t ex
                const int16_t* y, const int16_t expected[16], const int16_t* y_after,
                const int16_t expected_after[16], const uint8_t rel_thr[3], uint8_t* dec,
                uint8_t* rel) {
+  const int wide[3] = {rel_thr[0], rel_thr[1], rel_thr[2]};
+  mlse_word(shape, y_before, expected_before, y, expected, y_after, expected_after, wide, dec, rel);
+}
+
+void mlse_word(const MlseShape& shape, const int16_t* y_before, const int16_t expected_before[16],
+               const int16_t* y, const int16_t expected[16], const int16_t* y_after,
+               const int16_t expected_after[16], const int rel_thr[3], uint8_t* dec,
+               uint8_t* rel) {
   const int lanes = shape.lanes();
   const int steps = shape.steps();
   std::vector<int16_t> window(static_cast<size_t>(steps));
@@ -241,6 +300,13 @@ void mlse_word(const MlseShape& shape, const int16_t* y_before, const int16_t ex
 int mlse_select(int lanes, bool enable, const uint8_t* mlse_dec, const uint8_t* mlse_rel,
                 const uint8_t* slicer_dec, const int16_t* slicer_err,
                 const uint8_t slicer_rel_thr[3], uint8_t* dec, uint8_t* rel) {
+  const int wide[3] = {slicer_rel_thr[0], slicer_rel_thr[1], slicer_rel_thr[2]};
+  return mlse_select(lanes, enable, mlse_dec, mlse_rel, slicer_dec, slicer_err, wide, dec, rel);
+}
+
+int mlse_select(int lanes, bool enable, const uint8_t* mlse_dec, const uint8_t* mlse_rel,
+                const uint8_t* slicer_dec, const int16_t* slicer_err,
+                const int slicer_rel_thr[3], uint8_t* dec, uint8_t* rel) {
   int disagree = 0;
   for (int n = 0; n < lanes; ++n) {
     disagree += mlse_dec[n] != slicer_dec[n];
@@ -369,6 +435,7 @@ void Model::step(const int8_t* adc, Word& out) {
   int16_t th[12];
   expected_table(s.level, s.rho, E, th);
   std::copy(E, E + 16, out.expected);
+  out.outer = signal_outer(s.level);
   slicer_.step(out.y.data(), E, th, out.dec.data(), out.err.data(), &out.trans, &out.err_sum);
   out.ted = ted(prior_, out, out.slice_ted);
 
@@ -376,7 +443,8 @@ void Model::step(const int8_t* adc, Word& out) {
   if (words_ > 0) {
     Word& word = prior_;
     const Settings& ws = prior_settings_;
-    word.timing = retime_estimate(ted_older_, word.ted, out.ted, ws.retime_gain, ws.retime_shift);
+    const int scaled_gain = (ws.retime_gain * signal_recip(ws.level)) >> 6;
+    word.timing = retime_estimate(ted_older_, word.ted, out.ted, scaled_gain, ws.retime_shift);
     word.y_corrected = word.y;
     if (ws.retime_enable) {
       int16_t correction[16];
@@ -401,19 +469,23 @@ void Model::step(const int8_t* adc, Word& out) {
   if (words_ > 1 && shape_.lanes() == lanes_) {
     Word& word = detect_word_;
     const Settings& ws = detect_settings_;
+    int margin_thr[3];
+    int slicer_thr[3];
+    margin_thresholds(ws.rel_thr, word.outer, margin_thr);
+    slicer_thresholds(ws.slicer_rel_thr, word.outer, slicer_thr);
     word.mlse_dec.assign(lanes_, 0);
     word.mlse_rel.assign(lanes_, 0);
     mlse_word(shape_, detect_before_.y_corrected.data(), detect_before_.expected,
               word.y_corrected.data(), word.expected, finished_.y_corrected.data(),
-              finished_.expected, ws.rel_thr, word.mlse_dec.data(), word.mlse_rel.data());
+              finished_.expected, margin_thr, word.mlse_dec.data(), word.mlse_rel.data());
     word.slicer_rel.assign(lanes_, 0);
     for (int n = 0; n < lanes_; ++n)
-      word.slicer_rel[n] = uint8_t(slicer_grade(word.final_err[n], ws.slicer_rel_thr));
+      word.slicer_rel[n] = uint8_t(slicer_grade(word.final_err[n], slicer_thr));
     word.rx_dec.assign(lanes_, 0);
     word.rx_rel.assign(lanes_, 0);
     word.disagree = mlse_select(lanes_, word.det_enable, word.mlse_dec.data(),
                                 word.mlse_rel.data(), word.final_dec.data(), word.final_err.data(),
-                                ws.slicer_rel_thr, word.rx_dec.data(), word.rx_rel.data());
+                                slicer_thr, word.rx_dec.data(), word.rx_rel.data());
     word.bits.assign(lanes_, 0);
     delivery_decoder_.step(word.rx_dec.data(), ws.precode, ws.bit_swap, word.bits.data());
     delivered_ = word;

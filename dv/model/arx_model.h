@@ -22,6 +22,12 @@ constexpr int kTruncate = 12;
 constexpr int kDiffLimit = 63;
 constexpr int kMarginLimit = 255;
 
+// signal scale of a table bank and the settings that follow it
+constexpr int kOuterMin = 16;
+constexpr int kOuterRef = 96;
+constexpr int kRelativeFrac = 7;
+constexpr int kSquareFrac = 13;
+
 // fixed-point helpers
 int64_t saturate(int64_t value, int bits);
 int64_t shift_right(int64_t value, int bits);
@@ -39,8 +45,9 @@ struct Settings {
   uint16_t retime_gain = 133;
   uint8_t retime_shift = 15;
   bool det_enable = true;
-  uint8_t rel_thr[3] = {32, 80, 144};
-  uint8_t slicer_rel_thr[3] = {14, 22, 28};
+  // relative settings, applied with the signal scale of each word's own bank
+  uint8_t rel_thr[3] = {28, 71, 128};
+  uint8_t slicer_rel_thr[3] = {19, 29, 37};
   static Settings defaults(int lanes = 144);
 };
 
@@ -66,6 +73,7 @@ struct Word {
   // table of the word's own settings, and the version bit that names its bank
   int version = 0;
   int16_t expected[16] = {};
+  int outer = kOuterRef;
   bool det_enable = true;
 
   // filled once the word after next is known, see Model::delivered()
@@ -145,11 +153,27 @@ struct MlseShape {
 int branch_metric(int y, int expected);
 int margin_grade(int margin, const uint8_t threshold[3]);
 int slicer_grade(int err, const uint8_t threshold[3]);
+int margin_grade(int margin, const int threshold[3]);
+int slicer_grade(int err, const int threshold[3]);
+
+// outer = max(16, floor((T3 - T0) / 2)) of a bank's targets. A relative setting R applies as
+// (R * outer) >> 7, and a metric-margin threshold, which scales with the square of the amplitude,
+// as (R * outer * outer) >> 13.
+int signal_outer(const int16_t level[kLevels]);
+// reciprocal of the signal scale against the reference 96, LSB 1/64
+int signal_recip(const int16_t level[kLevels]);
+int relative_linear(int setting, int outer);
+int relative_square(int setting, int outer);
+void margin_thresholds(const uint8_t setting[3], int outer, int threshold[3]);
+void slicer_thresholds(const uint8_t setting[3], int outer, int threshold[3]);
 
 // One window from equal path metrics. expected[t] is the 16-entry table of step t. Writes the
 // decisions and reliabilities of steps acquire to acquire + block - 1.
 void mlse_window(int steps, int acquire, int block, const int16_t* y,
                  const int16_t* const* expected, const uint8_t rel_thr[3], uint8_t* dec,
+                 uint8_t* rel);
+void mlse_window(int steps, int acquire, int block, const int16_t* y,
+                 const int16_t* const* expected, const int rel_thr[3], uint8_t* dec,
                  uint8_t* rel);
 
 // Decoder output of word w from the corrected words w - 1, w and w + 1, each with its own table.
@@ -157,12 +181,19 @@ void mlse_word(const MlseShape& shape, const int16_t* y_before, const int16_t ex
                const int16_t* y, const int16_t expected[16], const int16_t* y_after,
                const int16_t expected_after[16], const uint8_t rel_thr[3], uint8_t* dec,
                uint8_t* rel);
+void mlse_word(const MlseShape& shape, const int16_t* y_before, const int16_t expected_before[16],
+               const int16_t* y, const int16_t expected[16], const int16_t* y_after,
+               const int16_t expected_after[16], const int rel_thr[3], uint8_t* dec,
+               uint8_t* rel);
 
 // Source select of the delivered word and the disagreement count, which is taken in both modes.
 // Returns the disagreement count.
 int mlse_select(int lanes, bool enable, const uint8_t* mlse_dec, const uint8_t* mlse_rel,
                 const uint8_t* slicer_dec, const int16_t* slicer_err,
                 const uint8_t slicer_rel_thr[3], uint8_t* dec, uint8_t* rel);
+int mlse_select(int lanes, bool enable, const uint8_t* mlse_dec, const uint8_t* mlse_rel,
+                const uint8_t* slicer_dec, const int16_t* slicer_err,
+                const int slicer_rel_thr[3], uint8_t* dec, uint8_t* rel);
 
 // Full-length Viterbi: one trellis over the whole run from equal path metrics, the survivor
 // predecessor of every state and step kept (2 bits each), and one traceback from the lowest state
@@ -180,7 +211,9 @@ std::vector<uint8_t> viterbi_full(const int16_t* y, const uint8_t* bank,
 // with everything of finished() plus the detector fields: mlse_dec and mlse_rel from the decoders,
 // slicer_rel graded from final_err, disagree, and rx_dec, rx_rel and bits as the block delivers
 // them (m_rx_data and m_rx_rel), taken from the decoders when det_enable of that word is set and
-// from the final slicer otherwise. The bits of delivered() come from their own decoder over rx_dec.
+// from the final slicer otherwise. Both reliabilities take the word's relative thresholds with the
+// outer of the word's own targets, which are those of its expected-value table. The bits of
+// delivered() come from their own decoder over rx_dec.
 // Word 0 borrows lanes of a zero word with the reset table. has_delivered() stays false unless
 // LANES is a multiple of 18.
 //

@@ -372,7 +372,10 @@ void test_model_retime() {
   }
   const arx::Word& done = model.finished();
   const arx::Settings d = arx::Settings::defaults(lanes);
-  const int timing = arx::retime_estimate(words[1].ted, words[2].ted, words[3].ted, d.retime_gain, 15);
+  // the gain applies times the reciprocal of the signal scale, 63 at the reset targets
+  expect(arx::signal_recip(d.level), 63, "reciprocal at the reset targets");
+  const int scaled_gain = (d.retime_gain * arx::signal_recip(d.level)) >> 6;
+  const int timing = arx::retime_estimate(words[1].ted, words[2].ted, words[3].ted, scaled_gain, 15);
   expect(done.timing, timing, "timing of word 2");
   expect(timing != 0, 1, "a nonzero correction");
   int16_t c[16];
@@ -468,6 +471,59 @@ void test_branch_metric() {
   const int sgrades[9] = {3, 3, 2, 2, 2, 1, 1, 0, 0};
   for (int k = 0; k < 9; ++k)
     expect(arx::slicer_grade(errors[k], srel), sgrades[k], "slicer grade", k);
+
+  // effective thresholds above the margin cap of 255 are never reached
+  const int wide[3] = {255, 256, 8128};
+  expect(arx::margin_grade(255, wide), 1, "margin grade at the cap");
+  const int swide[3] = {128, 129, 1018};
+  expect(arx::slicer_grade(-128, swide), 2, "slicer grade of -128");
+}
+
+// signal scale and relative settings, worked by hand
+void test_relative() {
+  const int16_t reset[4] = {-96, -32, 32, 96};
+  const int16_t wider[4] = {-100, -32, 32, 96};
+  const int16_t odd[4] = {-97, -32, 32, 96};
+  const int16_t small[4] = {-10, -3, 3, 10};
+  const int16_t unsorted[4] = {100, 30, -30, -100};
+  const int16_t negative_odd[4] = {1, 0, 0, -2};
+  const int16_t rails[4] = {-512, -100, 100, 511};
+  expect(arx::signal_outer(reset), 96, "outer of the reset targets");
+  expect(arx::signal_outer(wider), 98, "outer 98");
+  expect(arx::signal_outer(odd), 96, "outer floors 96.5");
+  expect(arx::signal_outer(small), 16, "outer clamps at 16");
+  expect(arx::signal_outer(unsorted), 16, "outer of unsorted targets");
+  expect(arx::signal_outer(negative_odd), 16, "outer of -1.5");
+  expect(arx::signal_outer(rails), 511, "outer at the rails");
+
+  // resets re-derived for outer 96
+  expect(arx::relative_linear(256, 96), 192, "lock threshold");
+  expect(arx::relative_linear(320, 96), 240, "unlock threshold");
+  expect(arx::relative_linear(43, 96), 32, "timing threshold 32.25");
+  expect(arx::relative_linear(32, 96), 24, "pseudo-error threshold");
+  expect(arx::relative_linear(19, 96), 14, "slicer threshold 14.25");
+  expect(arx::relative_linear(29, 96), 21, "slicer threshold 21.75");
+  expect(arx::relative_linear(37, 96), 27, "slicer threshold 27.75");
+  expect(arx::relative_square(28, 96), 31, "margin threshold 31.5");
+  expect(arx::relative_square(71, 96), 79, "margin threshold 79.875");
+  expect(arx::relative_square(128, 96), 144, "margin threshold 144");
+  expect(arx::relative_linear(255, 511), 1018, "linear at the extremes");
+  expect(arx::relative_square(255, 511), 8128, "square at the extremes");
+  expect(arx::relative_square(0, 511), 0, "square of 0");
+  expect(arx::relative_square(255, 16), 7, "square at the least outer");
+
+  const uint8_t rel[3] = {28, 71, 128};
+  const uint8_t srel[3] = {19, 29, 37};
+  int margin[3];
+  int slicer[3];
+  arx::margin_thresholds(rel, 48, margin);
+  arx::slicer_thresholds(srel, 48, slicer);
+  const int margin48[3] = {7, 19, 36};
+  const int slicer48[3] = {7, 10, 13};
+  for (int k = 0; k < 3; ++k) {
+    expect(margin[k], margin48[k], "margin thresholds at outer 48", k);
+    expect(slicer[k], slicer48[k], "slicer thresholds at outer 48", k);
+  }
 }
 
 // short windows against enumeration, wherever the best path is unique
@@ -684,7 +740,16 @@ void test_model_detector() {
     const int16_t* before = index ? finished[size_t(index - 1)].y_corrected.data() : zero.data();
     const int16_t* before_table = index ? finished[size_t(index - 1)].expected : reset_table;
     std::vector<uint8_t> dec(lanes), rel(lanes);
-    const uint8_t thr[3] = {32, 80, 144};
+
+    // reset thresholds 28, 71, 128 and 19, 29, 37 at outer 96, and at outer 98 once T0 is -100
+    const bool wider = index >= 4;
+    const int thr96[3] = {31, 79, 144};
+    const int thr98[3] = {32, 83, 150};
+    const int srel96[3] = {14, 21, 27};
+    const int srel98[3] = {14, 22, 28};
+    const int* thr = wider ? thr98 : thr96;
+    const int* srel = wider ? srel98 : srel96;
+    expect(d.outer, wider ? 98 : 96, "word outer", index);
     const arx::Word& next = finished[size_t(index + 1)];
     arx::mlse_word(shape, before, before_table, f.y_corrected.data(), f.expected,
                    next.y_corrected.data(), next.expected, thr, dec.data(), rel.data());
@@ -692,6 +757,7 @@ void test_model_detector() {
     for (int n = 0; n < lanes; ++n) {
       expect(d.mlse_dec[n], dec[n], "model detector", n);
       expect(d.mlse_rel[n], rel[n], "model reliability", n);
+      expect(d.slicer_rel[n], arx::slicer_grade(f.final_err[n], srel), "slicer reliability", n);
       const bool on = d.det_enable;
       expect(d.rx_dec[n], on ? dec[n] : f.final_dec[n], "delivered decision", n);
       disagree += dec[n] != f.final_dec[n];
@@ -721,6 +787,7 @@ int main() {
   test_model();
   test_model_retime();
   test_branch_metric();
+  test_relative();
   test_window_enumeration();
   test_viterbi_enumeration();
   test_mlse_word();
