@@ -50,6 +50,9 @@ void usage() {
           "  --force AT,taps|levels|rho[+...][,HOLD]\n"
           "  --adc-skew-pattern split            --adc-skew-flip AT[,PERIOD]\n"
           "  --skew-interval WINDOWS             --cal-sat-max WORDS (after data valid)\n"
+          "  --analog-gain GAIN (signal at the ADC input, noise follows it)\n"
+          "  --snr-step +CYCLE,SNR               --stage-trace       --rails-check\n"
+          "  --cal-readback +CYCLE,+CYCLE (offsets and gains read twice inside an event)\n"
           "  --random (scenario drawn from --seed, printed as its option line)\n"
           "  --at +CYCLE,sigloss|sat,LEN  --at +CYCLE,commit,SETS  --at +CYCLE,freeze,GROUPS\n"
           "  --at +CYCLE,force,GROUPS,HOLD  --at +CYCLE,snapshot,SPACE  --at +CYCLE,reset-rx|reset-p\n"
@@ -268,6 +271,7 @@ int run_link(arx::Options options) {
          (unsigned long long)options.seed, link.now());
   if (!link.locked()) {
     printf("lock cycle: none, m_rx_valid never rose\n");
+    link.print_report();
     print_notes(link);
     return print_result(link);
   }
@@ -310,6 +314,7 @@ int run_link(arx::Options options) {
   }
   printf("phase wraps while valid: %lld\n", link.wraps());
   printf("excused words: %lld\n", link.excused_words());
+  link.print_report();
   if (options.check_model)
     printf("model comparison: %lld words of ffe_y, retime_y, m_rx_data and m_rx_rel compared, "
            "%lld differ\n",
@@ -653,6 +658,24 @@ int main(int argc, char** argv) {
     } else if (key == "--cal-sat-max") {
       options.cal_sat_words = std::atof(value());
       good = options.cal_sat_words >= 0.0 && options.cal_sat_words * kLanes <= 0xffff;
+    } else if (key == "--analog-gain") {
+      options.analog_gain = std::atof(value());
+      good = options.analog_gain > 0.0 && options.analog_gain <= 8.0;
+    } else if (key == "--snr-step") {
+      const auto parts = split(value(), ',');
+      good = parts.size() == 2 && parse_when(parts[0].c_str(), &options.snr_step) &&
+             options.snr_step.relative;
+      if (good) options.step_snr = std::atof(parts[1].c_str());
+    } else if (key == "--stage-trace") {
+      options.stage_trace = true;
+    } else if (key == "--rails-check") {
+      options.rails_check = true;
+    } else if (key == "--cal-readback") {
+      const auto parts = split(value(), ',');
+      good = parts.size() == 2 && parse_when(parts[0].c_str(), &options.readback[0]) &&
+             parse_when(parts[1].c_str(), &options.readback[1]) && options.readback[0].relative &&
+             options.readback[1].relative &&
+             options.readback[1].value > options.readback[0].value;
     } else if (key == "--recentres") {
       options.min_recentres = std::atoll(value());
       good = options.min_recentres >= 0;

@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 
 #include "Varx_top.h"
 #include "arx_rx_regs.h"
@@ -29,7 +30,23 @@ constexpr double kHandshake = 12.0 * kPclkPeriod + 12.0 * kRxPeriod;
 constexpr double kResetSeen = 3.0 * kRxPeriod;
 constexpr double kResetSlack = 3.0 * kRxPeriod + 4.0 * kPclkPeriod;
 
-constexpr bool kSmall = kLanes == int(ARX_BUILD_LANES_RST_SMALL);
+constexpr uint32_t kLargeLanes = ARX_BUILD_LANES_RST_LARGE;
+constexpr uint32_t kSmallLanes = ARX_BUILD_LANES_RST_SMALL;
+
+// The table gives the resets of the two shipped builds. Another lane count takes a reset that
+// differs between them as the register file derives it, in proportion to the lanes or inversely.
+uint32_t build_reset(uint32_t large, uint32_t small) {
+  if (kLanes == int(kLargeLanes)) return large;
+  if (kLanes == int(kSmallLanes) || large == small) return small;
+  const uint32_t lanes = uint32_t(kLanes);
+  if (uint64_t(large) * kSmallLanes == uint64_t(small) * kLargeLanes)
+    return (large * lanes + kLargeLanes / 2) / kLargeLanes;
+  if (uint64_t(large) * kLargeLanes == uint64_t(small) * kSmallLanes)
+    return (large * kLargeLanes + lanes / 2) / lanes;
+  fprintf(stderr, "firmware: no reset rule for %d lanes between %u (large) and %u (small)\n", kLanes,
+          large, small);
+  std::exit(2);
+}
 
 uint32_t byte_mask(uint32_t strobe) {
   uint32_t mask = 0;
@@ -64,7 +81,7 @@ const std::vector<Link::Register>& Link::registers() {
       list.back().reset |= reset & mask;
     };
 #define ARX_ADD(reg, address, set, access, snapshot, field, lsb, width, mask, large, small) \
-  add(reg, address, set, access, snapshot, mask, uint32_t(kSmall ? small : large) << lsb);
+  add(reg, address, set, access, snapshot, mask, build_reset(large, small) << lsb);
     ARX_FIELD_LIST(ARX_ADD)
 #undef ARX_ADD
     return list;
@@ -106,6 +123,17 @@ void Link::apply_options(std::map<uint32_t, uint32_t>* values) const {
   set_field(ARX_CTRL_ADDR, ARX_CTRL_DET_ENABLE_MASK, options_.det_enable ? 1 : 0);
   const uint32_t pattern = options_.pattern == 7 ? 0 : options_.pattern == 15 ? 1 : 2;
   set_field(ARX_MON_CTRL_ADDR, ARX_MON_CTRL_PRBS_SEL_MASK, pattern);
+  // A build below the small one has fewer samples of a slice in each calibration window. At the
+  // reset level minimum nearly every window is discarded, and at the reset settle step the noisier
+  // estimates rarely settle, so the minimum keeps its share of the window and the step grows with
+  // the noise of a window's estimate.
+  if (kLanes < int(kSmallLanes)) {
+    const double ratio = double(kSmallLanes) / kLanes;
+    set_field(ARX_CAL_LEVEL_ADDR, ARX_CAL_LEVEL_LEVEL_MIN_MASK,
+              ARX_CAL_LEVEL_LEVEL_MIN_RST * uint32_t(kLanes) / kSmallLanes);
+    set_field(ARX_CAL_GAIN_ADDR, ARX_CAL_GAIN_SETTLE_STEP_MASK,
+              uint32_t(std::lround(ARX_CAL_GAIN_SETTLE_STEP_RST * std::sqrt(ratio))));
+  }
   if (options_.sat_threshold >= 0)
     set_field(ARX_MON_THR_ADDR, ARX_MON_THR_SAT_THR_MASK, uint32_t(options_.sat_threshold));
   if (options_.adapt_freeze >= 0)
@@ -156,7 +184,7 @@ Link::InForce Link::in_force_reset() {
   force.bit_swap = ARX_CTRL_BIT_SWAP_RST;
   force.det_enable = ARX_CTRL_DET_ENABLE_RST;
   force.retime_enable = ARX_CTRL_RETIME_ENABLE_RST;
-  force.retime_gain = uint16_t(kSmall ? ARX_RETIME_GAIN_RST_SMALL : ARX_RETIME_GAIN_RST_LARGE);
+  force.retime_gain = uint16_t(build_reset(ARX_RETIME_GAIN_RST_LARGE, ARX_RETIME_GAIN_RST_SMALL));
   force.retime_shift = uint8_t(ARX_RETIME_SHIFT_RST);
   force.rel_thr[0] = ARX_REL_THR_THR0_RST;
   force.rel_thr[1] = ARX_REL_THR_THR1_RST;
@@ -568,7 +596,10 @@ void Link::bring_up() {
   bring_up_started_ = true;
   read(ARX_ID_ADDR, "ID");
   read(ARX_BUILD_ADDR, "BUILD");
-  poll_rx_ready([this]() { schedule(cycle_ + kEventWait, [this]() { bring_up_settings(); }); });
+  poll_rx_ready([this]() {
+    if (options_.stage_trace) stage_poll();
+    schedule(cycle_ + kEventWait, [this]() { bring_up_settings(); });
+  });
 }
 
 void Link::bring_up_settings() {

@@ -25,13 +25,15 @@ constexpr int kDropTail = 600;
 constexpr int kReportLimit = 5;
 // window ends against the edges at which trims step and corrections change
 constexpr long long kSkewStepLag = 5;
-constexpr long long kCorrectionLag = 3;
+constexpr long long kCorrectionLag = 5;
 // an ADC word reaches the calibration windows after the two ingress stages, give or take a few
 // cycles, so a burst this close to a window boundary may belong to either window
 constexpr long long kIngressLag = 2;
 constexpr long long kBoundaryMargin = 8;
 constexpr long long kLimitDelay = 100;
 constexpr long long kMinSkewPairs = 3;
+// rx_clk cycles between two polls of the stage trace
+constexpr long long kStagePollGap = 8;
 
 template <typename T>
 uint32_t field(const T& value, int lsb, int width) {
@@ -141,7 +143,24 @@ bool Link::setup(std::string* error) {
   else if (options_.cal_sat_words >= 0.0 &&
            !(options_.sat_burst.set && options_.sat_burst.relative))
     missing = "a lowered calibration saturation limit needs saturation bursts after data valid";
-  else if (options_.cal_sat_words >= 0.0 && !one_discard_per_burst(options_))
+  else if ((options_.readback[0].set || options_.readback[1].set) &&
+           !(options_.readback[0].set && options_.readback[1].set))
+    missing = "a calibration readback takes two reads";
+  else if (options_.readback[0].set && (!kTical || !kObserveIngress))
+    missing = "the design has no interleave calibration whose corrections can be observed";
+  else if (options_.readback[0].set &&
+           !((options_.idle.set && options_.idle.relative) ||
+             (options_.sat_burst.set && options_.sat_burst.relative && options_.cal_sat_words >= 0.0)))
+    missing = "a calibration readback needs a single-level run after data valid, or bursts after "
+              "data valid with a lowered calibration saturation limit";
+  else if (options_.readback[0].set && options_.sat_burst.set &&
+           (options_.sat_len * kLanes <= std::llround(options_.cal_sat_words * kLanes) ||
+            options_.sat_len + options_.sat_gap >
+                (1LL << (ARX_CAL_CTRL_WINDOW_RST + 4)) - options_.sat_len))
+    missing = "every calibration window of a burst train must hold a whole burst over SAT_MAX, "
+              "which takes LEN words above SAT_MAX and LEN + GAP no longer than a window less LEN";
+  else if (options_.cal_sat_words >= 0.0 && !options_.readback[0].set &&
+           !one_discard_per_burst(options_))
     missing = "a burst must be discarded in exactly one window however it splits between two, "
               "which takes an odd length LEN, SAT_MAX between (LEN - 1)/2 and (LEN + 1)/2 words "
               "and a gap of at least one calibration window";
@@ -163,7 +182,7 @@ bool Link::setup(std::string* error) {
   random_.seed(options_.seed * 0x9e3779b97f4a7c15ull + 1);
   std::uniform_real_distribution<double> unit(-1.0, 1.0);
 
-  scale_ = 96.0 / (channel_.outer_level() * channel_.main_cursor());
+  scale_ = 96.0 / (channel_.outer_level() * channel_.main_cursor()) * options_.analog_gain;
   signal_power_ = scale_ * scale_ * channel_.sampled_power();
   set_snr(options_.snr_db, 0);
   normal_snr_ = options_.snr_db;
@@ -218,6 +237,12 @@ bool Link::setup(std::string* error) {
   reset_rx_at_ = absolute(options_.reset_rx);
   reset_p_at_ = absolute(options_.reset_p);
   drop_at_ = absolute(options_.drop);
+  snr_step_at_ = absolute(options_.snr_step);
+  offset_ring_.assign(kWordRing, std::array<int16_t, 36>{});
+  gain_ring_.assign(kWordRing, std::array<uint16_t, 36>{});
+  stage_entered_.fill(-1);
+  stage_after_.fill(-1);
+  stage_by_.fill(-1);
   if (options_.inject.set && !options_.inject.relative) inject_symbol_ = options_.inject.value;
   if (idle_at_ >= 0) {
     idle_first_ = idle_at_ * kLanes;
@@ -284,6 +309,7 @@ void Link::resolve_events() {
   const long long reset_rx = reset_rx_at_;
   const long long drop = drop_at_;
   drop_at_ = relative(options_.drop, drop_at_);
+  snr_step_at_ = relative(options_.snr_step, snr_step_at_);
   sigloss_at_ = relative(options_.sigloss, sigloss_at_);
   sat_at_ = relative(options_.sat_burst, sat_at_);
   reset_rx_at_ = relative(options_.reset_rx, reset_rx_at_);
@@ -323,6 +349,9 @@ void Link::resolve_events() {
   if (options_.force.set) schedule(lock + options_.force.value, [this]() { force_step(); });
   if (options_.skew_flip.set) skew_flip_at_ = lock + options_.skew_flip.value;
   if (options_.cal_sat_words >= 0.0) schedule(lock + kLimitDelay, [this]() { lower_sat_max(); });
+  for (int which = 0; which < 2; ++which)
+    if (options_.readback[which].set)
+      schedule(lock + options_.readback[which].value, [this, which]() { cal_readback(which); });
   if (scenario()) resolve_stimuli(lock);
 }
 
@@ -594,6 +623,21 @@ void Link::observe() {
            int(top_->rootp->arx_top__DOT__seq_state), int(top_->rootp->arx_top__DOT__cdr_freq));
 
   final_valid_.push_back(uint8_t(top_->rootp->arx_top__DOT__ffe_valid & 1));
+  watch_stage();
+  if (word(cycle_).index == cycle_ && !excused(cycle_)) {
+    for (int8_t sample : word(cycle_).adc) run_adc_rails_ += sample == 127 || sample == -128;
+    run_samples_ += kLanes;
+  }
+  offset_ring_[size_t(cycle_) % offset_ring_.size()] = [this]() {
+    std::array<int16_t, 36> values{};
+    std::copy(seen_.offset, seen_.offset + 36, values.begin());
+    return values;
+  }();
+  gain_ring_[size_t(cycle_) % gain_ring_.size()] = [this]() {
+    std::array<uint16_t, 36> values{};
+    std::copy(seen_.gain, seen_.gain + 36, values.begin());
+    return values;
+  }();
 
   // valid flag, ignored until the first reset has been seen
   if (top_->m_rx_valid && cycle_ > 3 && cycle_ <= rx_reset_release_)
@@ -654,6 +698,7 @@ void Link::observe() {
     fail("m_rx_valid high " + std::to_string(cycle_ - sigloss_at_) + " cycles after sig_det fell");
   if (!valid_) return;
   ++valid_cycles_;
+  count_rails();
 
   // bit-exact model, ffe_y, retime_y, m_rx_data and m_rx_rel
   if (model_) {
@@ -976,10 +1021,19 @@ void Link::watch_settings(const Observed& seen, bool wrapped) {
   std::copy(seen.trim, seen.trim + 36, trims_last_);
   if (lock_cycle_ < 0) std::copy(seen.trim, seen.trim + 36, trims_start_);
 
-  if (options_.cal_sat_words >= 0.0 && counting && lock_cycle_ >= 0 &&
-      (!std::equal(seen.offset, seen.offset + 36, offsets_last_) ||
-       !std::equal(seen.gain, seen.gain + 36, gains_last_)))
+  const bool corrected = !std::equal(seen.offset, seen.offset + 36, offsets_last_) ||
+                         !std::equal(seen.gain, seen.gain + 36, gains_last_);
+  if (options_.cal_sat_words >= 0.0 && counting && lock_cycle_ >= 0 && corrected)
     correction_edges_.push_back(cycle_);
+  if (options_.readback[0].set && counting && lock_cycle_ >= 0 && corrected) {
+    long long first = 0;
+    long long last = 0;
+    std::string why;
+    if (readback_event(&first, &last, &why) && cycle_ < first) {
+      ++tracking_updates_;
+      last_tracking_update_ = cycle_;
+    }
+  }
   std::copy(seen.offset, seen.offset + 36, offsets_last_);
   std::copy(seen.gain, seen.gain + 36, gains_last_);
 }
@@ -1136,7 +1190,7 @@ void Link::read_cal_discards(bool after) {
 // Every burst passes SAT_MAX in exactly one window, the one that holds its middle word. That window
 // must leave every ingress offset and gain as it was, while kept windows go on updating them.
 void Link::check_cal_discards() {
-  if (options_.cal_sat_words < 0.0) return;
+  if (options_.cal_sat_words < 0.0 || options_.readback[0].set) return;
   if (discards_before_ < 0 || discards_after_ < 0 || saturated_before_ < 0 ||
       saturated_after_ < 0) {
     fail("ST_DISCARDS and CNT_SAT were not read on both sides of the bursts");
@@ -1351,6 +1405,12 @@ void Link::drive_events() {
     skew_flip_at_ = options_.skew_flip_period > 0 ? cycle_ + options_.skew_flip_period : -1;
   }
 
+  if (snr_step_at_ >= 0 && cycle_ + 1 == snr_step_at_) {
+    set_snr(options_.step_snr, 0);
+    normal_snr_ = options_.step_snr;
+    notes_.push_back("SNR set to " + std::to_string(options_.step_snr) + " dB from the ADC word of "
+                     "cycle " + std::to_string(cycle_ + 1));
+  }
   if (drop_at_ >= 0 && cycle_ + 1 == drop_at_) set_snr(options_.drop_snr, 1);
   if (drop_at_ >= 0 && cycle_ + 1 == drop_at_ + options_.drop_len) set_snr(normal_snr_, 0);
 }
@@ -1368,6 +1428,8 @@ bool Link::done() const {
          apb_ == Apb::kIdle && queue_.empty() && actions_.empty() && !traffic_running_ &&
          !handler_busy_ && bring_up_done_ && recommitted_ && stimuli_done() &&
          (!options_.snr_check.set || snr_checked_) &&
+         (!options_.readback[1].set || readback_[1].done || readback_[1].bad) &&
+         (snr_step_at_ < 0 || cycle_ > snr_step_at_) &&
          (!options_.force.set || (release_last_ >= 0 && cycle_ > release_last_ + 8 * kTableDrain));
 }
 
@@ -1475,6 +1537,20 @@ void Link::finish() {
       fail(std::string(text) + ", at least " + std::to_string(kMinSkewPairs) + " pairs required");
   }
   check_cal_discards();
+  if (options_.readback[0].set) check_readback();
+  if (snr_step_at_ >= 0 && cycle_ <= snr_step_at_) fail("the run ended before the SNR step");
+  if (options_.stage_trace && stage_polls_ == 0) fail("the stage trace read no ST_LINK snapshot");
+  if (options_.rails_check) {
+    const double adc = rail_samples_ ? double(adc_rails_) / double(rail_samples_) : 0.0;
+    const double ingress = rail_samples_ ? double(ingress_rails_) / double(rail_samples_) : 0.0;
+    char text[240];
+    snprintf(text, sizeof text,
+             "samples at the rails from data valid on: %.3e at the ingress output against %.3e at "
+             "the ADC output, over %lld samples",
+             ingress, adc, rail_samples_);
+    if (rail_samples_ == 0) fail("no sample was counted for the rail check");
+    else if (ingress_rails_ > adc_rails_) fail(text);
+  }
   if (scenario()) {
     check_group_windows();
     if (stimulus_next_ < stimuli_.size())
@@ -1851,6 +1927,250 @@ void Link::check_force() {
   else
     notes_.push_back("one commit after the release, at edge" + list + ", and none in the " +
                      std::to_string(cycle_ - after[0]) + " cycles after it");
+}
+
+
+// ADC words of the valid span, the ingress output from the model's ingress with the corrections that
+// the replay takes from ingress_offset and ingress_gain
+void Link::count_rails() {
+  const WordInfo& info = word(cycle_);
+  if (info.index != cycle_ || excused(cycle_)) return;
+  std::vector<int16_t> out(size_t(kLanes), 0);
+  std::vector<uint8_t> flags(size_t(kLanes), 0);
+  arx::ingress_word(kLanes, info.adc.data(), seen_.offset, seen_.gain, out.data(), flags.data());
+  for (int lane = 0; lane < kLanes; ++lane) {
+    const int adc = info.adc[size_t(lane)];
+    const int ingress = out[size_t(lane)];
+    adc_rails_ += adc == 127 || adc == -128;
+    ingress_rails_ += ingress == 127 || ingress == -128;
+    adc_peak_ = std::max(adc_peak_, std::abs(adc));
+    ingress_peak_ = std::max(ingress_peak_, std::abs(ingress));
+  }
+  rail_samples_ += kLanes;
+}
+
+void Link::watch_stage() {
+  const int stage = int(top_->rootp->arx_top__DOT__seq_state);
+  if (stage == stage_last_ || stage < 0 || stage >= kStages) return;
+  stage_last_ = stage;
+  if (stage_entered_[size_t(stage)] < 0) stage_entered_[size_t(stage)] = cycle_;
+  ++stage_entries_[size_t(stage)];
+}
+
+// A snapshot and an ST_LINK read go ahead of the bring-up writes, a few cycles apart, until data
+// valid, so every stage of the cold start is bracketed by two snapshots.
+void Link::stage_poll() {
+  if (stage_trace_done_ || hung_ || late_ || valid_) {
+    stage_trace_done_ = true;
+    return;
+  }
+  auto edges = std::make_shared<std::pair<long long, long long>>(-1, -1);
+  Transfer snapshot;
+  snapshot.write = true;
+  snapshot.address = ARX_COMMAND_ADDR;
+  snapshot.data = ARX_COMMAND_SNAPSHOT_MASK;
+  snapshot.label = "COMMAND snapshot of the stage trace";
+  snapshot.done = [edges](const Response& response) {
+    if (!response.error && !response.abandoned)
+      *edges = {response.first_cycle, response.last_cycle};
+  };
+  Transfer link;
+  link.address = ARX_ST_LINK_ADDR;
+  link.label = "ST_LINK of the stage trace";
+  link.done = [this, edges](const Response& response) {
+    if (!response.error && !response.abandoned && edges->first >= 0) {
+      ++stage_polls_;
+      const int stage = int(field_of(response.data, ARX_ST_LINK_STATE_MASK));
+      if (stage < kStages && stage_by_[size_t(stage)] < 0) {
+        stage_by_[size_t(stage)] = edges->second;
+        stage_after_[size_t(stage)] = stage_snapshot_last_;
+      }
+      stage_snapshot_last_ = edges->first;
+      if (field_of(response.data, ARX_ST_LINK_LINK_UP_MASK)) stage_trace_done_ = true;
+    }
+    schedule(cycle_ + kStagePollGap, [this]() { stage_poll(); });
+  };
+  queue_.push_front(std::move(link));
+  queue_.push_front(std::move(snapshot));
+}
+
+void Link::print_report() const {
+  printf("samples at the 8-bit rails from data valid on: ADC output %lld of %lld (%.3e), ingress "
+         "output %lld (%.3e), largest magnitude %d and %d; the ingress output is the model's "
+         "ingress with the corrections seen at ingress_offset and ingress_gain\n",
+         adc_rails_, rail_samples_,
+         rail_samples_ ? double(adc_rails_) / double(rail_samples_) : 0.0, ingress_rails_,
+         rail_samples_ ? double(ingress_rails_) / double(rail_samples_) : 0.0, adc_peak_,
+         ingress_peak_);
+  printf("samples at the 8-bit rails at the ADC output over the whole run: %lld of %lld (%.3e)\n",
+         run_adc_rails_, run_samples_,
+         run_samples_ ? double(run_adc_rails_) / double(run_samples_) : 0.0);
+  if (!options_.stage_trace) return;
+  static const char* const names[kStages] = {"signal detect", "ADC calibration",
+                                             "frequency acquisition", "phase lock",
+                                             "FFE adaptation", "detector enable", "data valid"};
+  const long long origin = kResetCycles;
+  printf("sequencer stages, cycles counted from rx_rst_n release (%lld ST_LINK snapshots)\n",
+         stage_polls_);
+  for (int stage = 0; stage < kStages; ++stage) {
+    const size_t s = size_t(stage);
+    char seen[120];
+    if (stage_by_[s] < 0)
+      snprintf(seen, sizeof seen, "not seen in a snapshot");
+    else if (stage_after_[s] < 0)
+      snprintf(seen, sizeof seen, "in ST_LINK by the snapshot of cycle %lld",
+               stage_by_[s] - origin);
+    else
+      snprintf(seen, sizeof seen, "entered after cycle %lld and by cycle %lld in ST_LINK",
+               stage_after_[s] - origin, stage_by_[s] - origin);
+    if (stage_entered_[s] < 0)
+      printf("  stage %d %-21s never entered, %s\n", stage, names[stage], seen);
+    else
+      printf("  stage %d %-21s %s, seq_state at cycle %lld (%d entries)\n", stage, names[stage],
+             seen, stage_entered_[s] - origin, stage_entries_[s]);
+  }
+}
+
+// the event that a readback must lie inside, as ADC word cycles
+bool Link::readback_event(long long* first, long long* last, std::string* why) const {
+  if (idle_at_ >= 0) {
+    *first = idle_at_;
+    *last = idle_at_ + options_.idle_len - 1;
+    return true;
+  }
+  if (sat_at_ >= 0) {
+    const long long period = options_.sat_len + options_.sat_gap;
+    *first = sat_at_;
+    *last = sat_at_ + (options_.sat_count - 1) * period + options_.sat_len - 1;
+    return true;
+  }
+  *why = "no single-level run or burst train has been placed";
+  return false;
+}
+
+// every offset and gain through IND_ADDR and IND_DATA, after a snapshot of ST_DISCARDS
+void Link::cal_readback(int which) {
+  Readback& read_back = readback_[which];
+  read_back.started = true;
+  const std::string name = which ? "second" : "first";
+  write(ARX_COMMAND_ADDR, ARX_COMMAND_SNAPSHOT_MASK, "COMMAND snapshot of the " + name + " readback",
+        [this, which](const Response& response) {
+          if (response.error || response.abandoned) readback_[which].bad = true;
+          else readback_[which].snapshot = response.first_cycle;
+        });
+  read(ARX_ST_DISCARDS_ADDR, "ST_DISCARDS of the " + name + " readback",
+       [this, which](const Response& response) {
+         if (response.error || response.abandoned) readback_[which].bad = true;
+         else readback_[which].discards = field_of(response.data, ARX_ST_DISCARDS_CAL_MASK);
+       });
+  for (int space = 0; space < 2; ++space) {
+    for (int slice = 0; slice < 36; ++slice) {
+      const uint32_t address =
+          with_field(with_field(0, ARX_IND_ADDR_SPACE_MASK, uint32_t(space)),
+                     ARX_IND_ADDR_INDEX_MASK, uint32_t(slice));
+      write(ARX_IND_ADDR_ADDR, address, "IND_ADDR of the " + name + " readback");
+      read(ARX_IND_DATA_ADDR, std::string(space ? "IND_DATA gain" : "IND_DATA offset"),
+           [this, which, space, slice](const Response& response) {
+             Readback& entry = readback_[which];
+             if (response.error || response.abandoned) {
+               entry.bad = true;
+               return;
+             }
+             const int value = space ? int(response.data) : int(int32_t(response.data));
+             (space ? entry.gain : entry.offset)[slice] = value;
+             if (entry.first < 0) entry.first = response.first_cycle;
+             entry.last = response.last_cycle;
+
+             // the value read must be one that the correction held while the read was served
+             bool held = false;
+             for (long long c = std::max(0LL, response.first_cycle - 2); c <= response.last_cycle;
+                  ++c) {
+               const size_t at = size_t(c) % offset_ring_.size();
+               held |= space ? gain_ring_[at][size_t(slice)] == value
+                             : offset_ring_[at][size_t(slice)] == value;
+             }
+             if (!held && !readback_reported_) {
+               readback_reported_ = true;
+               fail(std::string("IND_DATA ") + (space ? "gain" : "offset") + " of slice " +
+                    std::to_string(slice) + " read " + std::to_string(value) + " in cycles " +
+                    std::to_string(response.first_cycle) + " to " +
+                    std::to_string(response.last_cycle) +
+                    ", a value that ingress_offset and ingress_gain did not hold then");
+             }
+             if (++entry.reads == 72) entry.done = true;
+           });
+    }
+  }
+}
+
+// Every calibration window between the two readbacks lies inside the event and must be discarded,
+// so the offsets and gains read twice are equal exactly.
+void Link::check_readback() {
+  const Readback& before = readback_[0];
+  const Readback& after = readback_[1];
+  if (!before.done || !after.done || before.bad || after.bad || before.discards < 0 ||
+      after.discards < 0 || before.snapshot < 0 || after.snapshot < 0) {
+    fail("the calibration readbacks did not both complete");
+    return;
+  }
+  long long first = 0;
+  long long last = 0;
+  std::string why;
+  if (!readback_event(&first, &last, &why)) {
+    fail("calibration readback: " + why);
+    return;
+  }
+  const long long window = cal_window();
+  char text[400];
+  snprintf(text, sizeof text,
+           "calibration readbacks in cycles %lld to %lld and %lld to %lld, event of ADC words %lld "
+           "to %lld, windows of %lld cycles",
+           before.snapshot, before.last, after.snapshot, after.last, first, last, window);
+  notes_.push_back(text);
+
+  // the first read follows the last window with words from before the event, and the second
+  // ends before a window with words from after it can change anything
+  if (before.snapshot < first + kIngressLag + window + kCorrectionLag + kBoundaryMargin ||
+      after.last + kBoundaryMargin > last + kIngressLag || after.snapshot <= before.last) {
+    fail(std::string(text) + ", so a window with words from outside the event can fall between "
+         "them");
+    return;
+  }
+  if (tracking_updates_ == 0) {
+    fail("no ingress offset or gain changed between data valid and the event, so an unchanged "
+         "readback proves nothing");
+    return;
+  }
+
+  double gain_before = 0.0;
+  double gain_after = 0.0;
+  std::string changed;
+  for (int s = 0; s < 36; ++s) {
+    gain_before += before.gain[s] / 36.0;
+    gain_after += after.gain[s] / 36.0;
+    if (changed.empty() && (before.offset[s] != after.offset[s] || before.gain[s] != after.gain[s]))
+      changed = "slice " + std::to_string(s) + " offset " + std::to_string(before.offset[s]) +
+                " then " + std::to_string(after.offset[s]) + ", gain " +
+                std::to_string(before.gain[s]) + " then " + std::to_string(after.gain[s]);
+  }
+  snprintf(text, sizeof text,
+           "common gain (mean of the 36 slice gains) %.3f then %.3f codes of 1/512, %lld "
+           "corrections changed in traffic before the event, the last at cycle %lld",
+           gain_before, gain_after, tracking_updates_, last_tracking_update_);
+  notes_.push_back(text);
+  if (!changed.empty()) fail("the calibration readbacks differ: " + changed);
+
+  // every window that ended between the two snapshots was discarded
+  const long long span = after.snapshot - before.snapshot;
+  const long long least = span / window;
+  const long long most = (span + window - 1) / window;
+  const long long discarded = after.discards - before.discards;
+  snprintf(text, sizeof text,
+           "ST_DISCARDS.CAL rose by %lld between the snapshots of cycles %lld and %lld, which "
+           "%lld to %lld windows ended between",
+           discarded, before.snapshot, after.snapshot, least, most);
+  notes_.push_back(text);
+  if (discarded < least || discarded > most) fail(text);
 }
 
 }  // namespace arx

@@ -197,6 +197,18 @@ struct Options {
   int skew_interval = -1;
   double cal_sat_words = -1.0;
 
+  // channel signal scaled at the ADC input, ahead of noise, slice gain, offset and quantization
+  double analog_gain = 1.0;
+  // SNR changed for good at a cycle counted from data valid
+  When snr_step;
+  double step_snr = 15.0;
+  // sequencer stages polled through ST_LINK snapshots until data valid
+  bool stage_trace = false;
+  // rail fraction at the ingress output no higher than at the ADC output
+  bool rails_check = false;
+  // offsets and gains read through IND_DATA twice inside a single-level run or a burst train
+  When readback[2];
+
   // events of a random scenario, any number of each and in any order
   std::vector<Stimulus> stimuli;
 
@@ -319,6 +331,7 @@ class Link {
   const std::vector<std::string>& notes() const { return notes_; }
   void fail(const std::string& text);
   long long failures_dropped() const { return failures_dropped_; }
+  void print_report() const;
 
   // commits and phase wraps while valid, as rx_clk edges
   long long commits() const { return commits_; }
@@ -417,6 +430,13 @@ class Link {
   void snr_check();
   void check_snr_sum(uint32_t sum);
   void record_squares();
+  void count_rails();
+  void watch_stage();
+  void stage_poll();
+  void print_stages() const;
+  void cal_readback(int which);
+  bool readback_event(long long* first, long long* last, std::string* why) const;
+  void check_readback();
   void schedule(long long cycle, std::function<void()> action);
   void run_actions();
   void traffic_round();
@@ -621,6 +641,7 @@ class Link {
   std::vector<PrbsWord> prbs_words_;
   long long epoch_first_valid_ = -1;
   long long drop_at_ = -1;
+  long long snr_step_at_ = -1;
   std::vector<long long> error_symbols_;
 
   // checks
@@ -704,6 +725,47 @@ class Link {
   long long saturated_after_ = -1;
   bool blind_last_ = false;
   long long blind_ends_ = 0;
+
+  // samples at the 8-bit rails from data valid on, at the ADC output and at the ingress output
+  // computed from the corrections seen at ingress_offset and ingress_gain
+  long long rail_samples_ = 0;
+  long long adc_rails_ = 0;
+  long long ingress_rails_ = 0;
+  int adc_peak_ = 0;
+  int ingress_peak_ = 0;
+  long long run_samples_ = 0;
+  long long run_adc_rails_ = 0;
+
+  // stages from seq_state and from ST_LINK snapshots
+  static constexpr int kStages = 7;
+  std::array<long long, kStages> stage_entered_{};
+  std::array<int, kStages> stage_entries_{};
+  std::array<long long, kStages> stage_after_{};
+  std::array<long long, kStages> stage_by_{};
+  int stage_last_ = -1;
+  long long stage_snapshot_last_ = -1;
+  bool stage_trace_done_ = false;
+  long long stage_polls_ = 0;
+
+  // calibration readback, each slice's offset and gain with the cycles of its read
+  struct Readback {
+    bool started = false;
+    bool done = false;
+    bool bad = false;
+    long long snapshot = -1;
+    long long discards = -1;
+    long long first = -1;
+    long long last = -1;
+    int reads = 0;
+    int offset[36] = {};
+    int gain[36] = {};
+  };
+  Readback readback_[2];
+  std::vector<std::array<int16_t, 36>> offset_ring_;
+  std::vector<std::array<uint16_t, 36>> gain_ring_;
+  long long tracking_updates_ = 0;
+  long long last_tracking_update_ = -1;
+  bool readback_reported_ = false;
 
   // final-slicer error squares per ADC word, least and largest over the lanes
   std::vector<int> square_low_;

@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <array>
+#include <cmath>
 #include <cstdint>
 #include <memory>
 #include <vector>
@@ -37,6 +38,53 @@ int64_t shift_right(int64_t value, int bits) { return value >> bits; }
 
 int slice_of(int lane) { return ((lane - 4) % kSlices + kSlices) % kSlices; }
 
+// a gain times the reciprocal as two shifted terms: shift_a, and shift_b added or subtracted
+struct Terms {
+  int shift_a = 0, shift_b = 0;
+  bool second = false, subtract = false;
+  int choice = 0;
+};
+
+int leading_one(uint32_t value) {
+  int lead = 0;
+  for (int b = 0; b < 32; ++b)
+    if (value >> b & 1) lead = b;
+  return lead;
+}
+
+// nearest of 1, 17/16, 9/8, 5/4, 3/2, 7/4, 15/8, 31/16 and 2 to m / 128, m from 128 to 255, as
+// 2^up (1 + sign 2^-offset)
+Terms mantissa_terms(int m) {
+  static const int kBelow[] = {132, 140, 152, 176, 208, 232, 244, 252};
+  static const int kUp[] = {0, 0, 0, 0, 0, 1, 1, 1, 1};
+  static const int kOffset[] = {0, 4, 3, 2, 1, 3, 4, 5, 0};
+  int choice = 0;
+  while (choice < 8 && m >= kBelow[choice]) ++choice;
+  Terms t;
+  t.shift_a = kUp[choice];
+  t.shift_b = kOffset[choice];
+  t.second = kOffset[choice] != 0;
+  t.subtract = kUp[choice] && kOffset[choice] != 0;
+  t.choice = choice;
+  return t;
+}
+
+// value / 2^frac as 2^-shift_a (+/-) 2^-shift_b, shifts counted from a head of `head` bits
+Terms fold(uint32_t value, int width, int frac, int head, int shift) {
+  const int lead = leading_one(value);
+  const int m = int(((value << (width - 1 - lead)) & ((1u << width) - 1)) >> (width - 8));
+  Terms t = mantissa_terms(m);
+  const int base = head + frac - lead - t.shift_a;
+  t.shift_a = shift + base;
+  t.shift_b = shift + base + t.shift_b;
+  return t;
+}
+
+int64_t apply(int64_t x, const Terms& t) {
+  const int64_t b = t.second ? shift_right(x, t.shift_b) : 0;
+  return shift_right(x, t.shift_a) + (t.subtract ? -b : b);
+}
+
 struct Config {
   int kp_acq = 12, ki_acq = 17, kp_trk = 12, ki_trk = 18, kf_acq = 3;
   int min_trans = 8;
@@ -54,6 +102,7 @@ struct Inputs {
   bool enable = false;
   bool track = false;
   bool restart = false;
+  int recip = 63;
 };
 
 struct Coverage {
@@ -62,6 +111,7 @@ struct Coverage {
   long lock_rises = 0, lock_falls = 0, restarts = 0, lock_held_runs = 0;
   long mean_advances = 0, tracking_shift_changes = 0;
   long overloaded = 0;
+  std::array<long, 9> gain_choices{}, detector_choices{};
 };
 
 class Cdr {
@@ -97,6 +147,7 @@ class Cdr {
   void clear_detector() {
     prev_qualified_ = false;
     product_qualified_ = false;
+    difference_valid_ = false;
     detector_ = 0;
   }
 
@@ -140,13 +191,25 @@ class Cdr {
     // frequency detector pipeline runs in every cycle
     const bool qualified = in.trans >= cfg.min_trans && !overload;
     const int64_t d_old = detector_;
-    detector_ = product_qualified_ ? shift_right(product_a_ - product_b_, cfg.kf_acq) : 0;
+    detector_ = difference_valid_ ? apply(difference_ * 16, fd_terms_) : 0;
+    if (difference_valid_) ++cov.detector_choices[fd_terms_.choice];
+    difference_ = shift_right(product_a_ - product_b_, cfg.kf_acq);
+    difference_valid_ = product_qualified_;
     product_a_ = prev_ted_ * int64_t(in.err_sum);
     product_b_ = ted_old * int64_t(prev_err_sum_);
     product_qualified_ = qualified && prev_qualified_;
     prev_ted_ = ted_old;
     prev_err_sum_ = in.err_sum;
     prev_qualified_ = qualified;
+
+    // folded gains as registered at the edge before, the square one edge earlier
+    const Gains gains = gains_;
+    gains_.prop_acq = fold(uint32_t(in.recip), 8, 6, 2, cfg.kp_acq);
+    gains_.prop_trk = fold(uint32_t(in.recip), 8, 6, 2, cfg.kp_trk);
+    gains_.integral_acq = fold(uint32_t(in.recip), 8, 6, 2, cfg.ki_acq);
+    gains_.integral_trk = fold(uint32_t(in.recip), 8, 6, 2, cfg.ki_trk);
+    fd_terms_ = fold(square_, 16, 12, 4, 0);
+    square_ = uint32_t(in.recip * in.recip);
 
     if (rst) {
       reset_loop(cfg);
@@ -170,13 +233,15 @@ class Cdr {
     }
 
     // loop filter
-    const int kp = in.track ? cfg.kp_trk : cfg.kp_acq;
-    const int ki = in.track ? cfg.ki_trk : cfg.ki_acq;
+    const Terms& kp = in.track ? gains.prop_trk : gains.prop_acq;
+    const Terms& ki = in.track ? gains.integral_trk : gains.integral_acq;
     const int64_t g = qualified ? 1 : 0;
     const int64_t a = in.track ? 0 : 1;
-    const int64_t scaled = ted_old * (int64_t(1) << kFrac);
-    const int64_t proportional = g * saturate(shift_right(scaled, kp), 32);
-    const int64_t freq_sum = freq + g * shift_right(scaled, ki) + a * d_old;
+    const int64_t scaled = ted_old * (int64_t(1) << (kFrac + 2));
+    const int64_t second = kp.second ? saturate(shift_right(scaled, kp.shift_b), 32) : 0;
+    const int64_t proportional =
+        g * (saturate(shift_right(scaled, kp.shift_a), 32) + (kp.subtract ? -second : second));
+    const int64_t freq_sum = freq + g * apply(scaled, ki) + a * d_old;
     const int64_t freq_next = saturate(freq_sum, kFreqW);
     // a word without an update is advanced by the mean while tracking
     const int64_t mean = shift_right(hold, hold_shift);
@@ -198,6 +263,7 @@ class Cdr {
     cov.acquiring += !in.track;
     cov.mean_advances += by_mean && mean != freq;
     cov.tracking_shift_changes += in.track && cfg.hold_shift != hold_shift;
+    if (g) ++cov.gain_choices[kp.choice];
 
     if (!in.track) {
       hold = freq * (int64_t(1) << cfg.hold_shift);
@@ -240,6 +306,14 @@ class Cdr {
     }
   }
 
+  struct Gains {
+    Terms prop_acq, prop_trk, integral_acq, integral_trk;
+  };
+  Gains gains_;
+  Terms fd_terms_;
+  uint32_t square_ = 0;
+  int64_t difference_ = 0;
+  bool difference_valid_ = false;
   std::array<bool, kSatLatency + 1> overload_{};
   int last_err_ = 0;
   int last_dec_ = 0;
@@ -279,11 +353,24 @@ int main(int argc, char** argv) {
   bench::Random burst_random(options.seed ^ 0x5a7b0u);
   const int cycles = options.cycles;
 
+  // the folded terms must stay within the table's step of the scale they stand for
+  for (int r = 1; r < 256; ++r) {
+    const Terms gain = fold(uint32_t(r), 8, 6, 2, 0);
+    const double value = std::ldexp(1.0, 2 - gain.shift_a) +
+                         (gain.second ? (gain.subtract ? -1 : 1) * std::ldexp(1.0, 2 - gain.shift_b) : 0.0);
+    if (std::fabs(value / (r / 64.0) - 1.0) > 0.0910) report.fail(0, "folded gain", r, r, long(value * 64));
+    const Terms square = fold(uint32_t(r * r), 16, 12, 4, 0);
+    const double squared = std::ldexp(1.0, 4 - square.shift_a) +
+                           (square.second ? (square.subtract ? -1 : 1) * std::ldexp(1.0, 4 - square.shift_b) : 0.0);
+    if (std::fabs(squared / (r * r / 4096.0) - 1.0) > 0.0910)
+      report.fail(0, "folded square", r, r * r, long(squared * 4096));
+  }
+
   Cdr model;
   Config cfg;
   Inputs in;
   Coverage cov;
-  int reset_left = 4, resets = 0, gain_changes = 0;
+  int reset_left = 4, resets = 0, gain_changes = 0, form_turn = 0;
   bool ted_known = false;
   int idle_run = 0;
 
@@ -381,6 +468,22 @@ int main(int argc, char** argv) {
     } else {
       in.sat_count = burst_random.chance(0.05) ? kSatLimit : burst_random.range(0, kLanes / 5);
     }
+    // the signal scale moves now and then, mostly near the reference
+    if (t == 0 || random.chance(1.0 / 40)) {
+      // a third of the draws lands in one of the nine two-term forms, taken in turn, so that every
+      // form is reached whatever the seed
+      static const int kForm[9][2] = {{128, 131}, {132, 139}, {140, 151}, {152, 175}, {176, 207},
+                                      {208, 231}, {232, 243}, {244, 251}, {252, 255}};
+      const int pick = random.range(0, 11);
+      if (pick < 4) {
+        in.recip = pick == 0 ? 63 : random.range(0, 255);
+      } else if (pick < 8) {
+        in.recip = random.range(12, 255);
+      } else {
+        const int form = form_turn++ % 9;
+        in.recip = random.range(kForm[form][0], kForm[form][1]);
+      }
+    }
     in.enable = random.chance(p_enable);
     in.track = random.chance(p_track < 0.25 ? 0.0 : p_track > 0.75 ? 1.0 : 0.5);
     in.restart = !push && random.chance(p_restart);
@@ -400,6 +503,7 @@ int main(int argc, char** argv) {
     dut->enable = in.enable;
     dut->track = in.track;
     dut->restart = in.restart;
+    dut->s_recip = uint8_t(in.recip);
     dut->cfg_kp_acq = uint8_t(cfg.kp_acq);
     dut->cfg_ki_acq = uint8_t(cfg.ki_acq);
     dut->cfg_kp_trk = uint8_t(cfg.kp_trk);
@@ -450,6 +554,10 @@ int main(int argc, char** argv) {
   report.require(cov.lock_held_runs >= 2, "runs without detector updates over two lock windows");
   report.require(cov.mean_advances >= 50 && cov.tracking_shift_changes >= 20,
                  "phase advanced by the mean and hold shifts changed while tracking");
+  for (int c = 0; c < 9; ++c) {
+    report.require(cov.gain_choices[c] >= 10, "every two-term form of the loop gain");
+    report.require(cov.detector_choices[c] >= 1, "every two-term form of the detector scale");
+  }
   std::printf(
       "PASS arx_cdr lanes=%d seed=%u cycles=%d clamped=%ld wraps=%ld phase_sat=%ld freq_sat=%ld "
       "unqualified=%ld detector_terms=%ld lock_rises=%ld lock_falls=%ld held_runs=%ld restarts=%ld resets=%d "

@@ -113,7 +113,7 @@ std::vector<CfgPort> cfg_ports() {
       CFG(CAL_CTRL, WINDOW, cfg_cal_window),
       CFG(CAL_LEVEL, LEVEL_MIN, cfg_cal_level_min),
       CFG(CAL_LEVEL, SAT_MAX, cfg_cal_sat_max),
-      CFG(CAL_GAIN, TARGET_MAG, cfg_target_mag),
+      CFG(CAL_GAIN, PEAK_TARGET, cfg_peak_target),
       CFG(CAL_GAIN, OFFSET_SHIFT, cfg_offset_shift),
       CFG(CAL_GAIN, GAIN_SHIFT, cfg_gain_shift),
       CFG(CAL_GAIN, SETTLE_STEP, cfg_settle_step),

@@ -21,6 +21,7 @@ constexpr int kErrW = 8;
 constexpr int kRelW = 2;
 constexpr int kThrW = 8;
 constexpr int kBankW = 16 * 10;
+constexpr int kOuterW = 9;
 
 // edges after the sample edge of a word
 constexpr int kSlicerDelay = 2;
@@ -58,9 +59,18 @@ struct Word {
 };
 
 struct Thresholds {
-  uint8_t rel[3] = {32, 80, 144};
-  uint8_t slicer[3] = {14, 22, 28};
+  uint8_t rel[3] = {28, 71, 128};
+  uint8_t slicer[3] = {19, 29, 37};
 };
+
+// Relative thresholds as the detector applies them, the margin limit at (R * outer^2) >> 13 and the
+// slicer limit at (R * outer) >> 7.
+int margin_limit(int setting, int outer) { return int((int64_t(setting) * outer * outer) >> 13); }
+
+uint8_t slicer_limit(int setting, int outer) { return uint8_t(std::min(255, (setting * outer) >> 7)); }
+
+// signal scale of a bank, half the span of its outer targets, at least 16
+int bank_outer(int low, int high) { return std::min(511, std::max(16, (high - low) >> 1)); }
 
 class Stimulus {
  public:
@@ -84,7 +94,7 @@ class Stimulus {
     phase.length = random_.range(20, 300);
   }
 
-  void table(TableMode mode, int16_t expected[16], int* rho_out) {
+  void table(TableMode mode, int16_t expected[16], int* rho_out, int* outer_out) {
     std::array<int16_t, 4> level{};
     int rho = 0;
     switch (mode) {
@@ -102,6 +112,7 @@ class Stimulus {
       case TableMode::random:
         for (int k = 0; k < 16; ++k) expected[k] = int16_t(random_.range(-512, 511));
         *rho_out = -1;
+        *outer_out = random_.range(16, 511);
         return;
       case TableMode::rails:
         for (auto& v : level) v = int16_t(random_.chance(0.5) ? 511 : -512);
@@ -111,6 +122,7 @@ class Stimulus {
     int16_t threshold[12];
     arx::Model::expected_table(level.data(), int16_t(rho), expected, threshold);
     *rho_out = rho;
+    *outer_out = bank_outer(level[0], level[3]);
   }
 
   void word(const Phase& phase, const int16_t expected[16], int& state, Word& w) {
@@ -176,11 +188,13 @@ int main(int argc, char** argv) {
 
   // banks and words indexed by their sample edge
   std::vector<std::array<std::array<int16_t, 16>, 2>> banks(span);
+  std::vector<std::array<int, 2>> outers(span);
   std::vector<Word> words(span);
   std::vector<Thresholds> thresholds(span);
   int threshold_changes = 0;
   std::array<std::array<int16_t, 16>, 2> bank{};
   std::array<int, 2> bank_rho{{0, 0}};
+  std::array<int, 2> bank_scale{{96, 96}};
   std::array<int, 2> last_named{{-kBankIdle, -kBankIdle}};
   std::array<int, 2> ready_at{{0, 0}};
   Thresholds current_thresholds;
@@ -189,8 +203,8 @@ int main(int argc, char** argv) {
   int state = 0;
   bool enable = true;
   int rewrites = 0, version_changes = 0, enable_changes = 0, cap_words = 0;
-  stimulus.table(TableMode::cap, bank[0].data(), &bank_rho[0]);
-  stimulus.table(TableMode::targets, bank[1].data(), &bank_rho[1]);
+  stimulus.table(TableMode::cap, bank[0].data(), &bank_rho[0], &bank_scale[0]);
+  stimulus.table(TableMode::targets, bank[1].data(), &bank_rho[1], &bank_scale[1]);
 
   // a clean opening phase on the capped table, where the detector and the slicer agree
   phase.noise = 0;
@@ -209,7 +223,8 @@ int main(int argc, char** argv) {
     if (t - last_named[idle] >= kBankIdle && random.chance(0.05)) {
       const TableMode modes[] = {TableMode::targets, TableMode::cap, TableMode::cap,
                                  TableMode::random, TableMode::rails};
-      stimulus.table(modes[random.range(0, 4)], bank[idle].data(), &bank_rho[idle]);
+      stimulus.table(modes[random.range(0, 4)], bank[idle].data(), &bank_rho[idle],
+                     &bank_scale[idle]);
       ready_at[idle] = t + kBankSettle;
       ++rewrites;
     }
@@ -230,6 +245,7 @@ int main(int argc, char** argv) {
     }
 
     banks[t] = bank;
+    outers[t] = bank_scale;
     thresholds[t] = current_thresholds;
     Word& w = words[t];
     stimulus.word(phase, bank[version].data(), state, w);
@@ -240,6 +256,8 @@ int main(int argc, char** argv) {
   }
 
   std::vector<uint8_t> mlse_dec(kLanes), mlse_rel(kLanes), want_dec(kLanes), want_rel(kLanes);
+  std::vector<uint8_t> top_dec(kLanes), top_rel(kLanes);
+  int beyond_words = 0, scaled_words = 0;
   std::vector<int> disagree(span, -1);
   int words_checked = 0, resets = 0, valid_out = 0;
   int enabled_words = 0, disabled_words = 0, rail_lanes = 0;
@@ -264,6 +282,9 @@ int main(int argc, char** argv) {
     }
     for (int b = 0; b < 2; ++b)
       for (int k = 0; k < 16; ++k) bench::put(dut->expected, b * 16 + k, kYW, banks[t][b][k]);
+    uint32_t outer_bus = 0;
+    for (int b = 0; b < 2; ++b) outer_bus |= uint32_t(outers[t][b]) << (kOuterW * b);
+    dut->outer = outer_bus;
     uint32_t rel_thr = 0, slicer_thr = 0;
     for (int k = 0; k < 3; ++k) {
       rel_thr |= uint32_t(thresholds[t].rel[k]) << (kThrW * k);
@@ -290,11 +311,32 @@ int main(int argc, char** argv) {
       const Word& word = words[w];
       const Word& after = words[w + 1];
       const Thresholds& thr = thresholds[w];
-      arx::mlse_word(shape, before.y.data(), banks[w - 1][before.version].data(), word.y.data(),
-                     banks[w][word.version].data(), after.y.data(),
-                     banks[w + 1][after.version].data(), thr.rel, mlse_dec.data(), mlse_rel.data());
+      const int outer = outers[w][word.version];
+      uint8_t rel_limit[3], slicer_thr[3];
+      int beyond = 0;
+      for (int k = 0; k < 3; ++k) {
+        const int limit = margin_limit(thr.rel[k], outer);
+        rel_limit[k] = uint8_t(std::min(255, limit));
+        beyond += limit > 255;
+        slicer_thr[k] = slicer_limit(thr.slicer[k], outer);
+      }
+      const int16_t* before_table = banks[w - 1][before.version].data();
+      const int16_t* word_table = banks[w][word.version].data();
+      const int16_t* after_table = banks[w + 1][after.version].data();
+      arx::mlse_word(shape, before.y.data(), before_table, word.y.data(), word_table, after.y.data(),
+                     after_table, rel_limit, mlse_dec.data(), mlse_rel.data());
+      // A limit above 255 is never reached by the saturated margin. The model takes 8-bit limits,
+      // so such a limit is entered as 255 and the grade taken back where the margin is 255.
+      if (beyond > 0) {
+        const uint8_t top[3] = {255, 255, 255};
+        arx::mlse_word(shape, before.y.data(), before_table, word.y.data(), word_table,
+                       after.y.data(), after_table, top, top_dec.data(), top_rel.data());
+        for (int n = 0; n < kLanes; ++n) mlse_rel[n] = uint8_t(mlse_rel[n] - beyond * (top_rel[n] / 3));
+        ++beyond_words;
+      }
+      scaled_words += outer != 128;
       disagree[w] = arx::mlse_select(kLanes, word.enable, mlse_dec.data(), mlse_rel.data(),
-                                     word.dec.data(), word.err.data(), thr.slicer, want_dec.data(),
+                                     word.dec.data(), word.err.data(), slicer_thr, want_dec.data(),
                                      want_rel.data());
       for (int n = 0; n < kLanes; ++n) {
         const int seen_dec = int(bench::get(dut->m_dec, n, kSymW));
@@ -339,11 +381,14 @@ int main(int argc, char** argv) {
   report.require(disagree_words > 0 && agree_words > 0, "words with and without disagreements");
   report.require(grades[0] > 0 && grades[1] > 0 && grades[2] > 0 && grades[3] > 0,
                  "every reliability grade");
+  report.require(beyond_words > 0 && scaled_words > 0,
+                 "margin limits beyond the margin range, and scales other than 128");
   std::printf(
       "PASS arx_mlse lanes=%d seed=%u cycles=%d words=%d valid=%d version_changes=%d rewrites=%d "
-      "cap_words=%d enable_changes=%d disabled_words=%d threshold_changes=%d resets=%d\n",
+      "cap_words=%d enable_changes=%d disabled_words=%d threshold_changes=%d beyond_words=%d "
+      "resets=%d\n",
       kLanes, options.seed, cycles, words_checked, valid_out, version_changes, rewrites, cap_words,
-      enable_changes, disabled_words, threshold_changes, resets);
+      enable_changes, disabled_words, threshold_changes, beyond_words, resets);
   dut->final();
   return 0;
 }

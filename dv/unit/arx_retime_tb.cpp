@@ -19,6 +19,8 @@ constexpr int kYW = 10;
 constexpr int kSymW = 2;
 constexpr int kTedW = 18;
 constexpr int kLevelW = 10;
+constexpr int kRecipW = 8;
+constexpr int kRecipFrac = 6;
 
 // edges after the sample edge at which the decisions, the detector sum and the result appear
 constexpr int kDecDelay = 2;
@@ -72,8 +74,10 @@ int main(int argc, char** argv) {
 
   // two banks of targets, a commit loads the spare bank and the words after it take the new version
   std::vector<std::array<Targets, 2>> banks(span);
+  std::vector<std::array<int, 2>> recips(span);
   std::vector<int> versions(span, 0);
   std::array<Targets, 2> bank;
+  std::array<int, 2> recip{63, 63};
   bank[0] = bank[1] = Targets{-96, -32, 32, 96};
   int version = 0, last_commit = -kCommitGap, commits = 0;
   for (int t = 0; t < span; ++t) {
@@ -83,11 +87,15 @@ int main(int argc, char** argv) {
       const int mode = random.range(0, 3);
       for (auto& v : bank[spare]) v = int16_t(mode == 0 ? random.range(-150, 150) : random.range(-512, 511));
       if (mode == 3) bank[spare] = Targets{-96, -32, 32, 96};
+      // the reciprocal of the bank's scale, anywhere in its range and often at the reference
+      const int pick = random.range(0, 4);
+      recip[spare] = pick == 0 ? 63 : pick == 1 ? 255 : pick == 2 ? random.range(0, 255) : random.range(24, 128);
       version = spare;
       last_commit = t;
       ++commits;
     }
     banks[t] = bank;
+    recips[t] = recip;
   }
 
   // words indexed by their sample edge
@@ -108,6 +116,7 @@ int main(int argc, char** argv) {
 
   std::vector<int16_t> expected(kLanes);
   int words_checked = 0, corrected_lanes = 0, clamped_lanes = 0, disabled_words = 0, resets = 0;
+  int scaled_words = 0;
   int version_changes = 0, last_version = 0;
   int version_words[2] = {0, 0};
 
@@ -125,6 +134,7 @@ int main(int argc, char** argv) {
     dut->s_ted = uint32_t(t >= kTedDelay ? ted[t - kTedDelay] : 0) & ((1u << kTedW) - 1);
     for (int b = 0; b < 2; ++b)
       for (int j = 0; j < 4; ++j) bench::put(dut->level, b * 4 + j, kLevelW, banks[t][b][j]);
+    for (int b = 0; b < 2; ++b) bench::put(dut->recip, b, kRecipW, uint32_t(recips[t][b]));
     dut->enable = config[t].enable;
     dut->cfg_gain = uint16_t(config[t].gain);
     dut->cfg_shift = uint8_t(config[t].shift);
@@ -145,7 +155,10 @@ int main(int argc, char** argv) {
       if (steady) {
         const Config& c = config[w];
         const Targets& level = banks[w][versions[w]];
-        const int timing = arx::retime_estimate(ted[w - 1], ted[w], ted[w + 1], c.gain, c.shift);
+        // the gain applies times the reciprocal of the word's own bank, LSB 1/64, floored
+        const int scaled_gain = (c.gain * recips[w][versions[w]]) >> kRecipFrac;
+        const int timing = arx::retime_estimate(ted[w - 1], ted[w], ted[w + 1], scaled_gain, c.shift);
+        scaled_words += scaled_gain > 1023;
         int16_t correction[16];
         arx::retime_table(timing, level.data(), correction);
         if (c.enable)
@@ -177,11 +190,12 @@ int main(int argc, char** argv) {
   report.require(resets >= 2, "two resets in traffic");
   report.require(version_words[0] > 0 && version_words[1] > 0, "checked words of both versions");
   report.require(version_changes > 20, "twenty version changes between corrected words");
+  report.require(scaled_words > 20, "words whose scaled gain is above the range of cfg_gain");
   std::printf(
       "PASS arx_retime lanes=%d seed=%u cycles=%d words=%d corrected_lanes=%d clamped_lanes=%d "
-      "disabled_words=%d changes=%d resets=%d commits=%d version_words=%d/%d version_changes=%d\n",
+      "disabled_words=%d changes=%d resets=%d commits=%d version_words=%d/%d version_changes=%d scaled_words=%d\n",
       kLanes, options.seed, cycles, words_checked, corrected_lanes, clamped_lanes, disabled_words, changes,
-      resets, commits, version_words[0], version_words[1], version_changes);
+      resets, commits, version_words[0], version_words[1], version_changes, scaled_words);
   dut->final();
   return 0;
 }

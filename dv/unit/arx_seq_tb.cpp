@@ -29,10 +29,14 @@ struct Config {
   int timeout_adapt = 40;
   int timeout_det = 40;
   int lock_win = 2;
-  int lock_thr = 192;
-  int unlock_thr = 240;
-  int ted_thr = 32;
+  int lock_thr = 256;
+  int unlock_thr = 320;
+  int ted_thr = 43;
+  int outer = 96;
 };
+
+// a relative setting applies at (R * outer) >> 7
+int64_t effective(int setting, int outer) { return (int64_t(setting) * outer) >> 7; }
 
 struct Inputs {
   bool sig_det = false;
@@ -64,6 +68,13 @@ class Sequencer {
   int relock_count = 0;
 
   void reset() { *this = Sequencer(); }
+
+  // the thresholds of a window result are those registered at the edge before
+  void scale(const Config& cfg) {
+    lock_limit_ = effective(cfg.lock_thr, cfg.outer) * kLanes;
+    unlock_limit_ = effective(cfg.unlock_thr, cfg.outer) * kLanes;
+    ted_limit_ = effective(cfg.ted_thr, cfg.outer) * kLanes;
+  }
 
   Events step(const Inputs& in, const Config& cfg) {
     Events events;
@@ -130,12 +141,12 @@ class Sequencer {
     // lock monitor, window result two edges after its last cycle
     if (done_) {
       const uint64_t mean = (done_sum_ << 4) >> cfg.lock_win;
-      result_found_ = mean < uint64_t(cfg.lock_thr) * kLanes;
-      result_lost_ = mean >= uint64_t(cfg.unlock_thr) * kLanes;
-      events.boundary = mean == uint64_t(cfg.lock_thr) * kLanes || mean == uint64_t(cfg.unlock_thr) * kLanes;
+      result_found_ = int64_t(mean) < lock_limit_;
+      result_lost_ = int64_t(mean) >= unlock_limit_;
+      events.boundary = int64_t(mean) == lock_limit_ || int64_t(mean) == unlock_limit_;
       // signed mean of the timing detector, floored like an arithmetic shift
       const int64_t ted_mean = (done_ted_ * 16) >> cfg.lock_win;
-      const int64_t ted_limit = int64_t(cfg.ted_thr) * kLanes;
+      const int64_t ted_limit = ted_limit_;
       const bool inside = ted_mean < ted_limit && ted_mean > -ted_limit;
       result_steady_ = done_update_ && inside;
       events.spoiled = !done_update_ && inside && done_epoch_ == epoch_;
@@ -204,6 +215,9 @@ class Sequencer {
   bool result_lost_ = false;
   bool result_steady_ = false;
   long result_epoch_ = 0;
+  int64_t lock_limit_ = 0;
+  int64_t unlock_limit_ = 0;
+  int64_t ted_limit_ = 0;
 };
 
 int pick_time(bench::Random& random) { return random.chance(0.1) ? random.range(0, 1) : random.range(2, 30); }
@@ -224,6 +238,9 @@ Config draw_config(bench::Random& random, int sigdet_min) {
   c.lock_thr = random.chance(0.7) ? 16 * random.range(3, 18) : random.range(40, 300);
   c.unlock_thr = random.chance(0.7) ? c.lock_thr + 16 * random.range(0, 4) : random.range(40, 400);
   c.ted_thr = random.chance(0.7) ? 16 * random.range(1, 8) : random.range(0, 200);
+  // at a scale of 128 the thresholds apply as written, and a multiple of 16 keeps a threshold of
+  // 16 n on a whole err_sum
+  c.outer = random.chance(0.5) ? 128 : random.chance(0.5) ? 96 : 16 * random.range(1, 31);
   return c;
 }
 
@@ -244,7 +261,7 @@ int main(int argc, char** argv) {
   int reset_left = 4, next_reset = random.range(200, 600);
   int resets = 0, timeouts[kStages] = {}, entries[kStages] = {}, lock_losses = 0, signal_losses = 0;
   int valid_signal_losses = 0, boundaries = 0, configs = 1;
-  int phase_locks = 0, spoiled = 0, fine_exits = 0, fine_valid = 0;
+  int phase_locks = 0, spoiled = 0, fine_exits = 0, fine_valid = 0, scale_changes = 0;
 
   // stimulus phases
   int phase_left = 0;
@@ -299,7 +316,7 @@ int main(int argc, char** argv) {
       target = plan[phase % 14][1];
       ++phase;
       valid_dwell = random.range(0, 20);
-      valid_exit = random.range(0, 2);
+      valid_exit = random.range(0, 3);
       // a short signal loss opens every phase, so that new settings are taken in signal detect
       sig_low_left = random.range(2, 4);
       if (goal != kGoalRandom) p_sig_drop = 0.0;
@@ -356,6 +373,7 @@ int main(int argc, char** argv) {
       cfg.timeout_facq = random.range(5, 40);
       cfg.timeout_plock = random.range(10, 40);
       cfg.ted_thr = 16 * random.range(1, 8);
+      cfg.outer = 128;
       cfg.adapt_min = random.range(2, 10);
       cfg.timeout_adapt = cfg.adapt_min + random.range(10, 20);
       cfg.det_min = random.range(2, 10);
@@ -375,7 +393,7 @@ int main(int argc, char** argv) {
         cfg.timeout_adapt = adapt_fails ? random.range(0, cfg.adapt_min - 1) : cfg.adapt_min + random.range(0, 20);
         ++configs;
       }
-      if (cfg.ted_thr == 0) {
+      if (effective(cfg.ted_thr, cfg.outer) == 0) {
         cfg.ted_thr = 16;
         ++configs;
       }
@@ -393,13 +411,20 @@ int main(int argc, char** argv) {
         ++configs;
       }
     }
+    // small moves of the signal scale at any time, as a commit of new targets would make
+    if (!rst && goal == kGoalRandom && random.chance(0.08)) {
+      cfg.outer = std::min(511, std::max(16, cfg.outer + (random.chance(0.5) ? 1 : -1) * random.range(1, 3)));
+      ++scale_changes;
+    }
     in.cal_done = random.chance(p_cal);
     in.freq_lock = random.chance(p_freq);
 
     // err_sum per lane below the lock threshold, above the unlock threshold, on either, or anywhere
     // the levels are rounded up, so a window on them never finds the lock and always loses it
-    const int lock_level = (cfg.lock_thr * kLanes + 15) / 16;
-    const int unlock_level = (cfg.unlock_thr * kLanes + 15) / 16;
+    const int lock_thr = int(effective(cfg.lock_thr, cfg.outer));
+    const int unlock_thr = int(effective(cfg.unlock_thr, cfg.outer));
+    const int lock_level = (lock_thr * kLanes + 15) / 16;
+    const int unlock_level = (unlock_thr * kLanes + 15) / 16;
     int err = 0;
     switch (err_mode) {
       case 0: err = random.range(0, std::max(0, lock_level * 3 / 4)); break;
@@ -411,7 +436,7 @@ int main(int argc, char** argv) {
       case 3: err = random.range(0, lock_level * 2 + 20); break;
       case 5: {
         // the largest sum whose one-cycle mean lies below the threshold of the stage
-        const int thr = model.state == kValid ? cfg.unlock_thr : cfg.lock_thr;
+        const int thr = model.state == kValid ? unlock_thr : lock_thr;
         err = (thr * kLanes - 1) / 16;
         break;
       }
@@ -420,7 +445,7 @@ int main(int argc, char** argv) {
     in.err_sum = std::min(65535, std::max(0, err));
 
     // timing detector sum per word: well inside the phase-lock limit, outside it, on it, or anywhere
-    const int ted_level = (cfg.ted_thr * kLanes + 15) / 16;
+    const int ted_level = (int(effective(cfg.ted_thr, cfg.outer)) * kLanes + 15) / 16;
     const int ted_max = 131071;
     int ted = 0;
     switch (ted_mode) {
@@ -452,6 +477,7 @@ int main(int argc, char** argv) {
     dut->cfg_lock_thr = uint16_t(cfg.lock_thr);
     dut->cfg_unlock_thr = uint16_t(cfg.unlock_thr);
     dut->cfg_ted_thr = uint16_t(cfg.ted_thr);
+    dut->s_outer = uint16_t(cfg.outer);
     dut->clk = 1;
     dut->eval();
 
@@ -471,6 +497,7 @@ int main(int argc, char** argv) {
       fine_exits += goal == kGoalFine && before == kAdapt && model.state == kDetect;
       fine_valid += goal == kGoalFine && before == kValid && model.state == kValid && err_mode == 5;
     }
+    model.scale(cfg);
 
     const int s = model.state;
     auto check = [&](const char* name, long expected, long seen) {
@@ -503,12 +530,14 @@ int main(int argc, char** argv) {
   report.require(resets >= 2, "two resets");
   report.require(phase_locks >= 3 && spoiled >= 1, "phase locks, and a window spoiled by a word without update");
   report.require(fine_exits >= 1 && fine_valid >= 20, "window means just below a threshold, in adaptation and data valid");
+  report.require(scale_changes >= 10, "ten changes of the signal scale in traffic");
   std::printf(
       "PASS arx_seq lanes=%d seed=%u cycles=%d valid_entries=%d timeouts=%d/%d/%d/%d/%d lock_losses=%d "
-      "signal_losses=%d boundaries=%d phase_locks=%d spoiled=%d fine=%d/%d configs=%d resets=%d\n",
+      "signal_losses=%d boundaries=%d phase_locks=%d spoiled=%d fine=%d/%d configs=%d scale_changes=%d "
+      "resets=%d\n",
       kLanes, options.seed, cycles, entries[kValid], timeouts[kCal], timeouts[kFreqAcq], timeouts[kPhaseLock],
       timeouts[kAdapt], timeouts[kDetect], lock_losses, signal_losses, boundaries, phase_locks, spoiled, fine_exits,
-      fine_valid, configs, resets);
+      fine_valid, configs, scale_changes, resets);
   dut->final();
   return 0;
 }
