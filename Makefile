@@ -211,6 +211,7 @@ PNR_SIZE_arx_tical = LANES 36
 PNR_SIZE_arx_ffe = LANES 15
 PNR_SIZE_arx_mlse = LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1
 PNR_THREADS ?= 2
+PNR_UNTIL ?= finish
 PNR_WORK = $(CURDIR)/build/pnr
 PNR_TARGETS = $(addprefix pnr-,$(PNR_UNITS))
 pnr_name = $(subst $(eval) ,_,$(strip $(1) $(PNR_SIZE_$(1))))
@@ -234,9 +235,11 @@ flow-home:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
 	  { echo "FLOW_HOME does not point to OpenROAD-flow-scripts" >&2; exit 1; }
 
+# PNR_UNTIL stops a run after an earlier flow step (synth, floorplan, place, cts), so that the cheap
+# steps of one unit can run beside the router of another; a later call resumes from there
 $(PNR_TARGETS): pnr-%: flow-home
-	$(PNR_FLOW) finish
-	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr/corners.tcl RUN_LOG_NAME_STEM=7_corners
+	$(PNR_FLOW) $(PNR_UNTIL)
+	$(if $(filter finish,$(PNR_UNTIL)),$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr/corners.tcl RUN_LOG_NAME_STEM=7_corners)
 
 # proofs at small sizes
 formal: formal-acs formal-seq formal-csr

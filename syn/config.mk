@@ -1,34 +1,6 @@
-export PLATFORM = asap7
-export CORNER = WC
-export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+# settings shared with layout
+include $(ARX_ROOT)/syn/common.mk
 
-# unit, lane count and repository root come from the calling make
-export DESIGN_NAME = $(ARX_UNIT)
-export DESIGN_NICKNAME = $(ARX_NAME)
+# lane count from the calling make, hierarchy from the caller's environment
 export VERILOG_TOP_PARAMS = LANES $(ARX_LANES)
-# Every run reads the whole design list and the frontend elaborates only what the top instantiates,
-# so a unit can use modules from other folders.
-ARX_SOURCES = $(filter %.v %.sv,$(shell cat $(ARX_ROOT)/rtl/arx_rx.f))
-export VERILOG_FILES = $(addprefix $(ARX_ROOT)/,$(ARX_SOURCES))
-export VERILOG_INCLUDE_DIRS = $(ARX_ROOT)/rtl/include
-export SDC_FILE = $(ARX_ROOT)/syn/constraint.sdc
-
-export SYNTH_HDL_FRONTEND = slang
-# the equalizer unrolls its partial products in procedural loops, past the frontend's default limit
-export SYNTH_SLANG_ARGS = --unroll-limit=1000000
-export SYNTH_ARGS = -noabc
-export ADDER_MAP_FILE =
 export SYNTH_HIERARCHICAL ?= 0
-# instances of one module and parameter set share one synthesized body
-export SYNTH_CANONICALIZE_TCL = $(ARX_ROOT)/syn/merge_copies.tcl
-
-# histogram RAMs, one-port macros of the platform
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
-export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY = fake.*
-
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.55

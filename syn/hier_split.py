@@ -96,6 +96,9 @@ def main():
     top_cells = 0
     top_modules = set()
 
+    def clocked(module):
+        return re.search(r"^\s*input\s+clk\s*;", modules[module][0], re.M) is not None
+
     def walk(module, path, unit):
         nonlocal top_cells
         top_modules.add(module)
@@ -110,8 +113,9 @@ def main():
                 continue
             if unit is None:
                 units[here] = {"module": kind, "cells": 0, "blocks": {}}
-            # a wrapper around one library cell gains nothing from a model of its own
-            if count[kind] > 1 and cells[kind] > 1:
+            # a wrapper around one library cell gains nothing from a model of its own, and a block
+            # without a clock has no register-bounded path to time alone, so both stay in the parent
+            if count[kind] > 1 and cells[kind] > 1 and clocked(kind):
                 block = blocks.setdefault(kind, {"count": count[kind], "cells": cells[kind],
                                                  "instances": []})
                 block["instances"].append(here)

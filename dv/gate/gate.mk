@@ -1,4 +1,4 @@
-GATE_LANES ?= 72
+GATE_LANES ?= 36
 GATE_HIERARCHICAL ?= 1
 GATE_NAME = arx_top_$(GATE_LANES)
 GATE_DIR = build/gate/$(GATE_NAME)
@@ -16,7 +16,7 @@ GATE_LIBS = $(wildcard $(addprefix $(GATE_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_2
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELL_MODELS = $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(wildcard $(GATE_CELL_DIR)/empty.v)
 
-.PHONY: gate-synth gate-sim gate-reset gate-reset-yosys gate-reset-rtl gate-tools
+.PHONY: gate-synth gate-sim gate-sim-rtl gate-reset gate-reset-logic gate-reset-yosys gate-reset-rtl gate-tools
 
 gate-tools:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
@@ -49,6 +49,28 @@ GATE_RUN = --channel flat --snr 32 --ppm 150 --adc-offset 6 --adc-gain 0.05 --ad
   --pattern prbs31 --symbols 288000 --expect-detector --expect-errors 0 --prbs-check \
   --watchdog 70000 --seed 31 --eye off +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED)
 
+# The same cold start on the RTL at the lane count of the netlist, with the bit-exact model checked,
+# as the reference for the netlist and the way to run a build other than the shipped two.
+GATE_RTL_SIM_OBJ = $(GATE_DIR)/rtl_sim_obj
+
+$(GATE_DIR)/arx_sim_rtl: LANES = $(GATE_LANES)
+$(GATE_DIR)/arx_sim_rtl: $(HARNESS_SRCS) $(HARNESS_HDRS) $(HARNESS_MODEL) dv/model/arx_model.h \
+		$(HARNESS_VLT) $(RTL_F) $(SVA_F) $(HARNESS_RTL)
+	@mkdir -p $(GATE_RTL_SIM_OBJ)
+	$(VERILATOR) $(VFLAGS_COMMON) --cc --exe --threads 1 \
+	  --top-module arx_top -GLANES=$(GATE_LANES) --Mdir $(GATE_RTL_SIM_OBJ) -o arx_sim \
+	  -CFLAGS "$(HARNESS_DEFINES)" \
+	  -CFLAGS "-I$(abspath $(HARNESS_DIR)) -I$(abspath dv/model) -I$(abspath sw)" \
+	  $(HARNESS_VLT) -f $(RTL_F) -f $(SVA_F) \
+	  $(abspath $(HARNESS_SRCS) $(HARNESS_MODEL)) \
+	  > $(GATE_DIR)/verilate_rtl.log 2>&1 || { tail -20 $(GATE_DIR)/verilate_rtl.log; exit 1; }
+	$(MAKE) -C $(GATE_RTL_SIM_OBJ) -f Varx_top.mk $(SIM_OPT) $(call sim_jobs,$(HARNESS_JOBS))
+	cp $(GATE_RTL_SIM_OBJ)/arx_sim $@
+
+gate-sim-rtl: $(GATE_DIR)/arx_sim_rtl
+	$(GATE_DIR)/arx_sim_rtl $(GATE_RUN) --check-model > $(GATE_DIR)/sim_rtl.log 2>&1; status=$$?; \
+	  tail -20 $(GATE_DIR)/sim_rtl.log; test $$status -eq 0 && grep -q '^RESULT PASS$$' $(GATE_DIR)/sim_rtl.log
+
 $(GATE_DIR)/arx_top_observed.v: $(GATE_NETLIST) dv/gate/observe.py
 	@mkdir -p $(GATE_DIR)
 	$(PYTHON) dv/gate/observe.py $(GATE_NETLIST) $@ $(GATE_POINTS)
@@ -58,7 +80,13 @@ $(GATE_DIR)/arx_top_observed.v: $(GATE_NETLIST) dv/gate/observe.py
 $(GATE_DIR)/arx_top_mapped.v: $(GATE_DIR)/arx_top_observed.v dv/gate/cells_to_logic.py | gate-tools
 	$(PYTHON) dv/gate/cells_to_logic.py $< $@ --liberty $(GATE_LIBS)
 
-$(GATE_DIR)/arx_sim: $(GATE_DIR)/arx_top_mapped.v dv/gate/fakeram7_256x32.v dv/gate/arx_top_gate.vlt \
+# The netlist takes about 11 minutes to verilate and its C++ far longer to compile, so the two steps
+# are separate rules and an interrupted compile starts again from the objects it has.
+GATE_SIM_JOBS ?= 4
+# At -O1 a file of the netlist's C++ took one to two minutes on a loaded host, so it is compiled at -O0.
+GATE_SIM_OPT ?= $(subst OPT_FAST=-O1,OPT_FAST=-O0,$(SIM_OPT))
+
+$(GATE_SIM_OBJ)/Varx_top.mk: $(GATE_DIR)/arx_top_mapped.v dv/gate/fakeram7_256x32.v dv/gate/arx_top_gate.vlt \
 		$(HARNESS_SRCS) $(HARNESS_HDRS) $(HARNESS_MODEL) dv/model/arx_model.h
 	@mkdir -p $(GATE_SIM_OBJ)
 	$(VERILATOR) --cc --exe --threads 1 -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
@@ -69,26 +97,40 @@ $(GATE_DIR)/arx_sim: $(GATE_DIR)/arx_top_mapped.v dv/gate/fakeram7_256x32.v dv/g
 	  dv/gate/arx_top_gate.vlt $(GATE_DIR)/arx_top_mapped.v dv/gate/fakeram7_256x32.v \
 	  $(abspath $(HARNESS_SRCS) $(HARNESS_MODEL)) \
 	  > $(GATE_DIR)/verilate.log 2>&1 || { tail -20 $(GATE_DIR)/verilate.log; exit 1; }
-	$(MAKE) -C $(GATE_SIM_OBJ) -f Varx_top.mk $(SIM_OPT) $(call sim_jobs,2)
+
+$(GATE_DIR)/arx_sim: $(GATE_SIM_OBJ)/Varx_top.mk
+	$(MAKE) -C $(GATE_SIM_OBJ) -f Varx_top.mk $(GATE_SIM_OPT) $(call sim_jobs,$(GATE_SIM_JOBS))
 	cp $(GATE_SIM_OBJ)/arx_sim $@
 
 gate-sim: $(GATE_DIR)/arx_sim
-	cd $(GATE_DIR) && ./arx_sim $(GATE_RUN) > sim.log 2>&1; status=$$?; \
-	  tail -20 sim.log; test $$status -eq 0 && grep -q '^RESULT PASS$$' sim.log
+	$(GATE_DIR)/arx_sim $(GATE_RUN) > $(GATE_DIR)/sim.log 2>&1; status=$$?; \
+	  tail -20 $(GATE_DIR)/sim.log; test $$status -eq 0 && grep -q '^RESULT PASS$$' $(GATE_DIR)/sim.log
 
 # the netlist from unknown flops, through both resets, with every control output checked per bit
 GATE_RESET_NETLIST ?= $(GATE_NETLIST)
 GATE_RESET_OUT ?= $(GATE_DIR)/reset
 
-gate-reset: $(GATE_RESET_NETLIST) dv/gate/arx_gate_reset_tb.v dv/gate/fakeram7_256x32.v | gate-tools
-	@mkdir -p $(GATE_RESET_OUT)
-	$(ICARUS) -g2012 -o $(GATE_RESET_OUT)/reset.vvp -s arx_gate_reset_tb -Irtl/include \
+# compile and run the reset testbench: output folder, then the netlist and its cell models
+define gate_reset_run
+	@mkdir -p $(1)
+	$(ICARUS) -g2012 -o $(1)/reset.vvp -s arx_gate_reset_tb -Irtl/include \
 	  -Parx_gate_reset_tb.LANES=$(GATE_LANES) dv/gate/arx_gate_reset_tb.v dv/gate/fakeram7_256x32.v \
-	  $(GATE_RESET_NETLIST) $(GATE_CELL_MODELS) > $(GATE_RESET_OUT)/compile.log 2>&1 || \
-	  { tail -20 $(GATE_RESET_OUT)/compile.log; exit 1; }
-	$(VVP) -n $(GATE_RESET_OUT)/reset.vvp > $(GATE_RESET_OUT)/reset.log 2>&1; status=$$?; \
-	  cat $(GATE_RESET_OUT)/reset.log; test $$status -eq 0 && \
-	  grep -q '^RESULT PASS$$' $(GATE_RESET_OUT)/reset.log && ! grep -q '^FAIL' $(GATE_RESET_OUT)/reset.log
+	  $(2) > $(1)/compile.log 2>&1 || { tail -20 $(1)/compile.log; exit 1; }
+	$(VVP) -n $(1)/reset.vvp > $(1)/reset.log 2>&1; status=$$?; \
+	  cat $(1)/reset.log; test $$status -eq 0 && \
+	  grep -q '^RESULT PASS$$' $(1)/reset.log && ! grep -q '^FAIL' $(1)/reset.log
+endef
+
+gate-reset: $(GATE_RESET_NETLIST) dv/gate/arx_gate_reset_tb.v dv/gate/fakeram7_256x32.v | gate-tools
+	$(call gate_reset_run,$(GATE_RESET_OUT),$(GATE_RESET_NETLIST) $(GATE_CELL_MODELS))
+
+# Icarus needs more than 7 GB to compile the netlist with the PDK's cell models even at 36 lanes, so
+# the same check also runs on the netlist with every cell written as its Liberty function.
+GATE_RESET_LOGIC_NETLIST ?= $(GATE_DIR)/arx_top_logic.v
+GATE_RESET_LOGIC_OUT ?= $(GATE_DIR)/reset_logic
+
+gate-reset-logic: $(GATE_RESET_LOGIC_NETLIST) dv/gate/arx_gate_reset_tb.v dv/gate/fakeram7_256x32.v
+	$(call gate_reset_run,$(GATE_RESET_LOGIC_OUT),$(GATE_RESET_LOGIC_NETLIST))
 
 # the same testbench on the RTL, whose LANES is set from a second top because the netlist has none
 GATE_RTL_OUT = build/gate/rtl_$(GATE_LANES)
