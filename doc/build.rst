@@ -326,7 +326,8 @@ build these are the equalizer lane group (16 instances), the detector decoder (8
 the calibration slice (36) and the free tap integrator of the adaptation (15). A block's own
 submodules, such as the decoder's stages, are timed inside it. A module that holds a single library
 cell, such as the monitors' RAM wrapper, stays in the top, because a model would add nothing to the
-cell's own.
+cell's own. A repeated module without a clock input, such as the detector's branch-metric unit of
+one lane, stays in its parent too, because it has no register-bounded path to be timed alone.
 
 .. list-table:: Steps of ``make synth-timing``
    :header-rows: 1
@@ -397,86 +398,100 @@ limits, for example), so it times paths that the flat run drops.
 Results
 -------
 
-``make synth`` signs off the large build with a worst setup slack of +290 ps at the slow corner and
-no failing endpoint. The netlist of 3,826,297 cells was synthesized from the RTL of revision 5310a1e
-and timed by the scripts of revision 41463d8. The synthesis configuration and the RTL are the same in
-both. The netlist step was started with the flow command of ``make synth-netlist`` before the target
-existed, and its time and memory were taken from GNU time and the job's memory cgroup. The timing
-steps ran as ``make synth-timing UNIT=arx_top UNIT_LANES=144 SYN_THREADS=1``, with one core beside
-another job of the same host. Every step ran in a memory cgroup capped at 9 GB.
+``make synth`` signs off the large build with a worst setup slack of +449 ps at the slow corner. The
+netlist of 3,141,101 cells was synthesized from the RTL of revision 969c886 and timed by the scripts of
+revision 65979ad, whose hierarchical split leaves the detector's branch-metric units, which have no
+clock, in their parent. The RTL of revision 969c886 is that of this revision. Every step ran in a
+memory cgroup capped at 7 GB on the 8-core host beside other jobs.
 
 .. list-table:: ``make synth``, large build, slow corner, per unit of ``arx_top``
    :header-rows: 1
 
    * - unit
+     - module
      - cells
      - worst setup slack at the top, ps
      - worst setup slack inside its blocks, ps
-   * - ``u_mlse``, eight detector decoders
-     - 2,170,048
-     - +1,624
-     - +731
-   * - ``u_ffe``, sixteen lane groups
-     - 796,252
-     - +1,509
-     - +1,570
-   * - ``u_tical``, 36 calibration slices
-     - 188,649
-     - +290
-     - +1,750
-   * - ``u_slicer``, ``u_slicer_final``
-     - 171,198 each
-     - +1,407
-     - +865
-   * - ``u_ingress``
-     - 138,001
-     - +1,080
-     - none
-   * - ``u_retime``
-     - 62,961
-     - +1,370
-     - none
+   * - ``u_adapt``
+     - arx_adapt
+     - 33,442
+     - +742
+     - +1,678
    * - ``u_cdr``
-     - 36,188
-     - +448
+     - arx_cdr
+     - 39,903
+     - +449
      - none
-   * - ``u_adapt``, fifteen free tap integrators
-     - 34,600
-     - +762
-     - +1,671
-   * - ``u_mon``
-     - 19,745
-     - +1,514
+   * - ``u_csr.u_apb``
+     - arx_csr_apb
+     - 12,681
+     - +7,462
      - none
-   * - ``u_csr`` (APB and rx_clk ends)
-     - 22,192
-     - +7,451, +2,008
-     - none
-   * - ``u_table``
-     - 8,928
-     - +1,392
-     - none
-   * - ``u_seq``
-     - 3,072
-     - +1,886
+   * - ``u_csr.u_rx``
+     - arx_csr_rx
+     - 9,657
+     - +2,035
      - none
    * - ``u_decode``
-     - 3,044
-     - +2,322
+     - arx_decode
+     - 2,886
+     - +2,317
      - none
-   * - top-level cells
-     - 221
-     - +2,055
+   * - ``u_ffe``
+     - arx_ffe
+     - 620,931
+     - +1,447
+     - +1,891
+   * - ``u_ingress``
+     - arx_ingress
+     - 137,401
+     - +1,066
      - none
+   * - ``u_mlse``
+     - arx_mlse
+     - 1,621,184
+     - +990
+     - +714
+   * - ``u_mon``
+     - arx_mon
+     - 20,066
+     - +1,452
+     - none
+   * - ``u_retime``
+     - arx_retime
+     - 64,104
+     - +1,245
+     - none
+   * - ``u_seq``
+     - arx_seq
+     - 5,093
+     - +1,436
+     - none
+   * - ``u_slicer``
+     - arx_slicer
+     - 170,363
+     - +1,457
+     - +813
+   * - ``u_slicer_final``
+     - arx_slicer
+     - 170,363
+     - +1,457
+     - +813
+   * - ``u_table``
+     - arx_table
+     - 9,459
+     - +1,398
+     - none
+   * - ``u_tical``
+     - arx_tical
+     - 223,301
+     - +1,091
+     - +1,656
    * - whole block
-     - 3,826,297
-     - +290
-     - +731
-
-The worst path of the block runs from a calibration setting in the register file's rx_clk end into
-the ``window_log`` input of the calibration slices, over a net whose slew at the slices is
-1,360 ps. The worst path inside a block runs from a detector stage's path metric to the decoder's
-decision register. The clock loop's timing detector, fed by the tentative slicer's decisions, has +448 ps.
+     -
+     - 3,141,101
+     - +449
+     - +714
 
 .. list-table:: Repeated blocks of the large build
    :header-rows: 1
@@ -485,94 +500,121 @@ decision register. The clock loop's timing detector, fed by the tentative slicer
      - instances
      - cells each
      - slowest input slew at the top, ps
+     - worst setup slack inside, ps
      - slowest arrival at an input, ps
      - longest delay after an output, ps
-   * - ``arx_mlse_decoder``
-     - 8
-     - 263,625
-     - 295
-     - 234
-     - 91
-   * - ``arx_ffe_group``
-     - 16
-     - 49,565
-     - 239
-     - 208
-     - 691
-   * - ``arx_slicer``
-     - 2
-     - 171,198
-     - 283
-     - 114
-     - 2,156
-   * - ``arx_tical_slice``
-     - 36
-     - 3,407
-     - 2,297
-     - 1,332
-     - 1,522
    * - ``arx_adapt_integrator`` (free taps)
      - 15
-     - 1,097
-     - 765
-     - 1,184
-     - 913
+     - 978
+     - 917
+     - +1,678
+     - 1008
+     - 774
+   * - ``arx_ffe_group``
+     - 16
+     - 38,645
+     - 991
+     - +1,891
+     - 547
+     - 694
+   * - ``arx_mlse_decoder``
+     - 8
+     - 103,545
+     - 135
+     - +714
+     - 161
+     - 91
+   * - ``arx_slicer``
+     - 2
+     - 170,363
+     - 554
+     - +813
+     - 114
+     - 2154
+   * - ``arx_tical_slice``
+     - 36
+     - 4,081
+     - 587
+     - +1,656
+     - 365
+     - 1541
 
-The slicers' outputs feed the clock loop's timing detector, and the calibration slices and the tap
-integrators take settings over heavily loaded nets, so these blocks use more than the 542 ps budget
-of a unit at the top. Their boundary paths still pass there, because the top times them with their
-real arrivals.
+The worst top-level path is that of ``u_cdr``, u_slicer/m_dec[113] -> u_cdr/u_ted/m_ted[17]_DFF_P_/D (+449 ps). Slew and
+capacitance limits at the model pins: 1723 pins over the 320 ps slew limit and 54 drivers over
+their capacitance limit. The report lines are these, and ``top.rpt`` lists every pin and net:
 
-Slew and capacitance limits fail on 1,191 model pins and 26 drivers. Every slew failure is at the
-inputs of the calibration slices (1,116 pins on 31 nets, worst 2,296 ps on the settings
-``gain_shift``, ``window_log`` and ``offset_shift``) or of the free tap integrators (75 pins on 5
-nets, worst 765 ps on ``tap_step``, ``restore`` and the update strobe). The drivers over their
-capacitance limit are 16 registers of the register file's rx_clk end that hold calibration settings
-(``cfg_target_mag``, ``cfg_settle_step``, ``cfg_level_min``, ``cfg_offset_shift``), 8 drivers in the
-calibration block (``first``, ``window_log``, ``offset_shift``, ``gain_shift``) and 2 in the
-adaptation (``tap_step`` and the update strobe), each fanning out to every slice or integrator. The two broadcasts of the heaviest blocks are within both limits: the
-expected-value table reaches the decoders at 295 ps and the coefficient digits reach the lane groups
-at 239 ps. The nets that fail are listed in ``top.rpt`` and are known issues.
+.. code-block:: text
+
+   capacitance over the driver's limit: 54 drivers of model inputs, worst 276.6, on 54 nets, the worst u_ffe/correction_reg[7], u_ffe/correction_reg[6], u_ffe/correction_reg[5], u_ffe/correction_reg[4], u_ffe/correction_reg[13], u_ffe/correction_reg[10]
+   slew over 320 ps: 165 pins of arx_adapt_integrator_arx_top_u_adapt_g_tap_0__g_free_u_tap, worst 917.3, on 11 nets, the worst u_adapt/g_tap[0].g_free.tap_step[9], u_adapt/load_group[0], u_adapt/g_tap[0].g_free.tap_step[5], u_adapt/g_tap[0].g_free.tap_step[10], u_adapt/g_tap[0].g_free.tap_step[12], u_adapt/g_tap[0].g_free.tap_step[7]
+   slew over 320 ps: 224 pins of arx_ffe_group, worst 990.5, on 14 nets, the worst u_ffe/correction_reg[7], u_ffe/correction_reg[6], u_ffe/correction_reg[5], u_ffe/correction_reg[4], u_ffe/correction_reg[13], u_ffe/correction_reg[10]
+   slew over 320 ps: 2 pins of arx_slicer, worst 554.1, on 1 nets, the worst rx_rst_sync_n
+   slew over 320 ps: 1332 pins of arx_tical_slice, worst 586.6, on 37 nets, the worst u_tical/total_group_reg[134], u_tical/total_group_reg[105], u_tical/level_min_group_reg[25], u_tical/rst_n, u_tical/settle_group_reg[11], u_tical/first
+
 
 .. list-table:: Run time and peak memory of ``make synth``, large build
    :header-rows: 1
 
    * - step
-     - wall time
+     - wall time, s
      - peak resident set, GB
      - cgroup peak, GB
-   * - ``netlist`` (the flow to the gate-level netlist)
-     - 4,430 s
-     - 2.85
-     - 3.18
+   * - ``netlist``
+     - 3,270
+     - 3.21
+     - 3.38
    * - ``split``
-     - 20 s
-     - 0.37
-     - 0.59
-   * - ``blocks-first``, five blocks
-     - 278 s
-     - 0.75
-     - 0.99
-   * - ``top-first``
-     - 372 s
-     - 1.51
-     - 1.75
-   * - ``blocks``, five blocks (decoder 357 s, slicer 347 s, lane group 201 s)
-     - 917 s
-     - 0.92
+     - 16
+     - 0.65
      - 1.07
+   * - ``blocks-first arx_slicer``
+     - 124
+     - 0.58
+     - 1.02
+   * - ``blocks-first arx_mlse_decoder``
+     - 195
+     - 0.46
+     - 0.89
+   * - ``blocks-first arx_ffe_group``
+     - 24
+     - 0.21
+     - 0.62
+   * - ``blocks-first arx_tical_slice``
+     - 6
+     - 0.14
+     - 0.54
+   * - ``blocks-first arx_adapt_integrator``
+     - 5
+     - 0.13
+     - 0.53
+   * - ``top-first``
+     - 258
+     - 3.77
+     - 4.18
+   * - ``blocks arx_slicer``
+     - 178
+     - 0.71
+     - 1.11
+   * - ``blocks arx_mlse_decoder``
+     - 234
+     - 0.56
+     - 0.88
+   * - ``blocks arx_ffe_group``
+     - 57
+     - 0.24
+     - 0.56
+   * - ``blocks arx_tical_slice``
+     - 3
+     - 0.14
+     - 0.45
+   * - ``blocks arx_adapt_integrator``
+     - 2
+     - 0.13
+     - 0.44
    * - ``top``
-     - 220 s
-     - 1.56
-     - 1.64
-   * - whole target
-     - 6,237 s (104 minutes)
-     - 2.85
-     - 3.18
-
-``make synth-timing UNIT=arx_top UNIT_LANES=144 SYN_THREADS=2 SYN_JOBS=2`` on revision dc8c3ca
-timed the same netlist again with two blocks side by side and gave the same figures in 709 s (first
-blocks 64 s, first top 142 s, blocks 337 s, top 156 s), with a cgroup peak of 1.79 GB.
+     - 123
+     - 3.81
+     - 4.21
 
 The method was first proved at 36 lanes, where ``arx_top`` has two detector decoders and four lane
 groups (1,186,181 cells), small enough to be timed flat. ``make synth-timing UNIT=arx_top
@@ -619,110 +661,6 @@ Of the 20 pins compared, 16 agree to 0.1 ps. The other four, the ``restore`` and
 inputs of two instances each, are 17.8 ps and 33.7 ps pessimistic: the integrators' ``lower`` and
 ``upper`` limits are tied to constants at the top, which removes paths that the block timed alone
 keeps. No figure with models is above the flat one.
-
-The earlier figures below were measured on an 8-core host shared with other jobs. ``make synth`` ran on a copy
-of the design taken before the table stage, the detector, adaptation and calibration were at the top,
-and took about 97 minutes (67 in Yosys). Its fastest rx_clk period is 2,143 ps, and no unit has a
-negative setup slack. The worst path runs from the tentative slicer's decisions into the clock loop's
-timing detector.
-
-.. list-table:: ``make synth``, large build, slow corner, per unit of ``arx_top``
-   :header-rows: 1
-
-   * - unit
-     - cells
-     - worst setup slack, ps
-   * - ``u_ffe``
-     - 796,409
-     - +1,509
-   * - ``u_slicer``, ``u_slicer_final``
-     - 192,646 each
-     - +1,132, +1,134
-   * - ``u_ingress``
-     - 139,235
-     - +1,370
-   * - ``u_retime``
-     - 62,737
-     - +1,166
-   * - ``u_cdr``
-     - 35,323
-     - +568
-   * - ``u_decode``
-     - 2,887
-     - +2,326
-   * - ``u_seq``
-     - 2,046
-     - +1,884
-   * - top-level cells
-     - 263
-     - +2,061
-   * - whole block
-     - 1,424,192
-     - +568
-
-.. list-table:: Unit synthesis at the slow corner, 144 lanes (``make synth-unit UNIT=<unit>``)
-   :header-rows: 1
-
-   * - unit
-     - cells
-     - worst setup slack, ps
-   * - ``arx_ingress``
-     - 145,096
-     - +656
-   * - ``arx_ffe``, hierarchical
-     - 791,324
-     - +1,224
-   * - ``arx_table``
-     - 9,078
-     - +1,400
-   * - ``arx_slicer``
-     - 170,050
-     - +833
-   * - ``arx_retime``
-     - 62,923
-     - +876
-   * - ``arx_cdr``
-     - 35,673
-     - +136
-   * - ``arx_decode``
-     - 3,046
-     - +1,899
-   * - ``arx_seq``
-     - 3,040
-     - +1,382
-   * - ``arx_tical``
-     - 161,411
-     - +577
-   * - ``arx_adapt``
-     - 23,236
-     - +996
-   * - ``arx_csr``
-     - 14,596
-     - +1,769
-   * - ``arx_mon``, four ``fakeram7_256x32`` macros
-     - 20,564
-     - +1,373
-   * - one detector decoder in a register wrapper
-     - 74,741
-     - +961
-   * - ``arx_mlse`` outside its decoders
-     - 837,459
-     - not timed
-   * - one lane's branch metrics in a register wrapper
-     - 3,534
-     - +1,776
-
-The detector rows were synthesized with the ``synth-unit`` recipe in a separate folder around a
-register wrapper, and are described in `Detector area`_. ``arx_ffe``, ``arx_tical`` and ``arx_adapt`` were measured on earlier revisions
-(``arx_ffe`` and ``arx_tical`` are unchanged since, and ``arx_adapt`` differs only by a ``$clog2`` in
-place of a log2 function), and every other row on the present design. The worst path of ``arx_cdr``
-runs from the tentative decisions into the timing detector's word sum.
-
-A synthesis of the whole of ``arx_mlse`` at 144 lanes stopped when the host ran out of memory, so the
-detector figure is a projection from its parts (`Detector area`_). A ``make synth`` of a later copy, with the detector, adaptation and
-calibration at the top but before the register file and monitors, synthesized the whole block in
-2 hours 14 minutes (3,834,100 cells), and the flow's flat timing report was then killed at 19.2 GB
-of memory, so that run has no slack figure. The hierarchical timing above replaced that report.
 
 The register file's crossings are cut by ``set_clock_groups -asynchronous``. Every path between the
 domains ends at a synchronizer or starts at a bus that a handshake holds stable for at least two
@@ -841,17 +779,157 @@ register wrapper, an add-compare-select step came to 1,949 cells against 1,959, 
 slack, and a step with its margin to 3,641 cells against 3,088, so the six parallel compares were
 kept.
 
+Equalizer area
+--------------
+
+The equalizer is synthesized at 18 lanes with ``make synth-unit UNIT=arx_ffe UNIT_LANES=18
+SYNTH_HIERARCHICAL=1``, where it holds two lane groups of nine lanes. The lane group and, in the
+present design, its tree are kept as modules, so their cells come straight from the flow's
+statistics, and registers are counted by name. The saturation, the final adder and the recoding of
+the shadow set were measured on copies of the design with that part taken out, and each figure is
+the difference to the full design. One copy passes the rounded sum through unsaturated and loads the
+shadow coefficients into the digit and correction registers unrecoded, and the other adds the two
+rows of the tree with an exclusive-or in place of the adder. At 3def977 the tree is part of the lane
+group, so a copy without the saturation also loses the tree logic and 144 pipeline registers that
+fed only the saturation. The lane logic of that revision is therefore given as one figure.
+
+.. list-table:: Equalizer at 18 lanes, slow corner, cells by part
+   :header-rows: 1
+
+   * - part
+     - 3def977
+     - 2050717
+   * - recoding of the shadow set, negate sum and correction adder (shared)
+     - 2,033
+     - 1,450
+   * - other logic of the top, mostly the load multiplexers of the active set (shared)
+     - 715
+     - 717
+   * - registers of the active set, digits, correction word, valid and version (shared)
+     - 331
+     - 324
+   * - history register (shared)
+     - 120
+     - 120
+   * - partial products with the buffers of their samples and digits, per group
+     - 48,510 with the three rows below
+     - 15,858
+   * - carry-save tree, per group
+     - in the row above
+     - 20,509
+   * - final adder, per group
+     - in the row above
+     - 975
+   * - saturation, per group
+     - in the row above
+     - 537
+   * - tree pipeline register, per group
+     - 657
+     - 738
+   * - output register, per group
+     - 90
+     - 90
+   * - lane group
+     - 49,257
+     - 38,707
+   * - ``arx_ffe`` at 18 lanes
+     - 101,713
+     - 80,025
+   * - worst setup slack
+     - +1,224 ps
+     - +1,368 ps
+
+The copy without the adder has 14 exclusive-or gates per lane in place of it, which the adder
+figure adds back. In the copy without the recoding, 150 digit registers merge with coefficient
+registers, so the shared rows are the nearest split the copy gives. Both worst paths run from the
+equalizer's sample input through the partial products into the tree pipeline register.
+
+At 144 lanes the equalizer is 16 lane groups and the shared top. ``make synth-unit UNIT=arx_ffe
+SYNTH_HIERARCHICAL=1`` on revision 71e8cda gave 621,923 cells and a worst setup slack of +1,368 ps,
+which is exactly 16 groups of 38,707 and a top of 2,611 cells, with the slack of the 18-lane run.
+The same sum for 3def977 gives 791,311 cells against the 791,324 measured there at +1,224 ps.
+Revision 71e8cda differs from 2050717 only in how one constant of the tree is written.
+
+The plan's budget of 0.45 M cells for the 2,304 products of the large build allows about 195 cells
+per product, the tree included. A lane group forms 144 products, so the group is 342 cells a product
+at 3def977 and 269 at 2050717. The lane cost is now close to what the cell library gives this
+structure. A lane has 720 partial-product bits, each an AND-OR and an exclusive-or, about 2.4 cells
+with the buffers of the broadcast digits and sample bits, and the tree has 698 full and 26 half
+adders, each full adder mapped to two exclusive-nor gates and a majority gate. That is about 110
+cells of partial products and 140 of tree per product before the adder, saturation and registers.
+
+At 3def977 the rows were 10 bits wide, although the tenth bit was always the inverse of the ninth,
+and the 3:2 tree compressed whole rows. Counted from that structure with its constant inputs
+removed, rows of different offsets met in 286 half adders per lane, and the tree had 780 full adders
+where the columns need 698. The present tree works on columns (microarchitecture specification,
+Feed-forward equalizer), and the elaborated design has 698 full and 26 half adders per lane. It keeps
+its pipeline register after the eighth of ten levels, as before. A register after nine levels was
+also tried and gave a group of 38,694 cells with 64 ps less slack, so the register stayed after
+eight.
+
+The equalizer stays about 172,000 cells above the plan's 0.45 M at 144 lanes, and no further cut of
+that size is open in this structure. The full adders are three cells each because the flow maps
+them through ABC with the adder map turned off. The platform's adder map would place its full-adder
+cell with an inverter on each output. The broadcast digits and sample bits take about 350 buffers
+per lane, which layout would add in any case. A pipeline register at the sample input in place of
+the one inside the tree would hold 8 bits a lane instead of 82, about 10,700 cells fewer at 144
+lanes, but the partial products, the whole tree and the adder would then share one cycle. It was not
+tried.
+
 Gate-level runs
 ---------------
 
 Two runs check the synthesized netlist of ``arx_top``: a cold start in the top-level harness
 (``make gate-sim``) and a reset from unknown flip-flop state in Icarus (``make gate-reset``). Both
-are outside CI. Their rules are in ``dv/gate/gate.mk``, and ``GATE_LANES`` (72) selects the lane
-count.
+are outside CI. Their rules are in ``dv/gate/gate.mk``, and ``GATE_LANES`` selects the lane count.
+It is 36 by default, the smallest build that the calibration takes (one lane per slice), because
+the netlist of the small build is beyond both simulators in 7 GB (Results).
 
 ``make gate-synth`` runs the synthesis step of ``synth-unit`` on the whole block, without the timing
-report, and the other two targets start from its netlist. It is hierarchical by default
+report, and the other targets start from its netlist. It is hierarchical by default
 (``GATE_HIERARCHICAL=1``), because a flat synthesis of the small build needs more than 6 GB.
+
+Harness at 36 lanes
+~~~~~~~~~~~~~~~~~~~
+
+The register map gives the resets of the two shipped builds. For another lane count the harness
+takes a reset that differs between them as the register file derives it, in proportion to the lanes
+(``BUILD.LANES``, ``BUILD.DECODERS``, ``CAL_LEVEL.SAT_MAX``) or inversely (``RETIME.GAIN``). Below
+72 lanes the harness firmware also programs two calibration settings at bring-up.
+
+.. list-table:: Calibration settings below 72 lanes
+   :header-rows: 1
+
+   * - field
+     - reset
+     - at 36 lanes
+     - rule
+   * - ``CAL_LEVEL.LEVEL_MIN``
+     - 96
+     - 48
+     - 96 × lanes / 72
+   * - ``CAL_GAIN.SETTLE_STEP``
+     - 16
+     - 23
+     - 16 × sqrt(72 / lanes), rounded
+
+At 36 lanes a calibration slice takes one sample per cycle, so a window of the reset length (512
+cycles) holds half the samples of a slice that the small build gives it, 128 per level on average.
+While the gain is still below its target, some slice had fewer than 96 samples on an outer level in
+every window, so every window was discarded, no correction was applied and the sequencer stayed in
+ADC calibration. With the minimum at 48 the windows are kept, but the offset estimate of a window is
+noisier by the square root of two, and at the reset settle step four quiet windows in a row on all 36
+slices came seldom. Calibration then ran into its 6,000-cycle timeout one to three times in three
+of four starts, and the fourth did not reach data valid within 60,000 cycles.
+Both are settings and not faults of the RTL. Note that the register file scales the reset of
+``SAT_MAX`` with the lane count but not that of ``LEVEL_MIN``.
+
+``make gate-sim-rtl`` builds ``arx_sim`` on the RTL at ``GATE_LANES`` and runs the cold start of
+``make gate-sim`` with the bit-exact model checked (``--check-model``), as the reference for the
+netlist.
+
+Cold start
+~~~~~~~~~~
 
 ``make gate-sim`` builds ``arx_sim`` around the netlist and runs one cold start on the flat channel
 to data valid, with the PRBS checked by the monitor's counter and the delivered data checked against
@@ -865,6 +943,13 @@ makes public. Verilator runs out of memory on the cell instances, so
 inside the unit that holds it. The flip-flops start from random values
 (``--x-initial unique`` and ``+verilator+rand+reset+2``).
 
+Verilation and the C++ compile are separate rules, so an interrupted compile resumes from the objects
+it has. The netlist's C++ is compiled at ``-O0`` (``GATE_SIM_OPT``), because at ``-O1`` a file took one
+to two minutes on the loaded host, and ``GATE_SIM_JOBS`` (4) sets the compile jobs.
+
+Reset from unknown state
+~~~~~~~~~~~~~~~~~~~~~~~~
+
 ``make gate-reset`` compiles the netlist in Icarus with the PDK's Verilog cell models and
 ``dv/gate/fakeram7_256x32.v``, a model of the histogram RAM macro that returns unknown data after a
 cycle without its enable. The testbench ``dv/gate/arx_gate_reset_tb.v`` holds every input at a known
@@ -873,91 +958,108 @@ pclk cycles (about 59 rx_clk cycles), releases them and checks after 64 more pcl
 bit of ``m_rx_valid``, ``irq``, ``m_pi_code``, ``m_skew_trim``, ``s_apb_pready`` and
 ``s_apb_pslverr`` is 0 or 1. It prints each output, and the target fails on any ``FAIL`` line, on a
 missing ``RESULT PASS`` line or when the simulation stops before the check. ``GATE_RESET_NETLIST``
-runs the check on another netlist, such as a copy with a fault planted. ``make gate-reset-yosys``
-runs the same reset in Yosys's simulator, and ``make gate-reset-rtl`` runs the testbench on the RTL.
+runs the check on another netlist, such as a copy with a fault planted.
+
+``make gate-reset-logic`` runs the same testbench in Icarus on the netlist with every cell written as
+its Liberty function (``dv/gate/cells_to_logic.py``), because the compile with the PDK's models
+needs about 12 GB at 36 lanes, which only fits while no other large job runs. A flip-flop is then a register written on the clock edge, which starts unknown
+and takes an unknown ``D`` as the PDK's model does. ``GATE_RESET_LOGIC_NETLIST`` names another
+netlist. ``make gate-reset-yosys`` runs the reset in Yosys's simulator, and ``make gate-reset-rtl``
+runs the testbench on the RTL.
 
 Results
 ~~~~~~~
 
-The runs below were made in a memory limit of 6 GB on the 8-core host, on the RTL of revision
-5310a1e with the rules of this section. The same cold start on the RTL of the small build, run by
-hand with ``build/small/arx_sim`` and the options of ``make gate-sim``, passes, with data valid 17,267 cycles after the reset release and 22,927
-cycles in all, in 14 s.
+The 36-lane runs below were made with the harness, firmware and rules of revision 336c576, the RTL
+reference on the RTL of revision 3def977, on the 8-core host shared with other jobs at a load
+average near 30, each in a memory limit of 7 GB, except the second ``make gate-reset``, which ran
+with the rules of revision 8027dc9 and the same netlist in a limit of 13 GB while the host was quiet. Memory is the
+peak resident set of the step.
 
-.. list-table:: ``make gate-synth``
+The netlist is that of the RTL of revision 3def977 with one change, made to a copy. On that revision
+``make gate-synth`` stops in Yosys's slang frontend on ``arx_table`` (``Cell $procmux$45198 Y port
+signal \g_bank[0].mantissa already driven``), where ``seed = recip_seed(mantissa)`` is called inside
+the combinational block of each bank. The copy assigns ``seed`` by a continuous assignment instead,
+and Yosys proved the copy equal to the original as read by its own Verilog frontend (``equiv_make``,
+``equiv_simple -seq 2``, ``equiv_induct``, 3,218 equivalence cells, none unproven). The flow was run
+by hand on the copy with the settings of ``make gate-synth GATE_LANES=36``. Revision f0c71dd declares
+the function ``automatic`` instead, which the slang frontend reads, and the same check proved that
+``arx_table`` equal to the copy. The netlist has not been synthesized again from it.
+
+.. list-table:: Gate-level runs at 36 lanes
    :header-rows: 1
 
-   * - build
-     - cells
-     - cell instances in the netlist
+   * - step
+     - result
      - wall time
      - peak memory
-   * - 72 lanes, flat (``GATE_HIERARCHICAL=0``)
-     - killed in technology mapping
-     -
-     - 14 min
-     - 6.3 GB
-   * - 72 lanes, hierarchical
-     - 2,031,895
-     - 463,240
-     - 38 min
-     - 1.9 GB
-   * - 36 lanes, hierarchical
-     - 1,186,181
-     - 349,178
-     - 25 min
-     - 1.4 GB
+   * - synthesis (``make gate-synth`` settings, hierarchical)
+     - 1,021,606 cells, 391,275 cell instances in the netlist
+     - 34 min
+     - 1.5 GB
+   * - ``make gate-sim-rtl``, RTL with the bit-exact model, ``-Wno-UNUSEDSIGNAL`` added to
+       ``VFLAGS_COMMON`` because the new ports of revision 3def977 are not yet used
+     - pass, data valid 23,268 cycles after the reset release, one calibration timeout, no error in
+       347,508 symbols, 9,653 words matching the model
+     - 6.5 min to build, 17 s to run
+     - 0.78 GB, 0.24 GB
+   * - ``make gate-sim``, verilation
+     - 585 C++ files, 525 MB
+     - 11 min
+     - 6.7 GB
+   * - ``make gate-sim``, C++ compile
+     - 511 of 595 objects at ``-O0`` with ``GATE_SIM_JOBS=6``, the other 84 compiled at ``-O1`` by an
+       interrupted earlier attempt
+     - 18 min
+     - 0.66 GB
+   * - ``make gate-sim``, cold start
+     - pass, data valid 23,268 cycles after the reset release, one calibration timeout, no error in
+       347,508 symbols, ``PRBS_LOCK`` set and ``CNT_PRBS_ERR`` 0 over 8,002 words
+     - 6.6 min
+     - 0.08 GB
+   * - ``make gate-reset-logic``
+     - pass, every bit of the six outputs known, all 0
+     - 12 min
+     - 6.5 GB
+   * - ``make gate-reset``, PDK cell models, 7 GB limit
+     - killed by the memory limit while compiling
+     - 1.5 min
+     - 7.3 GB
+   * - ``make gate-reset``, PDK cell models, 13 GB limit, no other large job on the host
+     - pass, every bit of the six outputs known, all 0
+     - 2 min to compile, 2 min to run
+     - 11.7 GB (peak of the memory limit's group)
 
-The RTL does not run at 36 lanes. ``arx_sim`` builds with ``LANES=36``, but its register table knows
-only the two shipped builds, so the read of ``BUILD`` fails, and the sequencer stays in calibration
-for the 30,000 cycles of the run. The cold start is therefore run on the small build.
+With the flip-flops of the netlist started from another seed (``GATE_SEED=2``) the cold start passes
+alike, with data valid after the same 23,268 cycles, in 7.0 min.
 
-Neither ``make gate-sim`` nor ``make gate-reset`` has completed in 6 GB, at 72 lanes or at 36. Every
-attempt below was killed by the memory limit, so the netlist has no cold start and no reset run in
-Icarus, and both targets fail on such a host.
+On 20 seeds (31 to 50) of the cold start on the RTL at 36 lanes, run by hand with the settings of
+the firmware, every run passed, with data valid between 18,291 and 23,268 cycles after the reset
+release and one calibration timeout in three of them. The small build reaches data valid after
+17,267 cycles on seed 31 (revision 5310a1e).
 
-.. list-table:: Gate-level attempts, each killed at the 6 GB limit
-   :header-rows: 1
+On a copy of the netlist of ``make gate-reset-logic`` without the clocked assignment of the
+flip-flop that drives ``m_rx_valid``, named by ``GATE_RESET_LOGIC_NETLIST``, the target fails with
+``m_rx_valid`` unknown and the other five outputs known, in 7.8 min and 6.5 GB.
 
-   * - run
-     - build
-     - killed after
-   * - Icarus, PDK cell models (``make gate-reset``)
-     - 72 lanes
-     - 24 s of compilation
-   * - Icarus, PDK cell models (``make gate-reset GATE_LANES=36``)
-     - 36 lanes
-     - about 1 min of compilation
-   * - Icarus, cells written as their Liberty functions, by hand
-     - 72 and 36 lanes
-     - about 1 min of compilation
-   * - Verilator, cell instances
-     - 72 lanes
-     - under 1 min
-   * - Verilator with ``--hierarchical``, the largest units as blocks, by hand
-     - 72 lanes
-     - under 1 min, in the pass over the whole design
-   * - Verilator, cells written as their Liberty functions (``make gate-sim``)
-     - 72 lanes
-     - about 3 min, and about 2 min with ``-O0``
+In Icarus the PDK's models are the cost. Compiling ``arx_tical`` alone (176,238 cells) took 2.23 GB
+with them and 1.56 GB with the cells written as their Liberty functions, against 0.78 GB for reading
+the netlist and elaborating ``arx_seq`` alone, which is about 8.2 KB per cell against 4.5 KB. Loading
+the compiled ``arx_tical`` in ``vvp`` took 0.67 GB against 0.37 GB. The timing blocks are not the
+cost: with them removed from a copy of the models the compile still took 2.23 GB. Each cell is a
+module instance with its own scope, ports and primitives, where the Liberty function is one
+assignment. The same arithmetic gives 9.2 GB for the whole netlist with the PDK's models, and it
+underestimated the logic version (5.4 GB against the 6.5 GB measured), so the PDK run at 36 lanes
+needs about 9 to 11 GB.
 
-``make gate-reset-yosys`` runs the reset in Yosys's simulator instead, on the netlist with every cell
-written as its Liberty function (``dv/gate/cells_to_logic.py``). The wrapper
-``dv/gate/arx_gate_ysim.v`` drives both clocks from one pin and both resets from another, holds the
-other inputs idle and registers the six outputs. Every flip-flop and RAM word starts unknown, the
-resets are held for 16 cycles and released, and after 64 more cycles ``dv/gate/check_vcd.py`` checks
-every bit of the registered outputs in the dump. At 36 lanes (``make gate-reset-yosys
-GATE_LANES=36``) it passes, with ``m_pi_code`` unknown until the third cycle of reset and every output
-known at the end, in 2 min and 5.1 GB. On a copy of that netlist without the assignment from the
-flip-flop that drives ``m_rx_valid``, named by ``GATE_YSIM_NETLIST``, the target fails with
-``m_rx_valid`` unknown. At 72 lanes Yosys is killed at 6 GB while reading the netlist, so the
-small build has no gate-level reset result.
-
-``make gate-reset-rtl`` runs the same testbench on the RTL in Icarus, where the behavioural
-statements are less pessimistic about unknown values than the cells. At 72 lanes it passes, with every
-bit of the six outputs known, in 12 s and 0.4 GB. On a copy of the RTL without the assignment that
-drives ``m_valid`` in ``arx_decode`` it fails with ``m_rx_valid`` unknown, and on a copy whose
-``arx_cdr`` keeps ``code_reg`` through reset it fails with all six bits of ``m_pi_code`` unknown.
+The small build was not run at gate level. Its netlist (2,031,895 cells, revision 5310a1e) has about
+twice the cells of the 36-lane one, whose verilation already took 6.7 GB, and at 72 lanes Verilator,
+Icarus and Yosys were each stopped by a 6 GB limit on revision 5310a1e. ``make gate-reset-yosys
+GATE_LANES=36`` passed on revision 5310a1e in 2 min and 5.1 GB, and failed with ``m_rx_valid``
+unknown on a copy of the netlist without the assignment from the flip-flop that drives it. ``make
+gate-reset-rtl`` passed at 72 lanes on the same revision in 12 s and 0.4 GB, and failed on a copy of
+the RTL without the assignment that drives ``m_valid`` in ``arx_decode`` and on a copy whose
+``arx_cdr`` keeps ``code_reg`` through reset. Neither was repeated on this revision.
 
 Layout
 ------
@@ -968,8 +1070,11 @@ unit as ``DESIGN_NAME``. The configuration is ``syn/pnr/config.mk`` and the cons
 ``syn/constraint.sdc``, the same file as for synthesis. The target fails at once when ``FLOW_HOME``
 does not hold the flow's makefile, and it is not part of CI.
 
-The configuration reads the RTL as synthesis does (slang frontend, the whole design list, merged
-copies, no adder map) and synthesizes the unit flat. Timing is at the slow corner (``CORNER = WC``),
+The settings that layout shares with synthesis (platform, corners, frontend, design list, macros,
+utilization and density) are kept in ``syn/common.mk``, which ``syn/config.mk`` and
+``syn/pnr/config.mk`` both include. The layout configuration adds only the unit's top parameters and
+a flat synthesis. It reads the RTL as synthesis does (slang frontend, the whole design list, merged
+copies, no adder map). Timing is at the slow corner (``CORNER = WC``),
 and the fast corner is loaded beside it (``CORNERS = WC BC``) for the flow's timing and hold repair.
 The hold and setup margins are the flow's defaults. The die is sized for a
 core utilization of 40 percent and a placement density of 0.55. The four ``fakeram7_256x32``
@@ -991,8 +1096,16 @@ views are added to every run.
    * - ``FLOW_HOME``
      - none
      - the ``flow`` folder of OpenROAD-flow-scripts
+   * - ``PNR_UNTIL``
+     - ``finish``
+     - last flow step of the run (``synth``, ``floorplan``, ``place``, ``cts``, ``grt``)
 
 Each unit has its own target (``make pnr-<unit>``), so units can run side by side with ``make -j``.
+A run with ``PNR_UNTIL`` set to an earlier step stops there and writes no final report, and a later
+run of the same target resumes from the last step's results. This lets the cheap steps of one unit
+run beside the detailed router of another. Every file of the design list is a prerequisite of every
+unit's synthesis, so a change to any RTL file, even one that the unit does not use, starts the next
+run of every unit from synthesis again.
 ``make pnr-sizes`` prints the size table and ``make pnr-check`` checks the reports that are already
 there. Results are written under ``build/pnr``, in folders named by the unit and its parameters.
 
@@ -1037,9 +1150,8 @@ logarithm of the lane count, so at 8 lanes it has three of the seven levels of t
      - every lane must be read by a decoder, and with one decoder no window shorter than seven
        steps (four stages) elaborates
 
-The reduced lane counts were chosen for a run time of under an hour on one processor of the shared
-host, which ran two to three jobs per processor during the runs below. At that load a unit of
-2,000 to 3,000 cells took about 45 minutes, most of it in the detailed router.
+The reduced lane counts were chosen for a run time of under an hour on one processor of a shared
+host. Most of a run is spent in the detailed router.
 
 Constraints
 ~~~~~~~~~~~
@@ -1070,10 +1182,16 @@ not end with its end line or it is older than the final database.
 Layout results
 ~~~~~~~~~~~~~~
 
-The runs below were made with ``make pnr-<unit> PNR_THREADS=1`` on the RTL and flow settings of
-revision ab2ab49, four to six units at a time under a common memory limit of 10 GB, on the shared
-8-core host. Each flow step ran at 30 to 45 percent of one processor because of the host's load.
-Run time is the sum of the flow steps and peak memory is that of the largest step.
+The runs below were made with ``make pnr-<unit> PNR_THREADS=2`` on the RTL and flow settings of
+revision 3def977. The exception is ``arx_table``, whose RTL is that of revision 0ea5da3, because at
+3def977 its synthesis stops (below). The runs shared one memory limit of 8 GB on the shared 8-core
+host. One detailed router ran at a time, and the steps up to global routing of the next units ran
+beside it. Other jobs kept 25 to 40 processes runnable for most of the time, so a step often had a
+third of one processor, and the times are longer than on an idle host. Run time is the sum of the
+flow steps and peak memory is that of the largest step, which was the detailed router in every unit.
+Revision 845d17f moved the settings shared by synthesis and layout into one file and left every
+setting as it was. The steps that started after it read that file: every step of ``arx_seq`` and the
+later steps of ``arx_table``, ``arx_retime`` and ``arx_decode``.
 
 .. list-table:: Layout of the small build, ``make pnr-<unit>``, checked by ``make pnr-check``
    :header-rows: 1
@@ -1089,17 +1207,19 @@ Run time is the sum of the flow steps and peak memory is that of the largest ste
      - routed nets, unrouted, DRC
      - run time
      - peak memory
+     - revision
    * - ``arx_seq``
      - whole
      - 3,127
-     - 377.9
-     - +1,345.6
-     - +33.9
-     - +1,797.9
-     - +51.6
-     - 3,354, 0, 0
-     - 47 min
-     - 2.4 GB
+     - 377.3
+     - +1,289.0
+     - +36.2
+     - +1,754.5
+     - +51.0
+     - 3,353, 0, 0
+     - 9 min
+     - 1.7 GB
+     - 3def977
    * - ``arx_decode``
      - whole
      - 2,104
@@ -1109,90 +1229,122 @@ Run time is the sum of the flow steps and peak memory is that of the largest ste
      - +1,958.9
      - +74.3
      - 2,386, 0, 0
-     - 42 min
-     - 2.1 GB
+     - 15 min
+     - 2.2 GB
+     - 3def977
    * - ``arx_table``
      - whole
-     - 9,439
-     - 1,250.0
-     - +1,074.5
-     - +64.3
-     - +1,939.6
-     - +56.1
-     - 9,455, 0, 0
-     - 37 min
+     - 10,130
+     - 1,337.0
+     - +1,047.9
+     - +62.3
+     - +1,945.6
+     - +55.8
+     - 10,141, 0, 0
+     - 90 min
+     - 3.4 GB
+     - 0ea5da3
+   * - ``arx_retime``
+     - ``LANES 8``
+     - 20,661
+     - 2,614.2
+     - +834.4
+     - +20.9
+     - +1,579.8
+     - +28.0
+     - 20,822, 0, 0
+     - 109 min
      - 6.0 GB
+     - 3def977
+   * - ``arx_ingress``
+     - ``LANES 4``
+     - 4,772
+     - 541.1
+     - +762.4
+     - +42.9
+     - +1,543.5
+     - +49.6
+     - 4,880, 0, 0
+     - 44 min
+     - 5.1 GB
+     - 3def977
+   * - ``arx_slicer``
+     - ``LANES 8``
+     - 8,588
+     - 995.7
+     - +1,073.5
+     - +38.1
+     - +1,711.9
+     - +43.8
+     - 9,241, 0, 0
+     - 60 min
+     - 3.5 GB
+     - 3def977
 
-The worst hold slack of the sequencer and the decoder is at the slow corner, on a path from an
-input port, where the clock tree is slower than the port's minimum delay assumes. The detailed router of ``arx_table`` ran with four threads in 11 minutes
-and reached 6.0 GB. A first attempt with one thread had come down to five violations after 88
-minutes when the memory limit stopped it, together with the router of ``arx_csr`` beside it, so
-the routers now run one at a time.
+Every unit in the table meets setup and hold at both corners, with every net routed and no
+violation left by the detailed router. ``arx_decode`` gives the figures of its earlier layout on
+revision ab2ab49 to the last digit, as its RTL is unchanged. The router's memory does not follow the
+cell count. ``arx_ingress`` took 5.1 GB at 4,772 cells and ``arx_retime`` 6.0 GB at 20,661 cells, and
+the whole limit reached 7.3 GB at its highest sample (every 30 s) while ``arx_retime`` was routed,
+so two routers do not fit in 8 GB beside each other. The worst hold slack of ``arx_seq`` and
+``arx_decode`` is at the slow corner, on a path from an input port (``sig_det`` and ``s_rel``), where
+the clock tree is slower than the port's minimum delay assumes.
 
-The other units had no final result when this revision was written. Their state, with the worst
-slack that the flow estimates after global routing (over both corners, before detailed routing),
-is:
+At revision 3def977 the synthesis of ``arx_table`` stops with conflicting drivers on the argument of
+its reciprocal table function, which the processes of both banks call. Revision 0ea5da3 declares the
+function ``automatic`` (Elaboration), and the unit then synthesizes and is laid out as above.
+
+``arx_mlse`` elaborates at its layout size only because the flow reads the RTL with slang's
+``--compat=vcs``. Its word-version delay line (``version_reg``) is one stage deep at this size, and
+its shift selects ``version_reg[-1:0]``, which slang reports as an error without that option and as
+a warning with it.
+
+The other units have no layout result of revision 3def977.
 
 .. list-table:: Units without a layout result
    :header-rows: 1
 
    * - unit
      - size
-     - cells after global routing
-     - setup, hold after global routing, ps
+     - cells after synthesis
      - state
-   * - ``arx_csr``
-     - whole
-     - 17,061
-     - +1,487.6, +12.9
-     - detailed routing, second attempt (the first, with one thread, was stopped by the memory
-       limit after 54 minutes with 2,848 violations in its first pass)
-   * - ``arx_mon``
-     - whole, four macros
-     - 13,735
-     - +1,071.3, +12.7
-     - waiting for the router (a first attempt with one thread was stopped to free memory with
-       2,447 violations in its second pass)
-   * - ``arx_adapt``
-     - whole
-     - 19,170
-     - +633.0, +16.6
-     - waiting for the router
    * - ``arx_cdr``
      - whole
-     - 27,823
-     - +295.9, +33.4
-     - waiting for the router
-   * - ``arx_retime``
-     - ``LANES 8``
-     - 21,736
-     - +801.8, +14.2
-     - waiting for the router
-   * - ``arx_ingress``
-     - ``LANES 4``
-     - 5,113
-     - +699.1, +29.2
-     - waiting for the router
-   * - ``arx_slicer``
-     - ``LANES 8``
-     - 9,041
-     - +1,035.9, +32.6
-     - waiting for the router
-   * - ``arx_tical``, ``arx_mlse``
-     - as above
-     - not synthesized yet
-     - none
-     - waiting, to run alone after the others
+     - 25,216
+     - placed with its clock tree, not routed in the time
+   * - ``arx_adapt``
+     - whole
+     - 17,515
+     - placed with its clock tree, not routed in the time
+   * - ``arx_mlse``
+     - ``LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1``
+     - 26,644
+     - global routing done, with an estimated worst setup slack of +705.0 ps and hold slack of
+       +18.3 ps over both corners, not routed in the time
+   * - ``arx_csr``
+     - whole
+     - not run
+     - not started
+   * - ``arx_mon``
+     - whole, four macros
+     - not run
+     - not started
+   * - ``arx_tical``
+     - ``LANES 36``
+     - not run
+     - not started
    * - ``arx_ffe``
      - ``LANES 15``
-     - not run
-     - none
-     - about 80,000 cells at its smallest size, scaled from the 144-lane synthesis, which is
-       beyond what the memory limit allows for one router
+     - 81,737
+     - synthesis only (``make pnr-arx_ffe PNR_UNTIL=synth``), not laid out (below)
 
+``arx_ffe`` is not laid out, because on this platform about 60,000 cells need 18 GB in one router,
+far beyond the limit of 8 GB. Its layout size is its smallest legal size. The unit's only parameter
+is ``LANES``, and the previous word's last 15 samples (one less than the 16 taps) are taken from one
+input word, so ``LANES`` must be at least 15. The tap count is a constant of the design, not a
+parameter.
 ``arx_retime`` has 20,808 cells after synthesis at 8 lanes against 40,523 at 72, so most of it does
-not scale with the lane count. A figure in this section is a result only where the first table
-gives it.
+not scale with the lane count.
 
 Coverage
 --------
@@ -1246,6 +1398,11 @@ the compile time of -O2 with no slower runs, with the code that runs once at -O0
 ccache with paths taken relative to the tree, in ``build/.ccache``, so a mutant copy takes every
 object that its change leaves alone from the clean build. Each step prints
 its own time, and the run fails at the first step that fails.
+
+A run of revision 760edf6 in a clean clone with an empty HOME took 1,544 s on the 8-core host beside
+one synthesis job: lint 394 s, test-build-all 458 s, the small and large suites, elab, formal,
+model-checks, coverage (99.9 percent of lines, 99.3 percent of branches, 35 of 35 cover points) and
+mutants 434 s (35 of 36 killed, M22 waived).
 
 A run of revision 1a1c615, with the random cases and every mutant row in CI, in a clean clone with an
 empty ``HOME``, pinned with taskset to six cores of the 8-core host while a layout job shared them,

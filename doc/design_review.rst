@@ -25,9 +25,10 @@ whether that test or run has been done on the design as it stands.
        measures the jitter SER ratio against loop delay before the loop is tuned.
      - ``make jitter-study``; ``arx_sim --sj 0.2,20000 --ppm 150`` against the jitter-free run
      - run: ``make jitter-study`` gives a ratio of 4.0 at nine cycles in the large build. At the
-       detector output the RTL with timing correction measures 1.50 on the flat channel in the small
-       build and 1.53 in the large build (``make jitter``), but 2.57 on the optical and 2.94 on the
-       strong-postcursor channel in the small build, which miss the target
+       detector output the RTL with timing correction and the loop gains normalized by the signal
+       scale measures 1.09, 1.03 and 1.23 on the flat, optical and strong-postcursor channels in the
+       small build and 1.09, 0.97 and 1.07 in the large build (``make jitter`` and the same runs with
+       ``--channel``, revision 27e55b3)
    * - R2
      - A four-way ACS step with its branch metric computed in the same stage does not fit two steps in
        2.71 ns.
@@ -37,9 +38,9 @@ whether that test or run has been done on the design as it stands.
      - synthesis of one decoder stage at the slow corner, then ``make synth``
      - run: one decoder stage of two steps synthesized at the slow corner inside a register wrapper
        (the ``synth-unit`` recipe in a separate folder), 11,593 cells and +1,142 ps, so two sequential
-       steps close without the look-ahead form. ``make synth`` of the whole large build gives +731 ps
-       inside the decoders and +1,624 ps on the detector's paths at the top (revision 5310a1e). A
-       decoder with the branch metrics moved out and shared gives +961 ps in a register wrapper
+       steps close without the look-ahead form. ``make synth`` of the whole large build with the
+       branch metrics shared between decoders gives +714 ps inside the decoders and +990 ps on the
+       detector's paths at the top (RTL of revision 969c886)
    * - R3
      - The path-metric width rule was one bit short: two candidates can differ by twice the largest
        branch metric, so a difference of 25,345 wraps and the worse path survives while the spread
@@ -113,12 +114,11 @@ whether that test or run has been done on the design as it stands.
        parameters for layout.
      - ``make synth`` on the large build, ``make pnr`` on the small build unit by unit
      - partly run: ``make synth`` synthesizes every unique module once and times the large build
-       hierarchically, 3,826,297 cells and +290 ps (revision 5310a1e), with the detector at 2,170,048
-       cells, above the plan. Sharing the branch metrics between decoders projects the detector to
-       1,435,387 cells, a projection not yet confirmed by a whole-block run (known issues).
-       ``make pnr`` lays out the small build unit by unit at the sizes of the build document, and
-       three units have passed it; the equalizer's smallest legal size is 15 lanes, about 80,000
-       cells, which has not been laid out
+       hierarchically. On the RTL of revision 969c886 it gives 3,141,101 cells and +449 ps, with the
+       detector at 1,621,184 cells after its branch metrics were shared (2,170,048 before), still
+       above the plan (known issues). ``make pnr`` lays out the small build unit by unit at the sizes
+       of the build document, and six units have passed it; the equalizer's smallest legal size is
+       15 lanes, 81,737 cells, which has not been laid out
    * - R10
      - An rx_clk reset alone returns the phase code to its reset value, a step of up to 32 codes.
      - medium
@@ -150,7 +150,7 @@ whether that test or run has been done on the design as it stands.
      - high
      - Feed-forward timing correction: each word is corrected by its own measured residual timing error before the final decisions, outside the loop, so it costs latency but no loop delay. Large-build frequency acquisition got a rotational frequency detector, because the nine-cycle loop alone pulls in only about 110 ppm.
      - ``make jitter-study``
-     - run: flat-channel ratio 1.53 large and 1.50 small with ``make jitter``, against 4.0 for the loop alone in the float model; the optical and strong-postcursor channels miss (R1)
+     - run: with the loop and correction gains normalized by the signal scale, ratios of 0.97 to 1.23 on the three channels in both builds (``make jitter`` and the same runs with ``--channel``, revision 27e55b3), against 4.0 for the loop alone in the float model (R1)
    * - S4
      - A pclk reset alone resets the outgoing request toggle, so after an odd number of commits the
        rx_clk end sees a change and loads the shadow set at its defaults.
@@ -182,7 +182,11 @@ whether that test or run has been done on the design as it stands.
      - Only the timing detector and correction gains are normalized by the outer target, and the
        level-target step scales with it.
      - cold starts on all three channels at about half and twice the analog gain of the harness
-     - not built: the loops still take fixed gains, and no test runs other analog gains
+     - run (revision 27e55b3): the timing detector and correction gains are normalized by the
+       reciprocal of the signal scale and the target step by its leading one. ``cold_gain_half_*``
+       reach data valid on all three channels in both builds. ``cold_gain_double_*`` fail, because at
+       twice the harness's gain the ADC itself puts 44 to 48 percent of its samples at the rails
+       (known issues)
    * - T2
      - Amplitude-bound thresholds kept in LSB let a low-SNR sweep point drop valid or hide a real
        lock loss once the calibration no longer sets the amplitude.
@@ -190,7 +194,10 @@ whether that test or run has been done on the design as it stands.
      - Lock-monitor and reliability thresholds and the branch-metric scale are defined relative to
        the outer target.
      - a sweep to 15 dB on every channel with no lock loss, and a forced SNR drop at each analog gain
-     - not built: the thresholds are still in LSB, and the calibration still sets the amplitude
+     - run (revision 27e55b3): lock, unlock, phase-lock, reliability and pseudo-error thresholds
+       apply relative to the signal scale. ``low_snr_*`` hold valid at 15 dB on every channel and
+       ``lock_loss_gain_half`` and ``lock_loss_gain_unit`` raise lock loss; ``lock_loss_gain_double``
+       never reaches data valid (T1). The branch-metric scale stays absolute (known issues)
    * - T3
      - Calibration that keeps adjusting through frozen adaptation moves the gains during a long
        outer-level run or a saturation burst.
@@ -199,17 +206,20 @@ whether that test or run has been done on the design as it stands.
        ADC calibration ends.
      - single-level runs at the outer and inner levels and saturation bursts on the strong-postcursor
        channel, corrections unchanged across the event
-     - partly run: windows are discarded by adaptation's rules, and ``single_level_top``,
-       ``single_level_inner`` and ``cal_sat_discard`` leave the corrections unchanged on the flat
-       channel; the common gain is not yet held after ADC calibration, and the strong-postcursor
-       case is not run
+     - run (revision 27e55b3): the common gain holds from the end of ADC calibration, and
+       ``cal_hold_outer``, ``cal_hold_inner`` and ``cal_hold_burst`` read every offset and gain before
+       and after the event on the strong-postcursor channel and find them unchanged. The burst case
+       passes. The two single-level cases fail on the clock loop's phase drift in the 9,000-cycle run
+       and a slip after it (known issues). A gain written through the registers is not built
    * - T4
      - A clip-rate servo cannot keep calibration from clipping, because at a negligible clip rate it
        sees too few clips to converge.
      - medium
      - The common gain follows a peak target below full scale.
      - optical channel, clipped fraction at the ingress output no higher than at the ADC
-     - not built: the calibration still drives the mean magnitude of every slice to a fixed target
+     - run (revision 27e55b3): the common gain follows the window peak against a target of 124, and
+       ``rails_optical`` finds no ingress sample at the rails against 3.4 percent at the ADC (small
+       build) and 3.6 percent (large build)
    * - T5
      - Extracted timing models are optimistic on heavily loaded broadcast nets, and hold between
        blocks is not checked.
@@ -219,8 +229,8 @@ whether that test or run has been done on the design as it stands.
        checks setup only, and ``make pnr`` checks hold.
      - ``make synth`` report with the slew and capacitance sections on the model pins
      - run: ``make synth`` takes each model at the slowest slew that any instance sees and fails on a
-       slower one. The expected-value table reaches the decoders at 295 ps and the coefficients the
-       lane groups at 239 ps, within the 320 ps limit, but 1,191 pins of the calibration slices and
-       free tap integrators and 26 of their drivers exceed the limits, and their settings are not
-       yet replicated (known issues). ``make synth-compare`` at 36 lanes found the models never
-       optimistic against flat timing
+       slower one. On the RTL of revision 969c886 the decoders' inputs see at most 135 ps, within the
+       320 ps limit. The copies of the calibration settings per group of six slices cut their worst
+       slew from 1,660 ps to 587 ps, but 1,723 pins and 54 drivers still exceed the limits, among
+       them the equalizer's new correction word into every lane group (known issues). ``make synth-compare`` at 36 lanes found the
+       models never optimistic against flat timing

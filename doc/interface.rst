@@ -160,6 +160,51 @@ of the slicer error by three other thresholds, so a sample near a decision thres
 The section on the sequence detector in the microarchitecture document gives both formulas and the
 reset thresholds.
 
+Relative thresholds
+-------------------
+
+The thresholds that compare an amplitude are relative to the signal scale, so that one set of
+register values serves every channel and analog gain. The signal scale o of a table bank is half the
+span of its outer level targets, (T3 - T0) / 2 rounded down, and at least 16. A relative setting R
+applies as (R x o) >> 7, so a setting of 128 applies as written at a scale of 128. A detector margin
+threshold, which compares a difference of squared distances, applies as (R x o x o) >> 13.
+
+.. list-table:: Relative settings
+   :header-rows: 1
+
+   * - field
+     - applied value
+     - scale
+     - reset, and its applied value at o = 96
+   * - ``SEQ_THR.LOCK_THR``, ``SEQ_THR.UNLOCK_THR``
+     - (R x o) >> 7
+     - newest bank
+     - 256 and 320, applied as 192 and 240
+   * - ``SEQ_LOCK.TED_THR``
+     - (R x o) >> 7
+     - newest bank
+     - 43, applied as 32
+   * - ``REL_THR.THR0`` to ``THR2``
+     - (R x o x o) >> 13
+     - the word's own bank
+     - 28, 71 and 128, applied as 31, 79 and 144
+   * - ``SREL_THR.THR0`` to ``THR2``
+     - (R x o) >> 7
+     - the word's own bank
+     - 19, 29 and 37, applied as 14, 21 and 27
+   * - ``MON_THR.PE_THR``
+     - (R x o) >> 7
+     - newest bank
+     - 32, applied as 24
+
+The word's own bank is the bank named by the word's settings version, the bank whose expected values
+the detector uses for it, so a word's reliability grades follow the targets it was equalized with.
+The sequencer and the pseudo-error count use the newest bank, the one of the last commit, and apply a
+new setting or scale one rx_clk cycle after it reaches them. The detector applies ``REL_THR`` and
+``SREL_THR`` to the same words as a plain setting would. An applied detector margin threshold of 256
+or more is never reached, because the margin saturates at 255. The branch metrics themselves stay
+absolute (microarchitecture document, Branch-metric scale).
+
 Phase interpolator and skew trims
 ---------------------------------
 
@@ -256,9 +301,12 @@ takes effect between two words, and the first word equalized with the new taps i
 word sliced and detected with the new targets and rho. Every word carries a one-bit table version for
 this, and the detector keeps the old and new expected-value tables until the words of the old
 version have left it. A further commit is not accepted until then. Interleave calibration changes the
-ingress offsets and gains and the skew trims between words. A window of calibration or adaptation in
-which a level is under-represented or saturation is excessive is discarded and changes nothing, so a
-long single-level run leaves every correction, trim, tap, target and rho unchanged. The clock loop
+ingress offsets and gains and the skew trims between words. Its common gain is set during ADC
+calibration from the window peak against ``CAL_GAIN.PEAK_TARGET`` and holds from the end of that stage,
+while the offsets and the matching of the slice gains continue. A window of calibration or adaptation
+in which a level is under-represented or saturation is excessive is discarded and changes nothing, so
+a long single-level run or a saturation burst leaves every correction, trim, tap, target and rho
+unchanged. The clock loop
 takes no timing update from a word with more than half of its samples saturated, nor from the words
 on either side of it, so a saturation burst leaves the phase and frequency as they were. None of
 these updates makes a gap, loss or duplicate.
@@ -338,6 +386,10 @@ while the bit stays set, so that the forced values stay in force. A force wins o
 update of the same group in the same window. Clearing the ``FORCE`` bit lets the group adapt on from
 the forced value.
 
+After a sequencer stage timeout, every group whose ``FREEZE`` bit is clear is loaded with its
+``FORCE`` set values and committed before the next bring-up, as if forced for one cycle, so the
+``FORCE`` set holds the presets of a bring-up. A frozen group keeps its values through the timeout.
+
 Indirect access
 ~~~~~~~~~~~~~~~
 
@@ -374,7 +426,8 @@ counted.
 ``CNT_SAT`` adds the ingress saturation count of every word, in every stage. The ``SATURATION``
 interrupt is raised by a word with more than ``MON_THR.SAT_THR`` saturated samples. ``CNT_DISAGREE``
 adds the detector's disagreement count of every valid word. ``CNT_PSEUDO_ERR`` adds, for every valid
-word, the lanes whose final-slicer error magnitude is ``MON_THR.PE_THR`` or more. ``SNR_SUM`` is the
+word, the lanes whose final-slicer error magnitude is the applied ``MON_THR.PE_THR`` (`Relative
+thresholds`_) or more. ``SNR_SUM`` is the
 sum of e^2 over the last complete window of 2^``SNR_WINDOW`` samples of the final-slicer error e,
 one pseudo-randomly chosen lane of every valid word. With level targets T0 to T3, the SNR at the
 decision point is (T0^2 + T1^2 + T2^2 + T3^2) / 4 divided by ``SNR_SUM`` / 2^``SNR_WINDOW``.
@@ -673,43 +726,43 @@ Register map
      - ``THR0``
      - 7:0
      - RW
-     - 32
-     - detector margin threshold of grade 1
+     - 28
+     - detector margin threshold of grade 1, relative to the squared signal scale
    * -
      -
      - ``THR1``
      - 15:8
      - RW
-     - 80
-     - detector margin threshold of grade 2
+     - 71
+     - detector margin threshold of grade 2, relative to the squared signal scale
    * -
      -
      - ``THR2``
      - 23:16
      - RW
-     - 144
-     - detector margin threshold of grade 3
+     - 128
+     - detector margin threshold of grade 3, relative to the squared signal scale
    * - 0x04C
      - ``SREL_THR``
      - ``THR0``
      - 7:0
      - RW
-     - 14
-     - slicer error magnitude that lowers the grade from 3
+     - 19
+     - slicer error magnitude that lowers the grade from 3, relative to the signal scale
    * -
      -
      - ``THR1``
      - 15:8
      - RW
-     - 22
-     - slicer error magnitude that lowers the grade from 2
+     - 29
+     - slicer error magnitude that lowers the grade from 2, relative to the signal scale
    * -
      -
      - ``THR2``
      - 23:16
      - RW
-     - 28
-     - slicer error magnitude that lowers the grade from 1
+     - 37
+     - slicer error magnitude that lowers the grade from 1, relative to the signal scale
 
 .. list-table:: Clock-loop set (set 1)
    :header-rows: 1
@@ -741,7 +794,7 @@ Register map
      - ``KP_TRK``
      - 20:16
      - RW
-     - 12
+     - 11
      - proportional gain shift, tracking
    * -
      -
@@ -872,22 +925,22 @@ Register map
      - ``TED_THR``
      - 31:16
      - RW
-     - 32
-     - clock-loop steadiness threshold of phase lock
+     - 43
+     - clock-loop steadiness threshold of phase lock, relative to the signal scale
    * - 0x098
      - ``SEQ_THR``
      - ``LOCK_THR``
      - 15:0
      - RW
-     - 192
-     - error-sum threshold of lock
+     - 256
+     - error-sum threshold of lock, relative to the signal scale
    * -
      -
      - ``UNLOCK_THR``
      - 31:16
      - RW
-     - 240
-     - error-sum threshold of lock loss
+     - 320
+     - error-sum threshold of lock loss, relative to the signal scale
 
 .. list-table:: Adaptation set (set 3)
    :header-rows: 1
@@ -1108,11 +1161,11 @@ Register map
      - most saturated samples in a kept window
    * - 0x188
      - ``CAL_GAIN``
-     - ``TARGET_MAG``
+     - ``PEAK_TARGET``
      - 7:0
      - RW
-     - 64
-     - target mean magnitude
+     - 124
+     - target of the window peak magnitude
    * -
      -
      - ``OFFSET_SHIFT``
@@ -1186,8 +1239,8 @@ Register map
      - ``PE_THR``
      - 7:0
      - RW
-     - 24
-     - slicer error magnitude that counts a pseudo-error
+     - 32
+     - slicer error magnitude that counts a pseudo-error, relative to the signal scale
    * -
      -
      - ``SAT_THR``
@@ -1353,7 +1406,7 @@ Register map
      - 31:0
      - RO
      - 0
-     - slicer errors of magnitude PE_THR or more
+     - slicer errors of magnitude at or above the applied PE_THR
    * - 0x284
      - ``SNR_SUM``
      - ``VALUE``

@@ -14,17 +14,35 @@ Features not yet built
    * - item
      - reason and effect
    * - ``make pnr`` passing
-     - Three units are laid out and pass every check at both corners: ``arx_seq``, ``arx_decode``
-       and ``arx_table`` (README, layout table). ``arx_csr``, ``arx_mon``, ``arx_adapt``, ``arx_cdr``,
-       ``arx_retime`` (8 lanes), ``arx_ingress`` (4 lanes) and ``arx_slicer`` (8 lanes) reached global
-       routing with positive estimated slack but have no routed result, ``arx_tical`` (36 lanes) and
-       ``arx_mlse`` (``LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1``) have not started, and ``arx_ffe``
-       has not been run, because its smallest legal size (15 lanes, about 80,000 cells) needs more
-       memory for one router than a layout may take beside other jobs. One router took 5 to 6 GB
-       even for the small units, so the units are routed one at a time.
+     - Six units are laid out and pass every check at both corners (README, layout table):
+       ``arx_slicer`` (8 lanes), ``arx_ingress`` (4 lanes), ``arx_decode`` and ``arx_table`` on RTL
+       that has not changed since, and ``arx_seq`` and ``arx_retime`` (8 lanes) on revision 3def977,
+       whose RTL has changed since (relative lock thresholds, the normalized correction gain).
+       ``arx_cdr`` and ``arx_adapt`` are placed with their clock trees and ``arx_mlse`` is globally
+       routed (estimated setup +705.0 ps, hold +18.3 ps) on revision 3def977, none routed.
+       ``arx_csr``, ``arx_mon`` and ``arx_tical`` have not started. ``arx_ffe`` is not laid out: its
+       smallest legal size (15 lanes, because it takes the previous word's last 15 samples from one
+       input word, and its 16 taps are fixed) has 81,737 cells after synthesis, more than one router
+       can take beside other work on this machine. A router took up to 6 GB even for small units, so
+       the routers ran one at a time.
    * - release
-     - No release is made, because ``make pnr`` has not passed and no synthesized netlist has passed
-       a top-level test (gate-level runs, below).
+     - No release is made, because ``make pnr`` has not passed, and the known-failing cases below
+       include delivered errors at high SNR (``jitter_postcursor`` in the large build) and links
+       that never reach data valid.
+   * - a common gain written through the registers
+     - The plan has a gain written through the registers reach the ingress together with level
+       targets scaled to match. Not built: it needs a register of the common gain and a strobe that
+       makes adaptation rescale its targets.
+   * - relative branch-metric scale
+     - The detector's branch-metric clip (63) and shift (4) are absolute, for the reason given in the
+       microarchitecture (Branch-metric scale). Above a signal scale of about 95 the clip cuts the
+       metric of a branch one level spacing away, so margins grow less than the square of the scale
+       and reliability grades there are lower than the square rule intends. Not measured.
+   * - calibration settings of the register file
+     - The calibration settings leave the register file's rx_clk end from one register each. The
+       calibration now registers a copy per group of six slices, so each of these registers drives
+       six copies and the unit's own logic, but the copies take the setting one cycle after the other
+       fields of its set. Copies made in the register file at the commit edge would avoid that.
 
 Targets and tests
 -----------------
@@ -35,75 +53,66 @@ Targets and tests
 
    * - item
      - reason and state
-   * - accuracy on the optical channel (within 0.3 dB of the float model)
-     - Missed in the small build: about 19.08 dB at SER 2e-4 against 18.710 dB for the float model
-       with the same lane sampling, +0.37 dB (``make sweep BUILD=small CHANNEL=optical``). The point
-       above 2e-4 reached 395 errors in its symbol cap, so the figure is interpolated. A breakdown
-       with the bit-exact model puts most of the loss at the ingress: the optical channel's mean
-       magnitude is low for its peaks, so the gain that brings it to the calibration target of 64
-       drives about 8 percent of samples into the 8-bit limit, and the clipped samples bias rho low
-       (52 against 55 codes, about 0.2 dB). Adaptation noise, the timing correction and the
-       branch-metric limit each cost under 0.05 dB. A target of 58 with a timing-correction gain of
-       162 measured 18.890 dB, +0.180 dB, but raised the strong-postcursor jitter ratio from 2.94 to
-       4.14 (on an earlier revision) and the lock cycle under jitter to 56,030, because the
-       clock-loop settings are tuned to the present amplitude, so it was not adopted. The large
-       build was not measured.
-   * - jitter target on the optical and strong-postcursor channels
-     - Missed in both builds. The detector SER ratio with the tone, 3 million symbols each with the
-       options of ``make jitter`` and ``--channel``, is:
-
-       .. list-table::
-          :header-rows: 1
-
-          * - build
-            - flat, 18.3 dB
-            - optical, 19.0 dB
-            - strong postcursor, 19.0 dB
-          * - small
-            - 1.50
-            - 2.53
-            - 2.97
-          * - large
-            - 1.53
-            - 2.83
-            - 2.30
-
-       A second attempt replaced the clock loop by a sinusoidal phase error in the bit-exact
-       model: there the ratio is 1.6 to 1.9 on all three channels for any timing-correction gain from
-       266 to 360, so the remaining loss on the two ISI channels lies in the clock loop and its
-       acquisition under jitter, not in the correction. Under the tone the large build's optical
-       link reaches data valid at 33,881 cycles.
-   * - strong-postcursor channel below 19 dB
-     - The harness ADC clips this channel (its largest noiseless samples are about 144 LSB against
-       the 8-bit limit of 127), and the float model does not clip, so its SER is about three times
-       the float model's at the same SNR. No target names this channel's accuracy.
+   * - cold starts at twice the harness's analog gain
+     - ``cold_gain_double_flat``, ``cold_gain_double_optical``, ``cold_gain_double_postcursor`` and
+       ``lock_loss_gain_double`` fail in both builds. The harness puts the outer level at the cursor
+       at 96 LSB, so at twice the gain it is 192 LSB against the ADC's 127, and 44 to 48 percent of the
+       ADC samples are at the rails. That is above the calibration's saturation limit of 22 percent
+       (``CAL_LEVEL.SAT_MAX``), so every calibration window is discarded and ADC calibration times
+       out again and again. No digital gain can undo the ADC's clipping. The cases at half the gain
+       pass on all three channels.
+   * - phase drift in long single-level runs on the strong-postcursor channel
+     - ``cal_hold_outer`` and ``cal_hold_inner`` fail in both builds. The corrections read before and
+       after the 9,000-cycle run are equal, as the calibration's window discard requires, but the
+       sampling phase drifts 0.41 UI (outer level, with 57 percent of the ADC samples of the run at
+       the rails) and 0.33 UI (inner level, -150 ppm) against a bound of 0.25 UI, and the link slips
+       after the run without a lock loss. The same runs of 8,000 cycles on the flat channel pass
+       (``single_level_top``, ``single_level_inner``).
+   * - ``trim_recentre`` in the small build
+     - Re-centring steps happen and are checked, but with the peak-target calibration the trim sums
+       of seed 85 never land exactly on 36 or -35, so the check that the bounds are not one code off
+       is not exercised, and the case fails. It passes in the large build.
+   * - ``jitter_postcursor`` in the large build
+     - Two symbol errors at 32 dB on the strong-postcursor channel under the jitter tone and 150 ppm,
+       where none are expected (cycle 28079, seed 99). The ADC clips 12.7 percent of this channel's
+       samples at the harness's analog gain. The small build passes.
+   * - strong-postcursor channel and the ADC range
+     - The harness ADC clips this channel at its analog gain (its largest noiseless samples are
+       about 144 LSB against the 8-bit limit of 127, about 12 percent of the samples), and the float
+       model does not clip, so below 19 dB this channel's SER is about three times the float
+       model's at the same SNR. No target names this channel's accuracy.
+   * - ``arx_cdr`` timing at 144 lanes
+     - ``make synth-unit UNIT=arx_cdr`` gives -0.8 ps at the slow corner (39,882 cells, revision
+       03712ae) on the detector word-sum path from ``s_err`` into the registered sum, whose logic is
+       unchanged by the normalization; the same target gave +8.7 ps on revision 3def977. In the
+       whole block (``make synth``, revision 969c886) the same path has +449 ps.
    * - equivalent mutants outside CI
      - M38 and M44 survive their testbenches, and eqy proves both equivalent (``make formal-equiv``,
        about six minutes at one job each), which is outside CI.
    * - code that no test reaches
-     - ``make coverage`` gives 99.9 percent of lines and 99.3 percent of branches, and lists what no
-       unit testbench or top-level case reaches (verification plan, Code coverage): the saturation
-       of the 32-bit counters, the histogram bins and the SNR sum, and the sequencer's stage timer
-       at its top value. No test checks these paths.
+     - ``make coverage`` lists what no unit testbench or top-level case reaches (verification plan,
+       Code coverage): the saturation of the 32-bit counters, the histogram bins and the SNR sum, and
+       the sequencer's stage timer at its top value. No test checks these paths.
    * - detector area
-     - Not shown to meet the plan's 0.6 to 1.5 M cells. With the branch metrics shared between
-       decoders, the detector at 144 lanes projects to 1,435,387 cells, eight decoders of 74,741 and
-       a top of 837,459 (build document, Detector area). The projection adds a decoder synthesized
-       flat to a top synthesized with stub decoders, because the whole of arx_mlse at 144 lanes does
-       not fit in memory alone. The same method gives 1,696,782 cells for the design before the
-       change, where ``make synth`` of the whole block measured the detector at 2,170,048 cells, so
-       the projection may be low by a similar share. ``make synth`` has not been repeated on the
-       changed detector, and its top has no slack figure of its own.
+     - Above the plan's 0.6 to 1.5 M cells. ``make synth`` measures the detector at 1,621,184 cells
+       at 144 lanes on the present RTL (revision 969c886), with the branch metrics shared between
+       decoders (build document, Detector area), after 2,170,048 before the sharing. That is the
+       second attempt, after the compare form. The remaining cost is the eight decoders of 103,545
+       cells each and the metric lines and branch metrics outside them.
    * - equalizer area
-     - The 18-lane synthesis gives 101,781 cells, which projects to about 0.8 M cells at 144 lanes,
-       above the plan's 0.25 to 0.45 M.
+     - 620,931 cells at 144 lanes in ``make synth`` (revision 969c886), after 791,547 before the
+       column tree (revision a0c672d), about 171,000 above the plan's 0.25 to 0.45 M.
+       A full adder maps to three cells, because the flow's adder map is off, and a partial-product
+       bit to about 2.4 cells with its buffers (build document, Equalizer area).
    * - calibration area
-     - arx_tical is 161,411 cells at 144 lanes, most of the plan's 0.2 M cells for all units other
-       than the detector and the equalizer. The two slicers add 2 x 170,932 cells.
+     - ``arx_tical`` is 223,301 cells at 144 lanes in ``make synth`` (revision 969c886), with the
+       peak-target common gain and the copies of its settings per group of slices, more than the
+       plan's 0.2 M cells for all units other than the detector and the equalizer. The two slicers
+       add 2 x 170,363 cells.
    * - 144-lane detector testbench
      - Not in CI, because it takes about half an hour to compile. The detector testbench runs at 72
-       and 18 lanes, and the detector runs at 144 lanes in every large-build top-level test with
-       its checkers on and ``model_match`` comparing its output exactly.
+       and 18 lanes, and the detector runs at 144 lanes in every large-build top-level test with its
+       checkers on and ``model_match`` comparing its output exactly.
    * - detector invariant in CI
      - ``make model-checks`` runs one million symbols on two cases and allows at most 9
        disagreements, so it catches a true rate of 1.6e-5 or more with 95 percent probability. The
@@ -112,51 +121,56 @@ Targets and tests
    * - formal proof of the four-state ACS step
      - The proof covers the step at two states, as the requirements ask. The four-state step was
        undecided after ten minutes and is not in the target.
-   * - ``make synth`` figures and the present RTL
-     - ``make synth`` signs off the large build by hierarchical timing with +290 ps (3,826,297
-       cells), on the RTL of revision 5310a1e. The detector, the register file, the monitors and the
-       clock loop have changed since, and the whole block has not been synthesized again. The time
-       of one end-to-end run is about 104 minutes.
    * - slew and capacitance limits at block inputs
-     - At the top of ``make synth``, 1,191 model pins of the calibration slices and the free tap
-       integrators exceed the libraries' 320 ps slew limit (worst 2,296 ps on ``gain_shift``,
-       ``window_log`` and ``offset_shift``), and 26 drivers exceed their capacitance limit (16
-       calibration settings in the register file's rx_clk end, 8 in ``u_tical``, 2 in ``u_adapt``).
-       These settings fan out unbuffered to every slice or integrator. The fix is a register and
-       replicas per group of blocks in the driving unit, which is not yet made. The two broadcasts
-       named in the plan (the expected-value table into the decoders and the coefficients into the
-       lane groups) meet both limits.
+     - ``make synth`` on the present RTL (revision 969c886) finds 1,723 model pins over the
+       libraries' 320 ps slew limit and 54 drivers over their capacitance limit. The copies per group
+       of calibration slices brought the worst slew there from 1,660 ps to 587 ps, but 1,332 slice
+       pins are still over the limit. The free tap integrators reach 917 ps on their step copies, and
+       the equalizer's new correction word (``correction_reg``) drives every lane group over its
+       capacitance limit, 991 ps at the groups. Each needs copies per smaller group of blocks in the
+       driving unit. The listing is in ``top.rpt`` of the run (build document, Results).
    * - pessimism of hierarchical timing
      - A block timed alone sees neither the constants that the top ties to its inputs nor the slew of
        each instance, so ``make synth-compare`` at 36 lanes found four of 20 boundary pins up to
        33.7 ps pessimistic against flat timing, and none optimistic.
    * - gate-level runs
-     - No synthesized netlist of ``arx_top`` has passed a top-level test, and the Icarus reset check
-       has not run. ``make gate-sim`` (Verilator) and ``make gate-reset`` (Icarus with the PDK's
-       cell models) were stopped by a 6 GB memory limit at 72 lanes, and ``make gate-reset`` also at
-       36 lanes. The harness does not run ``arx_top`` at 36 lanes (next row). The one gate-level
-       result is ``make gate-reset-yosys GATE_LANES=36``, a reset from unknown state in Yosys's own
-       simulator with cells written as their Liberty functions and both clocks on one pin, which
-       leaves every control output known (build document, Gate-level runs).
+     - The runs use the 36-lane build, because the small build's netlist is beyond both simulators in
+       the memory of this machine. The netlist is of revision 3def977 with the table stage mended
+       (build document, Gate-level runs), before this revision's loop and calibration changes, and has
+       not been synthesized again. ``make gate-sim`` passes a cold start on it, and ``make
+       gate-reset`` with the PDK's cell models passes in 11.7 GB, which fits only while no other
+       large job runs.
    * - ``arx_sim`` at 36 lanes
-     - The harness register table holds the 72 and 144-lane builds only, so the BUILD register check
-       fails at 36 lanes, and the sequencer stays in ADC calibration for 30,000 cycles.
+     - It runs through ``make gate-sim-rtl`` when the harness firmware programs
+       ``CAL_LEVEL.LEVEL_MIN`` 48 and ``CAL_GAIN.SETTLE_STEP`` 23, settings found with the
+       calibration of revision 3def977 and not checked with the present one. ``make test`` does not
+       run at 36 lanes, and the reset of ``LEVEL_MIN`` does not scale with the lane count.
+   * - detector at its layout size
+     - With ``LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1`` the word-version delay line is one stage
+       deep and its shift selects ``version_reg[-1:0]``. slang rejects this unless run with
+       ``--compat=vcs``, which the layout flow uses, so the layout elaborates with a warning.
+   * - relative thresholds at the reference scale
+     - The resets of the relative thresholds keep today's behaviour at a signal scale of 96 only to
+       within one code: ``SREL_THR`` 29 and 37 apply as 21 and 27 (before 22 and 28), ``REL_THR`` 28
+       and 71 as 31 and 79 (before 32 and 80). A committed ``LOCK_THR``, ``UNLOCK_THR``, ``TED_THR``
+       or ``PE_THR`` takes effect one rx_clk cycle after the other fields of its set.
    * - monitor counters in a snapshot
      - CNT_WORDS and CNT_PRBS_ERR take a word at the same edge, but CNT_SAT, CNT_DISAGREE and
        CNT_PSEUDO_ERR take it at their own pipeline stage, earlier, so in traffic a snapshot of these
        three covers a slightly different set of words. The monitor checker's rule on the PRBS pair
        (``a_flags_with_words``) only fires when flags fall at the end of a valid run.
-   * - relock on the strong-postcursor channel after a cut adaptation stage
-     - ``random_long_26`` (small build, seed 3026, 19.81 dB, ``make test-random-long``) does not relock
-       within its 70,000-cycle watchdog. A second signal loss cuts the adaptation stage short, and
-       after every later timeout frequency acquisition settles its frequency register near zero
-       instead of the value of the cold start, so the phase-lock stage times out again. A timeout
-       restart keeps the adapted taps and rho, which is the likely cause.
-   * - delivered errors after an rx_rst_n pulse under jitter
-     - ``random_long_40`` (small build, seed 3040) relocks after the pulse in 24,947 cycles but
-       delivers 10 symbol errors at 25.51 dB on the strong-postcursor channel with the jitter tone,
-       where none are expected. ``random_long_04`` passes, but its relock took 49,902 cycles with one
-       stage timeout.
+   * - cold start on the strong-postcursor channel with the jitter tone and the detector off
+     - ``random_long_04`` (small build, seed 3004, ``make test-random-long``) reaches no data valid
+       within 60,000 cycles of the cold start at 30.27 dB, -97.5 ppm, with the jitter tone and the
+       detector off, where the ADC clips 10 percent of the samples (revision 27e55b3). Cause not
+       examined. The other 47 seeds of the list pass, among them ``random_long_26`` (a relock after
+       a cut adaptation stage with the taps frozen) and ``random_long_40`` (an rx_rst_n pulse under
+       the jitter tone), which failed before the loops were normalized and a stage timeout reloaded
+       the presets.
+   * - word before a saturation burst
+     - On the strong-postcursor channel the delivered word just before each rail burst can carry
+       errors, which the directed cases do not excuse and the random scenario does. Seen by the
+       testbench on revision 3def977, cause not examined.
    * - slicer layout at 8 lanes
      - At 8 lanes the slicer's prefix over the word has 3 of the 7 levels that it has at 72 lanes, so
        its layout timing will not show the critical path of the full word.

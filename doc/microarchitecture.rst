@@ -127,13 +127,21 @@ the sum behind its correction word are done before the commit edge, so a commit 
 (i = 0 .. 4) of a coefficient c is -2 c[2i+1] + c[2i] + c[2i-1] with c[-1] = 0, stored as a negate
 flag (bit 2i+1), a double flag and a single flag. The digits are shared by every lane.
 
-Every lane forms one row per tap and digit, 80 rows in all. A row selects 0, x or 2x as a 10-bit
-number, inverts it when the negate flag is set and is shifted left by 2i. The sign bit of every row is
-inverted, so no row needs sign extension. The correction word adds back the bias of the inverted sign
-bits, the ones that complete the negations and the rounding constant 128. The 81 rows are reduced by
-3:2 compressors in a 22-bit field that wraps, which is exact because the sum fits 22 bits, and a single
-carry-propagate adder ends the tree. The table below is for a word that the equalizer samples at
-edge k.
+Every lane forms one row per tap and digit, 80 rows in all. A row selects 0, x or 2x as a 9-bit
+number, inverts it when the negate flag is set and is shifted left by 2i. The sign bit of every row
+is inverted, so no row needs sign extension. The correction word adds back the bias of the inverted
+sign bits, the ones that complete the negations and the rounding constant 128. The negate flags of
+the shadow set are summed by the same kind of tree as the lanes use (column 2i holds the 16 flags of
+digit i), so the correction word is ready at the commit edge.
+
+The rows and the correction word form a heap of 742 bits in 22 columns, from 17 bits in columns 0
+and 1 to 81 in column 8 and a single bit in columns 17 to 21. A Dadda tree reduces each column in
+ten levels, whose row limits are 63, 42, 28, 19, 13, 9, 6, 4, 3 and 2. A level adds only as many full
+and half adders to a column as it takes to bring the column and the carries from the column below
+down to the limit, which comes to 698 full and 26 half adders per lane. The carry out of column 21 is
+dropped, which is exact because the sum fits 22 bits. A single carry-propagate adder adds the two
+rows that are left. A heap entry holds one bit of every lane of a group, so the tree is written once
+for the group. The table below is for a word that the equalizer samples at edge k.
 
 .. list-table:: Equalizer registers
    :header-rows: 1
@@ -146,12 +154,12 @@ edge k.
      - samples ``LANES`` - 15 to ``LANES`` - 1 of the word, used by the next word
    * - stage 1
      - edge k
-     - the 81 rows of every lane reduced to four by eight compressor levels, the valid flag, the
-       version
+     - the heap of every lane after the first eight tree levels, at most four bits a column and 82
+       bits a lane, the valid flag, the version
    * - output
      - edge k + 1
-     - ``m_data`` after the last two compressor levels, the adder, rounding and ``sat_10``,
-       ``m_valid`` and ``m_version``
+     - ``m_data`` after the last two tree levels, the adder, rounding and ``sat_10``, ``m_valid``
+       and ``m_version``
 
 The history register loads in every cycle, whatever ``s_valid`` and ``rst_n``, so lanes 0 to 14 of a
 word always reach back into the word sampled one edge before. ``LANES`` must be at least 15. Only
@@ -283,8 +291,9 @@ ki the tracking gains when ``track`` is high and the acquisition gains otherwise
 .. code-block:: text
 
    g     = 1 if s_trans >= cfg_min_trans and the word is not overloaded, else 0
-   P     = g sat_32((TED << 24) >>> kp)
-   F'    = sat_28(F + g ((TED << 24) >>> ki) + a D)
+   X     = TED << 26
+   P     = g (sat_32(X >>> pa) + s sat_32(X >>> pb))
+   F'    = sat_28(F + g ((X >>> ia) + s (X >>> ib)) + a D)
    V     = H >>> n if track is high and g is 0, else F
    A     = R + P + V                              (34 bits, exact)
    i     = A >>> 24
@@ -293,7 +302,10 @@ ki the tracking gains when ``track`` is high and the acquisition gains otherwise
    code' = (code + step) mod 64
 
 Here a is 1 while ``track`` is low and 0 otherwise, D is the term of the `Frequency detector`_ and
-H >>> n is the long-term mean of F described in `Frequency hold`_. R keeps the fraction of a code
+H >>> n is the long-term mean of F described in `Frequency hold`_. The shifts pa, pb, ia, ib and the
+sign s of the second term (+1, -1 or 0) fold the gain shifts kp and ki together with the signal
+scale, as described in `Signal scale`_. At the reference scale they reduce to pa = kp + 2 and
+ia = ki + 2 with s = 0, which is the loop of a plain shift. R keeps the fraction of a code
 that the interpolator cannot take, and also any part of a larger step that the slew limit holds
 back, so a step is delayed and never lost. The saturation of R at 128 codes is reached only when the
 demand exceeds the slew limit for a long time. A word with fewer transitions than ``cfg_min_trans``
@@ -350,13 +362,20 @@ the flags of the three words.
    * - otherwise
      - code, R, F and H are updated as above and in `Frequency hold`_
 
-The gains are shifts, so the loop gain per code of phase error is the detector gain Kd times 2^-kp.
-Kd is about 360 per code in the large build and about 180 in the small build on the flat channel with
-levels at -96, -32, 32 and 96. With the nine cycles of loop delay the proportional loop alone is stable
-for a gain below 2 sin(pi / 34), about 0.18. The reset value kp = 12 gives 0.088 in the large build,
-where the phase margin is about 45 degrees, and 0.044 in the small build, where kp = 11 gives the same
-bandwidth. The integral gain Kd 2^-ki is 0.0014 for ki = 18 in both gears, which puts the integral
-zero at 0.015 rad per cycle, well below the crossover. Acquisition must reach 150 ppm, which is 1.38 codes per cycle in the large build and 0.69
+The loop gain per code of phase error is the detector gain Kd times G 2^-kp, where G is the
+reciprocal of the signal scale (`Signal scale`_). Kd grows with the amplitude of the equalized signal,
+so Kd G is the detector gain at the reference scale whatever the amplitude. Kd G is about 360 per
+code in the large build and about 180 in the small build on the flat channel with levels at -96,
+-32, 32 and 96. With the nine cycles of loop delay the proportional loop alone is stable
+for a gain below 2 sin(pi / 34), about 0.18. The acquisition reset kp = 12 gives 0.088 in the large
+build, where the phase margin is about 45 degrees, and 0.044 in the small build. The tracking reset
+kp = 11 doubles both. The jitter tone of the requirements is at 1/20,000 of the symbol rate, which
+is 0.045 rad per cycle in the large build and 0.023 in the small build, close to or above the
+crossover at kp = 12, so the tracking loop must be as fast as its delay allows. In the small build
+``make jitter`` and the same runs with ``--channel`` measured SER ratios of 1.07 (flat), 1.06
+(optical) and 1.09 (strong postcursor) at kp = 11 on revision 03712ae, against 1.50, 2.53 and 2.97 at
+kp = 12. The integral gain Kd 2^-ki is 0.0014 for ki = 18 in both gears,
+which puts the integral zero at 0.015 rad per cycle, well below the crossover. Acquisition must reach 150 ppm, which is 1.38 codes per cycle in the large build and 0.69
 in the small build. Both are inside the range of F and the slew limit of 4 codes per cycle.
 
 .. list-table:: Clock loop settings
@@ -370,7 +389,7 @@ in the small build. Both are inside the range of F and the slew limit of 4 codes
      - 12, 18
    * - ``cfg_kp_trk``, ``cfg_ki_trk``
      - proportional and integral shifts while ``track`` is high
-     - 12, 18
+     - 11, 18
    * - ``cfg_kf_acq``
      - frequency-detector shift while ``track`` is low
      - 0
@@ -387,6 +406,94 @@ in the small build. Both are inside the range of F and the slew limit of 4 codes
      - time constant of the mean of F, 2^(``cfg_hold_shift``) qualified words while ``track`` is high
      - 12
 
+Signal scale
+~~~~~~~~~~~~
+
+The detector sum is the product of slicer errors and decision slopes, so it grows with the
+amplitude of the equalized signal, and with it the loop bandwidth. The gains are therefore divided
+by the signal scale of the newest table bank. ``s_recip`` is r = 96 x 64 / outer from the table
+stage (LSB 1/64, 64 for outer targets at -96 and 96), and the loop applies G = r / 64 as two
+power-of-two terms. Let p be the position of the leading one of r (0 to 7) and m the eight bits of r
+shifted so that this one is at bit 7, so G = (m / 128) 2^(p-6) and m / 128 lies in [1, 2). m / 128
+is taken as the nearest of nine values 2^u (1 + s 2^-k):
+
+.. list-table:: Two-term forms of m / 128
+   :header-rows: 1
+
+   * - m
+     - value
+     - u
+     - k
+     - s
+   * - below 132
+     - 1
+     - 0
+     - none
+     - 0
+   * - 132 to 139
+     - 1 + 1/16
+     - 0
+     - 4
+     - +1
+   * - 140 to 151
+     - 1 + 1/8
+     - 0
+     - 3
+     - +1
+   * - 152 to 175
+     - 1 + 1/4
+     - 0
+     - 2
+     - +1
+   * - 176 to 207
+     - 1 + 1/2
+     - 0
+     - 1
+     - +1
+   * - 208 to 231
+     - 2 - 1/4
+     - 1
+     - 3
+     - -1
+   * - 232 to 243
+     - 2 - 1/8
+     - 1
+     - 4
+     - -1
+   * - 244 to 251
+     - 2 - 1/16
+     - 1
+     - 5
+     - -1
+   * - 252 and above
+     - 2
+     - 1
+     - none
+     - 0
+
+The bounds are the geometric midpoints, so the folded gain is within 9.1 percent of G, on top of
+the table's own error of about 3 percent. With e = 8 - p - u the shifts of the loop filter are
+
+.. code-block:: text
+
+   pa = kp + e      pb = pa + k
+   ia = ki + e      ib = ia + k
+
+and s is the sign of the table row, 0 where no second term exists. The two extra bits of X keep e
+from going below 0 for r up to 255. r = 0 is read as r = 1. The reference r = 63 gives m = 252, so
+G is exactly 1 there.
+
+The four pairs of shifts (both gears), s and the square of r are registered off the loop from
+``s_recip`` and the shift settings, and ``track`` picks the gear at the edge as before. A change of
+``s_recip`` or of a shift setting presented at edge k acts on the update at edge k + 1. The second
+term adds one operand to each of the two sums of the loop filter. A negative term is added as its
+complement with a carry into the sum, so both sums stay exact, and the loop delay is unchanged.
+
+The frequency detector multiplies two quantities that each follow the amplitude (`Frequency
+detector`_), so D is scaled by G^2 in the same way, from the eight leading bits of r^2 (16 bits, LSB
+1/4096) and the same table, with a head of four bits. The frequency-lock threshold is compared with
+differences of F, which is a frequency and does not depend on the amplitude, so it is not scaled.
+
 Frequency detector
 ~~~~~~~~~~~~~~~~~~
 
@@ -399,7 +506,9 @@ depend on it:
 
 .. code-block:: text
 
-   D[k] = (TED[k-1] Q[k] - TED[k] Q[k-1]) >>> cfg_kf_acq
+   C[k] = (TED[k-1] Q[k] - TED[k] Q[k-1]) >>> cfg_kf_acq
+   Y    = C << 4
+   D[k] = (Y >>> da) + s2 (Y >>> db)
 
 With a phase error tau in UI, TED is about -K sin(2 pi tau) and Q is about q0 - b cos(2 pi tau),
 lowest at the right phase. The mean of D then has a magnitude of about K b sin(2 pi dtau) 2^-kf,
@@ -408,14 +517,18 @@ adds only q0 (TED[k-1] - TED[k]) 2^-kf, whose sum over any run of words telescop
 proportional to the latest TED. At the reset shift that term is about 5 percent of the proportional
 path in the large build and acts only while ``track`` is low.
 
+Here da = 16 - q - u and db = da + k, with q the leading one of r^2 and u, k and s2 the row of the
+two-term table for the eight bits of r^2 below and including that one (`Signal scale`_). At the
+reference r = 63, r^2 = 3969 gives the row 2 - 1/16 and D is 0.97 times C.
+
 ``s_err_sum`` describes the word that was on ``m_dec`` in the cycle before, which is the word of the
 registered TED, so the two need no further alignment. The detector keeps the TED and Q of the
-previous word and has two register stages of its own. The first holds the two 18 x 17-bit products
-(35 bits), and the second holds their difference (36 bits) shifted right by ``cfg_kf_acq``. The loop
-filter adds D to F as a third operand of a 44-bit sum ahead of the saturation to 28 bits. A product
-counts only when both of its words meet ``cfg_min_trans``, and this qualifier is the only reset
-state of the detector. Reset and ``restart`` clear it, so D is 0 in the three updates of F that
-follow either. The detector's own delay lies outside the phase loop and does not change its
+previous word and has three register stages of its own. The first holds the two 18 x 17-bit products
+(35 bits), the second holds their difference C (36 bits) shifted right by ``cfg_kf_acq``, and the
+third holds D (40 bits). The loop filter adds D to F as an operand of a 46-bit sum ahead of the
+saturation to 28 bits. A product counts only when both of its words meet ``cfg_min_trans``, and
+this qualifier is the only reset state of the detector. Reset and ``restart`` clear it, so D is 0
+in the four updates of F that follow either. The detector's own delay lies outside the phase loop and does not change its
 stability.
 
 D is in the units of F. On the flat channel of the large build the cross product averages a few
@@ -526,13 +639,13 @@ high in its own stage and every later stage and changes at the same edge as the 
    * - phase lock
      - 3
      - a lock-monitor window ends steady (every word updated the clock loop and the mean timing-detector
-       sum is inside ``cfg_ted_thr``)
+       sum is inside the applied ``cfg_ted_thr``)
      - ``cfg_timeout_plock``
      - ``cdr_track``, ``en_skew``
    * - FFE adaptation
      - 4
      - the stage has lasted ``cfg_adapt_min`` cycles and the latest lock-monitor window of the stage
-       ended with a mean error below ``cfg_lock_thr``
+       ended with a mean error below the applied ``cfg_lock_thr``
      - ``cfg_timeout_adapt``
      - ``en_adapt``
    * - detector enable
@@ -565,18 +678,29 @@ Lock monitor
 
 The lock monitor adds ``err_sum`` (the sum of abs(e) over one word) over windows of
 2^``cfg_lock_win`` cycles. Every stage change starts a new window, so a window never spans two
-stages. The window mean per lane, in units of 1/16 LSB, is compared with the thresholds without a
-divide:
+stages. Its three thresholds are relative to the signal scale ``s_outer``, half the span of the
+outer targets of the newest table bank (`Table stage and settings versions`_), so one set of
+settings serves every channel and analog gain. The applied thresholds are registered in every cycle:
+
+.. code-block:: text
+
+   L = (cfg_lock_thr   x s_outer) >> 7
+   U = (cfg_unlock_thr x s_outer) >> 7
+   P = (cfg_ted_thr    x s_outer) >> 7
+
+A new scale or setting therefore applies from the next cycle on. At a scale of 96 the resets (256,
+320 and 43) apply as 192, 240 and 32. The window mean per lane, in units of 1/16 LSB, is compared
+with the applied thresholds without a divide:
 
 .. code-block:: text
 
    m = (S << 4) >> cfg_lock_win                  (S the window sum)
-   lock found   when m <  cfg_lock_thr x LANES
-   lock lost    when m >= cfg_unlock_thr x LANES
+   lock found   when m <  L x LANES
+   lock lost    when m >= U x LANES
 
-Because the thresholds are integers, m compared with ``cfg_lock_thr`` x ``LANES`` gives exactly the
-comparison of the true mean with ``cfg_lock_thr``/16 LSB. ``LANES`` is a parameter of arx_seq and the
-product is a constant multiply.
+Because the thresholds are integers, m compared with L x ``LANES`` gives exactly the comparison of
+the true mean with L/16 LSB. ``LANES`` is a parameter of arx_seq and the product is a constant
+multiply.
 
 The same windows add the signed word sum of the timing detector (``ted``, the clock loop's
 ``m_ted``) and record whether every word of the window had ``ted_update`` high:
@@ -584,7 +708,7 @@ The same windows add the signed word sum of the timing detector (``ted``, the cl
 .. code-block:: text
 
    t = (T << 4) >>> cfg_lock_win                 (T the signed window sum, 37 bits)
-   steady  when every word had ted_update, and -cfg_ted_thr x LANES < t < cfg_ted_thr x LANES
+   steady  when every word had ted_update, and -P x LANES < t < P x LANES
 
 The result of a window (lock found, lock lost, steady) holds until the next window ends or the stage
 changes, and a stage change clears it. When cycle k is the last cycle of a window, its result can move
@@ -594,8 +718,9 @@ In phase lock a steady window moves the link to FFE adaptation. Before adaptatio
 little about phase, because an unequalized optical or strong-postcursor channel keeps the mean abs(e)
 far above any usable threshold. Once the loop holds phase, the integral path drives the mean detector
 output to zero on every channel, and a loop that still slips or pulls shows a mean of one sign. A word
-that fails ``cfg_min_trans`` gives no evidence, so it spoils its window. The reset threshold of 32 is
-2 per lane, which on the flat channel is about 0.8 code (1/80 UI) of mean phase error, well above the
+that fails ``cfg_min_trans`` gives no evidence, so it spoils its window. The reset threshold applies
+as 32 at a scale of 96, 2 per lane, which on the flat channel is about 0.8 code (1/80 UI) of mean
+phase error, well above the
 residual of the jitter tone of the requirements over a 512-cycle window. On the three channels the
 large and small builds passed phase lock within about 500 cycles of frequency lock with the reset
 settings (``arx_sim --trace``, 18.5 dB, ±150 ppm). On the strong-postcursor channel rho is still at
@@ -711,11 +836,16 @@ slicer and level targets T:
 .. code-block:: text
 
    S(w)    = TED(w-1) + TED(w) + TED(w+1)                      (20 bits, exact)
-   t(w)    = sat_16((S(w) g) >>> s)
+   h       = (g r) >> 6                                         (12 bits)
+   t(w)    = sat_16((S(w) h) >>> s)
    c[i][j] = sat_8((t(w) (T[j] - T[i])) >>> 8)                  (i, j = 0 .. 3)
    y'[n]   = sat_10(y[n] + c[d[n-1]][d[n+1]])
 
-g is the 10-bit unsigned ``cfg_gain`` and s the 5-bit ``cfg_shift``. d[-1] is lane ``LANES`` - 1 of
+g is the 10-bit unsigned ``cfg_gain``, s the 5-bit ``cfg_shift`` and r the reciprocal of the signal
+scale of the word's own bank (``recip``, LSB 1/64, 63 at outer targets of -96 and 96). TED grows with
+the amplitude of the equalized signal and the slopes T[j] - T[i] grow with it again, so without r the
+correction would grow with the square of the amplitude. With r it grows as the signal does, and t is
+a sampling error in UI whatever the amplitude. d[-1] is lane ``LANES`` - 1 of
 word w - 1 and d[``LANES``] is lane 0 of word w + 1. With ``enable`` low, y' = y. A positive TED
 means early sampling, and the slope of the equalized signal at lane n is about T[d[n+1]] - T[d[n-1]]
 per UI, so the correction adds a positive multiple of TED times that slope. t is the estimated
@@ -732,11 +862,14 @@ The reset values are g = round(133 x 144 / ``LANES``), limited to 1023 for reduc
 lanes, and s = 15, from a detector gain of about
 21,000 per UI per word in the large build on the flat channel (about 330 per code).
 
-Word w uses the targets T of the bank named by its own version, and ``enable``, ``cfg_gain`` and
-``cfg_shift``, all as presented at edge f + 4, the edge that samples TED(w + 1). A change of
-``enable``, ``cfg_gain`` or ``cfg_shift`` presented at edge k therefore applies first to the word
-sampled at edge k - 4, and every word sees one set of settings. The targets of a bank are stable
-while words of its version are in flight, so the word gets the targets committed with its version.
+Word w uses the targets T of the bank named by its own version, and ``enable`` and ``cfg_shift``,
+all as presented at edge f + 4, the edge that samples TED(w + 1). The scaled gain h of each bank is
+registered at every edge from ``cfg_gain`` and that bank's r, and word w takes the h of its own bank
+as registered at edge f + 3. A change of ``enable`` or ``cfg_shift`` presented at edge k therefore
+applies first to the word sampled at edge k - 4, a change of ``cfg_gain`` to the word sampled at edge
+k - 3, and every word sees one set of settings. The targets of a bank and its r are stable while
+words of its version are in flight, so the word gets the targets and the scale committed with its
+version.
 
 The unit has four arithmetic stages behind the input delay lines. The rows below are for word w.
 
@@ -755,9 +888,12 @@ The unit has four arithmetic stages behind the input delay lines. The rows below
    * - TED and pair sum
      - edge f + 3
      - TED(w), and TED(w - 1) + TED(w) (19 bits)
+   * - scaled gains
+     - every edge
+     - h of both banks (2 x 12 bits)
    * - products
      - edge f + 4
-     - (TED(w - 1) + TED(w)) g (29 bits) and TED(w + 1) g (28 bits), copies of the settings
+     - (TED(w - 1) + TED(w)) h (31 bits) and TED(w + 1) h (30 bits), copies of the settings
    * - estimate
      - edge f + 5
      - t(w) (16 bits), slopes T[j] - T[i] for i different from j (12 x 11 bits)
@@ -768,8 +904,9 @@ The unit has four arithmetic stages behind the input delay lines. The rows below
      - edge f + 7
      - ``m_data``, ``m_valid``, ``m_version``
 
-S(w) is never registered. TED(w + 1) arrives at the edge that needs S(w) g, so S(w) g is formed as
-the sum of two products, which is exact because both are. The estimate stage holds that 30-bit add,
+S(w) is never registered. TED(w + 1) arrives at the edge that needs S(w) h, so S(w) h is formed as
+the sum of two products, which is exact because both are. The product stage picks h by the word's
+version ahead of its two multiplies. The estimate stage holds that 32-bit add,
 the shift by s and the clamp. The table stage holds twelve 16 x 11-bit multiplies and their clamps,
 and the four diagonal entries are constant 0. The output stage holds, per lane, a 16:1 select of the
 table by (d[n-1], d[n+1]), an 11-bit add and the clamp. With ``enable`` low the select result is
@@ -828,10 +965,37 @@ only while ``m_ready`` is high, so neither can take a commit that the other refu
      - ``m_ready`` and a 6-bit count of the cycles left
    * - tables
      - none
-     - E (16 x 10 bits) and th (12 x 11 bits) of both banks, loaded in every cycle
+     - E (16 x 10 bits), th (12 x 11 bits), outer (9 bits) and recip (8 bits) of both banks, loaded
+       in every cycle
 
 The path into the tables register holds the 8 x 10-bit multiply rho T[i], its rounding add, one
 more add and the clamp.
+
+Signal scale
+~~~~~~~~~~~~
+
+The same stage gives every bank its signal scale, half the span of the outer targets, and the
+reciprocal of that scale against the reference scale of 96. The loops and thresholds that depend on
+amplitude take these in place of a fixed figure, so one set of register resets serves every channel
+and analog gain.
+
+.. code-block:: text
+
+   span   = T[3] - T[0]
+   outer  = 16 if span < 32, else span >>> 1         (9 bits, m_outer)
+   recip  ~ 96 x 64 / outer, saturated at 255        (8 bits, LSB 1/64, m_recip)
+
+The reciprocal is formed without a divide. The position of the leading one of ``outer`` gives a
+shift, and the four bits below it address a 16-entry table that holds 98,304 / (16.5 + m), the
+reciprocal at the middle of each mantissa step. The table entry is shifted right by the position of
+the leading one plus four, with rounding. The result lies within 3.1 percent of 6,144 / outer, and
+within half a code more where the reciprocal is small, which the table checker asserts for both
+banks in every cycle. At the reference scale of 96 the reciprocal is 63.
+
+Both values are registered in the same edge as E and th, so they belong to the bank that the word's
+version names. The top takes the values of the newest bank (``m_version``) for the loops that do
+not follow a word's version (the clock loop, the sequencer's lock monitor, adaptation and the
+monitors), and the timing correction and the detector pick their bank by the word's version.
 
 Sequence detector
 -----------------
@@ -869,7 +1033,16 @@ The symbol of step t is decided by the add-compare-select of step t + 1, so its 
    margin = m_(t+1)[s_(t+1)]
    rel    = [margin >= r0] + [margin >= r1] + [margin >= r2]   (12 <= t <= 29)
 
-with r0, r1 and r2 the 8-bit ``cfg_rel_thr`` fields (reset 32, 80 and 144), 0 the least reliable.
+with 0 the least reliable. A margin is a difference of squared distances, so it grows with the
+square of the amplitude, and its thresholds are relative to the square of the signal scale o of the
+word's own bank (half the span of the bank's outer targets, ``outer`` of the table stage):
+
+.. code-block:: text
+
+   r_k = (R_k x o x o) >> 13        (R_k the 8-bit cfg_rel_thr field k, k = 0 .. 2)
+
+The resets 28, 71 and 128 apply as 31, 79 and 144 at o = 96. An applied threshold of 256 or more is
+never reached, because the margin saturates at 255.
 
 Path metrics are 10-bit two's complement numbers that wrap. Two candidates are compared by the sign
 of their difference, taken modulo 2^10. A branch metric is at most 248 and every state is reachable
@@ -886,11 +1059,13 @@ reliability is taken from the final slicer error e of the lane:
 .. code-block:: text
 
    rel = 3 - ([abs(e) >= s0] + [abs(e) >= s1] + [abs(e) >= s2])
+   s_k = (S_k x o) >> 7             (S_k the 8-bit cfg_slicer_rel_thr field k)
 
-with s0, s1 and s2 the 8-bit ``cfg_slicer_rel_thr`` fields (reset 14, 22 and 28). The enable is the
-sequencer's detector enable and the ``det_enable`` setting, sampled with the word at the detector
-input. ``cfg_rel_thr`` and ``cfg_slicer_rel_thr`` are sampled with the word in the same way, so every
-lane of a word uses the thresholds presented at edge g. The decoders run in both modes, so a change of source switches between two streams that are
+with o the scale of the word's bank as above. The resets 19, 29 and 37 apply as 14, 21 and 27 at
+o = 96. The enable is the sequencer's detector enable and the ``det_enable`` setting, sampled with the
+word at the detector input. ``cfg_rel_thr`` and ``cfg_slicer_rel_thr`` are sampled with the word in
+the same way, so every lane of a word uses the thresholds presented at edge g, applied at the scale
+of its own bank. The decoders run in both modes, so a change of source switches between two streams that are
 already aligned and makes no gap, loss or duplicate. The disagreement count of a word is the number
 of its lanes where the decoders' decision differs from the final slicer's decision, in both modes.
 
@@ -949,9 +1124,13 @@ circuit with all branch metrics zero.
    * - sample lines
      - edges g to g + 8
      - per lane, the 10-bit sample up to the first tap that reads the lane
+   * - relative limits
+     - every edge
+     - per bank, the scale and its square, three 9-bit margin limits and three 8-bit slicer limits
    * - word settings
      - edges g to g + 24
-     - version, enable, valid and both threshold sets, each as deep as its last use
+     - version, enable, valid, the slicer thresholds and the margin limits of the word's bank, each as
+       deep as its last use
    * - expected-value taps
      - edge g + d, d = 0 to 8
      - the 16 x 10-bit table of the bank named by the version of the word at tap d
@@ -988,11 +1167,42 @@ Only the valid flags are reset. The delay lines, the metric pipeline and the out
 every cycle, in reset too. The metrics of a stage depend only on the inputs of the last s + 2 edges,
 because every window starts from zero metrics.
 
+Both banks' applied thresholds are formed off the metric path and registered in every cycle, so a
+new setting or scale needs no handshake. Per bank, o^2 is registered from ``outer``, and the three
+margin limits are registered from it and from ``cfg_rel_thr`` as presented at the same edge, as
+9-bit values saturated at 511. At edge g + 1 the version of word w selects its bank's margin limits
+into the threshold line that runs with the word through the decoder stages. The slicer limits are
+registered at edge g + 1 from the ``cfg_slicer_rel_thr`` of edge g and the bank's scale at edge g,
+saturated at 255, and the version of word w selects them for the compare of its errors. A saturated
+limit lies above the largest margin (255) or error magnitude (128), so the saturation changes no
+grade.
+
+The margin limits of word w read its bank's scale at edge g - 1 and the slicer limits at edge g. The
+bound checker asserts that the scale of the bank a word names is the same at both edges. The table
+stage registers a bank's scale one edge after the bank is loaded, and a word of the new version
+reaches the detector through the equalizer, the slicer and the timing correction, so the condition
+holds in the block.
+
 Sizes below the shipped builds take the parameters ``DECODERS``, ``BLOCK``, ``ACQ`` and ``TRUNC``.
 The shipped builds use ``LANES``/18 decoders with 18, 12 and 12. A reduced size must satisfy
 ``LANES`` = ``DECODERS`` x ``BLOCK``, ``BLOCK`` and ``TRUNC`` of at least 2, ``ACQ`` and ``TRUNC`` of at
 most ``LANES``, and a window of at most 42 steps. A shorter window is padded with registers after the
 decoders to the same latency of 24 cycles.
+
+Branch-metric scale
+~~~~~~~~~~~~~~~~~~~
+
+The clip of D at 63 and the shift of 4 in the branch metric stay absolute, unlike the reliability
+thresholds. At a scale of 96 the level spacing is 64, so the clip lies at one spacing. A clip
+relative to the scale would need a 7-bit magnitude and square in each of the 16 x ``LANES`` branch
+units (2,304 in the large build) for scales above 96, and keeping the metric within 8 bits, as the
+modulo compare of 10-bit path metrics requires, needs a shift chosen per bank. That shift moves the
+metric scale in steps of 2, and the margin rule with it. Keeping the scale exact takes a multiply per
+branch, which is larger still. The branch units form the metrics before the metric lines, so a wider square would
+lengthen the metric-forming stage and not the decoders' compare path. The change was not built,
+because its area and an accuracy sweep of it have not been assessed. With the clip fixed, a scale
+above about 95 clips the metric of a branch one spacing away, and the margins there grow less than
+the square of the scale, so the grades at such a scale are lower than the square rule intends.
 
 Adaptation
 ----------
@@ -1048,7 +1258,18 @@ value is the integrator truncated, P = I >>> 12. The step of a group is
 
    step = 4096 >> shift      (0 for a shift above 12)
 
-with the tracking shift of the group when ``track`` is high and the acquisition shift otherwise. With
+with the tracking shift of the group when ``track`` is high and the acquisition shift otherwise. The
+tap and rho steps are free of the amplitude, because their updates are sign-sign and the taps and
+rho are ratios. A target is an amplitude, so its step follows the signal scale: the target shifts
+are applied as
+
+.. code-block:: text
+
+   shift_t = min(max(cfg_level_shift + 6 - q, 0), 31)
+
+where q is the position of the leading one of ``s_outer``, the outer target of the newest bank
+(6 for outer targets from 64 to 127, so the reset targets keep the set shift). At twice the amplitude
+the step doubles, and the targets take the same number of windows to settle. With
 sgn(e) = +1, 0 or -1 for a positive, zero or negative error, a taken sample outside the blind phase
 moves the working integrators as follows:
 
@@ -1066,7 +1287,9 @@ sgn(e) sgn(T[p]). A sample with p = d also scales the target term by 1 + rho, wh
 because rho is never negative.
 
 A sample is taken at an edge where ``enable`` is high and the sample is valid. ``enable``,
-``track``, the shifts, ``cfg_freeze`` and the window settings act at the edge of the update.
+``track``, ``cfg_freeze`` and the window settings act at the edge of the update. The steps of both
+gears are registered from the shifts and ``s_outer`` at every edge, so a change of a shift or of the
+outer target presented at edge k acts on the update at edge k + 1.
 
 Every result is limited, in integrator units, as below. The limits are applied at every edge to both
 the working and the kept set, so a change of a window or the cap presented at edge k holds on the
@@ -1174,8 +1397,24 @@ blind window that qualifies is committed, and the commit carries the unchanged t
 the new rho. A force during the blind phase loads its group and the phase goes on from the forced
 value.
 
-Freeze and force
+Starting targets
 ~~~~~~~~~~~~~~~~
+
+The clock loop and the timing correction are scaled by the outer target of the table stage
+(`Signal scale`_), and during frequency acquisition and phase lock that target is the one the
+adaptation starts from. The calibration's mean magnitude per sample M (``s_mag``, integer LSB)
+therefore sets the starting targets. For equiprobable PAM4 the mean magnitude is 2/3 of the outer
+level, so at the edge where ``start`` is high (the sequencer leaving ADC calibration) both sets of
+the targets load
+
+.. code-block:: text
+
+   H = (M + 1) >> 1
+   T = -(M + H), -H, H, M + H
+
+with a zero fraction, and a commit is requested as by a force. The taps and rho keep their values.
+M = 0 means that no magnitude was measured, and the targets then keep their values and no commit is
+requested. A force of the targets at the same edge wins, and frozen targets are not loaded.
 
 Bits 0, 1 and 2 of ``cfg_freeze`` and ``cfg_force`` name the taps, the targets and rho. A frozen group
 takes no update, and at every window end its working set is reloaded from the kept set, so updates
@@ -1188,11 +1427,17 @@ fraction, and a commit is requested. The force wins over an update, a window end
 for a channel class before the adaptation stage. The limits win over the forced value. Element 4 of
 ``cfg_force_coef`` is ignored, C[3] and C[5] are clamped to their windows and rho to 0 and the cap.
 
+The sequencer's ``restart`` pulse, which follows a stage timeout, acts as a force of every group that
+is not frozen, with the force values as presets. A timeout therefore starts the next bring-up from
+the firmware's presets rather than from taps, targets and rho that a cut or failed adaptation stage
+left behind. A frozen group keeps its value through the restart, because firmware owns it while the
+freeze is set.
+
 Commit
 ~~~~~~
 
-A commit is requested at the end of every qualifying window unless all three groups are frozen, and
-by every force. ``m_commit`` is high in a cycle where ``commit_ready`` is high and a request is
+A commit is requested at the end of every qualifying window unless all three groups are frozen, by
+every force and by a load of the starting targets. ``m_commit`` is high in a cycle where ``commit_ready`` is high and a request is
 pending, where a window request counts only while ``enable`` is high and a force request counts
 always. The requests clear at the commit edge, and a request made at that same edge stays pending.
 Because ``commit_ready`` falls at the commit edge, ``m_commit`` is never high for two cycles in a row.
@@ -1247,6 +1492,13 @@ reset. The sign window, the delay, the sample registers, the equalizer lanes, th
 the bounds are not, apart from their valid flags. The LANES:1 selects of the sign window, the sample
 and the equalizer lanes are each in a stage of their own, and the update stage is one lane wide.
 
+The fifteen free tap integrators are split into five groups of three taps in element order. Each
+group has its own copies of the registered tap steps of both gears, of the sample's valid flag and
+of its update flag (valid and a nonzero error), and forms its own update, keep and restore strobes
+from them, so no setting or strobe drives all fifteen integrators. The copies carry the ``keep``
+attribute, so synthesis does not merge them. They are reset with the valid flag and hold the same
+values as the shared registers, so the groups behave exactly as one.
+
 After reset both sets hold the reset values (taps 0 except the pinned main tap, targets -96, -32, 32
 and 96, rho 0), no request is pending and ``m_commit`` is low.
 
@@ -1269,6 +1521,12 @@ and 96, rho 0), no request is pending and ``m_commit`` is low.
      - the sequencer's ``adapt_track``, so the steps gear down from the detector stage on
    * - ``commit_ready``
      - the table stage's ``m_ready``
+   * - ``start``
+     - one-cycle pulse as the sequencer goes from ADC calibration to frequency acquisition
+   * - ``s_mag``
+     - calibrated mean magnitude per ingress sample, 0 for no measurement
+   * - ``s_outer``
+     - outer target of the newest table bank
    * - ``m_coef``, ``m_level``, ``m_rho``
      - published taps, targets and rho, in the bus order of the formats above
    * - ``m_commit``
@@ -1300,7 +1558,7 @@ and 96, rho 0), no request is pending and ``m_commit`` is low.
      - tap step shifts
      - 5, 8
    * - ``cfg_level_shift_acq``, ``cfg_level_shift_trk``
-     - target step shifts
+     - target step shifts at outer targets from 64 to 127
      - 5, 8
    * - ``cfg_rho_shift_acq``, ``cfg_rho_shift_trk``
      - rho step shifts
@@ -1360,26 +1618,45 @@ The unit runs while ``enable`` is high and ``hold`` is low. It works in windows 
 2^(``cfg_window`` + 4) running cycles, and when it stops, the window in progress is dropped and every
 correction and trim holds. Over a window it forms, per slice, the sum S_x of the samples, the sum S_a
 of their magnitudes (the magnitude of -128 is 128) and the number of samples in each of four coarse
-bins. With T = ``cfg_target_mag``, a sample x falls in:
+bins. Across the slices it forms the total A of the magnitudes and the window peak Pk, the largest
+magnitude of any sample. With E the bin edge, a sample x falls in:
 
 .. code-block:: text
 
-   bin 0   x < -T
-   bin 1   -T <= x < 0
-   bin 2   0 <= x < T
-   bin 3   x >= T
+   bin 0   x < -E
+   bin 1   -E <= x < 0
+   bin 2   0 <= x < E
+   bin 3   x >= E
 
-For PAM4 levels at -3T/2, -T/2, T/2 and 3T/2, whose mean magnitude is T, the bin edges lie midway
-between the levels. The window also adds ``s_sat_count``, which arrives one cycle after its word, and
-the per-slice sums are registered once, so both describe the same words.
+E is the common mean magnitude per sample (see `Mean magnitude`_) of the latest window that did not
+pass the saturation limit, and 64 after reset or ``restart``. For PAM4 levels at -3E/2, -E/2, E/2
+and 3E/2, whose mean magnitude is E, the bin edges lie midway between the levels at any amplitude.
+A window that is discarded only for an empty bin still moves E, so a signal whose levels all lie
+below the reset edge reaches qualified windows from the second window on. The window also adds
+``s_sat_count``, which arrives one cycle after its word, and the per-slice sums are registered once,
+so both describe the same words.
 
 A window is discarded when any bin of any slice holds fewer than ``cfg_level_min`` samples, or when
-the saturation sum exceeds ``cfg_sat_max``. A discarded window changes no offset, gain or trim, counts
-for neither settling nor skew, and adds one to ``m_discard_count``. A long single-level run therefore
-moves nothing.
+the saturation sum exceeds ``cfg_sat_max``. These are the rules of adaptation. A discarded window
+changes no offset, match, common gain, ``m_mag`` or trim, counts for neither settling nor skew, and
+adds one to ``m_discard_count``. A single-level run leaves the two bins of the other sign empty and a
+saturation burst over the limit discards its window, so neither moves an offset or a gain.
+
+A and Pk are built in two registered stages, six slices and then the six groups, and their window
+boundaries follow the slices by the same two cycles. Pk leaves out the first 8 words of a window,
+because the ingress corrected them before the update of the previous window had reached its output.
 
 Offset and gain
 ~~~~~~~~~~~~~~~
+
+The gain of slice s is the common gain C plus the slice's match m_s:
+
+.. code-block:: text
+
+   g_s = min(max(C + m_s, 0), 1023)
+
+C has the ingress format (10 bits, LSB 1/512, 512 = 1.0) and m_s is a signed 9-bit code. Both are
+registers of the unit, and g_s is formed and registered when either changes, off the data path.
 
 Let n = ``cfg_window`` + 4 + log2 P, the log2 of the samples of one slice in a window, and
 round(v, k) = ((v >>> (k - 1)) + 1) >>> 1, which divides by 2^k and rounds halves up. At the end of a
@@ -1390,32 +1667,99 @@ window that is not discarded, every slice is updated by:
    so      = cfg_offset_shift + a
    sg      = cfg_gain_shift + a                 (a = 2 while m_cal_done is high, else 0)
    do      = round(S_x, n - 2 + so)
-   dg      = round((T << n) - S_a, n - 2 + sg)
+   dm      = round(A - 36 S_a, n + 3 + sg)
+   r       = -1 when m_0 + ... + m_35 >= 36, +1 when the sum is -36 or less, else 0
    offset' = sat_10(offset + clamp(do, -16, 16))
-   gain'   = min(max(gain + clamp(dg, -16, 16), 0), 1023)
+   m'      = sat_9(m + clamp(dm, -16, 16) + r)
 
-S_x and (T << n) - S_a are the offset and the magnitude error of the window mean in units of
-2^(n - 2), which is 1/4 LSB at the ingress output. The offset loop therefore has a gain of 2^-so per
-window. At a gain near 1.0 and T = 64 the gain loop has about 2^-(sg + 1), because a gain code moves
-the mean magnitude by T/512. The offset is driven to a zero mean and the mean magnitude to T, so the
-ingress also acts as a digital gain control. The clamp of 16 codes (4 LSB of offset, 3 percent of
-gain) bounds the effect of a window that mixes a single-level run with traffic and still qualifies,
-so the levels stay in their bins and later windows qualify again.
+S_x is the offset of the window mean in units of 2^(n - 2), which is 1/4 LSB at the ingress output,
+so the offset loop has a gain of 2^-so per window and drives the offset to a zero mean.
+A - 36 S_a is 36 times the distance of the slice's magnitude sum from the mean of the 36 slices, so
+the division by 36 is taken as a shift by 5 and leaves a factor of 36/32 in the loop gain. At a gain
+near 1.0 and a mean magnitude of 64, the match loop has about 1.125 x 2^-(sg + 1) per window. Each
+slice is matched to the common mean of the slices rather than to a fixed number, so the matches set
+no amplitude. The rounding of 36 separate steps would still let the mean match drift, and the mean
+gain with it, so the matches are re-centred like the trims. r moves every match by one code in the
+same update, which keeps the mean gain within one code of C. The clamp of 16 codes (4 LSB of offset,
+3 percent of gain) bounds the effect of a window that mixes a single-level run with traffic and still
+qualifies, so the levels stay in their bins and later windows qualify again.
 
-The data pattern dominates the noise of the estimates. With equiprobable PAM4 data at T = 64, the
-window mean of one slice has a standard deviation of about 72/sqrt(2^n) LSB, 1.6 LSB for the
-2,048 samples of the reset window in the large build. The tracking shift a of 2 lowers the loop gains
-once the first convergence is over.
+The data pattern dominates the noise of the estimates. With equiprobable PAM4 data at a mean
+magnitude of 64, the window mean of one slice has a standard deviation of about 72/sqrt(2^n) LSB,
+1.6 LSB for the 2,048 samples of the reset window in the large build. The tracking shift a of 2 lowers
+the loop gains once the first convergence is over.
 
-When cycle k is the last cycle of a window, the sums are captured at edge k, the magnitude error at
-edge k + 1 and the clamped steps at edge k + 2, and the corrections change at edge k + 3. The ingress
-applies the offset and gain present in a cycle to the whole word, so an update falls between two words
-and causes no gap, loss or duplicate.
+Common gain
+~~~~~~~~~~~
+
+The common gain is set by a peak target T = ``cfg_peak_target``, a level below full scale. In every
+window that is not discarded while ``gain_hold`` is low:
+
+.. code-block:: text
+
+   dc = round(C (T - Pk), 7)
+   C' = min(max(C + dc, 0), 1023)
+
+Pk grows in proportion to C, so a relative error e of C becomes e (1 - (1 + e) T/128) in one window.
+At T = 124 a small error falls to 3 percent in one window, and a gain of half the needed value comes
+within 1 percent in three windows. From above, a peak clipped at the ingress takes C down by at
+least 1 - T/128 (3 percent) per window until the peak falls below full scale. The servo settles where
+the window's largest magnitude sits at T, so the ingress clips only what the ADC clipped. A clip-rate
+servo is not used, because it would clip by construction and converges too slowly at a negligible
+rate.
+
+At the top, ``gain_hold`` is high in every sequencer stage but ADC calibration. It holds C from the
+cycle the sequencer leaves that stage, so the amplitude that adaptation starts from stays fixed, and
+the matches and offsets go on in the background with the same window discard. C returns to 512 on
+``restart`` and reset, and ``cfg_freeze[0]`` holds it with the offsets and matches.
+
+T must lie below full scale. A target of 128 or more cannot be reached, because the ingress output
+ends at 127, and it drives C to its limit. Where the ADC clips, which it does on every channel of
+the harness while the sampling phase still drifts, Pk is the image of ADC full scale through the slice
+with the largest correction, 128 + 6 = 134 LSB times 1.05 for offsets of 6 LSB and a gain spread of 5
+percent. C then settles near T/141, so the ingress clips nothing that the ADC did not. The reset
+target of 124 keeps the amplitude as close to unit gain as that rule allows, because the clock loop
+and the lock thresholds are set for the unit-gain amplitude (mean magnitude 64, outer target about 96).
+A gain written through the registers is not supported, because the register file has no field for it.
+
+Mean magnitude
+~~~~~~~~~~~~~~
+
+``m_mag`` is the common mean magnitude per sample of the latest qualified window, in integer LSB:
+
+.. code-block:: text
+
+   M = (((A << 3) >> n) x 7,282 + 2^20) >> 21
+
+The multiply by 7,282/2^18 stands for the division by 36, within 3.1e-5, and three fraction bits
+are kept until the final rounding. ``m_mag`` is 64 after reset or ``restart``. Adaptation takes it on
+the ``start`` pulse at the end of ADC calibration, when it describes the amplitude that C holds.
+
+Update timing
+~~~~~~~~~~~~~
+
+When cycle k is the last cycle of a window, the per-slice sums are captured at edge k + 1, A and Pk
+at edge k + 2, the magnitude errors and the product C (T - Pk) at edge k + 3, the clamped steps, r
+and the next common gain at edge k + 4, and the offsets, matches, gains, C, E and ``m_mag`` change at
+edge k + 5. The ingress applies the offset and gain present in a cycle to the whole word, so an
+update falls between two words and causes no gap, loss or duplicate.
 
 Offset and gain have settled after four windows in a row in which every slice had abs(do) and
-abs(dg), taken before the clamp, no larger than ``cfg_settle_step``. A discarded window neither counts
-nor breaks the run. When the fourth such window ends in cycle k, ``m_cal_done`` rises at edge k + 4. ``m_cal_done`` then stays high until ``enable`` falls, ``restart`` or reset. With
-``cfg_freeze[0]`` set, offsets and gains hold and ``m_cal_done`` is high.
+abs(dm), taken before the clamp, no larger than the settling limit ``cfg_settle_step`` x C/512, and,
+while ``gain_hold`` is low, 2 abs(T - Pk) was no larger than ``cfg_settle_step`` or C did not change.
+The steps of the slices are taken at the ingress output, where the pattern noise of a window grows
+with C, so their limit scales with C, and a fixed limit would keep a gain of 1.7 from settling within
+the stage timeout. The peak of a window jitters by several LSB at low SNR, so the limit of the common
+gain is wider (8 LSB, 6 percent at the reset settings). A common gain held at 0 or 1023 counts as
+settled, so a weak signal still ends the stage. A discarded window neither counts nor breaks the run. When the fourth such
+window ends in cycle k, ``m_cal_done`` rises at edge k + 6. ``m_cal_done`` then stays high until
+``enable`` falls, ``restart`` or reset. With ``cfg_freeze[0]`` set, offsets, matches and C hold and
+``m_cal_done`` is high.
+
+The settings, the strobes and the window total reach the slices through one registered copy per
+group of six slices, so no driver carries all 36. A setting therefore takes effect one cycle after it
+changes. Because the apply strobe is registered, an update due in the first cycle after the unit
+stops is still applied.
 
 Skew
 ~~~~
@@ -1453,8 +1797,9 @@ Control
 ~~~~~~~
 
 ``hold`` or ``enable`` low stops the windows and holds every correction and trim. ``restart`` returns
-the offsets to 0, the gains to 512 (1.0) and the trims to 0, clears ``m_cal_done`` and starts a new
-window. Reset does the same and also clears ``m_discard_count``. At the top, ``enable`` is the
+the offsets and matches to 0, the gains and C to 512 (1.0), E and ``m_mag`` to 64 and the trims to 0,
+clears ``m_cal_done`` and starts a new window. The slices take the restart one cycle later, through
+their registered copy. Reset does the same and also clears ``m_discard_count``. At the top, ``enable`` is the
 sequencer's ``en_cal``, ``skew_enable`` its ``en_skew``, and ``hold`` and ``restart`` its outputs of
 the same names. Window sums, estimates and snapshots are datapath registers without reset.
 
@@ -1476,6 +1821,9 @@ the same names. Window sums, estimates and snapshots are datapath registers with
    * - ``enable``, ``skew_enable``, ``hold``, ``restart``
      - 1 each
      - sequencer controls
+   * - ``gain_hold``
+     - 1
+     - holds the common gain, high outside ADC calibration
    * - ``m_offset``, ``m_gain``
      - 10 x 36 each
      - ingress corrections of slice s in bits [10s+9:10s]
@@ -1485,6 +1833,9 @@ the same names. Window sums, estimates and snapshots are datapath registers with
    * - ``m_cal_done``
      - 1
      - offset and gain have settled
+   * - ``m_mag``
+     - 8
+     - common mean magnitude per sample of the latest qualified window, LSB
    * - ``m_discard_count``
      - 16
      - discarded windows, saturating
@@ -1504,9 +1855,9 @@ the same names. Window sums, estimates and snapshots are datapath registers with
    * - ``cfg_sat_max``
      - most saturated samples in a window, 16 bits
      - 8,192 x ``LANES``/72 (16,384 in the large build)
-   * - ``cfg_target_mag``
-     - mean magnitude T, LSB, 8 bits
-     - 64
+   * - ``cfg_peak_target``
+     - peak target T, LSB, 8 bits, below 128
+     - 124
    * - ``cfg_offset_shift``, ``cfg_gain_shift``
      - loop gain shifts, 5 bits each
      - 1, 1
@@ -1613,6 +1964,16 @@ errors two cycles later, the ingress saturation count and the detector's disagre
      - k + 2
    * - ``m_snr_sum``
      - k + 2 after the last sample of a window
+
+A lane of a valid word counts as a pseudo-error when its final-slicer error has abs(e) >= P, with P
+relative to the signal scale ``s_outer`` of the newest bank:
+
+.. code-block:: text
+
+   P = min((cfg_pe_thr x s_outer) >> 7, 255)
+
+P is registered in every cycle, so a new setting or scale applies to the words from the next cycle
+on. The reset 32 applies as 24 at a scale of 96.
 
 The PRBS checker forms the flags of a word in one XOR level from the word and the last 31 bits of
 the previous valid word, and counts them with the shared flag-count cell (``arx_count``), as the

@@ -68,6 +68,13 @@ version bit, which a ``set`` that changes the taps, the targets or rho inverts, 
 detector enable of a word is ``det_enable`` of its settings and the sequencer enable last given to
 ``set_sequencer_enable``.
 
+The detector and slicer reliability thresholds are relative settings. A word is graded with
+``REL_THR`` applied as (R * outer * outer) >> 13 and ``SREL_THR`` as (R * outer) >> 7, where outer
+is max(16, floor((T3 - T0) / 2)) of the word's own targets, the targets of the bank that holds its
+expected-value table. The effective thresholds are compared with the margin (at most 255) and the
+error magnitude at full width. The resets are 28, 71 and 128 and 19, 29 and 37, and the model takes
+the values that the harness commits.
+
 The loop filter, the sequencer, adaptation and calibration are not modelled, because the
 specification does not define them yet.
 
@@ -99,6 +106,10 @@ is built and run first by ``make test-unit``.
        giving exactly two wrong data symbols, also across a word boundary
    * - detector
      - lane n credited to slice (n - 4) mod 36, lane ``LANES`` - 1 taken from the previous word
+   * - relative settings
+     - outer of the reset targets, of 96.5 (floored), of unsorted and small targets (16) and of the
+       rails (511), the linear and square rules for every reset threshold at outer 96 and at 48,
+       both rules at their extremes, and a word graded with thresholds above the margin cap
    * - sequence detector
      - branch metric rounding and the clamp at 63, reliability grades on each threshold and the
        magnitude 128 of an error of -128, 400 windows of 6 steps (2, 2, 2) with two tables against
@@ -106,7 +117,8 @@ is built and run first by ``make test-unit``.
        margins included), the full-length Viterbi against enumeration over 7 symbols, a clean word
        with a different table in each of the three words, the source select in both modes, and
        ``delivered`` against ``mlse_word`` on the ``finished`` records through a version change, a
-       commit and two words with the detector disabled and precoding on
+       commit and two words with the detector disabled and precoding on, each word graded with
+       the thresholds of its own outer (96, then 98)
    * - timing correction
      - rounding and clamp of the estimate, clamp and floor of the correction table, the neighbours
        of lanes 0 and ``LANES`` - 1, a clean signal left unchanged, and the word that ``finished``
@@ -453,10 +465,10 @@ the bit-exact model, never from the design.
    * - channel
      - pulse response from the channel table (flat, strong first postcursor or optical), linear
        between table points, r(t) = sum over j of a[j] p(t - j), scaled so that the main cursor of
-       the outer level is 96 LSB
+       the outer level is 96 LSB times the analog gain (``--analog-gain``, 1.0 by default)
    * - noise
      - white Gaussian noise at the ADC input, variance set by the SNR, where the signal power is the
-       mean square of the noiseless samples taken at the main-cursor phase
+       mean square of the noiseless samples taken at the main-cursor phase, analog gain included
    * - jitter
      - random jitter (Gaussian, rms in UI), sinusoidal jitter (peak-to-peak amplitude in UI, frequency
        the symbol rate over a divider) and a frequency offset in ppm, all applied to the sampling
@@ -889,9 +901,80 @@ no delivered error.
        of the window that holds the middle word of a burst. When that word lies within 8 cycles of
        a window boundary, either neighbouring window may be the discarded one, and at least one
        burst must lie clear of a boundary. The data must be free of errors outside the bursts.
+   * - cold_gain_half_flat, cold_gain_half_optical, cold_gain_half_postcursor,
+       cold_gain_double_flat, cold_gain_double_optical, cold_gain_double_postcursor
+     - 91 to 96
+     - Cold starts with the detector on, offsets, gain spread and skews as in cold_flat_plus, at an
+       analog gain of 0.5 or 2.0 on each channel, the frequency offset alternating in sign. Data
+       valid within 60,000 cycles from the detector stage, then 288,000 symbols of PRBS31 without
+       error and the block's PRBS count equal to the testbench's. The stage trace prints the entry
+       of every sequencer stage.
+   * - jitter_flat, jitter_optical, jitter_postcursor
+     - 97 to 99
+     - Cold starts as above at unit analog gain with 0.2 UIpp of sinusoidal jitter at 1/20,000 of
+       the symbol rate and +150 ppm. Data valid within 60,000 cycles, then 1,440,000 symbols of
+       PRBS31 without error, gap or slip, and the PRBS counts equal.
+   * - lock_loss_gain_half, lock_loss_gain_unit, lock_loss_gain_double
+     - 101 to 103
+     - The SNR drop of irq_lock_loss at analog gains of 0.5, 1.0 and 2.0. The lock monitor must
+       take the link out of data valid and raise ``LOCK_LOSS``, the link must relock, and the data
+       outside the drop must be free of errors.
+   * - low_snr_flat, low_snr_optical, low_snr_postcursor
+     - 104 to 106
+     - From 1,000 cycles after data valid the SNR stays at 15 dB, the lowest point of the sweep.
+       ``m_rx_valid`` must not fall (a fall is a gap, because no loss event is scheduled) over
+       720,000 symbols, every delivered word is PRBS-counted, the block's count must equal the
+       testbench's and flags must have been raised.
+   * - cal_hold_outer, cal_hold_inner
+     - 107, 108
+     - On the strong-postcursor channel the transmitter repeats the top level (or level 1) for
+       9,000 cycles from 3,000 cycles after data valid, with the freeze check of
+       single_level_top. The 36 offsets and 36 gains are read through ``IND_DATA`` 3,600 and 9,400
+       cycles after data valid and must be equal, and so must their mean, the common gain. From
+       the end of the run on (12,000 cycles after data valid) the data must be free of errors, and
+       no word may slip at any time. At the top level the run clips at the ADC, because the first
+       postcursor adds to the main cursor.
+   * - cal_hold_burst
+     - 109
+     - The strong-postcursor channel with ``CAL_LEVEL.SAT_MAX`` lowered to 1.5 words as in
+       cal_sat_discard and a train of 28 bursts of three rail words, one every 256 cycles, from
+       3,000 cycles after data valid, so every calibration window of the train holds a whole
+       burst over the limit. The readbacks at 3,600 and 7,900 cycles must be equal, and from
+       10,000 cycles after data valid, after the train, the data must be free of errors.
+   * - rails_optical
+     - 110
+     - A cold start on the optical channel at unit analog gain. From data valid on, the fraction of
+       samples at the 8-bit rails at the ingress output must be no higher than at the ADC output.
 
 A build without the sequence detector stops the six cold starts at once with a "cannot run"
 message.
+
+The analog gain scales the channel's signal at the ADC input, before noise, slice gain, offset and
+quantization, and the noise follows the scaled signal, so the SNR keeps its meaning. Every run
+prints the fraction of samples at the rails (-128 or 127) from data valid on at the ADC output and
+at the ingress output, with the largest magnitude at each. The ingress output is that of the
+bit-exact model's ingress applied to each ADC word with the offsets and gains seen at
+``ingress_offset`` and ``ingress_gain`` after the same edge, the path by which the model replay takes
+calibration updates. The run also prints the fraction at the ADC output over the whole run, from
+the first word on, so that a run which never reaches data valid reports its clipping. Words of a
+saturation burst are left out of every count.
+
+With ``--stage-trace`` a ``COMMAND.SNAPSHOT`` and a read of ``ST_LINK`` go ahead of every other
+transfer, eight cycles apart, from ``LINK.RX_READY`` until data valid. The run prints, for each
+stage, the two snapshots between which ``ST_LINK.STATE`` first showed it, and the cycle at which
+``seq_state`` first entered it with the number of entries. The stage trace slows the bring-up
+writes, which carry the reset values in these cases.
+
+``--cal-readback`` reads every offset and gain twice inside a single-level run or a burst train,
+each time after a snapshot of ``ST_DISCARDS``. Each value read must be one that ``ingress_offset``
+or ``ingress_gain`` held while its read was served. The first readback must start at least one
+calibration window plus the ingress and correction lags (and a margin of 8 cycles) after the event
+reaches the calibration, and the second must end 8 cycles before the event's last word does, so
+every window that can update a correction between the two reads holds only words of the event. The
+tolerance is therefore zero. ``ST_DISCARDS.CAL`` must rise by the number of windows that ended
+between the two snapshots (the floor or the ceiling of their distance over the window), and at
+least one offset or gain must have changed between data valid and the event, so that unchanged
+values show discarded windows rather than a calibration that had stopped.
 
 ``make test-top-long`` runs the longer runs of ``dv/tests/cases/top_long.txt`` in the same way,
 outside CI, with a time-out of 7,200 s: a single-level run of 60,000 cycles, trim centring over
@@ -1093,9 +1176,9 @@ random test stays in its list and is named in the known-failing list like a dire
    * - ``make test-random-long BUILD=small``
      - 48 (3001 to 3048)
      - 2,000,000
-     - 441 s with two at a time on two otherwise free cores, 907 s of processor time in all, 9 to
-       44 s each (revision 1a1c615): 46 passed and ``random_long_26`` and ``random_long_40`` are
-       known-failing. It was not run in the large build.
+     - four at a time beside a CI run, 26 to 40 s each (revision 27e55b3): 47 passed and
+       ``random_long_04`` is known-failing. ``random_long_26`` and ``random_long_40``, known-failing
+       on revision 1a1c615, pass. It was not run in the large build.
 
 Cover points
 ------------
@@ -1230,7 +1313,7 @@ exclusion with its reason.
 The coverage data holds no cover point of the test plan, because the checkers have no ``cover
 property`` and no covergroup, so the cover points are checked from the logs as described above.
 
-.. list-table:: ``make coverage`` on this revision, 33 unit testbench runs and 46 top-level cases
+.. list-table:: ``make coverage`` of revision 27e55b3, 33 unit testbench runs and the 74 passing top-level cases of 81
    :header-rows: 1
    :widths: 20 40 40
 
@@ -1238,17 +1321,20 @@ property`` and no covergroup, so the cover points are checked from the logs as d
      - lines
      - branches
    * - ``mon``
-     - 159 of 159
-     - 74 of 77
+     - 163 of 163
+     - 77 of 80
    * - ``seq``
-     - 94 of 95
+     - 98 of 99
      - 35 of 36
+   * - ``tical``
+     - 316 of 316
+     - 152 of 153
    * - every other unit
      - all
      - all
    * - whole design
-     - 1,319 of 1,320 (99.9 percent)
-     - 570 of 574 (99.3 percent)
+     - 1,573 of 1,574 (99.9 percent)
+     - 664 of 669 (99.3 percent)
 
 All 35 cover point rows are hit.
 
@@ -1258,11 +1344,14 @@ All 35 cover point rows are hit.
 
    * - place
      - construct and gap
-   * - ``arx_mon_counter.v`` line 25, ``arx_mon_hist.v`` line 62, ``arx_mon_stats.v`` line 157
+   * - ``arx_mon_counter.v`` line 25, ``arx_mon_hist.v`` line 62, ``arx_mon_stats.v`` line 173
      - Saturation of a 32-bit event counter, histogram bin and SNR sum. No case comes near the top
        of their range.
-   * - ``arx_seq.v`` lines 151 and 152
+   * - ``arx_seq.v`` lines 156 and 157
      - The stage timer held at its top value. No case stays 65,535 cycles in one stage.
+   * - ``arx_tical.v`` line 382
+     - The calibration's mean magnitude saturated at 255. No case has a mean ingress magnitude of
+       256 or more, which the 8-bit samples cannot reach.
 
 Mutants of the new units
 ------------------------
@@ -1271,7 +1360,9 @@ The rows of the detector are judged by its 72-lane testbench with seed 1 and 3,0
 table stage, the adaptation, the interleave calibration and the monitors have no testbench of their own, so their
 rows are judged by a top-level case of the small build that runs the mutated logic. Every row but
 M38 runs in ``make mutants``. M36 left the table when the detector's branch metrics moved out of the
-decoders and its line was gone.
+decoders and its line was gone. M07 and M11 left it when the lock monitor's thresholds became
+relative to the signal scale, and M32 when the equalizer's tree became a column tree, for the same
+reason.
 
 .. list-table::
    :header-rows: 1
@@ -1306,8 +1397,8 @@ decoders and its line was gone.
      - killed by the calibration checker
    * - M42
      - arx_tical
-     - ``trim_recentre``
-     - killed, a trim sum of 36 is held for two cycles without a re-centring
+     - the options of ``trim_recentre`` at seed 86, because seed 85 fails on the unmutated design
+     - killed, every trim steps with a trim sum of -35 before it
    * - M43
      - arx_csr
      - register-file testbench, seed 1
