@@ -1,7 +1,8 @@
 `include "arx_defs.vh"
 
 module arx_mlse_acs #(
-    parameter integer STATES = `ARX_LEVELS
+    parameter integer STATES = `ARX_LEVELS,
+    parameter integer RUNNER_UP = 1
 ) (
     input  wire [       STATES*`ARX_PM_W-1:0] pm,
     input  wire [STATES*STATES*`ARX_BM_W-1:0] bm,
@@ -52,12 +53,19 @@ module arx_mlse_acs #(
         end
       end
 
+      // A step whose margin is never read builds no runner-up select. The hierarchical flow keeps
+      // this module whole, so an unread select would otherwise stay in every step.
       for (a = 0; a < STATES; a = a + 1) begin : rank
         wire [STATES-1:0] row;
 
         assign row = beaten[a*STATES+:STATES];
         assign winner[a] = ~|row;
-        assign runner_up[a] = (|row) & ~|(row & (row - 1'b1));
+
+        if (RUNNER_UP != 0) begin : ranked
+          assign runner_up[a] = (|row) & ~|(row & (row - 1'b1));
+        end else begin : unranked
+          assign runner_up[a] = 1'b0;
+        end
       end
 
       integer i;

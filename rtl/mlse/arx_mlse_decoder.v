@@ -131,25 +131,36 @@ module arx_mlse_decoder #(
     end
   endgenerate
 
-  // best final state, the lowest index on a tie
-  wire [PM_SET_W-1:0] final_pm;
-  wire [SYM_SET_W-1:0] final_pred;
-  wire [PM_SET_W-1:0] final_min;
-  wire [PM_SET_W-1:0] final_second;
+  // Best final state, the lowest index on a tie. The path metrics are ranked by the compares of an
+  // add-compare-select step with zero branch metrics, written out here so that no adder or
+  // runner-up select of a kept step module is built for them.
+  function [SYM_W-1:0] best_state;
+    input [PM_SET_W-1:0] pm;
+    integer a;
+    integer b;
+    reg [PM_W-1:0] diff;
+    reg [STATES*STATES-1:0] beaten;
+    begin
+      beaten = {(STATES * STATES) {1'b0}};
+      for (a = 0; a < STATES - 1; a = a + 1) begin
+        for (b = a + 1; b < STATES; b = b + 1) begin
+          diff = pm[b*PM_W+:PM_W] - pm[a*PM_W+:PM_W];
+          beaten[a*STATES+b] = diff[PM_W-1];
+          beaten[b*STATES+a] = ~diff[PM_W-1];
+        end
+      end
+      best_state = {SYM_W{1'b0}};
+      for (a = 0; a < STATES; a = a + 1) begin
+        if (~|beaten[a*STATES+:STATES]) begin
+          best_state = best_state | a[SYM_W-1:0];
+        end
+      end
+    end
+  endfunction
+
   wire [SYM_W-1:0] best;
 
-  assign final_pm = pm_chain[STAGES*PM_SET_W+:PM_SET_W];
-
-  // a step with zero branch metrics ranks the path metrics alone
-  arx_mlse_acs u_best (
-      .pm     (final_pm),
-      .bm     ({(STATES * STATES * BM_W) {1'b0}}),
-      .pm_next(final_min),
-      .pred   (final_pred),
-      .second (final_second)
-  );
-
-  assign best = final_pred[0+:SYM_W];
+  assign best = best_state(pm_chain[STAGES*PM_SET_W+:PM_SET_W]);
 
   // traceback in two halves, each from its own survivor pointer
   wire [SYM_SET_W-1:0] pointer_a;
@@ -200,7 +211,7 @@ module arx_mlse_decoder #(
   // the truncation steps carry no survivors and the last pairs of the chain are never read
   wire unused_ok;
 
-  assign unused_ok = &{1'b0, final_min, final_second, final_pred, second_chain, stage_pred,
-                       stage_rel, pm_chain, pointer_a_chain, pointer_b_chain};
+  assign unused_ok = &{1'b0, second_chain, stage_pred, stage_rel, pm_chain, pointer_a_chain,
+                       pointer_b_chain};
 
 endmodule

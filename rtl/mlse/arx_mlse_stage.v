@@ -91,7 +91,12 @@ module arx_mlse_stage #(
   wire [SYM_SET_W-1:0] pred_last;
   wire [PM_SET_W-1:0] second_last;
 
-  arx_mlse_acs u_acs_first (
+  localparam integer FIRST_RANKED = STEP >= FIRST_KEPT && STEP <= LAST_KEPT ? 1 : 0;
+  localparam integer LAST_RANKED = STEP + 1 >= FIRST_KEPT && STEP + 1 <= LAST_KEPT ? 1 : 0;
+
+  arx_mlse_acs #(
+      .RUNNER_UP(FIRST_RANKED)
+  ) u_acs_first (
       .pm     (s_pm),
       .bm     (s_bm[0+:BM_SET_W]),
       .pm_next(pm_first),
@@ -101,7 +106,9 @@ module arx_mlse_stage #(
 
   generate
     if (STEPS == 2) begin : pair
-      arx_mlse_acs u_acs_last (
+      arx_mlse_acs #(
+          .RUNNER_UP(LAST_RANKED)
+      ) u_acs_last (
           .pm     (pm_first),
           .bm     (s_bm[BM_SET_W+:BM_SET_W]),
           .pm_next(pm_last),
