@@ -779,6 +779,100 @@ register wrapper, an add-compare-select step came to 1,949 cells against 1,959, 
 slack, and a step with its margin to 3,641 cells against 3,088, so the six parallel compares were
 kept.
 
+The margin limits now come from the top as 9-bit values scaled to the outer level of the word's bank
+(microarchitecture specification, Sequence detector). Measured as above at revision f6515ae, a
+decoder is 76,418 cells with +982 ps of slack, from the path metrics of stage 7 into the runner-up
+register of stage 8. That is 1,677 cells more than at cb05bc4. The registers are unchanged (1,612
+in the stages, 2,664 in the survivor store and 72 at the output). The only change to the decoder
+since cb05bc4 is the limit width, one bit more in each of the 216 margin compares (18 steps, four
+states, three limits).
+
+``make synth`` counts 103,545 cells for the same decoder, because the whole block is synthesized
+with ``SYNTH_HIERARCHICAL=1``. The flow then keeps every module above the platform's
+``SYNTH_MINIMUM_KEEP_SIZE`` of 1,000 gate equivalents, and ``arx_mlse_acs`` became one module for
+the 42 steps and the final ranking. Logic behind an unread output of a kept module is not removed,
+so the 24 steps whose margin is never read kept their runner-up selects, and the final ranking kept
+the 16 adders of a step whose branch metrics are tied to zero. The register wrapper synthesized
+with ``SYNTH_HIERARCHICAL=1`` shows the same, with a decoder of 111,537 cells. Its difference to the
+103,545 of the whole block was not examined.
+
+At revision 3b31004 the step takes a parameter that leaves out the runner-up select, and the stage
+sets it only on the steps 13 to 30 whose margin is read. The decoder ranks the final path metrics
+itself with the six compares of a step. The results are the same bit for bit. The margin compares
+stay in the stages, because each one compares the margin of its own state and step. The limits are
+already formed once per bank at the top of ``arx_mlse`` and shared by the eight decoders.
+
+.. list-table:: One decoder with its steps kept as modules, slow corner
+   :header-rows: 1
+
+   * - part
+     - f6515ae
+     - 3b31004
+   * - 18 add-compare-select steps with runner-up select
+     - 39,222 (2,179 each)
+     - 39,222 (2,179 each)
+   * - 24 add-compare-select steps without a read margin
+     - 52,296 (2,179 each)
+     - 44,040 (1,835 each)
+   * - final ranking
+     - 2,179, as a step
+     - in the decoder logic
+   * - stage logic outside the steps (margins, survivor pointers, stage registers)
+     - 12,781
+     - 12,781
+   * - decoder logic outside the stages (survivor store, traceback, output register)
+     - 5,059
+     - 5,262
+   * - decoder
+     - 111,537
+     - 101,305
+   * - worst setup slack
+     - +747 ps
+     - +935 ps
+   * - decoder synthesized flat
+     - 76,418
+     - 73,990
+   * - worst setup slack, flat
+     - +982 ps
+     - +998 ps
+
+The kept rows were measured with ``make synth-unit UNIT=arx_mlse_decoder_wrap
+SYNTH_HIERARCHICAL=1`` and the flat rows with ``make synth-unit UNIT=arx_mlse_decoder_wrap``, in
+copies as described above. The cells of kept modules come from the flow's statistics. At f6515ae the
+worst kept path runs from the final path metrics through the final ranking and the traceback into
+the output register. At 3b31004 it runs from the path metrics of stage 14 into a survivor pointer of
+stage 15, and flat from the path metrics of stage 8 into the reliability register of stage 9. The
+flat decoder is 2,428 cells smaller at 3b31004, and that difference was not split by part. A copy run
+with ``SYNTH_MINIMUM_KEEP_SIZE`` at 4,000, which kept fewer modules, gave a decoder of 97,217 cells
+at 3b31004.
+
+.. list-table:: Detector at 144 lanes, slow corner
+   :header-rows: 1
+
+   * - part
+     - f6515ae, measured
+     - 3b31004, projected
+   * - decoder
+     - 103,545
+     - 93,313
+   * - eight decoders
+     - 828,360
+     - 746,504
+   * - top of ``arx_mlse``
+     - 792,824
+     - 792,824
+   * - detector
+     - 1,621,184
+     - 1,539,328
+
+The measured column is ``make synth`` on revision 969c886, whose detector RTL is that of f6515ae.
+The top is the detector less its eight decoders there, because the 144-lane top with a stub decoder
+was not synthesized again, and 3b31004 leaves it unchanged. The projected decoder is the measured one
+less the 10,232 cells that the kept wrapper runs differ by, which assumes that the whole block keeps
+the steps as modules in the same way. The projection is not a measurement. It stays about 39,000
+cells above the budget's 1.5 M, while eight flat decoders of 3b31004 and the same top would come to
+1,384,744 cells.
+
 Equalizer area
 --------------
 
