@@ -798,7 +798,9 @@ with ``SYNTH_HIERARCHICAL=1`` shows the same, with a decoder of 111,537 cells. I
 
 At revision 3b31004 the step takes a parameter that leaves out the runner-up select, and the stage
 sets it only on the steps 13 to 30 whose margin is read. The decoder ranks the final path metrics
-itself with the six compares of a step. The results are the same bit for bit. The margin compares
+itself with the six compares of a step. The results are the same bit for bit, and a Yosys
+equivalence check of the two flattened decoders (``equiv_simple`` and ``equiv_induct``, outside the
+make targets) proves every register and output equal. The margin compares
 stay in the stages, because each one compares the margin of its own state and step. The limits are
 already formed once per bank at the top of ``arx_mlse`` and shared by the eight decoders.
 
@@ -866,12 +868,46 @@ at 3b31004.
      - 1,539,328
 
 The measured column is ``make synth`` on revision 969c886, whose detector RTL is that of f6515ae.
-The top is the detector less its eight decoders there, because the 144-lane top with a stub decoder
-was not synthesized again, and 3b31004 leaves it unchanged. The projected decoder is the measured one
-less the 10,232 cells that the kept wrapper runs differ by, which assumes that the whole block keeps
-the steps as modules in the same way. The projection is not a measurement. It stays about 39,000
-cells above the budget's 1.5 M, while eight flat decoders of 3b31004 and the same top would come to
-1,384,744 cells.
+The top is the detector less its eight decoders there, and 3b31004 leaves it unchanged. The projected
+decoder is the measured one less the 10,232 cells that the kept wrapper runs differ by, which assumes
+that the whole block keeps the steps as modules in the same way. The projection is not a
+measurement. It stays about 39,000 cells above the budget's 1.5 M, while eight flat decoders of
+3b31004 and the same top would come to 1,384,744 cells.
+
+The top was also synthesized alone at f6515ae with a stub decoder, as described above, by the
+synthesis step of ``make synth-unit UNIT=arx_mlse UNIT_LANES=144 SYNTH_HIERARCHICAL=1``. Its netlist
+was written within a memory cap of 4 GB, but the flow's post-synthesis timing report was stopped by
+that cap, so the top again has a cell count only.
+
+.. list-table:: Top of ``arx_mlse`` at 144 lanes with a stub decoder, slow corner
+   :header-rows: 1
+
+   * - part
+     - cb05bc4
+     - f6515ae
+   * - branch metrics, 144 sets
+     - 563,616 (3,914 each)
+     - 549,648 (3,817 each)
+   * - metric lines
+     - 236,544
+     - 236,544
+   * - sample lines
+     - 7,320
+     - 7,320
+   * - expected-value taps
+     - 1,440
+     - 1,440
+   * - final slicer line and the rest
+     - 28,539
+     - 35,804
+   * - top of ``arx_mlse``
+     - 837,459
+     - 830,756
+
+The rest now holds the relative limits of both banks, which were not split out. Alone, the top is
+37,932 cells above the figure taken from the whole block, and the kept wrapper's decoder 7,992
+above the whole block's, so eight decoders and the top measured alone come to about 100,000 cells
+more than ``make synth`` gives. The projection above therefore starts from the whole block.
 
 Equalizer area
 --------------
