@@ -800,9 +800,9 @@ At revision 3b31004 the step takes a parameter that leaves out the runner-up sel
 sets it only on the steps 13 to 30 whose margin is read. The decoder ranks the final path metrics
 itself with the six compares of a step. The results are the same bit for bit, and a Yosys
 equivalence check of the two flattened decoders (``equiv_simple`` and ``equiv_induct``, outside the
-make targets) proves every register and output equal. The margin compares
-stay in the stages, because each one compares the margin of its own state and step. The limits are
-already formed once per bank at the top of ``arx_mlse`` and shared by the eight decoders.
+make targets) proves every register and output equal. The margin compares stay in the stages,
+because each one compares the margin of its own state and step. The limits are already formed once
+per bank at the top of ``arx_mlse`` and shared by the eight decoders.
 
 .. list-table:: One decoder with its steps kept as modules, slow corner
    :header-rows: 1
