@@ -127,11 +127,14 @@ def main():
     if set(budgets) != set(blocks):
         fail(f"the budget table of {path} does not list every block")
     limits = table(lines, ("limit", "kind", "pin", "value", "limit", "net"),
-                   ("limit", "slew|capacitance", r"\S+", NUMBER, NUMBER, r"\S+"), path)
+                   ("limit", "(?:reset-)?(?:slew|capacitance)", r"\S+", NUMBER, NUMBER, r"\S+"), path)
     slew_count = int(field(lines, "model pins over the slew limit", path, r"\d+"))
     cap_count = int(field(lines, "drivers of model pins over the capacitance limit", path, r"\d+"))
-    if slew_count + cap_count != len(limits):
-        fail(f"{path} counts {slew_count + cap_count} limit failures and lists {len(limits)}")
+    reset_slew_count = int(field(lines, "model pins of reset nets over the slew limit", path, r"\d+"))
+    reset_cap_count = int(field(lines, "drivers of reset nets over the capacitance limit", path, r"\d+"))
+    counted = slew_count + cap_count + reset_slew_count + reset_cap_count
+    if counted != len(limits):
+        fail(f"{path} counts {counted} limit failures and lists {len(limits)}")
     top_worst = {row[0]: (float(row[3]), row[4], row[5]) for row in units}
     for row in units:
         if int(row[2]) > 0:
@@ -207,20 +210,23 @@ def main():
     # limit failures by block, with the nets that carry them
     print(f"model pins over the slew limit: {slew_count}")
     print(f"drivers of model pins over the capacitance limit: {cap_count}")
+    print(f"model pins of reset nets over the slew limit, left to layout: {reset_slew_count}")
+    print(f"drivers of reset nets over the capacitance limit, left to layout: {reset_cap_count}")
     instances = {path: name for name, block in layout["blocks"].items() for path in block["instances"]}
     groups = {}
     for _, kind, pin, value, limit, net in limits:
-        owner = instances.get(pin.rsplit("/", 1)[0], "driver") if kind == "slew" else "driver"
+        owner = instances.get(pin.rsplit("/", 1)[0], "driver") if kind.endswith("slew") else "driver"
         group = groups.setdefault((kind, owner), {"pins": 0, "worst": 0.0, "limit": limit, "nets": {}})
         group["pins"] += 1
         group["worst"] = max(group["worst"], float(value))
         group["nets"][net] = max(group["nets"].get(net, 0.0), float(value))
     for (kind, owner), group in sorted(groups.items()):
         nets = sorted(group["nets"], key=lambda net: -group["nets"][net])
-        if kind == "slew":
-            where = f"slew over {group['limit']} ps: {group['pins']} pins of {owner}"
+        reset = "reset nets, " if kind.startswith("reset-") else ""
+        if kind.endswith("slew"):
+            where = f"{reset}slew over {group['limit']} ps: {group['pins']} pins of {owner}"
         else:
-            where = f"capacitance over the driver's limit: {group['pins']} drivers of model inputs"
+            where = f"{reset}capacitance over the driver's limit: {group['pins']} drivers of model inputs"
         print(f"  {where}, worst {group['worst']:.1f}, on {len(nets)} nets, "
               f"the worst {', '.join(nets[:6])}")
     if limits:

@@ -1,3 +1,8 @@
+# The frontend puts the keep attribute of a register on its wire, where it does not stop equal
+# flip-flops from being merged, so the copies of a register made for fan-out would collapse into one.
+# The flip-flops that drive a kept wire take the attribute themselves.
+yosys setattr -set keep 1 {w:*} {a:keep} %i %ci1 {t:$*dff*} %i
+
 # The frontend gives every instance its own module, so the lane groups of the equalizer and the
 # two slicers would be synthesized once per instance. Modules with the same netlist are merged
 # here, and the kept module takes the definition name when it is the only body of its definition.

@@ -232,17 +232,72 @@ dict for {module cells} $instances {
 }
 puts $report "----"
 
+# The reset nets are false paths here and are buffered only in layout (ARX_UNBUFFERED_RESET), so
+# their slew and load are left to the placed design. Their pins are still listed and counted, apart
+# from those of the data nets.
+set reset_sources {}
+if {[info exists ::env(ARX_UNBUFFERED_RESET)] && $::env(ARX_UNBUFFERED_RESET) eq "1"} {
+  foreach port [get_ports -quiet {rst_n rx_rst_n presetn p_rst_n}] {
+    dict set reset_sources [get_full_name $port] 1
+  }
+  foreach cell [get_cells -quiet {u_rx_reset_sync* u_p_reset_sync*}] {
+    dict set reset_sources [get_full_name $cell] 1
+  }
+}
+
+# a net driven by a reset port or synchronizer, directly or through buffers and inverters
+proc reset_net {net} {
+  for {set depth 0} {$depth < 8} {incr depth} {
+    set drivers [sta::net_driver_pins $net]
+    if {[llength $drivers] != 1} {
+      return 0
+    }
+    set driver [lindex $drivers 0]
+    if {[dict exists $::reset_sources [get_full_name $driver]]} {
+      return 1
+    }
+    set cell [get_cells -quiet -of_objects $driver]
+    if {[llength $cell] != 1} {
+      return 0
+    }
+    if {[dict exists $::reset_sources [get_full_name $cell]]} {
+      return 1
+    }
+    set inputs {}
+    foreach pin [get_pins -of_objects $cell] {
+      if {[get_property $pin direction] eq "input"} {
+        lappend inputs $pin
+      }
+    }
+    if {[llength $inputs] != 1} {
+      return 0
+    }
+    set net [get_nets -of_objects [lindex $inputs 0]]
+    if {[llength $net] != 1} {
+      return 0
+    }
+  }
+  return 0
+}
+
 # slew at the model pins, and capacitance of the nets that drive them
 puts $report "limit\tkind\tpin\tvalue\tlimit\tnet"
 puts $report "----"
 set slew_failures 0
+set reset_slew_failures 0
 dict for {name module} $model_pins {
   set pin [get_pins $name]
   set slew [get_property $pin slew_max]
   if {$slew > $slew_limit} {
-    incr slew_failures
-    set net [get_full_name [get_nets -of_objects $pin]]
-    puts $report [join [list limit slew $name [format %.1f $slew] $slew_limit $net] "\t"]
+    set net [get_nets -of_objects $pin]
+    if {[reset_net $net]} {
+      incr reset_slew_failures
+      set kind reset-slew
+    } else {
+      incr slew_failures
+      set kind slew
+    }
+    puts $report [join [list limit $kind $name [format %.1f $slew] $slew_limit [get_full_name $net]] "\t"]
   }
 }
 
@@ -260,6 +315,7 @@ foreach line [split [read $channel] "\n"] {
 }
 close $channel
 set cap_failures 0
+set reset_cap_failures 0
 set reported {}
 dict for {name module} $model_pins {
   set pin [get_pins $name]
@@ -271,15 +327,23 @@ dict for {name module} $model_pins {
     set driver_name [get_full_name $driver]
     if {[dict exists $overloaded $driver_name] && ![dict exists $reported $driver_name]} {
       dict set reported $driver_name 1
-      incr cap_failures
+      if {[reset_net $net]} {
+        incr reset_cap_failures
+        set kind reset-capacitance
+      } else {
+        incr cap_failures
+        set kind capacitance
+      }
       lassign [dict get $overloaded $driver_name] value limit
-      puts $report [join [list limit capacitance $driver_name $value $limit [get_full_name $net]] "\t"]
+      puts $report [join [list limit $kind $driver_name $value $limit [get_full_name $net]] "\t"]
     }
   }
 }
 puts $report "----"
 puts $report "model pins over the slew limit\t$slew_failures"
 puts $report "drivers of model pins over the capacitance limit\t$cap_failures"
+puts $report "model pins of reset nets over the slew limit\t$reset_slew_failures"
+puts $report "drivers of reset nets over the capacitance limit\t$reset_cap_failures"
 puts $report "end"
 close $report
 

@@ -72,6 +72,7 @@ module arx_adapt #(
   localparam integer FREE_TAPS = TAPS - 1;
   localparam integer TAP_GROUPS = 5;
   localparam integer GROUP_SIZE = FREE_TAPS / TAP_GROUPS;
+  localparam integer STEP_W = FRAC + 1;
   localparam integer MAG_W = `ARX_MAG_W;
   localparam integer OUTER_W = `ARX_OUTER_W;
   localparam integer OUTER_LEAD_REF = 6;
@@ -177,20 +178,17 @@ module arx_adapt #(
     end
   endfunction
 
-  // step settings registered per gear, and the tap steps once per group of integrators
-  (* keep *) reg [FRAC:0] tap_step_acq_reg[0:TAP_GROUPS-1];
-  (* keep *) reg [FRAC:0] tap_step_trk_reg[0:TAP_GROUPS-1];
+  // step settings registered per gear, and the tap steps once per integrator
+  (* keep *) reg [FREE_TAPS*STEP_W-1:0] tap_step_acq_reg;
+  (* keep *) reg [FREE_TAPS*STEP_W-1:0] tap_step_trk_reg;
   reg [FRAC:0] level_step_acq_reg;
   reg [FRAC:0] level_step_trk_reg;
   reg [FRAC:0] rho_step_acq_reg;
   reg [FRAC:0] rho_step_trk_reg;
 
-  always @(posedge clk) begin : p_steps
-    integer g;
-    for (g = 0; g < TAP_GROUPS; g = g + 1) begin
-      tap_step_acq_reg[g] <= step_of(cfg_tap_shift_acq);
-      tap_step_trk_reg[g] <= step_of(cfg_tap_shift_trk);
-    end
+  always @(posedge clk) begin
+    tap_step_acq_reg   <= {FREE_TAPS{step_of(cfg_tap_shift_acq)}};
+    tap_step_trk_reg   <= {FREE_TAPS{step_of(cfg_tap_shift_trk)}};
     level_step_acq_reg <= step_of(scaled_shift(cfg_level_shift_acq, outer_lead));
     level_step_trk_reg <= step_of(scaled_shift(cfg_level_shift_trk, outer_lead));
     rho_step_acq_reg   <= step_of(cfg_rho_shift_acq);
@@ -318,11 +316,13 @@ module arx_adapt #(
       if (element == MAIN) begin : g_main
         assign m_coef[element*COEF_W+:COEF_W] = main_reg;
       end else begin : g_free
-        localparam integer GROUP = (element < MAIN ? element : element - 1) / GROUP_SIZE;
+        localparam integer FREE = element < MAIN ? element : element - 1;
+        localparam integer GROUP = FREE / GROUP_SIZE;
 
         wire [COEF_W-1:0] lower;
         wire [COEF_W-1:0] upper;
-        wire [  FRAC:0] tap_step = track ? tap_step_trk_reg[GROUP] : tap_step_acq_reg[GROUP];
+        wire [  FRAC:0] tap_step =
+            track ? tap_step_trk_reg[FREE*STEP_W+:STEP_W] : tap_step_acq_reg[FREE*STEP_W+:STEP_W];
 
         if (element == PRE) begin : g_pre
           assign lower = pre_lower_reg;

@@ -105,6 +105,21 @@ module arx_ffe #(
       reset_set[main_tap*`ARX_COEF_W+:`ARX_COEF_W] = `ARX_COEF_MAIN_RST;
     end
   endfunction
+
+  // largest lane group of at most 9 lanes that divides the word
+  //
+  // Groups stay small so that the loops of one group unroll within the default limit of the slang
+  // front end. Verilator keeps the lane loop of a group as a loop, which keeps the model small.
+  function automatic integer group_size;
+    input integer lanes;
+    integer size;
+    begin
+      group_size = 1;
+      for (size = 1; size <= 9; size = size + 1) begin
+        if (lanes % size == 0) group_size = size;
+      end
+    end
+  endfunction
   /* verilator coverage_on */
 
   localparam [SET_W-1:0] COEF_RESET = reset_set(`ARX_MAIN_TAP);
@@ -112,10 +127,12 @@ module arx_ffe #(
   localparam [ACC_W-1:0] CORRECTION_RESET = correction_of(DIGIT_RESET);
   localparam [ACC_W-1:0] CORRECTION_BASE = correction_base(`ARX_TAPS);
   localparam [ACC_W*COUNT_W-1:0] NEGATE_HEIGHTS = negate_heights(`ARX_TAPS);
+  localparam integer GROUP_LANES = group_size(LANES);
+  localparam integer GROUPS = LANES / GROUP_LANES;
 
   reg  [                SET_W-1:0] coef_active_reg;
   reg  [          DIGIT_SET_W-1:0] digit_reg;
-  reg  [                ACC_W-1:0] correction_reg;
+  (* keep *) reg [GROUPS*ACC_W-1:0] correction_reg;
   reg  [HISTORY*`ARX_SAMPLE_W-1:0] history_reg;
   reg                              valid_stage_reg;
   reg                              valid_reg;
@@ -130,7 +147,7 @@ module arx_ffe #(
 
   wire [                SET_W-1:0] coef_next;
   wire [          DIGIT_SET_W-1:0] digit_next;
-  wire [                ACC_W-1:0] correction_next;
+  wire [         GROUPS*ACC_W-1:0] correction_next;
 
   genvar tap;
   genvar position;
@@ -166,13 +183,13 @@ module arx_ffe #(
   // active set
   assign coef_next = coef_commit ? coef_shadow : coef_active_reg;
   assign digit_next = coef_commit ? digit_shadow : digit_reg;
-  assign correction_next = coef_commit ? correction_shadow : correction_reg;
+  assign correction_next = coef_commit ? {GROUPS{correction_shadow}} : correction_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       coef_active_reg <= COEF_RESET;
       digit_reg <= DIGIT_RESET;
-      correction_reg <= CORRECTION_RESET;
+      correction_reg <= {GROUPS{CORRECTION_RESET}};
     end else begin
       coef_active_reg <= coef_next;
       digit_reg <= digit_next;
@@ -209,30 +226,10 @@ module arx_ffe #(
   assign m_valid   = valid_reg;
   assign m_version = version_out_reg;
 
-  // coverage is off here, because these functions only compute parameters during elaboration
-  /* verilator coverage_off */
-  // largest lane group of at most 9 lanes that divides the word
-  //
-  // Groups stay small so that the loops of one group unroll within the default limit of the slang
-  // front end. Verilator keeps the lane loop of a group as a loop, which keeps the model small.
-  function automatic integer group_size;
-    input integer lanes;
-    integer size;
-    begin
-      group_size = 1;
-      for (size = 1; size <= 9; size = size + 1) begin
-        if (lanes % size == 0) group_size = size;
-      end
-    end
-  endfunction
-  /* verilator coverage_on */
-
-  localparam integer GROUP_LANES = group_size(LANES);
-
   wire [(LANES+HISTORY)*`ARX_SAMPLE_W-1:0] samples = {s_data, history_reg};
 
   generate
-    for (group = 0; group < LANES / GROUP_LANES; group = group + 1) begin : g_group
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
       arx_ffe_group #(
           .GROUP_LANES(GROUP_LANES),
           .DIGITS     (DIGITS),
@@ -242,7 +239,7 @@ module arx_ffe #(
           .clk(clk),
           .samples(samples[group*GROUP_LANES*`ARX_SAMPLE_W+:(GROUP_LANES+HISTORY)*`ARX_SAMPLE_W]),
           .digits(digit_reg),
-          .correction(correction_reg),
+          .correction(correction_reg[group*ACC_W+:ACC_W]),
           .y(m_data[group*GROUP_LANES*`ARX_Y_W+:GROUP_LANES*`ARX_Y_W])
       );
     end

@@ -4,7 +4,8 @@ module arx_ffe_sva #(
     parameter integer LANES   = 144,
     parameter integer DIGITS  = 5,
     parameter integer DIGIT_W = 3,
-    parameter integer ACC_W   = 22
+    parameter integer ACC_W   = 22,
+    parameter integer COPIES  = 1
 ) (
     input wire                                clk,
     input wire                                rst_n,
@@ -15,7 +16,7 @@ module arx_ffe_sva #(
     input wire                                m_valid,
     input wire                                m_version,
     input wire [`ARX_TAPS*DIGITS*DIGIT_W-1:0] digits,
-    input wire [                   ACC_W-1:0] correction,
+    input wire [            COPIES*ACC_W-1:0] correction,
     input wire                                version_reg
 );
 
@@ -72,7 +73,9 @@ module arx_ffe_sva #(
   // the history of the previous word comes from a single word
   initial a_lanes : assert (LANES >= `ARX_TAPS - 1);
 
-  wire recoded_ok = digits_match(coef_active, digits) && correction == expected_correction(digits);
+  // every lane group's copy of the correction word
+  wire recoded_ok = digits_match(coef_active, digits) &&
+      correction == {COPIES{expected_correction(digits)}};
 
 `ifndef FORMAL
 
@@ -191,7 +194,8 @@ module arx_ffe_sva #(
 endmodule
 
 bind arx_ffe arx_ffe_sva #(
-    .LANES(LANES)
+    .LANES (LANES),
+    .COPIES(GROUPS)
 ) u_ffe_sva (
     .clk        (clk),
     .rst_n      (rst_n),

@@ -192,18 +192,18 @@ module arx_tical #(
   end
 
   // settings and strobes, one registered copy per group of slices
-  reg [GROUPS-1:0] first_group_reg;
-  reg [GROUPS-1:0] estimate_group_reg;
-  reg [GROUPS-1:0] apply_group_reg;
-  reg [GROUPS-1:0] reload_group_reg;
-  reg [GROUPS*TIMER_W-1:0] level_min_group_reg;
-  reg [GROUPS*MAG_W-1:0] level_edge_group_reg;
-  reg [GROUPS*7-1:0] offset_exponent_group_reg;
-  reg [GROUPS*7-1:0] gain_exponent_group_reg;
-  reg [GROUPS*8-1:0] settle_group_reg;
-  reg [GROUPS*TOTAL_W-1:0] total_group_reg;
-  reg [GROUPS*GAIN_W-1:0] common_group_reg;
-  reg [GROUPS*2-1:0] recentre_group_reg;
+  (* keep *) reg [GROUPS-1:0] first_group_reg;
+  (* keep *) reg [GROUPS-1:0] estimate_group_reg;
+  (* keep *) reg [GROUPS-1:0] apply_group_reg;
+  (* keep *) reg [GROUPS-1:0] reload_group_reg;
+  (* keep *) reg [GROUPS*TIMER_W-1:0] level_min_group_reg;
+  (* keep *) reg [GROUPS*MAG_W-1:0] level_edge_group_reg;
+  (* keep *) reg [GROUPS*7-1:0] offset_exponent_group_reg;
+  (* keep *) reg [GROUPS*7-1:0] gain_exponent_group_reg;
+  (* keep *) reg [GROUPS*8-1:0] settle_group_reg;
+  (* keep *) reg [GROUPS*TOTAL_W-1:0] total_group_reg;
+  (* keep *) reg [GROUPS*GAIN_W-1:0] common_group_reg;
+  (* keep *) reg [GROUPS*2-1:0] recentre_group_reg;
 
   reg [7:0] settle_scaled_reg;
   reg [MAG_W-1:0] level_edge_reg;
