@@ -276,7 +276,10 @@ slang frontend. Every run reads the whole design list, and only the modules belo
 elaborated. The frontend gives every instance a module of its own, so before synthesis
 ``syn/merge_copies.tcl`` merges modules whose netlists are identical, and with
 ``SYNTH_HIERARCHICAL=1`` each repeated module (an equalizer lane group, a detector decoder, a
-calibration slice) is synthesized once. Modules under the platform's ``SYNTH_MINIMUM_KEEP_SIZE`` are
+calibration slice) is synthesized once. The frontend places the ``keep`` attribute of a register on
+its wire, which does not stop synthesis from merging equal flip-flops, so the same script also sets
+the attribute on the flip-flops that drive a kept wire. The copies of a broadcast register kept in
+the RTL for fan-out therefore reach the netlist. Modules under the platform's ``SYNTH_MINIMUM_KEEP_SIZE`` are
 flattened into their parent. The flow's default adder map is disabled and timing is reported at the slow
 corner (WC), with the fast corner (BC) used for hold.
 
@@ -379,6 +382,15 @@ does not fail the target: the synthesized netlist carries no buffering, which la
 repair of a heavily loaded broadcast (a register and replicas per group of blocks) belongs to the
 unit that drives it.
 
+The reset nets are left out of both limits while ``ARX_UNBUFFERED_RESET`` is set. A net counts as a
+reset net when it is driven, directly or through buffers and inverters, by a reset port or by a
+register of a reset synchronizer, which are the sources that the constraints already make false
+paths. These nets are buffered in layout together with the rest of the reset network, and a
+registered reset copy per unit in the RTL would add a stage that every unit of the rx_clk domain
+must share, so that all of them still leave reset at the same edge. Their pins and drivers are still
+listed in ``top.rpt`` (kinds ``reset-slew`` and ``reset-capacitance``) and counted on lines of their
+own, and the summary prints both counts.
+
 ``syn/hier_summary.py`` prints the cells and the worst setup slack of each unit (at the top and inside
 its blocks), each block's input slew, internal and budget slacks, the worst paths, the boundary pins,
 the limit failures, and the run time and peak memory of every step. The time and memory of each step
@@ -401,8 +413,10 @@ Results
 ``make synth`` signs off the large build with a worst setup slack of +449 ps at the slow corner. The
 netlist of 3,141,101 cells was synthesized from the RTL of revision 969c886 and timed by the scripts of
 revision 65979ad, whose hierarchical split leaves the detector's branch-metric units, which have no
-clock, in their parent. The RTL of revision 969c886 is that of this revision. Every step ran in a
-memory cgroup capped at 7 GB on the 8-core host beside other jobs.
+clock, in their parent. Every step ran in a memory cgroup capped at 7 GB on the 8-core host beside
+other jobs. Since that run the equalizer's correction word has a copy per lane group, the tap steps a
+copy per free tap integrator, and synthesis keeps the flip-flops of every kept copy, which revision
+969c886 merged into one. ``make synth`` has not been run on this RTL.
 
 .. list-table:: ``make synth``, large build, slow corner, per unit of ``arx_top``
    :header-rows: 1

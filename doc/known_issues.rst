@@ -122,13 +122,15 @@ Targets and tests
      - The proof covers the step at two states, as the requirements ask. The four-state step was
        undecided after ten minutes and is not in the target.
    * - slew and capacitance limits at block inputs
-     - ``make synth`` on the present RTL (revision 969c886) finds 1,723 model pins over the
-       libraries' 320 ps slew limit and 54 drivers over their capacitance limit. The copies per group
-       of calibration slices brought the worst slew there from 1,660 ps to 587 ps, but 1,332 slice
-       pins are still over the limit. The free tap integrators reach 917 ps on their step copies, and
-       the equalizer's new correction word (``correction_reg``) drives every lane group over its
-       capacitance limit, 991 ps at the groups. Each needs copies per smaller group of blocks in the
-       driving unit. The listing is in ``top.rpt`` of the run (build document, Results).
+     - ``make synth`` has not been run since the copies of the equalizer's correction word (one per
+       lane group), of the tap steps (one per integrator) and the ``keep`` attribute on the flip-flops
+       of every kept copy were added. On revision 969c886 it found 1,723 model pins over the
+       libraries' 320 ps slew limit and 54 drivers over their capacitance limit, because synthesis had
+       merged the copies of each broadcast into one register. ``make synth-hier UNIT=arx_adapt
+       UNIT_LANES=144`` on the present RTL still finds the tap load strobe (``load_group[0]``) at
+       437 ps on all 15 free tap integrators. The strobe is formed from the unit's inputs in the cycle
+       it acts, so a registered copy would load the taps one cycle late, and the net is left to the
+       buffering of layout.
    * - pessimism of hierarchical timing
      - A block timed alone sees neither the constants that the top ties to its inputs nor the slew of
        each instance, so ``make synth-compare`` at 36 lanes found four of 20 boundary pins up to

@@ -132,7 +132,9 @@ number, inverts it when the negate flag is set and is shifted left by 2i. The si
 is inverted, so no row needs sign extension. The correction word adds back the bias of the inverted
 sign bits, the ones that complete the negations and the rounding constant 128. The negate flags of
 the shadow set are summed by the same kind of tree as the lanes use (column 2i holds the 16 flags of
-digit i), so the correction word is ready at the commit edge.
+digit i), so the correction word is ready at the commit edge. The correction word is held in one copy
+per lane group, and every copy loads the same value at the same edge, so no register drives all the
+lane groups.
 
 The rows and the correction word form a heap of 742 bits in 22 columns, from 17 bits in columns 0
 and 1 to 81 in column 8 and a single bit in columns 17 to 21. A Dadda tree reduces each column in
@@ -1493,11 +1495,13 @@ the bounds are not, apart from their valid flags. The LANES:1 selects of the sig
 and the equalizer lanes are each in a stage of their own, and the update stage is one lane wide.
 
 The fifteen free tap integrators are split into five groups of three taps in element order. Each
-group has its own copies of the registered tap steps of both gears, of the sample's valid flag and
-of its update flag (valid and a nonzero error), and forms its own update, keep and restore strobes
-from them, so no setting or strobe drives all fifteen integrators. The copies carry the ``keep``
-attribute, so synthesis does not merge them. They are reset with the valid flag and hold the same
-values as the shared registers, so the groups behave exactly as one.
+group has its own copies of the sample's valid flag and of its update flag (valid and a nonzero
+error), and forms its own update, keep and restore strobes from them. Each integrator has its own
+copies of the registered tap steps of both gears. The copies carry the ``keep`` attribute, so
+synthesis does not merge them. They are reset with the valid flag and hold the same values as the
+shared registers, so the integrators behave exactly as one. The load strobe of the taps is formed
+from the inputs in the same cycle and still drives all fifteen integrators, because a registered
+copy would load them one cycle late.
 
 After reset both sets hold the reset values (taps 0 except the pinned main tap, targets -96, -32, 32
 and 96, rho 0), no request is pending and ``m_commit`` is low.
@@ -1757,8 +1761,8 @@ window ends in cycle k, ``m_cal_done`` rises at edge k + 6. ``m_cal_done`` then 
 ``m_cal_done`` is high.
 
 The settings, the strobes and the window total reach the slices through one registered copy per
-group of six slices, so no driver carries all 36. A setting therefore takes effect one cycle after it
-changes. Because the apply strobe is registered, an update due in the first cycle after the unit
+group of six slices, so no driver carries all 36. The copies carry the ``keep`` attribute, so
+synthesis does not merge them. A setting therefore takes effect one cycle after it changes. Because the apply strobe is registered, an update due in the first cycle after the unit
 stops is still applied.
 
 Skew
