@@ -630,6 +630,28 @@ their capacitance limit. The report lines are these, and ``top.rpt`` lists every
      - 3.81
      - 4.21
 
+The unit runs below were taken on the RTL of revision 3bc9711, which adds the copies and keeps
+their flip-flops, at 144 lanes. Reset nets were counted apart and none was over either limit.
+
+.. list-table:: Limits at the model pins of the unit runs, revision 3bc9711
+   :header-rows: 1
+
+   * - target
+     - slowest model input slew, ps
+     - pins over 320 ps
+     - drivers over their capacitance limit
+     - worst setup slack, ps
+   * - ``make synth-hier UNIT=arx_tical UNIT_LANES=144``
+     - 268.0 (``estimate``)
+     - 0
+     - 0
+     - +956
+   * - ``make synth-hier UNIT=arx_adapt UNIT_LANES=144``
+     - 437.3 (``load``)
+     - 15, all on ``load_group[0]``
+     - 0
+     - +676
+
 The method was first proved at 36 lanes, where ``arx_top`` has two detector decoders and four lane
 groups (1,186,181 cells), small enough to be timed flat. ``make synth-timing UNIT=arx_top
 UNIT_LANES=36 SYN_THREADS=1`` on revision 41463d8 gave a worst setup slack of +435 ps (+734 ps inside
