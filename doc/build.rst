@@ -646,8 +646,13 @@ their flip-flops, at 144 lanes. Reset nets were counted apart and none was over 
      - 0
      - 0
      - +956
+   * - ``make synth-hier UNIT=arx_ffe UNIT_LANES=144``
+     - 266.4 (``digits[130]``), 71.7 on the correction word
+     - 0
+     - 0
+     - +1,298
    * - ``make synth-hier UNIT=arx_adapt UNIT_LANES=144``
-     - 437.3 (``load``)
+     - 437.3 (``load``), 55.2 on the tap steps
      - 15, all on ``load_group[0]``
      - 0
      - +676

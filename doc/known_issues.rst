@@ -130,7 +130,10 @@ Targets and tests
        UNIT_LANES=144`` on the present RTL still finds the tap load strobe (``load_group[0]``) at
        437 ps on all 15 free tap integrators. The strobe is formed from the unit's inputs in the cycle
        it acts, so a registered copy would load the taps one cycle late, and the net is left to the
-       buffering of layout.
+       buffering of layout. The unit runs of the equalizer and the calibration find no pin over
+       either limit (build document, Results). The reset nets (``rx_rst_sync_n`` at the slicers and
+       the calibration slices' reset) are waived from both limits while the reset is unbuffered, and
+       are counted apart in ``top.rpt`` (build document, Hierarchical timing).
    * - pessimism of hierarchical timing
      - A block timed alone sees neither the constants that the top ties to its inputs nor the slew of
        each instance, so ``make synth-compare`` at 36 lanes found four of 20 boundary pins up to
