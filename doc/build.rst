@@ -279,8 +279,8 @@ elaborated. The frontend gives every instance a module of its own, so before syn
 calibration slice) is synthesized once. The frontend places the ``keep`` attribute of a register on
 its wire, which does not stop synthesis from merging equal flip-flops, so the same script also sets
 the attribute on the flip-flops that drive a kept wire. The copies of a broadcast register kept in
-the RTL for fan-out therefore reach the netlist. Modules under the platform's ``SYNTH_MINIMUM_KEEP_SIZE`` are
-flattened into their parent. The flow's default adder map is disabled and timing is reported at the slow
+the RTL for fan-out therefore reach the netlist. Modules under the platform's
+``SYNTH_MINIMUM_KEEP_SIZE`` are flattened into their parent. The flow's default adder map is disabled and timing is reported at the slow
 corner (WC), with the fast corner (BC) used for hold.
 
 .. list-table:: Constraints
