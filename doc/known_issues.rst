@@ -32,7 +32,8 @@ Features not yet built
    * - a common gain written through the registers
      - The plan has a gain written through the registers reach the ingress together with level
        targets scaled to match. Not built: it needs a register of the common gain and a strobe that
-       makes adaptation rescale its targets.
+       makes adaptation rescale its targets. ``cal_gain_write`` is in the top-level list for it and
+       fails in both builds with a "cannot run" message, because no register can carry the gain.
    * - relative branch-metric scale
      - The detector's branch-metric clip (63) and shift (4) are absolute, for the reason given in the
        microarchitecture (Branch-metric scale). Above a signal scale of about 95 the clip cuts the
@@ -54,8 +55,9 @@ Targets and tests
    * - item
      - reason and state
    * - cold starts at twice the harness's analog gain
-     - ``cold_gain_double_flat``, ``cold_gain_double_optical``, ``cold_gain_double_postcursor`` and
-       ``lock_loss_gain_double`` fail in both builds. The harness puts the outer level at the cursor
+     - ``cold_gain_double_flat``, ``cold_gain_double_optical``, ``cold_gain_double_postcursor``,
+       ``lock_loss_gain_double``, ``lock_loss_double_optical`` and ``lock_loss_double_postcursor``
+       fail in both builds. The harness puts the outer level at the cursor
        at 96 LSB, so at twice the gain it is 192 LSB against the ADC's 127, and 44 to 48 percent of the
        ADC samples are at the rails. That is above the calibration's saturation limit of 22 percent
        (``CAL_LEVEL.SAT_MAX``), so every calibration window is discarded and ADC calibration times

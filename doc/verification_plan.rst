@@ -919,12 +919,21 @@ no delivered error.
      - The SNR drop of irq_lock_loss at analog gains of 0.5, 1.0 and 2.0. The lock monitor must
        take the link out of data valid and raise ``LOCK_LOSS``, the link must relock, and the data
        outside the drop must be free of errors.
+   * - lock_loss_half_optical, lock_loss_half_postcursor, lock_loss_double_optical,
+       lock_loss_double_postcursor
+     - 111 to 114
+     - The same SNR drop at analog gains of 0.5 and 2.0 on the optical and strong-postcursor
+       channels, the frequency offset alternating in sign.
    * - low_snr_flat, low_snr_optical, low_snr_postcursor
      - 104 to 106
      - From 1,000 cycles after data valid the SNR stays at 15 dB, the lowest point of the sweep.
        ``m_rx_valid`` must not fall (a fall is a gap, because no loss event is scheduled) over
        720,000 symbols, every delivered word is PRBS-counted, the block's count must equal the
        testbench's and flags must have been raised.
+   * - low_snr_half_flat, low_snr_half_optical, low_snr_half_postcursor
+     - 115 to 117
+     - The same step to 15 dB at an analog gain of 0.5 on each channel, the frequency offset
+       alternating in sign.
    * - cal_hold_outer, cal_hold_inner
      - 107, 108
      - On the strong-postcursor channel the transmitter repeats the top level (or level 1) for
@@ -945,6 +954,14 @@ no delivered error.
      - 110
      - A cold start on the optical channel at unit analog gain. From data valid on, the fraction of
        samples at the 8-bit rails at the ingress output must be no higher than at the ADC output.
+       The model replay runs too, so the ingress that the count uses is checked against the
+       equalizer output of the same words.
+   * - cal_gain_write
+     - 118
+     - Reserved for a common gain of 1.25 written through the registers 2,000 cycles after data
+       valid, which must reach the ingress with the level targets scaled to match. The register map
+       has no field for the gain, so ``--gain-write`` stops the run with a "cannot run" message and
+       the case fails (known issues). The check of the ingress gain and the targets is not written.
 
 A build without the sequence detector stops the six cold starts at once with a "cannot run"
 message.
@@ -962,8 +979,13 @@ saturation burst are left out of every count.
 With ``--stage-trace`` a ``COMMAND.SNAPSHOT`` and a read of ``ST_LINK`` go ahead of every other
 transfer, eight cycles apart, from ``LINK.RX_READY`` until data valid. The run prints, for each
 stage, the two snapshots between which ``ST_LINK.STATE`` first showed it, and the cycle at which
-``seq_state`` first entered it with the number of entries. The stage trace slows the bring-up
-writes, which carry the reset values in these cases.
+``seq_state`` first entered it with the number of entries. It then prints the cycles that
+``seq_state`` spent in the FFE adaptation stage over all its entries. The stage trace slows the
+bring-up writes, which carry the reset values in these cases.
+
+``--rails-check`` needs ``ingress_offset`` and ``ingress_gain`` among the observation points, and a
+build without them stops with a "cannot run" message, because the ingress output would otherwise be
+computed with the reset corrections and equal the ADC output.
 
 ``--cal-readback`` reads every offset and gain twice inside a single-level run or a burst train,
 each time after a snapshot of ``ST_DISCARDS``. Each value read must be one that ``ingress_offset``

@@ -53,6 +53,7 @@ void usage() {
           "  --analog-gain GAIN (signal at the ADC input, noise follows it)\n"
           "  --snr-step +CYCLE,SNR               --stage-trace       --rails-check\n"
           "  --cal-readback +CYCLE,+CYCLE (offsets and gains read twice inside an event)\n"
+          "  --gain-write +CYCLE,GAIN (common gain through the registers, targets scaled with it)\n"
           "  --random (scenario drawn from --seed, printed as its option line)\n"
           "  --at +CYCLE,sigloss|sat,LEN  --at +CYCLE,commit,SETS  --at +CYCLE,freeze,GROUPS\n"
           "  --at +CYCLE,force,GROUPS,HOLD  --at +CYCLE,snapshot,SPACE  --at +CYCLE,reset-rx|reset-p\n"
@@ -676,6 +677,12 @@ int main(int argc, char** argv) {
              parse_when(parts[1].c_str(), &options.readback[1]) && options.readback[0].relative &&
              options.readback[1].relative &&
              options.readback[1].value > options.readback[0].value;
+    } else if (key == "--gain-write") {
+      const auto parts = split(value(), ',');
+      good = parts.size() == 2 && parse_when(parts[0].c_str(), &options.gain_write) &&
+             options.gain_write.relative;
+      if (good) options.gain_write_value = std::atof(parts[1].c_str());
+      good = good && options.gain_write_value > 0.0;
     } else if (key == "--recentres") {
       options.min_recentres = std::atoll(value());
       good = options.min_recentres >= 0;

@@ -169,6 +169,12 @@ bool Link::setup(std::string* error) {
   else if (options_.snr_check.set && !options_.check_model)
     missing = "the SNR window is checked against the final-slicer errors of the model, so it needs "
               "--check-model";
+  else if (options_.rails_check && (!kTical || !kObserveIngress))
+    missing = "the ingress output is computed from ingress_offset and ingress_gain, which this "
+              "build does not observe";
+  else if (options_.gain_write.set)
+    missing = "the register map has no field for the common gain (CAL_GAIN holds PEAK_TARGET and "
+              "the step settings only), so a gain written through the registers cannot be driven";
   else if (options_.check_model && kAdapt && !kObserveAdapt)
     missing = "commits cannot be replayed to the model without the adaptation observation points";
   else if (options_.check_model && kTical && !kObserveIngress)
@@ -1952,6 +1958,8 @@ void Link::count_rails() {
 void Link::watch_stage() {
   const int stage = int(top_->rootp->arx_top__DOT__seq_state);
   if (stage == stage_last_ || stage < 0 || stage >= kStages) return;
+  if (stage_last_ >= 0) stage_cycles_[size_t(stage_last_)] += cycle_ - stage_since_;
+  stage_since_ = cycle_;
   stage_last_ = stage;
   if (stage_entered_[size_t(stage)] < 0) stage_entered_[size_t(stage)] = cycle_;
   ++stage_entries_[size_t(stage)];
@@ -2029,6 +2037,14 @@ void Link::print_report() const {
       printf("  stage %d %-21s %s, seq_state at cycle %lld (%d entries)\n", stage, names[stage],
              seen, stage_entered_[s] - origin, stage_entries_[s]);
   }
+  if (stage_entries_[4] == 0)
+    printf("FFE adaptation stage: never entered\n");
+  else if (stage_last_ == 4)
+    printf("FFE adaptation stage: not left by the end of the run, %d entries\n",
+           stage_entries_[4]);
+  else
+    printf("FFE adaptation stage: %lld cycles of seq_state over %d entries\n", stage_cycles_[4],
+           stage_entries_[4]);
 }
 
 // the event that a readback must lie inside, as ADC word cycles

@@ -208,6 +208,9 @@ struct Options {
   bool rails_check = false;
   // offsets and gains read through IND_DATA twice inside a single-level run or a burst train
   When readback[2];
+  // a common gain written through the registers after data valid
+  When gain_write;
+  double gain_write_value = 1.0;
 
   // events of a random scenario, any number of each and in any order
   std::vector<Stimulus> stimuli;
@@ -743,6 +746,8 @@ class Link {
   std::array<long long, kStages> stage_after_{};
   std::array<long long, kStages> stage_by_{};
   int stage_last_ = -1;
+  std::array<long long, kStages> stage_cycles_{};
+  long long stage_since_ = 0;
   long long stage_snapshot_last_ = -1;
   bool stage_trace_done_ = false;
   long long stage_polls_ = 0;
