@@ -63,6 +63,13 @@ Targets and tests
        (``CAL_LEVEL.SAT_MAX``), so every calibration window is discarded and ADC calibration times
        out again and again. No digital gain can undo the ADC's clipping. The cases at half the gain
        pass on all three channels.
+   * - ingress clipping after a fall in SNR
+     - ``rails_optical_half_low_snr`` fails in the small build. At half the harness's analog gain
+       on the optical channel the common gain is set from the window peak at 32 dB and holds from
+       the end of ADC calibration, as the interface specification requires. When the SNR then
+       steps to 15 dB, 6.9e-4 of the ingress output samples are at the rails while the ADC, whose
+       largest magnitude is 96, clips none, so the ingress clips more than the ADC. The same start
+       at a steady 32 dB (``rails_optical_half``) clips nothing at either point.
    * - phase drift in long single-level runs on the strong-postcursor channel
      - ``cal_hold_outer`` and ``cal_hold_inner`` fail in both builds. The corrections read before and
        after the 9,000-cycle run are equal, as the calibration's window discard requires, but the
