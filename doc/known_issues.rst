@@ -64,19 +64,23 @@ Targets and tests
        out again and again. No digital gain can undo the ADC's clipping. The cases at half the gain
        pass on all three channels.
    * - ingress clipping after a fall in SNR
-     - ``rails_optical_half_low_snr`` fails in the small build. At half the harness's analog gain
+     - ``rails_optical_half_low_snr`` fails in both builds. At half the harness's analog gain
        on the optical channel the common gain is set from the window peak at 32 dB and holds from
        the end of ADC calibration, as the interface specification requires. When the SNR then
-       steps to 15 dB, 6.9e-4 of the ingress output samples are at the rails while the ADC, whose
-       largest magnitude is 96, clips none, so the ingress clips more than the ADC. The same start
+       steps to 15 dB, 6.9e-4 (small build) and 6.0e-4 (large build) of the ingress output samples
+       are at the rails while the ADC, whose largest magnitude is 96 and 93 LSB, clips none, so the
+       ingress clips more than the ADC. The same start
        at a steady 32 dB (``rails_optical_half``) clips nothing at either point.
-   * - phase drift in long single-level runs on the strong-postcursor channel
-     - ``cal_hold_outer`` and ``cal_hold_inner`` fail in both builds. The corrections read before and
-       after the 9,000-cycle run are equal, as the calibration's window discard requires, but the
-       sampling phase drifts 0.41 UI (outer level, with 57 percent of the ADC samples of the run at
-       the rails) and 0.33 UI (inner level, -150 ppm) against a bound of 0.25 UI, and the link slips
-       after the run without a lock loss. The same runs of 8,000 cycles on the flat channel pass
-       (``single_level_top``, ``single_level_inner``).
+   * - phase drift and lock loss in long single-level runs on the strong-postcursor channel
+     - ``cal_hold_outer`` and ``cal_hold_inner`` fail in both builds. In the small build the
+       corrections read before and after the 9,000-cycle run are equal, as the calibration's window
+       discard requires, but the sampling phase drifts 0.41 UI (outer level, with 57 percent of the
+       ADC samples of the run at the rails) and 0.33 UI (inner level, -150 ppm) against a bound of
+       0.25 UI, and the link slips after the run without a lock loss. In the large build the inner
+       level drifts 0.49 UI and slips in the same way, and at the outer level ``m_rx_valid`` falls
+       548 cycles into the run with no event scheduled. ``ST_EVENTS`` then counts one relock and
+       two timeouts, and the second readback finds the corrections at their reset values. The same runs of 8,000
+       cycles on the flat channel pass (``single_level_top``, ``single_level_inner``).
    * - ``trim_recentre`` in the small build
      - Re-centring steps happen and are checked, but with the peak-target calibration the trim sums
        of seed 85 never land exactly on 36 or -35, so the check that the bounds are not one code off
