@@ -956,17 +956,17 @@ no delivered error.
        samples at the 8-bit rails at the ingress output must be no higher than at the ADC output.
        The model replay runs too, so the ingress that the count uses is checked against the
        equalizer output of the same words.
-   * - rails_optical_half, rails_optical_half_low_snr
-     - 119, 120
-     - The rail check of rails_optical at an analog gain of 0.5, where the common gain is about
-       twice the unit-gain value. In the second case the SNR steps to 15 dB 1,000 cycles after
-       data valid and stays there for 720,000 symbols, with the PRBS count checked.
    * - cal_gain_write
      - 118
      - Reserved for a common gain of 1.25 written through the registers 2,000 cycles after data
        valid, which must reach the ingress with the level targets scaled to match. The register map
        has no field for the gain, so ``--gain-write`` stops the run with a "cannot run" message and
        the case fails (known issues). The check of the ingress gain and the targets is not written.
+   * - rails_optical_half, rails_optical_half_low_snr
+     - 119, 120
+     - The rail check of rails_optical at an analog gain of 0.5. In the second case the SNR steps
+       to 15 dB 1,000 cycles after data valid and stays there for 720,000 symbols, with the PRBS
+       count checked.
 
 A build without the sequence detector stops the six cold starts at once with a "cannot run"
 message.
