@@ -1313,9 +1313,11 @@ logarithm of the lane count, so at 8 lanes it has three of the seven levels of t
    * - ``arx_tical``
      - ``LANES 36``
      - the calibration has 36 slices, so 36 lanes is its smallest size
-   * - ``arx_ffe``
-     - ``LANES 15``
-     - the previous word's tail is 15 samples long, so 15 lanes is its smallest size
+   * - ``arx_ffe_group``
+     - ``GROUP_LANES 3``
+     - ``arx_ffe`` at its smallest legal size (15 lanes, because the previous word's tail is 15
+       samples long) has 81,737 cells, past what one router holds in memory, so its repeated lane
+       group is laid out in its place (below)
    * - ``arx_mlse``
      - ``LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1``
      - every lane must be read by a decoder, and with one decoder no window shorter than seven
