@@ -46,7 +46,7 @@ void usage() {
           "  --force-rho CODE[,hold]             --expect-rho VALUE,TOLERANCE\n"
           "  --adapt-freeze MASK                 --cal-freeze MASK   --post-window MIN,MAX\n"
           "  --snr-window LOG2                   --snr-check AT      --recentres N\n"
-          "  --blind-rho VALUE,TOLERANCE\n"
+          "  --blind-rho VALUE,TOLERANCE          --loop-trace FIRST,LAST (clock loop per cycle)\n"
           "  --force AT,taps|levels|rho[+...][,HOLD]\n"
           "  --adc-skew-pattern split            --adc-skew-flip AT[,PERIOD]\n"
           "  --skew-interval WINDOWS             --cal-sat-max WORDS (after data valid)\n"
@@ -742,6 +742,14 @@ int main(int argc, char** argv) {
       options.open_loop = true;
     } else if (key == "--trace") {
       options.verbose = true;
+    } else if (key == "--loop-trace") {
+      const auto parts = split(value(), ',');
+      good = parts.size() == 2;
+      if (good) {
+        options.loop_trace_first = std::atoll(parts[0].c_str());
+        options.loop_trace_last = std::atoll(parts[1].c_str());
+        good = options.loop_trace_first >= 0 && options.loop_trace_last >= options.loop_trace_first;
+      }
     } else if (key == "--check-model") {
       options.check_model = true;
     } else if (key == "--watchdog") {

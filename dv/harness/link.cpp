@@ -621,6 +621,20 @@ void Link::observe() {
     printf("trace: cycle %lld code %d integral %lld phase %.4f valid %d seq %d freq %d\n", cycle_,
            code, pi_integral_, word(cycle_).phase, int(top_->m_rx_valid),
            int(top_->rootp->arx_top__DOT__seq_state), int(top_->rootp->arx_top__DOT__cdr_freq));
+  if (cycle_ >= options_.loop_trace_first && cycle_ <= options_.loop_trace_last) {
+    const auto* root = top_->rootp;
+    // the hold accumulator is 43 bits wide
+    const int64_t hold = int64_t(uint64_t(root->arx_top__DOT__u_cdr__DOT__hold_acc_reg) << 21) >> 21;
+    const int shift = int(root->arx_top__DOT__u_cdr__DOT__hold_shift_reg);
+    printf("loop: cycle %lld seq %d code %d phase %.4f freq %d mean %lld residual %d ted %d "
+           "update %d trans %d sat %d\n",
+           cycle_, int(root->arx_top__DOT__seq_state), code, word(cycle_).phase,
+           signed_field(root->arx_top__DOT__cdr_freq, 28), (long long)(hold >> shift),
+           int32_t(root->arx_top__DOT__u_cdr__DOT__residual_reg),
+           signed_field(root->arx_top__DOT__cdr_ted, 18), int(root->arx_top__DOT__cdr_ted_update),
+           int(root->arx_top__DOT__slicer_trans), int(root->arx_top__DOT__ingress_sat_count));
+  }
+
 
   final_valid_.push_back(uint8_t(top_->rootp->arx_top__DOT__ffe_valid & 1));
   watch_stage();
@@ -791,7 +805,16 @@ void Link::observe() {
       const long long index = final_word.first_sample + lane - 4 + alignment_;
       const int decision = int(field(top_->rootp->arx_top__DOT__final_dec, 2 * lane, 2));
       ++counters_.final_symbols;
-      if (decision != symbol(index).line) ++counters_.final_errors;
+      if (decision != symbol(index).line) {
+        ++counters_.final_errors;
+        if (cycle_ >= options_.loop_trace_first && cycle_ <= options_.loop_trace_last) {
+          printf("final error: cycle %lld word %lld lane %d expected %d seen %d adc", cycle_,
+                 final_word.index, lane, symbol(index).line, decision);
+          for (int k = std::max(0, lane - 2); k <= std::min(kLanes - 1, lane + 2); ++k)
+            printf(" %d", final_word.adc.empty() ? 0 : int(final_word.adc[size_t(k)]));
+          printf(" phase %.4f\n", final_word.phase);
+        }
+      }
     }
   }
 

@@ -213,6 +213,9 @@ struct Options {
   std::vector<Stimulus> stimuli;
 
   bool verbose = false;
+  // clock loop state printed in every cycle from the first to the last cycle given
+  long long loop_trace_first = -1;
+  long long loop_trace_last = -1;
   bool open_loop = false;
   int argc = 0;
   char** argv = nullptr;
