@@ -310,7 +310,8 @@ that the interpolator cannot take, and also any part of a larger step that the s
 back, so a step is delayed and never lost. The saturation of R at 128 codes is reached only when the
 demand exceeds the slew limit for a long time. A word with fewer transitions than ``cfg_min_trans``
 gives no detector update. While tracking, such a word advances the phase by the mean of F, so the
-code keeps following the frequency offset through a long single-level run.
+code keeps following the frequency offset through a long single-level run. ``settled`` only
+restarts that mean (`Frequency hold`_).
 
 A word is overloaded when more than ``LANES``/2 of its ingress samples, or of the samples of the word
 before or after it, are saturated (``s_sat_count``). The detector sum of such a word comes from rail
@@ -345,7 +346,13 @@ the flags of the three words.
      - 0
    * - n, hold shift in use
      - 4-bit unsigned
-     - ``cfg_hold_shift``
+     - 0
+   * - c, count of updates at the hold shift in use
+     - 16-bit unsigned
+     - 0
+   * - settled flag of the previous enabled cycle
+     - 1 bit
+     - 0
 
 .. list-table:: Loop filter control, in order of priority
    :header-rows: 1
@@ -353,14 +360,15 @@ the flags of the three words.
    * - condition at the edge
      - effect
    * - ``rst_n`` low
-     - code, R, F and H are 0, n takes ``cfg_hold_shift``, the lock detector is cleared
+     - code, R, F, H, n, c and the settled flag are 0, the lock detector is cleared
    * - ``restart`` high
-     - R, F and H are 0, n takes ``cfg_hold_shift``, the code holds, the lock detector and the
+     - R, F, H, n, c and the settled flag are 0, the code holds, the lock detector and the
        frequency detector's qualifier are cleared
    * - ``enable`` low
-     - code, R, F, H, n and the window sum of the lock detector hold
+     - code, R, F, H, n, c, the settled flag and the window sum of the lock detector hold
    * - otherwise
-     - code, R, F and H are updated as above and in `Frequency hold`_
+     - code, R, F, H, n and c are updated as above and in `Frequency hold`_, the settled flag takes
+       ``settled``
 
 The loop gain per code of phase error is the detector gain Kd times G 2^-kp, where G is the
 reciprocal of the signal scale (`Signal scale`_). Kd grows with the amplitude of the equalized signal,
@@ -403,7 +411,8 @@ in the small build. Both are inside the range of F and the slew limit of 4 codes
      - frequency-lock threshold, units of 2^-12 code per cycle
      - 128
    * - ``cfg_hold_shift``
-     - time constant of the mean of F, 2^(``cfg_hold_shift``) qualified words while ``track`` is high
+     - time constant of the mean of F, 2^(``cfg_hold_shift``) qualified words, reached after as many
+       qualified words from a restart of the mean
      - 12
 
 Signal scale
@@ -583,28 +592,44 @@ the small build. Through a run of words without updates the phase would move by 
 the start of the run times the length of the run, about 0.45 UI rms over 60,000 cycles. Such words
 therefore advance the phase by a long-term mean of F instead.
 
-The hold accumulator H is a first-order low-pass of F with a time constant of 2^n qualified words.
-It holds the mean scaled by 2^n, so that the floor of the shift leaves no dead band and the update is
-one three-operand add:
+The hold accumulator H holds the mean scaled by 2^n, so that the floor of the shift leaves no dead
+band and the update is one three-operand add. The mean is restarted from F whenever ``track`` is low
+and once more in the first enabled cycle in which ``settled`` is high after it was low. From a
+restart, n grows by one after every 2^n qualified words (c counts them) until it reaches
+``cfg_hold_shift``, so the mean covers every qualified word since the restart with roughly equal
+weight until the time constant of 2^``cfg_hold_shift`` words is reached. From then on H is a
+first-order low-pass of F:
 
 .. code-block:: text
 
    M  = H >>> n
-   H' = F << cfg_hold_shift, n' = cfg_hold_shift     while track is low
-   H' = H + F - M                                    while track is high and g is 1
-   H' = H                                            while track is high and g is 0
+   S  = H + F - M
+   H' = F, n' = 0, c' = 0                 at a restart of the mean
+   H' = S << 1, n' = n + 1, c' = 0        g is 1, n < cfg_hold_shift and c = 2^n - 1
+   H' = S, c' = c + 1                     g is 1, n < cfg_hold_shift, otherwise
+   H' = S                                 g is 1 and n >= cfg_hold_shift
+   H' = H                                 g is 0
 
-H uses F before the word's own update. While ``track`` is low, H follows F and n follows
-``cfg_hold_shift``, so the mean starts from F when the loop enters tracking. n is held while
-``track`` is high because H is scaled by it, so a change of ``cfg_hold_shift`` takes effect at the
-next acquisition. With n held, M never leaves the range of F and H cannot overflow. n = 0 makes M
-the F of the last qualified word.
+H uses F before the word's own update. Doubling H together with n keeps M, so M never leaves the
+range of F and H cannot overflow. n never falls while ``track`` is high. A change of
+``cfg_hold_shift`` above n lets the mean grow on, and one below n takes effect at the next restart.
+``cfg_hold_shift`` = 0 makes M the F of the last qualified word.
 
 The mean drives the phase only while ``track`` is high and only on words without an update, so
 acquisition, the frequency detector and jitter tracking are unchanged. A run leaves F as it is, and
-the loop resumes with the F it had before the run. The mean must forget the F it started from, so
-the tracking time ahead of a long run must be several time constants. The reset shift of 12 gives a
-time constant of 4,096 qualified words, and the adaptation stage alone lasts at least 12,288 cycles.
+the loop resumes with the F it had before the run.
+
+Every phase move that the tracking loop makes goes through F, because the integral path carries
+the whole of a phase step. A move of x codes shifts the mean of F over the words around it by x
+divided by their number, and a first-order mean keeps part of that shift for several time
+constants. On the strong-postcursor channel the sampling point moves by about one UI while
+adaptation acquires the taps, the targets and rho. A mean restarted only at the start of tracking,
+with a fixed time constant of 4,096 words, was therefore still 0.5 to 0.6 ppm off the line rate
+3,000 cycles after data valid (``cal_hold_outer`` and ``cal_hold_inner``, small build, revision
+f6515ae, ``arx_sim --loop-trace``), and the 9,000-cycle single-level runs drifted by 0.41 and 0.33 UI.
+``settled`` is the sequencer's ``adapt_track`` at the top, which rises when adaptation changes to its
+tracking gear, so the mean used from the detector stage on starts after those moves. The growing
+shift gives a usable mean within a few hundred words of the restart.
 
 Sequencer
 ---------

@@ -274,8 +274,9 @@ fails unless it has reached each of its coverage goals.
      - Random decisions with uniform, rail, small or one-signed products, so that the detector sum
        stays near a rail for a whole phase. Shifts of 0 to 31, ``cfg_min_trans`` of 0 to ``LANES``,
        transition counts on the threshold, below it or at random. ``enable``, ``track`` and
-       ``restart`` at random, quiet phases without transitions for the lock detector, and a push
-       off frequency while the lock is held. Reset pulses of 3 to 6 cycles.
+       ``restart`` at random, ``settled`` high with ``track`` in every cycle, in none or in 95
+       percent of them, quiet phases without transitions for the lock detector, and a push off
+       frequency while the lock is held. Reset pulses of 3 to 6 cycles.
    * - ``arx_mlse``
      - y on a path through the current table with noise of 0, 4, 12 or 30, uniform, half at the
        rails, or bursts of whole words at one rail. Banks from sorted or unsorted targets with any
@@ -316,7 +317,9 @@ fails unless it has reached each of its coverage goals.
    * - ``arx_cdr``
      - 20 slew-clamped steps, 5 code wraps, saturation of R and of F, 50 unqualified words, 50
        updates with a nonzero D, 100 updates with each gain set, 20 held cycles, two rises and one
-       fall of ``m_freq_lock``, two restarts, two reset pulses, five gain changes
+       fall of ``m_freq_lock``, two restarts, two reset pulses, five gain changes, 50 words advanced
+       by a mean other than F, 20 restarts of the mean by ``settled``, 100 growths of the hold
+       shift, two to a shift of 6 and five that reach a ``cfg_hold_shift`` of 2 or more
    * - ``arx_mlse``
      - every word from the second compared, a quarter of the words valid, 20 version changes, 4 bank
        rewrites, a word on the capped table, 10 enable changes with words in both modes, 20 threshold
@@ -964,6 +967,12 @@ transfer, eight cycles apart, from ``LINK.RX_READY`` until data valid. The run p
 stage, the two snapshots between which ``ST_LINK.STATE`` first showed it, and the cycle at which
 ``seq_state`` first entered it with the number of entries. The stage trace slows the bring-up
 writes, which carry the reset values in these cases.
+
+``--loop-trace FIRST,LAST`` prints the clock loop in every cycle from FIRST to LAST (cycles from
+``rx_rst_n`` release): the stage, the code, the sampling phase against the symbols, F, the mean
+H >>> n, R, the detector sum, the update qualifier, the transition count and the saturation count.
+Within the same cycles it also prints every final-slicer error with the word's ADC samples around
+the lane. It is a debugging aid and checks nothing.
 
 ``--cal-readback`` reads every offset and gain twice inside a single-level run or a burst train,
 each time after a snapshot of ``ST_DISCARDS``. Each value read must be one that ``ingress_offset``

@@ -101,6 +101,7 @@ struct Inputs {
   int sat_count = 0;
   bool enable = false;
   bool track = false;
+  bool settled = false;
   bool restart = false;
   int recip = 63;
 };
@@ -109,7 +110,7 @@ struct Coverage {
   long clamped_steps = 0, wraps = 0, phase_saturations = 0, freq_saturations = 0;
   long unqualified = 0, detector_terms = 0, tracking = 0, acquiring = 0, held = 0;
   long lock_rises = 0, lock_falls = 0, restarts = 0, lock_held_runs = 0;
-  long mean_advances = 0, tracking_shift_changes = 0;
+  long mean_advances = 0, mean_growths = 0, mean_deep = 0, mean_full = 0, settle_restarts = 0;
   long overloaded = 0;
   std::array<long, 9> gain_choices{}, detector_choices{};
 };
@@ -123,19 +124,27 @@ class Cdr {
   int64_t phase = 0;
   int64_t freq = 0;
   bool lock = false;
-  // long-term mean of freq, scaled by 2^hold_shift
+  // long-term mean of freq, scaled by 2^hold_shift, the shift growing after 2^hold_shift updates
   int64_t hold = 0;
   int hold_shift = 0;
+  int hold_count = 0;
+  bool settled_seen = false;
 
-  void reset_loop(const Config& cfg) {
+  void reset_loop() {
     code = 0;
     phase = 0;
     freq = 0;
-    hold = 0;
-    hold_shift = cfg.hold_shift;
+    clear_hold();
     overload_.fill(false);
     clear_lock();
     clear_detector();
+  }
+
+  void clear_hold() {
+    hold = 0;
+    hold_shift = 0;
+    hold_count = 0;
+    settled_seen = false;
   }
 
   // the word after the detector's word, the word itself and the word before it
@@ -212,14 +221,13 @@ class Cdr {
     square_ = uint32_t(in.recip * in.recip);
 
     if (rst) {
-      reset_loop(cfg);
+      reset_loop();
       return;
     }
     if (in.restart) {
       phase = 0;
       freq = 0;
-      hold = 0;
-      hold_shift = cfg.hold_shift;
+      clear_hold();
       clear_lock();
       clear_detector();
       ++cov.restarts;
@@ -262,15 +270,31 @@ class Cdr {
     cov.tracking += in.track;
     cov.acquiring += !in.track;
     cov.mean_advances += by_mean && mean != freq;
-    cov.tracking_shift_changes += in.track && cfg.hold_shift != hold_shift;
     if (g) ++cov.gain_choices[kp.choice];
 
-    if (!in.track) {
-      hold = freq * (int64_t(1) << cfg.hold_shift);
-      hold_shift = cfg.hold_shift;
+    // the mean starts again from F while acquiring and when adaptation settles
+    const bool settle = in.settled && !settled_seen;
+    if (!in.track || settle) {
+      cov.settle_restarts += in.track;
+      hold = freq;
+      hold_shift = 0;
+      hold_count = 0;
     } else if (qualified) {
+      const bool growing = hold_shift < cfg.hold_shift;
+      const int mask = (1 << hold_shift) - 1;
       hold += freq - mean;
+      if (growing && (hold_count & mask) == mask) {
+        hold *= 2;
+        ++hold_shift;
+        hold_count = 0;
+        ++cov.mean_growths;
+        cov.mean_deep += hold_shift >= 6;
+        cov.mean_full += hold_shift == cfg.hold_shift && hold_shift >= 2;
+      } else if (growing) {
+        ++hold_count;
+      }
     }
+    settled_seen = in.settled;
     code = code_next;
     phase = phase_next;
     freq = freq_next;
@@ -379,7 +403,7 @@ int main(int argc, char** argv) {
   bool kick = false;
   int burst_left = 0;
   bool quiet = false;
-  double p_enable = 1.0, p_track = 0.0, p_restart = 0.0;
+  double p_enable = 1.0, p_track = 0.0, p_restart = 0.0, p_settled = 0.0;
 
   dut->clk = 0;
   dut->eval();
@@ -404,6 +428,7 @@ int main(int argc, char** argv) {
       bias = random.chance(0.5) ? 1 : -1;
       p_enable = random.chance(0.6) ? 1.0 : random.chance(0.5) ? 0.9 : 0.5;
       p_track = random.range(0, 2) / 2.0;
+      p_settled = random.chance(0.4) ? 1.0 : random.chance(0.5) ? 0.0 : 0.95;
       p_restart = random.chance(0.5) ? 0.0 : 1.0 / 60;
       kick = random.chance(0.5);
       quiet = false;
@@ -424,7 +449,10 @@ int main(int argc, char** argv) {
       cfg.ki_trk = pick_shift(random);
       cfg.kf_acq = random.chance(0.5) ? random.range(0, 6) : random.range(0, 31);
       cfg.min_trans = random.chance(0.15) ? 0 : random.range(1, kLanes);
-      cfg.hold_shift = random.chance(0.3) ? random.range(0, 1) * 15 : random.range(0, 15);
+      // short time constants let the growing shift reach its setting within a control phase
+      cfg.hold_shift = random.chance(0.3)   ? random.range(0, 1) * 15
+                       : random.chance(0.5) ? random.range(2, 6)
+                                            : random.range(0, 15);
       ++gain_changes;
     }
 
@@ -486,6 +514,7 @@ int main(int argc, char** argv) {
     }
     in.enable = random.chance(p_enable);
     in.track = random.chance(p_track < 0.25 ? 0.0 : p_track > 0.75 ? 1.0 : 0.5);
+    in.settled = in.track && random.chance(p_settled);
     in.restart = !push && random.chance(p_restart);
     if (push) {
       in.trans = 511;
@@ -502,6 +531,7 @@ int main(int argc, char** argv) {
     dut->s_sat_count = uint16_t(in.sat_count);
     dut->enable = in.enable;
     dut->track = in.track;
+    dut->settled = in.settled;
     dut->restart = in.restart;
     dut->s_recip = uint8_t(in.recip);
     dut->cfg_kp_acq = uint8_t(cfg.kp_acq);
@@ -552,8 +582,10 @@ int main(int argc, char** argv) {
   report.require(cov.restarts >= 2 && resets >= 2 && gain_changes >= 5, "restarts, resets and gain changes");
   report.require(cov.overloaded >= 20, "words with transitions held back by a saturation burst");
   report.require(cov.lock_held_runs >= 2, "runs without detector updates over two lock windows");
-  report.require(cov.mean_advances >= 50 && cov.tracking_shift_changes >= 20,
-                 "phase advanced by the mean and hold shifts changed while tracking");
+  report.require(cov.mean_advances >= 50 && cov.settle_restarts >= 20,
+                 "phase advanced by the mean and the mean restarted when adaptation settles");
+  report.require(cov.mean_growths >= 100 && cov.mean_deep >= 2 && cov.mean_full >= 5,
+                 "the mean's shift growing to 6 and to settings of 2 or more");
   for (int c = 0; c < 9; ++c) {
     report.require(cov.gain_choices[c] >= 10, "every two-term form of the loop gain");
     report.require(cov.detector_choices[c] >= 1, "every two-term form of the detector scale");
@@ -561,10 +593,10 @@ int main(int argc, char** argv) {
   std::printf(
       "PASS arx_cdr lanes=%d seed=%u cycles=%d clamped=%ld wraps=%ld phase_sat=%ld freq_sat=%ld "
       "unqualified=%ld detector_terms=%ld lock_rises=%ld lock_falls=%ld held_runs=%ld restarts=%ld resets=%d "
-      "mean_advances=%ld overloaded=%ld\n",
+      "mean_advances=%ld mean_growths=%ld overloaded=%ld\n",
       kLanes, options.seed, cycles, cov.clamped_steps, cov.wraps, cov.phase_saturations, cov.freq_saturations,
       cov.unqualified, cov.detector_terms, cov.lock_rises, cov.lock_falls, cov.lock_held_runs, cov.restarts, resets,
-      cov.mean_advances, cov.overloaded);
+      cov.mean_advances, cov.mean_growths, cov.overloaded);
   dut->final();
   return 0;
 }

@@ -13,6 +13,7 @@ module arx_cdr #(
     input  wire [                `ARX_COUNT_W-1:0] s_sat_count,
     input  wire                                    enable,
     input  wire                                    track,
+    input  wire                                    settled,
     input  wire                                    restart,
     input  wire [                `ARX_RECIP_W-1:0] s_recip,
     input  wire [                `ARX_SHIFT_W-1:0] cfg_kp_acq,
@@ -63,6 +64,7 @@ module arx_cdr #(
   localparam integer SUM_W = SHIFTED_W + 2;
   localparam integer HOLD_SHIFT_W = `ARX_CDR_HOLD_SHIFT_W;
   localparam integer HOLD_W = FREQ_W + (1 << HOLD_SHIFT_W) - 1;
+  localparam integer HOLD_COUNT_W = 1 << HOLD_SHIFT_W;
   localparam integer COUNT_W = `ARX_COUNT_W;
   localparam integer OVERLOAD_DEPTH = SAT_LATENCY + 1;
   localparam integer SAT_LIMIT = LANES / 2;
@@ -78,6 +80,10 @@ module arx_cdr #(
   reg signed  [       HOLD_W-1:0] hold_acc_reg;
   reg signed  [       HOLD_W-1:0] hold_acc_next;
   reg         [ HOLD_SHIFT_W-1:0] hold_shift_reg;
+  reg         [ HOLD_SHIFT_W-1:0] hold_shift_next;
+  reg         [ HOLD_COUNT_W-1:0] hold_count_reg;
+  reg         [ HOLD_COUNT_W-1:0] hold_count_next;
+  reg                             settled_reg;
 
   reg         [FLOCK_TIMER_W-1:0] flock_timer_reg;
   reg signed  [  FLOCK_SUM_W-1:0] flock_acc_reg;
@@ -323,23 +329,39 @@ module arx_cdr #(
       freq_fits ? freq_sum[FREQ_W-1:0]
                 : {freq_sum[SUM_W-1], {(FREQ_W - 1) {~freq_sum[SUM_W-1]}}};
 
-  // long-term mean of F
-  wire hold_load = enable && !track;
+  // long-term mean of F, restarted when tracking starts and again when adaptation settles
+  wire hold_restart = !track || (settled && !settled_reg);
   wire signed [HOLD_W-1:0] freq_wide = {{(HOLD_W - FREQ_W) {freq_reg[FREQ_W-1]}}, freq_reg};
   wire signed [HOLD_W-1:0] hold_mean_wide = hold_acc_reg >>> hold_shift_reg;
   wire signed [FREQ_W-1:0] hold_mean = hold_mean_wide[FREQ_W-1:0];
+  wire signed [HOLD_W-1:0] hold_sum = hold_acc_reg + freq_wide - hold_mean_wide;
+
+  // the shift grows by one after 2^n updates at shift n, so the mean covers every word since the
+  // restart until it reaches its time constant
+  wire [HOLD_COUNT_W-1:0] hold_mask =
+      ({{(HOLD_COUNT_W - 1) {1'b0}}, 1'b1} << hold_shift_reg) - {{(HOLD_COUNT_W - 1) {1'b0}}, 1'b1};
+  wire hold_growing = hold_shift_reg < cfg_hold_shift;
+  wire hold_grow = hold_growing && (hold_count_reg & hold_mask) == hold_mask;
 
   // words without an update take the mean, because F carries the wander of the integral path and a
   // long run would integrate the error it had at the start
   wire signed [FREQ_W-1:0] advance = (update || !track) ? freq_reg : hold_mean;
 
   always @(*) begin
-    if (!track) begin
-      hold_acc_next = freq_wide <<< cfg_hold_shift;
+    hold_acc_next   = hold_acc_reg;
+    hold_shift_next = hold_shift_reg;
+    hold_count_next = hold_count_reg;
+    if (hold_restart) begin
+      hold_acc_next   = freq_wide;
+      hold_shift_next = {HOLD_SHIFT_W{1'b0}};
+      hold_count_next = {HOLD_COUNT_W{1'b0}};
+    end else if (update && hold_grow) begin
+      hold_acc_next   = hold_sum <<< 1;
+      hold_shift_next = hold_shift_reg + 1'b1;
+      hold_count_next = {HOLD_COUNT_W{1'b0}};
     end else if (update) begin
-      hold_acc_next = hold_acc_reg + freq_wide - hold_mean_wide;
-    end else begin
-      hold_acc_next = hold_acc_reg;
+      hold_acc_next   = hold_sum;
+      hold_count_next = hold_growing ? hold_count_reg + 1'b1 : hold_count_reg;
     end
   end
 
@@ -377,27 +399,28 @@ module arx_cdr #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      code_reg     <= {CODE_W{1'b0}};
-      residual_reg <= {PHASE_W{1'b0}};
-      freq_reg     <= {FREQ_W{1'b0}};
-      hold_acc_reg <= {HOLD_W{1'b0}};
+      code_reg       <= {CODE_W{1'b0}};
+      residual_reg   <= {PHASE_W{1'b0}};
+      freq_reg       <= {FREQ_W{1'b0}};
+      hold_acc_reg   <= {HOLD_W{1'b0}};
+      hold_shift_reg <= {HOLD_SHIFT_W{1'b0}};
+      hold_count_reg <= {HOLD_COUNT_W{1'b0}};
+      settled_reg    <= 1'b0;
     end else if (restart) begin
-      residual_reg <= {PHASE_W{1'b0}};
-      freq_reg     <= {FREQ_W{1'b0}};
-      hold_acc_reg <= {HOLD_W{1'b0}};
+      residual_reg   <= {PHASE_W{1'b0}};
+      freq_reg       <= {FREQ_W{1'b0}};
+      hold_acc_reg   <= {HOLD_W{1'b0}};
+      hold_shift_reg <= {HOLD_SHIFT_W{1'b0}};
+      hold_count_reg <= {HOLD_COUNT_W{1'b0}};
+      settled_reg    <= 1'b0;
     end else if (enable) begin
-      code_reg     <= code_next;
-      residual_reg <= residual_next;
-      freq_reg     <= freq_next;
-      hold_acc_reg <= hold_acc_next;
-    end
-  end
-
-  // the accumulator holds the mean scaled by its own shift, so the shift may change only where the
-  // accumulator is cleared or loaded
-  always @(posedge clk) begin
-    if (!rst_n || restart || hold_load) begin
-      hold_shift_reg <= cfg_hold_shift;
+      code_reg       <= code_next;
+      residual_reg   <= residual_next;
+      freq_reg       <= freq_next;
+      hold_acc_reg   <= hold_acc_next;
+      hold_shift_reg <= hold_shift_next;
+      hold_count_reg <= hold_count_next;
+      settled_reg    <= settled;
     end
   end
 

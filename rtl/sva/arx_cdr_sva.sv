@@ -8,6 +8,8 @@ module arx_cdr_sva #(
     input logic                             enable,
     input logic                             restart,
     input logic                             track,
+    input logic                             settled,
+    input logic                             settled_seen,
     input logic                             update,
     input logic [                     18:0] flock_timer,
     input logic [          `ARX_CODE_W-1:0] code,
@@ -28,6 +30,8 @@ module arx_cdr_sva #(
   logic                             prev_enable_reg;
   logic                             prev_restart_reg;
   logic                             prev_track_reg;
+  logic                             prev_settled_reg;
+  logic                             prev_settled_seen_reg;
   logic                             prev_update_reg;
   logic [          `ARX_CODE_W-1:0] prev_code_reg;
   logic [          `ARX_FREQ_W-1:0] prev_freq_reg;
@@ -42,6 +46,8 @@ module arx_cdr_sva #(
     prev_enable_reg         <= enable;
     prev_restart_reg        <= restart;
     prev_track_reg          <= track;
+    prev_settled_reg        <= settled;
+    prev_settled_seen_reg   <= settled_seen;
     prev_update_reg         <= update;
     prev_code_reg           <= code;
     prev_freq_reg           <= freq;
@@ -59,26 +65,31 @@ module arx_cdr_sva #(
   logic                   step_ok;
   logic                   checked;
   logic                   idle_tracking;
+  logic                   mean_restart;
   logic                   flock_still;
 
   assign step = code - prev_code_reg;
   assign step_ok = step <= 6'd4 || step >= 6'd60;
   assign checked = reset_seen_reg && prev_rst_n_reg;
-  assign idle_tracking = prev_enable_reg && !prev_restart_reg && prev_track_reg && !prev_update_reg;
+  assign mean_restart = prev_enable_reg && !prev_restart_reg &&
+      (!prev_track_reg || (prev_settled_reg && !prev_settled_seen_reg));
+  assign idle_tracking = prev_enable_reg && !prev_restart_reg && prev_track_reg && !prev_update_reg &&
+      !mean_restart;
 
-  // hold accumulator, loaded from F while acquiring and scaled by the shift it was loaded with
+  // hold accumulator, loaded from F at a restart of the mean, its shift growing from 0 to the setting
   logic signed [HOLD_W-1:0] prev_freq_wide;
-  logic signed [HOLD_W-1:0] hold_seed;
   logic signed [HOLD_W-1:0] hold_mean;
   logic                     hold_loaded;
+  logic                     hold_grown;
   logic                     hold_shift_still;
   logic                     hold_fits;
 
   assign prev_freq_wide = HOLD_W'($signed(prev_freq_reg));
-  assign hold_seed = prev_freq_wide <<< prev_cfg_hold_shift_reg;
   assign hold_mean = $signed(hold_acc) >>> hold_shift;
-  assign hold_loaded = $signed(hold_acc) == hold_seed && hold_shift == prev_cfg_hold_shift_reg;
-  assign hold_shift_still = prev_restart_reg || (prev_enable_reg && !prev_track_reg) ||
+  assign hold_loaded = $signed(hold_acc) == prev_freq_wide && hold_shift == '0;
+  assign hold_grown = prev_enable_reg && prev_update_reg && prev_hold_shift_reg < prev_cfg_hold_shift_reg &&
+      hold_shift == prev_hold_shift_reg + 1'b1;
+  assign hold_shift_still = prev_restart_reg || mean_restart || hold_grown ||
       hold_shift == prev_hold_shift_reg;
   assign hold_fits = hold_mean == HOLD_W'($signed(hold_mean[`ARX_FREQ_W-1:0]));
 
@@ -99,8 +110,7 @@ module arx_cdr_sva #(
       !started_reg || prev_rst_n_reg || (code == '0 && freq == '0 && !freq_lock && hold_acc == '0));
   assert property (@(posedge clk) !checked || !idle_tracking || freq == prev_freq_reg);
   assert property (@(posedge clk) !checked || flock_still);
-  assert property (@(posedge clk)
-      !checked || prev_restart_reg || !prev_enable_reg || prev_track_reg || hold_loaded);
+  assert property (@(posedge clk) !checked || !mean_restart || hold_loaded);
   assert property (@(posedge clk) !checked || !idle_tracking || hold_acc == prev_hold_acc_reg);
   assert property (@(posedge clk) !checked || hold_shift_still);
   assert property (@(posedge clk) !checked || hold_fits);
@@ -132,10 +142,9 @@ module arx_cdr_sva #(
   flock_counts_updates :
   assert property (@(posedge clk) checked |-> flock_still);
 
-  // while acquiring, the mean starts again from F
+  // while acquiring and when adaptation settles, the mean starts again from F
   hold_load :
-  assert property (@(posedge clk)
-      checked && prev_enable_reg && !prev_restart_reg && !prev_track_reg |-> hold_loaded);
+  assert property (@(posedge clk) checked && mean_restart |-> hold_loaded);
 
   hold_idle_still :
   assert property (@(posedge clk) checked && idle_tracking |-> hold_acc == prev_hold_acc_reg);
@@ -143,7 +152,7 @@ module arx_cdr_sva #(
   hold_shift_held :
   assert property (@(posedge clk) checked |-> hold_shift_still);
 
-  // the mean must fit F, which holds only while the shift is the one the accumulator was loaded with
+  // the mean must fit F, which holds only while the accumulator is scaled by the shift in use
   hold_mean_fits :
   assert property (@(posedge clk) checked |-> hold_fits);
 
@@ -159,6 +168,8 @@ bind arx_cdr arx_cdr_sva u_arx_cdr_sva (
     .enable        (enable),
     .restart       (restart),
     .track         (track),
+    .settled       (settled),
+    .settled_seen  (settled_reg),
     .update        (update),
     .flock_timer   (flock_timer_reg),
     .code          (code_reg),
