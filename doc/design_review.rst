@@ -209,8 +209,10 @@ whether that test or run has been done on the design as it stands.
      - run (revision 27e55b3): the common gain holds from the end of ADC calibration, and
        ``cal_hold_outer``, ``cal_hold_inner`` and ``cal_hold_burst`` read every offset and gain before
        and after the event on the strong-postcursor channel and find them unchanged. The burst case
-       passes. The two single-level cases fail on the clock loop's phase drift in the 9,000-cycle run
-       and a slip after it (known issues). A gain written through the registers is not built
+       passes. The two single-level cases failed on the clock loop's phase drift in the 9,000-cycle
+       run and a slip after it. Since the mean of F restarts when adaptation settles, both pass in the
+       small build and ``cal_hold_inner`` in the large build, where ``cal_hold_outer`` fails on a
+       lock loss in the run (known issues). A gain written through the registers is not built
    * - T4
      - A clip-rate servo cannot keep calibration from clipping, because at a negligible clip rate it
        sees too few clips to converge.

@@ -61,13 +61,13 @@ Targets and tests
        (``CAL_LEVEL.SAT_MAX``), so every calibration window is discarded and ADC calibration times
        out again and again. No digital gain can undo the ADC's clipping. The cases at half the gain
        pass on all three channels.
-   * - phase drift in long single-level runs on the strong-postcursor channel
-     - ``cal_hold_outer`` and ``cal_hold_inner`` fail in both builds. The corrections read before and
-       after the 9,000-cycle run are equal, as the calibration's window discard requires, but the
-       sampling phase drifts 0.41 UI (outer level, with 57 percent of the ADC samples of the run at
-       the rails) and 0.33 UI (inner level, -150 ppm) against a bound of 0.25 UI, and the link slips
-       after the run without a lock loss. The same runs of 8,000 cycles on the flat channel pass
-       (``single_level_top``, ``single_level_inner``).
+   * - ``cal_hold_outer`` in the large build
+     - The clock loop holds the phase through the 9,000-cycle outer-level run on the
+       strong-postcursor channel (within 0.01 UI, every ingress sample of the run saturated), but the
+       lock monitor declares a lock loss 548 cycles into the run. ``m_rx_valid`` falls at cycle 21849,
+       the link relocks, the calibration presets are reloaded, and the readbacks, the freeze check
+       and the run's end while valid then fail (seed 107). The same happens on revision f6515ae. The
+       small build and ``cal_hold_inner`` pass in both builds. Cause of the lock loss not examined.
    * - ``trim_recentre`` in the small build
      - Re-centring steps happen and are checked, but with the peak-target calibration the trim sums
        of seed 85 never land exactly on 36 or -35, so the check that the bounds are not one code off
@@ -75,7 +75,18 @@ Targets and tests
    * - ``jitter_postcursor`` in the large build
      - Two symbol errors at 32 dB on the strong-postcursor channel under the jitter tone and 150 ppm,
        where none are expected (cycle 28079, seed 99). The ADC clips 12.7 percent of this channel's
-       samples at the harness's analog gain. The small build passes.
+       samples at the harness's analog gain. The errors come from the timing correction: the
+       tentative slicer makes no error in the run and the final slicer makes 8, in lanes 38 to 40 of
+       words 22632, 22906 and 23479, sampled near the peak of the tone (``arx_sim --loop-trace`` with
+       ``--check-model``, revision 0e2a630). In each word lane 38 holds a top-level symbol after a
+       top-level symbol whose ADC sample is clipped, so its equalized value is 106 or 107 where the
+       table expects 127, only 7 LSB above the threshold of 99.5. The next symbol is at the bottom
+       level, so the correction (t = 11) subtracts 8, the corrected value falls below the threshold,
+       and the wrong decision moves the thresholds of the next one or two lanes. A clipped sample does
+       not move with the sampling instant, so correcting it by the slope of the targets is wrong. The
+       RTL and the bit-exact model agree on every word. A remedy is to leave lanes whose main-tap
+       sample was saturated at the ingress uncorrected, which needs the ingress flags carried to the
+       timing correction and the same rule in the model. Not built. The small build passes.
    * - strong-postcursor channel and the ADC range
      - The harness ADC clips this channel at its analog gain (its largest noiseless samples are
        about 144 LSB against the 8-bit limit of 127, about 12 percent of the samples), and the float
@@ -162,8 +173,16 @@ Targets and tests
    * - cold start on the strong-postcursor channel with the jitter tone and the detector off
      - ``random_long_04`` (small build, seed 3004, ``make test-random-long``) reaches no data valid
        within 60,000 cycles of the cold start at 30.27 dB, -97.5 ppm, with the jitter tone and the
-       detector off, where the ADC clips 10 percent of the samples (revision 27e55b3). Cause not
-       examined. The other 47 seeds of the list pass, among them ``random_long_26`` (a relock after
+       detector off, where the ADC clips 10 percent of the samples (revision 27e55b3). Frequency
+       acquisition times out four times. F reaches the line rate within about 2,000 cycles, but its
+       means over the 512-cycle windows of the frequency-lock detector differ by 1.9 million
+       (0.12 code per cycle) rms from one window to the next, against the quiet threshold of 0.52
+       million (``cfg_flock_thr`` of 128), so only 12 percent of the windows are quiet and two in a
+       row almost never occur. F wanders at periods of 1,000 to 9,000 cycles, not at the tone, and the
+       frequency detector adds about 0.4 million per word to it on this channel (``arx_sim
+       --loop-trace``, revision f6515ae). The same scenario reaches data valid without the tone
+       (18,293 cycles), with PRBS31 in place of PRBS7 (17,269) and at +97.5 ppm (24,949). The other
+       47 seeds of the list pass, among them ``random_long_26`` (a relock after
        a cut adaptation stage with the taps frozen) and ``random_long_40`` (an rx_rst_n pulse under
        the jitter tone), which failed before the loops were normalized and a stage timeout reloaded
        the presets.

@@ -813,6 +813,16 @@ void Link::observe() {
           for (int k = std::max(0, lane - 2); k <= std::min(kLanes - 1, lane + 2); ++k)
             printf(" %d", final_word.adc.empty() ? 0 : int(final_word.adc[size_t(k)]));
           printf(" phase %.4f\n", final_word.phase);
+          const arx::Word& seen = final_word.model;
+          if (!seen.y_corrected.empty()) {
+            printf("final error: model timing %d y", seen.timing);
+            for (int k = std::max(0, lane - 2); k <= std::min(kLanes - 1, lane + 2); ++k)
+              printf(" %d/%d/%d/%d", seen.y[size_t(k)], seen.y_corrected[size_t(k)], seen.dec[size_t(k)],
+                     seen.final_dec[size_t(k)]);
+            printf(" table");
+            for (int e = 0; e < 16; ++e) printf(" %d", seen.expected[e]);
+            printf("\n");
+          }
         }
       }
     }
