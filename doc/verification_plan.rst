@@ -972,7 +972,9 @@ writes, which carry the reset values in these cases.
 ``rx_rst_n`` release): the stage, the code, the sampling phase against the symbols, F, the mean
 H >>> n, R, the detector sum, the update qualifier, the transition count and the saturation count.
 Within the same cycles it also prints every final-slicer error with the word's ADC samples around
-the lane. It is a debugging aid and checks nothing.
+the lane, and with ``--check-model`` the model's equalized and corrected values, tentative and final
+decisions of those lanes, the word's timing estimate and its expected-value table. It is a debugging
+aid and checks nothing.
 
 ``--cal-readback`` reads every offset and gain twice inside a single-level run or a burst train,
 each time after a snapshot of ``ST_DISCARDS``. Each value read must be one that ``ingress_offset``
