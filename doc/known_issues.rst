@@ -67,7 +67,8 @@ Targets and tests
        lock monitor declares a lock loss 548 cycles into the run. ``m_rx_valid`` falls at cycle 21849,
        the link relocks, the calibration presets are reloaded, and the readbacks, the freeze check
        and the run's end while valid then fail (seed 107). The same happens on revision f6515ae. The
-       small build and ``cal_hold_inner`` pass in both builds. Cause of the lock loss not examined.
+       small build and ``cal_hold_inner`` pass in both builds, and with seed 207 both cases pass in
+       both builds. Cause of the lock loss not examined.
    * - ``trim_recentre`` in the small build
      - Re-centring steps happen and are checked, but with the peak-target calibration the trim sums
        of seed 85 never land exactly on 36 or -35, so the check that the bounds are not one code off
