@@ -416,7 +416,11 @@ revision 65979ad, whose hierarchical split leaves the detector's branch-metric u
 clock, in their parent. Every step ran in a memory cgroup capped at 7 GB on the 8-core host beside
 other jobs. Since that run the equalizer's correction word has a copy per lane group, the tap steps a
 copy per free tap integrator, and synthesis keeps the flip-flops of every kept copy, which revision
-969c886 merged into one. ``make synth`` has not been run on this RTL.
+969c886 merged into one. The detector's steps without a read margin and its final ranking are built
+without the runner-up select, and the clock loop's hold mean restarts when adaptation settles.
+``make synth`` was started on revision 1e04409 and stopped by hand in its netlist step after 83
+minutes, at the mapping of ``arx_slicer``, to leave the host to the CI run, so it has no result on
+this RTL.
 
 .. list-table:: ``make synth``, large build, slow corner, per unit of ``arx_top``
    :header-rows: 1
@@ -1140,6 +1144,13 @@ runs the testbench on the RTL.
 
 Results
 ~~~~~~~
+
+``make gate-synth GATE_LANES=36`` on revision 1e04409 wrote a hierarchical netlist of 319,293
+logic cells and 88,188 flip-flops (as counted by ``dv/gate/cells_to_logic.py``) in 40 min and
+1.57 GB, on the 8-core host at a load average near 12. ``make gate-reset-logic`` was started on it
+and stopped while Icarus compiled the netlist (4.8 GB at that point), and ``make gate-sim`` was not
+started, to leave the memory to the CI run and the whole-block synthesis beside them. So neither
+check has a result on this revision's netlist. The results below are those of the earlier netlist.
 
 The 36-lane runs below were made with the harness, firmware and rules of revision 336c576, the RTL
 reference on the RTL of revision 3def977, on the 8-core host shared with other jobs at a load

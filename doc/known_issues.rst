@@ -14,21 +14,23 @@ Features not yet built
    * - item
      - reason and effect
    * - ``make pnr`` passing
-     - Six units are laid out and pass every check at both corners (README, layout table):
-       ``arx_slicer`` (8 lanes), ``arx_ingress`` (4 lanes), ``arx_decode`` and ``arx_table`` on RTL
-       that has not changed since, and ``arx_seq`` and ``arx_retime`` (8 lanes) on revision 3def977,
-       whose RTL has changed since (relative lock thresholds, the normalized correction gain).
-       ``arx_cdr`` and ``arx_adapt`` are placed with their clock trees and ``arx_mlse`` is globally
-       routed (estimated setup +705.0 ps, hold +18.3 ps) on revision 3def977, none routed.
-       ``arx_csr``, ``arx_mon`` and ``arx_tical`` have not started. ``arx_ffe`` is not laid out: its
-       smallest legal size (15 lanes, because it takes the previous word's last 15 samples from one
-       input word, and its 16 taps are fixed) has 81,737 cells after synthesis, more than one router
-       can take beside other work on this machine. A router took up to 6 GB even for small units, so
-       the routers ran one at a time.
+     - On revision 1e04409 the units laid out so far pass every check at both corners (README,
+       layout table): ``arx_seq``, ``arx_decode`` and ``arx_ingress`` (4 lanes), with the others of
+       that table as it states. ``arx_cdr`` and ``arx_mlse`` (revision f6515ae) were stopped in
+       detailed routing after about 75 minutes, with their routers at 7.9 and 9.2 GB, and
+       ``arx_retime`` (8 lanes) at 6.2 GB, to leave memory for synthesis and CI beside them. ``arx_tical``
+       (36 lanes), ``arx_adapt`` and the equalizer's lane group (``arx_ffe_group``, 3 lanes) have no
+       layout of this RTL. The equalizer itself is not laid out: its smallest legal size (15 lanes,
+       because it takes the previous word's last 15 samples from one input word, and its 16 taps are
+       fixed) has 81,737 cells after synthesis, more than one router holds in this machine's memory,
+       so its repeated lane group stands in for it and the word-level registers around the groups
+       (coefficient sets, Booth digits, correction copies and the sample history) are timed by
+       ``make synth`` only.
    * - release
-     - No release is made, because ``make pnr`` has not passed, and the known-failing cases below
-       include delivered errors at high SNR (``jitter_postcursor`` in the large build) and links
-       that never reach data valid.
+     - No release is made. ``make pnr`` has not passed, a feature is not built (the common gain
+       written through the registers), and the known-failing cases below include delivered errors
+       at high SNR (``jitter_postcursor`` in the large build), a lock loss inside a single-level run
+       (``cal_hold_outer`` in the large build) and links that never reach data valid.
    * - a common gain written through the registers
      - The plan has a gain written through the registers reach the ingress together with level
        targets scaled to match. Not built: it needs a register of the common gain and a strobe that
@@ -116,11 +118,15 @@ Targets and tests
        Code coverage): the saturation of the 32-bit counters, the histogram bins and the SNR sum, and
        the sequencer's stage timer at its top value. No test checks these paths.
    * - detector area
-     - Above the plan's 0.6 to 1.5 M cells. ``make synth`` measures the detector at 1,621,184 cells
-       at 144 lanes on the present RTL (revision 969c886), with the branch metrics shared between
-       decoders (build document, Detector area), after 2,170,048 before the sharing. That is the
-       second attempt, after the compare form. The remaining cost is the eight decoders of 103,545
-       cells each and the metric lines and branch metrics outside them.
+     - Above the plan's 0.6 to 1.5 M cells. ``make synth`` measured the detector at 1,621,184 cells
+       at 144 lanes on revision 969c886, with the branch metrics shared between decoders (build
+       document, Detector area), after 2,170,048 before the sharing and the compare form before
+       that. Revision 3b31004 builds no runner-up select on the steps whose margin is never read
+       and ranks the final path metrics without a step module, which takes 10,232 cells off each
+       decoder as the hierarchical flow keeps it, so the detector projects to 1,539,328 cells, still
+       about 39,000 above the plan. The projection has not been measured by ``make synth``. The
+       remaining cost is the eight decoders of about 93,000 cells each and, at the top of
+       ``arx_mlse``, the branch metrics (3,817 cells per lane as a kept module) and the metric lines.
    * - equalizer area
      - 620,931 cells at 144 lanes in ``make synth`` (revision 969c886), after 791,547 before the
        column tree (revision a0c672d), about 171,000 above the plan's 0.25 to 0.45 M.
@@ -144,7 +150,7 @@ Targets and tests
      - The proof covers the step at two states, as the requirements ask. The four-state step was
        undecided after ten minutes and is not in the target.
    * - slew and capacitance limits at block inputs
-     - ``make synth`` has not been run since the copies of the equalizer's correction word (one per
+     - ``make synth`` has no result since the copies of the equalizer's correction word (one per
        lane group), of the tap steps (one per integrator) and the ``keep`` attribute on the flip-flops
        of every kept copy were added. On revision 969c886 it found 1,723 model pins over the
        libraries' 320 ps slew limit and 54 drivers over their capacitance limit, because synthesis had
@@ -162,11 +168,12 @@ Targets and tests
        33.7 ps pessimistic against flat timing, and none optimistic.
    * - gate-level runs
      - The runs use the 36-lane build, because the small build's netlist is beyond both simulators in
-       the memory of this machine. The netlist is of revision 3def977 with the table stage mended
-       (build document, Gate-level runs), before this revision's loop and calibration changes, and has
-       not been synthesized again. ``make gate-sim`` passes a cold start on it, and ``make
-       gate-reset`` with the PDK's cell models passes in 11.7 GB, which fits only while no other
-       large job runs.
+       the memory of this machine. ``make gate-synth GATE_LANES=36`` synthesized revision 1e04409
+       (build document, Gate-level runs), but ``make gate-sim`` and ``make gate-reset`` have not run
+       on that netlist: the reset check was stopped while compiling to leave memory for CI. Their
+       passing runs are of the netlist of revision 3def977 with the table stage mended, before the
+       loop, calibration and copy changes. ``make gate-reset`` with the PDK's cell models needs about
+       12 GB and fits only while no other large job runs.
    * - ``arx_sim`` at 36 lanes
      - It runs through ``make gate-sim-rtl`` when the harness firmware programs
        ``CAL_LEVEL.LEVEL_MIN`` 48 and ``CAL_GAIN.SETTLE_STEP`` 23, settings found with the

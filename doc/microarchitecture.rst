@@ -1139,8 +1139,10 @@ Survivors use a traceback. Steps 13 to 30 each store the predecessor and the rel
 states, and the store is delayed to the end of the window. Two survivor pointers run through the
 later steps. For every state, pointer A holds the state of its survivor at step 30 and pointer B the
 state at step 21. After step 41 the best state selects both pointers, and two chains of nine 4:1
-selects trace s_29 to s_21 and s_20 to s_12 in parallel. The best state is ranked by the same compare
-circuit with all branch metrics zero.
+selects trace s_29 to s_21 and s_20 to s_12 in parallel. The best state is ranked by the six
+pairwise compares of an add-compare-select step with all branch metrics zero, the lowest index
+winning a tie. The steps whose margin is never read (those outside 13 to 30) build no runner-up
+select.
 
 .. list-table:: Detector registers, word w in the input register at edge g
    :header-rows: 1

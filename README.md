@@ -42,12 +42,17 @@ target.
 
 ## Measured results
 
-Each figure names the make target that measured it. The rows of `make test`, `make sweep`, the
-jitter runs and the longer random seeds were measured on revision 27e55b3, whose RTL and harness are
-those of this revision. The invariant, the float model and the 60,000-cycle single-level run were
-measured on earlier revisions (5310a1e or before) and have not been repeated. The requirements give
-the targets. SER is that of the delivered data (`m_rx_data`, decided by the sequence detector)
-against the transmitted symbols.
+Each figure names the make target that measured it. The requirements give the targets. The rows
+of `make sweep`, the jitter runs and the cold-start lock cycles were measured on revision 27e55b3.
+Since then the RTL has changed in four ways: registered copies of broadcast settings (the
+equalizer's correction word, the tap steps and the calibration settings), which leave every output
+unchanged; the detector's final ranking and its steps without a read margin built without the
+runner-up select, which Yosys proved equivalent on the whole decoder; and the clock loop's hold
+mean, which now restarts when adaptation settles and is used only on words without a timing update.
+Those rows have not been measured again. The suite counts and the single-level runs are from this
+revision. The invariant and the float model were measured on earlier revisions (5310a1e or before)
+and have not been repeated. SER is that of the delivered data (`m_rx_data`, decided by the sequence
+detector) against the transmitted symbols.
 
 | target | required | measured | make target |
 |---|---|---|---|
@@ -56,11 +61,11 @@ against the transmitted symbols.
 | SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm, against no jitter, 3 million symbols, at least 549 errors per point | at most 2 | small build: flat (18.3 dB) 1.09, optical (19.0 dB) 1.03, strong postcursor (19.0 dB) 1.23; large build: flat 1.09, optical 0.97, strong postcursor 1.07 | `make jitter BUILD=small` and `BUILD=large` for flat, the same runs with `--channel` and `--snr 19.0` for the others |
 | cold start to data valid with the detector on (random phase, ±150 ppm, offsets up to 6 LSB, gain spread, skews up to 0.05 UI) | 60,000 cycles | flat, optical and strong-postcursor channels at +150 and -150 ppm: small build 17,269 to 20,853 cycles, large build 17,269 to 18,805; with the jitter tone at +150 ppm: small 17,269 to 36,445, large 17,269 to 20,341; at half the harness's analog gain: small 18,293 to 20,341, large 18,805 to 23,927; at twice the gain no data valid (known issues) | `make test` (`cold_*`, `jitter_*` cases) |
 | bits per cycle from data valid on, no gap, loss or duplicate across phase wraps, commits and calibration updates | 288 large, 144 small | met in every top-level case that reaches data valid, including a phase wrap forced onto a commit edge | `make test` (`prbs_wraps`, `commit_*`) |
-| directed and random top-level suites on fixed seeds, every delivered word PRBS-checked, events in traffic drawn from the seed (signal loss, saturation bursts, resets of either domain, register writes and commits, freeze, force, snapshots) | every case passes | small build 74 of 81 (65 directed, 16 random), large build 66 of 73 (65 directed, 8 random); the failing cases are listed with their reasons | `make test` |
+| directed and random top-level suites on fixed seeds, every delivered word PRBS-checked, events in traffic drawn from the seed (signal loss, saturation bursts, resets of either domain, register writes and commits, freeze, force, snapshots) | every case passes | small build 82 of 91 (75 directed, 16 random), large build 73 of 83 (75 directed, 8 random), on revision 1e04409; the failing cases are listed with their reasons | `make test` |
 | equalizer, corrected word, detector output, reliability and decoded bits against the bit-exact model, with every commit and calibration update replayed | exact | exact | `make test` (`model_match`, `commit_traffic` and unit testbenches) |
 | sliding-block decisions against a full-length Viterbi on the model, 10 million symbols per case | under 1e-5 | 0 on flat, postcursor, optical and postcursor with rho at its cap | `make invariant` |
 | float model, SNR at SER 2e-4 with adaptation and the detector | reference | flat 18.228 dB, optical 18.692 dB, postcursor 18.410 dB | `make float-sweep CHANNEL=<channel>` |
-| 60,000-cycle single-level run on the flat channel at +150 ppm: phase drift and errors | clock loop holds, no error | small build: 0.035 UI rms over 16 seeds (largest 0.0625 UI), no error or slip; large build: 0.0625 UI on seed 51, no error | `make test-top-long` (`single_level_long`) |
+| 60,000-cycle single-level run on the flat channel at +150 ppm: phase drift and errors | clock loop holds, no error | small build 0.0156 UI, large build 0.0156 UI, no error or slip (revision 0e2a630, the case's own seed) | `make test-top-long` (`single_level_long`) |
 | register writes and commits of every set in traffic, resets of each domain alone after odd and even commits and during a commit | no gap, loss or duplicate | met in both builds | `make test` (`reg_traffic`, `reset_*`) |
 | the block's PRBS error count against the harness count by the same rule | equal | equal | `make test` (`prbs_noise`) |
 | fraction of samples at the 8-bit rails at the ingress output against the ADC, optical channel | no higher | none at the ingress against 3.4 percent at the ADC (small build) and 3.6 percent (large build), from data valid on; largest ingress magnitude 116 | `make test` (`rails_optical`) |
@@ -85,7 +90,9 @@ against the transmitted symbols.
 | u_table (arx_table) | 9,459 | +1,398 | `make synth` |
 | u_tical (arx_tical) | 223,301 | +1,091 | `make synth` |
 
-Every row comes from one run of `make synth` on the RTL of revision 969c886. `make synth` checks setup
+Every row comes from one run of `make synth` on the RTL of revision 969c886. The RTL has changed since
+(register copies, the detector cut and the clock loop's hold mean), and `make synth` has not
+completed on it (known issues). `make synth` checks setup
 only, at the slow corner, and times every repeated block alone against its timing model at the top
 (build document, Hierarchical timing). The slack of a unit is the worse of its paths at the top and
 inside its repeated blocks.
