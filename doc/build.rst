@@ -1366,7 +1366,87 @@ not end with its end line or it is older than the final database.
 Layout results
 ~~~~~~~~~~~~~~
 
-The runs below were made with ``make pnr-<unit> PNR_THREADS=2`` on the RTL and flow settings of
+The runs of revision 1e04409 below were made with ``make pnr-<unit> PNR_THREADS=2`` on the 8-core
+host, up to four flow runs side by side, beside a CI run and the whole-block synthesis, at a load
+average of 10 to 17. Each run had a memory cgroup of its own.
+
+.. list-table:: Layout of the small build on revision 1e04409, ``make pnr-<unit>``, checked by ``make pnr-check``
+   :header-rows: 1
+
+   * - unit
+     - size
+     - cells
+     - area, um2
+     - setup WC, ps
+     - hold WC, ps
+     - setup BC, ps
+     - hold BC, ps
+     - routed nets, unrouted, DRC
+     - run time
+     - peak memory
+     - revision
+   * - ``arx_seq``
+     - whole
+     - 5,292
+     - 642.6
+     - +1,087.7
+     - +18.1
+     - +1,691.0
+     - +51.3
+     - 5,523, 0, 0
+     - 22 min
+     - 2.1 GB
+     - 1e04409
+   * - ``arx_decode``
+     - whole
+     - 2,104
+     - 282.3
+     - +1,762.6
+     - +9.6
+     - +1,958.9
+     - +74.3
+     - 2,386, 0, 0
+     - 16 min
+     - 2.2 GB
+     - 1e04409
+   * - ``arx_ingress``
+     - ``LANES 4``
+     - 4,772
+     - 541.1
+     - +762.4
+     - +42.9
+     - +1,543.5
+     - +49.6
+     - 4,880, 0, 0
+     - 37 min
+     - 5.1 GB
+     - 1e04409
+   * - ``arx_slicer``
+     - ``LANES 8``
+     - 8,588
+     - 995.7
+     - +1,073.5
+     - +38.1
+     - +1,711.9
+     - +43.8
+     - 9,241, 0, 0
+     - 69 min
+     - 3.4 GB
+     - 1e04409
+
+``arx_decode``, ``arx_ingress`` and ``arx_slicer`` give the figures of their layouts on revision
+3def977 to the last digit, as their RTL is unchanged. ``arx_seq`` has grown from 3,127 to 5,292
+cells with the lock thresholds relative to the signal scale.
+
+The other units have no layout result of revision 1e04409. ``arx_csr`` and ``arx_mon`` reached the
+detailed router and were stopped unfinished, with 1,889 and 1,289 violations left in its first
+pass. ``arx_cdr`` and ``arx_mlse`` (revision f6515ae) were stopped in
+detailed routing after about 75 minutes with their routers at 7.9 GB and 9.2 GB, and ``arx_retime``
+at 6.2 GB, because the three routers had filled their 17 GB limit and the whole-block synthesis
+needed the rest of the host. ``arx_table`` was stopped in its first routing pass. ``arx_tical``,
+``arx_adapt`` and ``arx_ffe_group`` were not started.
+
+The earlier runs below were made with ``make pnr-<unit> PNR_THREADS=2`` on the RTL and flow settings of
 revision 3def977. The exception is ``arx_table``, whose RTL is that of revision 0ea5da3, because at
 3def977 its synthesis stops (below). The runs shared one memory limit of 8 GB on the shared 8-core
 host. One detailed router ran at a time, and the steps up to global routing of the next units ran

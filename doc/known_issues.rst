@@ -15,8 +15,10 @@ Features not yet built
      - reason and effect
    * - ``make pnr`` passing
      - On revision 1e04409 the units laid out so far pass every check at both corners (README,
-       layout table): ``arx_seq``, ``arx_decode`` and ``arx_ingress`` (4 lanes), with the others of
-       that table as it states. ``arx_cdr`` and ``arx_mlse`` (revision f6515ae) were stopped in
+       layout table): ``arx_seq``, ``arx_decode``, ``arx_ingress`` (4 lanes) and ``arx_slicer`` (8
+       lanes). ``arx_table`` and ``arx_retime`` (8 lanes) passed on earlier RTL (revisions 0ea5da3
+       and 3def977) and have changed since. ``arx_csr`` and ``arx_mon`` were stopped in detailed
+       routing. ``arx_cdr`` and ``arx_mlse`` (revision f6515ae) were stopped in
        detailed routing after about 75 minutes, with their routers at 7.9 and 9.2 GB, and
        ``arx_retime`` (8 lanes) at 6.2 GB, to leave memory for synthesis and CI beside them. ``arx_tical``
        (36 lanes), ``arx_adapt`` and the equalizer's lane group (``arx_ffe_group``, 3 lanes) have no

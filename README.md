@@ -106,16 +106,19 @@ unless the size column says otherwise. Slack is in ps at the slow (WC) and fast 
 
 | unit | size | cells | area, um2 | setup WC | hold WC | setup BC | hold BC | routed, DRC | revision | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
-| arx_seq | whole | 3,127 | 377.3 | +1,289.0 | +36.2 | +1,754.5 | +51.0 | every net, 0 | 3def977 | `make pnr-arx_seq` |
-| arx_decode | whole | 2,104 | 282.3 | +1,762.6 | +9.6 | +1,958.9 | +74.3 | every net, 0 | 3def977 | `make pnr-arx_decode` |
+| arx_seq | whole | 5,292 | 642.6 | +1,087.7 | +18.1 | +1,691.0 | +51.3 | every net, 0 | 1e04409 | `make pnr-arx_seq` |
+| arx_decode | whole | 2,104 | 282.3 | +1,762.6 | +9.6 | +1,958.9 | +74.3 | every net, 0 | 1e04409 | `make pnr-arx_decode` |
+| arx_ingress | `LANES 4` | 4,772 | 541.1 | +762.4 | +42.9 | +1,543.5 | +49.6 | every net, 0 | 1e04409 | `make pnr-arx_ingress` |
+| arx_slicer | `LANES 8` | 8,588 | 995.7 | +1,073.5 | +38.1 | +1,711.9 | +43.8 | every net, 0 | 1e04409 | `make pnr-arx_slicer` |
+
 | arx_table | whole | 10,130 | 1,337.0 | +1,047.9 | +62.3 | +1,945.6 | +55.8 | every net, 0 | 0ea5da3 | `make pnr-arx_table` |
 | arx_retime | `LANES 8` | 20,661 | 2,614.2 | +834.4 | +20.9 | +1,579.8 | +28.0 | every net, 0 | 3def977 | `make pnr-arx_retime` |
-| arx_ingress | `LANES 4` | 4,772 | 541.1 | +762.4 | +42.9 | +1,543.5 | +49.6 | every net, 0 | 3def977 | `make pnr-arx_ingress` |
-| arx_slicer | `LANES 8` | 8,588 | 995.7 | +1,073.5 | +38.1 | +1,711.9 | +43.8 | every net, 0 | 3def977 | `make pnr-arx_slicer` |
 
-The other 7 units (`arx_cdr`, `arx_adapt`, `arx_csr`, `arx_mon`, `arx_tical`, `arx_mlse`, `arx_ffe`)
-have no layout result of revision 3def977, so `make pnr` has not passed (known issues). Their state
-is in the build document (Layout results).
+The last two rows are of earlier RTL (the signal scale and its reciprocal were added to `arx_table`
+and the normalized gain to `arx_retime` since). The other units (`arx_cdr`, `arx_adapt`, `arx_csr`,
+`arx_mon`, `arx_tical`, `arx_mlse` and the equalizer's lane group `arx_ffe_group`, which stands in
+for `arx_ffe`) have no layout result, so `make pnr` has not passed (known issues). Their state is in
+the build document (Layout results).
 
 ## Running
 
