@@ -1439,8 +1439,8 @@ average of 10 to 17. Each run had a memory cgroup of its own.
 cells with the lock thresholds relative to the signal scale.
 
 The other units have no layout result of revision 1e04409. ``arx_csr`` and ``arx_mon`` reached the
-detailed router and were stopped unfinished, with 1,889 and 1,289 violations left in its first
-pass. ``arx_cdr`` and ``arx_mlse`` (revision f6515ae) were stopped in
+detailed router and were stopped unfinished after about 50 minutes there, with 2,975 and 2,609
+violations in the pass that was running. ``arx_cdr`` and ``arx_mlse`` (revision f6515ae) were stopped in
 detailed routing after about 75 minutes with their routers at 7.9 GB and 9.2 GB, and ``arx_retime``
 at 6.2 GB, because the three routers had filled their 17 GB limit and the whole-block synthesis
 needed the rest of the host. ``arx_table`` was stopped in its first routing pass. ``arx_tical``,
