@@ -5,6 +5,11 @@ Every flow is started from the repository root through ``make``. The RTL is read
 lists, ``rtl/arx_rx.f`` for the design and ``rtl/arx_sva.f`` for the bound SystemVerilog checkers.
 ``BUILD`` selects the size, and every output is written under ``build/``.
 
+Some figures name revisions (for example 969c886, 27e55b3 and 3def977) of an earlier line of
+development that is not in this repository's log. Its final state was committed again, file for
+file, in the commits from e17c5b2 to a3dd0c9, and 969c886 and 27e55b3 have the RTL (but for
+one comment) and the harness of a3dd0c9. A revision that ``git log`` does not show is one of these.
+
 .. list-table:: Build variables
    :header-rows: 1
 

@@ -4,6 +4,11 @@ Known issues
 This list holds every feature not yet built, every target not yet met and every test that fails. A
 line gives the item and its reason.
 
+Some figures name revisions (for example 969c886, 27e55b3 and 3def977) of an earlier line of
+development that is not in this repository's log. Its final state was committed again, file for
+file, in the commits from e17c5b2 to a3dd0c9, and 969c886 and 27e55b3 have the RTL (but for
+one comment) and the harness of a3dd0c9. A revision that ``git log`` does not show is one of these.
+
 Features not yet built
 ----------------------
 
