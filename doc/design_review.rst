@@ -6,6 +6,10 @@ a second reading of the plan against the requirements followed. Each row gives t
 severity, the fix or the reason for none, and the test or run that covers it. The last column says
 whether that test or run has been done on the design as it stands.
 
+A revision named beside a figure that ``git log`` does not show (for example 969c886 or 27e55b3)
+is of an earlier line of development whose final state was committed again, file for file, in the
+commits from e17c5b2 to a3dd0c9 (build document).
+
 .. list-table:: Findings
    :header-rows: 1
    :widths: 5 30 7 28 18 12

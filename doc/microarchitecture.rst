@@ -5,6 +5,10 @@ The receiver is a fixed-latency stream. Every unit accepts one word per rx_clk c
 word per cycle and registers its outputs. Adaptive state (coefficients, level targets, phase and
 calibration) changes only between words.
 
+A revision named beside a figure that ``git log`` does not show (for example 03712ae) is of an
+earlier line of development whose final state was committed again, file for file, in the commits
+from e17c5b2 to a3dd0c9 (build document).
+
 .. code-block:: text
 
    s_adc_data -> ingress -> ffe ---+--------------> retime -+-> slicer --+-> mlse -> decode -> m_rx_data
