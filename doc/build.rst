@@ -1668,10 +1668,17 @@ ccache with paths taken relative to the tree, in ``build/.ccache``, so a mutant 
 object that its change leaves alone from the clean build. Each step prints
 its own time, and the run fails at the first step that fails.
 
-A run of revision 760edf6 in a clean clone with an empty HOME took 1,544 s on the 8-core host beside
-one synthesis job: lint 394 s, test-build-all 458 s, the small and large suites, elab, formal,
-model-checks, coverage (99.9 percent of lines, 99.3 percent of branches, 35 of 35 cover points) and
-mutants 434 s (35 of 36 killed, M22 waived).
+A run of revision 1e04409 in a clean clone with an empty ``HOME`` took 2,923 s on the 8-core host
+shared with layout and synthesis jobs (load average 10 to 17): lint 681 s, with ``make
+test-build-all`` beside it ending 1,352 s after the start, test of the small build 311 s (82 of 91
+cases, 9 known-failing), test of the large build 467 s (73 of 83, 10 known-failing), elab 239 s,
+formal 55 s, model-checks 21 s, coverage-build 341 s, coverage 187 s (99.9 percent of lines, 99.3
+percent of branches, 35 of 35 cover points). Its mutant step stopped before judging any row,
+because the unmutated clock-loop testbench failed its rows' command: with the hold-mean change
+its coverage goals need more than the rows' 3,000 cycles. Revision 78e79ba gives those rows the
+unit suite's 10,000 cycles, and ``make mutants`` in the same clone then killed every row it
+judged except M21, whose line is gone, so the row left the table. The whole run was not repeated
+after that.
 
 A run of revision 1a1c615, with the random cases and every mutant row in CI, in a clean clone with an
 empty ``HOME``, pinned with taskset to six cores of the 8-core host while a layout job shared them,

@@ -1403,8 +1403,10 @@ table stage, the adaptation, the interleave calibration and the monitors have no
 rows are judged by a top-level case of the small build that runs the mutated logic. Every row but
 M38 runs in ``make mutants``. M36 left the table when the detector's branch metrics moved out of the
 decoders and its line was gone. M07 and M11 left it when the lock monitor's thresholds became
-relative to the signal scale, and M32 when the equalizer's tree became a column tree, for the same
-reason.
+relative to the signal scale, M32 when the equalizer's tree became a column tree, and M21 when the
+clock loop's reset assignments were rewritten with its hold mean, for the same reason. The rows of
+the clock loop run its testbench for 10,000 cycles, as the unit suite does, because its coverage
+goals are not all reached in 3,000.
 
 .. list-table::
    :header-rows: 1

@@ -140,9 +140,10 @@ make -j"$jobs" lint && make -j"$jobs" test BUILD=small && make -j"$jobs" test BU
 
 `start_coverage_build` compiles the coverage simulators (`make coverage-build`) in the background
 beside elab, formal and model-checks, and the coverage step waits for them. A run of revision
-760edf6 in a clean clone with an empty HOME took 26 minutes on eight cores shared with a synthesis
-job, and a run of an earlier revision on two cores took about 73 minutes (build document,
-Continuous integration).
+1e04409 in a clean clone with an empty HOME passed every step up to coverage in 49 minutes on eight
+cores shared with layout and synthesis jobs, and its mutant step failed on the clock-loop rows, whose
+test commands and table were then mended (build document, Continuous integration). A run of an
+earlier revision on two cores took about 73 minutes.
 
 The simulator built by `make test` runs one link from cold start:
 
