@@ -1676,8 +1676,8 @@ formal 55 s, model-checks 21 s, coverage-build 341 s, coverage 187 s (99.9 perce
 percent of branches, 35 of 35 cover points). Its mutant step stopped before judging any row,
 because the unmutated clock-loop testbench failed its rows' command: with the hold-mean change
 its coverage goals need more than the rows' 3,000 cycles. Revision 78e79ba gives those rows the
-unit suite's 10,000 cycles, and ``make mutants`` in the same clone then killed every row it
-judged except M21, whose line is gone, so the row left the table. The whole run was not repeated
+unit suite's 10,000 cycles, and ``make mutants`` in the same clone then killed 34 of its 36 rows
+in 632 s, with M22 waived and M21 reported with its line gone, so that row left the table. The whole run was not repeated
 after that.
 
 A run of revision 1a1c615, with the random cases and every mutant row in CI, in a clean clone with an
