@@ -870,7 +870,8 @@ slicer and level targets T:
    h       = (g r) >> 6                                         (12 bits)
    t(w)    = sat_16((S(w) h) >>> s)
    c[i][j] = sat_8((t(w) (T[j] - T[i])) >>> 8)                  (i, j = 0 .. 3)
-   y'[n]   = sat_10(y[n] + c[d[n-1]][d[n+1]])
+   y'[n]   = sat_10(y[n] + c[d[n-1]][d[n+1]])                   if x[n-4] is not saturated
+   y'[n]   = y[n]                                               if x[n-4] is saturated
 
 g is the 10-bit unsigned ``cfg_gain``, s the 5-bit ``cfg_shift`` and r the reciprocal of the signal
 scale of the word's own bank (``recip``, LSB 1/64, 63 at outer targets of -96 and 96). TED grows with
@@ -882,12 +883,25 @@ means early sampling, and the slope of the equalized signal at lane n is about T
 per UI, so the correction adds a positive multiple of TED times that slope. t is the estimated
 sampling error in units of about 1/256 UI.
 
+x[n-4] is the ingress sample at the main tap of lane n, because the equalizer's tap 4 multiplies
+sample n - 4. It is ingress lane n - 4 of word w, and for n < 4 it is lane ``LANES`` + n - 4 of word
+w - 1. It is saturated when its ``m_sat`` flag of the ingress is set, that is when the ADC sample
+was at a rail or the ingress clamped it. A clipped sample does not move with the sampling instant,
+so the slope of the targets says nothing about its error, and its lane is passed on uncorrected.
+Only the main-tap sample is looked at. On the strong-postcursor channel the ADC clips about
+13 percent of the samples at the harness's analog gain. A clipped top-level symbol after a top-level
+symbol equalizes to 106 or 107 LSB where the target is 127 and the threshold 99.5, and a correction
+of the size that the jitter tone calls for pushed such lanes below the threshold
+(``jitter_postcursor`` in the large build, revision 0e2a630).
+
 The final decisions come from a second slicer that takes y' and the same table stage. The first
 slicer keeps feeding the clock loop, so the loop never sees its own correction.
 
 arx_retime samples y and the version of word w at edge f. The decisions of the same word arrive two
-cycles later (edge f + 2), and TED(w) one cycle after that (edge f + 3). y' of word w is in the
-output register after edge f + 7. The valid flag and the version travel with the samples.
+cycles later (edge f + 2), and TED(w) one cycle after that (edge f + 3). The ingress flags
+(``s_sat``, one per ingress lane) of word w arrive ``SAT_LATENCY`` cycles before its y (edge
+f - ``SAT_LATENCY``), 2 at the top for the equalizer. y' of word w is in the output register after
+edge f + 7. The valid flag and the version travel with the samples.
 
 The reset values are g = round(133 x 144 / ``LANES``), limited to 1023 for reduced sizes below 19
 lanes, and s = 15, from a detector gain of about
@@ -916,6 +930,10 @@ The unit has four arithmetic stages behind the input delay lines. The rows below
    * - decision delay line
      - edges f + 2 to f + 6
      - d (``LANES`` x 2 bits), five words deep, and lane ``LANES`` - 1 of word w - 1 at edge f + 6
+   * - flag delay line
+     - edges f - ``SAT_LATENCY`` to f + 6
+     - the ingress flags (``LANES`` bits), ``SAT_LATENCY`` + 7 words deep, and the last four flags of
+       word w - 1 at edge f + 6
    * - TED and pair sum
      - edge f + 3
      - TED(w), and TED(w - 1) + TED(w) (19 bits)
@@ -941,11 +959,14 @@ version ahead of its two multiplies. The estimate stage holds that 32-bit add,
 the shift by s and the clamp. The table stage holds twelve 16 x 11-bit multiplies and their clamps,
 and the four diagonal entries are constant 0. The output stage holds, per lane, a 16:1 select of the
 table by (d[n-1], d[n+1]), an 11-bit add and the clamp. With ``enable`` low the select result is
-bypassed, so ``m_data`` is y delayed by eight edges.
+bypassed, so ``m_data`` is y delayed by eight edges. A lane whose main-tap flag is set is bypassed in
+the same way. The flag and ``enable`` are both registers, so the bypass adds an AND of two registers
+to the select and nothing to the path through the add.
 
 Only the eight valid flags are reset, to 0. The delay lines, including the version bits, the
-arithmetic stages and ``m_data`` load in every cycle, in reset too. The data of word w depend only on inputs presented at edges f to
-f + 4, so a word that leaves with ``m_valid`` high never depends on state from before a reset.
+arithmetic stages and ``m_data`` load in every cycle, in reset too. The data of word w depend only on
+inputs presented at edges f - ``SAT_LATENCY`` - 1 to f + 4, so a word that leaves with ``m_valid``
+high never depends on state from before a reset.
 
 Table stage and settings versions
 ---------------------------------

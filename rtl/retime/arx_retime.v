@@ -1,13 +1,15 @@
 `include "arx_defs.vh"
 
 module arx_retime #(
-    parameter integer LANES = 144
+    parameter integer LANES       = 144,
+    parameter integer SAT_LATENCY = 2
 ) (
     input  wire                                           clk,
     input  wire                                           rst_n,
     input  wire [                     LANES*`ARX_Y_W-1:0] s_data,
     input  wire                                           s_valid,
     input  wire                                           s_version,
+    input  wire [                              LANES-1:0] s_sat,
     input  wire [                   LANES*`ARX_SYM_W-1:0] s_dec,
     input  wire [                         `ARX_TED_W-1:0] s_ted,
     input  wire [`ARX_BANKS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] level,
@@ -52,6 +54,8 @@ module arx_retime #(
   localparam integer ENABLE_DEPTH = 3;
   localparam integer SETTING_AGE = 4;
   localparam integer LAST = LANES - 1;
+  localparam integer MAIN = `ARX_MAIN_TAP;
+  localparam integer SAT_DEPTH = Y_DEPTH + SAT_LATENCY;
 
   // delay lines
   reg [Y_DEPTH*WORD_W-1:0] y_delay_reg;
@@ -59,6 +63,8 @@ module arx_retime #(
   reg [SYM_W-1:0] dec_last_reg;
   reg [VALID_DEPTH-1:0] valid_reg;
   reg [VALID_DEPTH-1:0] version_reg;
+  reg [SAT_DEPTH*LANES-1:0] sat_delay_reg;
+  reg [MAIN-1:0] sat_last_reg;
 
   // word timing sum and estimate
   reg [TED_W-1:0] ted_reg;
@@ -95,6 +101,8 @@ module arx_retime #(
   wire [DEC_WORD_W-1:0] dec_word;
   wire [SET_W-1:0] level_word;
   wire [SYM_W-1:0] dec_first_following;
+  wire [LANES-1:0] sat_word;
+  wire [LANES-1:0] sat_main;
   wire [WORD_W-1:0] data_next;
 
   // targets of the bank named by the word's own version
@@ -202,6 +210,10 @@ module arx_retime #(
   assign dec_word = dec_delay_reg[(DEC_DEPTH-1)*DEC_WORD_W+:DEC_WORD_W];
   assign dec_first_following = dec_delay_reg[(DEC_DEPTH-2)*DEC_WORD_W+:SYM_W];
 
+  // flag of the main-tap sample of every lane, from the word before for the first MAIN lanes
+  assign sat_word = sat_delay_reg[(SAT_DEPTH-1)*LANES+:LANES];
+  assign sat_main = {sat_word[LANES-MAIN-1:0], sat_last_reg};
+
   genvar lane;
 
   generate
@@ -214,6 +226,7 @@ module arx_retime #(
       wire [Y_W:0] sum;
       wire overflow;
       wire [Y_W-1:0] corrected;
+      wire clipped;
 
       if (lane == 0) begin : first
         assign previous = dec_last_reg;
@@ -234,7 +247,11 @@ module arx_retime #(
       assign overflow = sum[Y_W] ^ sum[Y_W-1];
       assign corrected = overflow ? {sum[Y_W], {(Y_W - 1) {~sum[Y_W]}}} : sum[Y_W-1:0];
 
-      assign data_next[lane*Y_W+:Y_W] = enable_reg[ENABLE_DEPTH-1] ? corrected : y;
+      // a sample clipped at the ingress does not move with the sampling instant, so the lane of
+      // its main tap is left as it is
+      assign clipped = sat_main[lane];
+
+      assign data_next[lane*Y_W+:Y_W] = enable_reg[ENABLE_DEPTH-1] && !clipped ? corrected : y;
     end
   endgenerate
 
@@ -244,6 +261,8 @@ module arx_retime #(
     dec_delay_reg <= {dec_delay_reg[(DEC_DEPTH-1)*DEC_WORD_W-1:0], s_dec};
     dec_last_reg  <= dec_word[LAST*SYM_W+:SYM_W];
     version_reg   <= {version_reg[VALID_DEPTH-2:0], s_version};
+    sat_delay_reg <= {sat_delay_reg[(SAT_DEPTH-1)*LANES-1:0], s_sat};
+    sat_last_reg  <= sat_word[LANES-1-:MAIN];
     data_reg      <= data_next;
   end
 

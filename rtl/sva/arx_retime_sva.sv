@@ -2,6 +2,7 @@
 
 module arx_retime_sva #(
     parameter int LANES = 144,
+    parameter int SAT_LATENCY = 2,
     parameter int ESTIMATE_W = 16,
     parameter int CORR_W = 8
 ) (
@@ -10,6 +11,7 @@ module arx_retime_sva #(
     input logic [                     LANES*`ARX_Y_W-1:0] s_data,
     input logic                                           s_valid,
     input logic                                           s_version,
+    input logic [                              LANES-1:0] s_sat,
     input logic [                   LANES*`ARX_SYM_W-1:0] s_dec,
     input logic [                         `ARX_TED_W-1:0] s_ted,
     input logic [`ARX_BANKS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] level,
@@ -48,6 +50,8 @@ module arx_retime_sva #(
   localparam int LATENCY = 8;
   localparam int SETTING_AGE = 4;
   localparam int LAST = LANES - 1;
+  localparam int MAIN = `ARX_MAIN_TAP;
+  localparam int SAT_AGE = LATENCY + SAT_LATENCY;
 
   function automatic longint clamp(input longint value, input int width);
     longint high;
@@ -66,6 +70,7 @@ module arx_retime_sva #(
   logic [SETTING_AGE-1:0] enable_history_reg;
   logic [WORD_W-1:0] data_history_reg[LATENCY];
   logic [DEC_WORD_W-1:0] dec_history_reg[LATENCY-1];
+  logic [LANES-1:0] sat_history_reg[SAT_AGE+1];
   logic [TED_W-1:0] ted_history_reg[SETTING_AGE];
   logic [`ARX_RETIME_GAIN_W-1:0] gain_history_reg[3];
   logic [`ARX_BANKS*`ARX_RECIP_W-1:0] recip_history_reg[3];
@@ -81,6 +86,7 @@ module arx_retime_sva #(
     enable_history_reg <= {enable_history_reg[SETTING_AGE-2:0], enable};
     data_history_reg <= {s_data, data_history_reg[0:LATENCY-2]};
     dec_history_reg <= {s_dec, dec_history_reg[0:LATENCY-3]};
+    sat_history_reg <= {s_sat, sat_history_reg[0:SAT_AGE-1]};
     ted_history_reg <= {s_ted, ted_history_reg[0:SETTING_AGE-2]};
     gain_history_reg <= {cfg_gain, gain_history_reg[0:1]};
     recip_history_reg <= {recip, recip_history_reg[0:1]};
@@ -90,11 +96,20 @@ module arx_retime_sva #(
     correction_past_reg <= correction_reg;
   end
 
+  // the flags of a word and of the word before it are older than its data, so their history is
+  // counted from time zero
+  /* verilator lint_off PROCASSINIT */
+  logic [SAT_AGE:0] sat_filled_reg = '0;
+  /* verilator lint_on PROCASSINIT */
+  always_ff @(posedge clk) begin
+    sat_filled_reg <= {sat_filled_reg[SAT_AGE-1:0], 1'b1};
+  end
+
   // every history is filled once reset has been high for a whole latency
   logic armed;
   logic valid_expected;
 
-  assign armed = rst_n & reset_seen_reg & (&rst_history_reg);
+  assign armed = rst_n & reset_seen_reg & (&rst_history_reg) & sat_filled_reg[SAT_AGE];
   assign valid_expected = (&rst_history_reg) & valid_history_reg[LATENCY-1];
 
   // stage checks against the port timing, word w sampled at edge f
@@ -116,6 +131,7 @@ module arx_retime_sva #(
     int following;
     int y;
     int expected;
+    logic clipped;
 
     // t(w) at edge f + 6, from TED at f + 2 .. f + 4, the shift at f + 4, and the gain and the
     // reciprocal of the word's bank at f + 3
@@ -146,8 +162,11 @@ module arx_retime_sva #(
       following = n == LAST ? int'(dec_history_reg[4][SYM_W-1:0]) :
           int'(dec_history_reg[5][(n+1)*SYM_W+:SYM_W]);
       y = int'($signed(data_history_reg[LATENCY-1][n*Y_W+:Y_W]));
+      // the lane of a sample saturated at the ingress keeps y, its main-tap sample is n - MAIN
+      clipped = n >= MAIN ? sat_history_reg[SAT_AGE-1][n-MAIN] :
+          sat_history_reg[SAT_AGE][LANES-MAIN+n];
       correction = int'($signed(correction_past_reg[(previous*LEVELS+following)*CORR_W+:CORR_W]));
-      expected = enable_history_reg[SETTING_AGE-1] ?
+      expected = enable_history_reg[SETTING_AGE-1] && !clipped ?
           int'(clamp(longint'(y) + longint'(correction), Y_W)) : y;
       if (int'($signed(m_data[n*Y_W+:Y_W])) != expected) data_ok = 1'b0;
     end
@@ -212,15 +231,17 @@ module arx_retime_sva #(
 endmodule
 
 bind arx_retime arx_retime_sva #(
-    .LANES     (LANES),
-    .ESTIMATE_W(ESTIMATE_W),
-    .CORR_W    (CORR_W)
+    .LANES      (LANES),
+    .SAT_LATENCY(SAT_LATENCY),
+    .ESTIMATE_W (ESTIMATE_W),
+    .CORR_W     (CORR_W)
 ) u_arx_retime_sva (
     .clk           (clk),
     .rst_n         (rst_n),
     .s_data        (s_data),
     .s_valid       (s_valid),
     .s_version     (s_version),
+    .s_sat         (s_sat),
     .s_dec         (s_dec),
     .s_ted         (s_ted),
     .level         (level),

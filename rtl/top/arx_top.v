@@ -456,14 +456,17 @@ module arx_top #(
   wire [`ARX_COUNT_W-1:0] final_trans;
   wire [`ARX_ERRSUM_W-1:0] final_err_sum;
 
+  // the ingress flags of a word lead its equalized samples by the equalizer
   arx_retime #(
-      .LANES(LANES)
+      .LANES      (LANES),
+      .SAT_LATENCY(2)
   ) u_retime (
       .clk      (rx_clk),
       .rst_n    (rx_rst_sync_n),
       .s_data   (ffe_y),
       .s_valid  (ffe_valid),
       .s_version(ffe_version),
+      .s_sat    (ingress_sat),
       .s_dec    (slicer_dec),
       .s_ted    (cdr_ted),
       .level    (table_level),
@@ -769,7 +772,6 @@ module arx_top #(
   wire unused_ok;
 
   assign unused_ok = &{1'b0,
-                       ingress_sat,
                        table_version,
                        slicer_version,
                        final_version,
