@@ -127,12 +127,18 @@ void retime_table(int timing, const int16_t level[kLevels], int16_t correction[1
           int16_t(saturate(shift_right(int64_t(timing) * (level[j] - level[i]), 8), 8));
 }
 
+// microarchitecture, Timing correction: lane n is left as y[n] when its main-tap sample x[n-4] is
+// saturated, which is ingress lane n - 4 of the word or, for n < 4, lane LANES + n - 4 of the word
+// before
 void retime_word(int lanes, const int16_t* y, const uint8_t* dec, int dec_before, int dec_after,
-                 const int16_t correction[16], int16_t* out) {
+                 const uint8_t* sat, const uint8_t* sat_before, const int16_t correction[16],
+                 int16_t* out) {
   for (int n = 0; n < lanes; ++n) {
     const int before = n == 0 ? dec_before : dec[n - 1];
     const int after = n == lanes - 1 ? dec_after : dec[n + 1];
-    out[n] = int16_t(saturate(int64_t(y[n]) + correction[4 * before + after], 10));
+    const int sample = n - kMainTap;
+    const bool clipped = sample >= 0 ? sat && sat[sample] : sat_before && sat_before[lanes + sample];
+    out[n] = clipped ? y[n] : int16_t(saturate(int64_t(y[n]) + correction[4 * before + after], 10));
   }
 }
 
@@ -449,7 +455,8 @@ void Model::step(const int8_t* adc, Word& out) {
     if (ws.retime_enable) {
       int16_t correction[16];
       retime_table(word.timing, ws.level, correction);
-      retime_word(lanes_, word.y.data(), word.dec.data(), dec_older_, out.dec[0], correction,
+      retime_word(lanes_, word.y.data(), word.dec.data(), dec_older_, out.dec[0], word.sat.data(),
+                  sat_older_.empty() ? nullptr : sat_older_.data(), correction,
                   word.y_corrected.data());
     }
     expected_table(ws.level, ws.rho, E, th);
@@ -463,6 +470,7 @@ void Model::step(const int8_t* adc, Word& out) {
     finished_ = word;
     ted_older_ = word.ted;
     dec_older_ = word.dec.back();
+    sat_older_ = word.sat;
   }
 
   // the detector completes the word before the one just finished

@@ -119,11 +119,13 @@ class Slicer {
   int lanes_;
 };
 
-// timing correction from the detector sums of a word and its two neighbours
+// timing correction from the detector sums of a word and its two neighbours, sat and sat_before
+// the ingress flags of the word and of the word before it (null for none saturated)
 int retime_estimate(int ted_before, int ted, int ted_after, int gain, int shift);
 void retime_table(int timing, const int16_t level[kLevels], int16_t correction[16]);
 void retime_word(int lanes, const int16_t* y, const uint8_t* dec, int dec_before, int dec_after,
-                 const int16_t correction[16], int16_t* out);
+                 const uint8_t* sat, const uint8_t* sat_before, const int16_t correction[16],
+                 int16_t* out);
 
 // precoder inverse, gray code and bit order
 class Decoder {
@@ -264,6 +266,7 @@ class Model {
   MlseShape shape_;
   int ted_older_ = 0;
   int dec_older_ = 0;
+  std::vector<uint8_t> sat_older_;
   long words_ = 0;
 };
 

@@ -329,10 +329,26 @@ void test_retime() {
   const int16_t y[3] = {10, 20, 500};
   const uint8_t dec[3] = {1, 2, 3};
   int16_t out[3];
-  arx::retime_word(3, y, dec, 0, 3, c, out);
+  arx::retime_word(3, y, dec, 0, 3, nullptr, nullptr, c, out);
   expect(out[0], 137, "lane 0 uses the word before");
   expect(out[1], 147, "lane 1");
   expect(out[2], 511, "last lane uses the word after and clamps");
+
+  // every lane of this word has a correction of 127 or -128, and the lanes whose main-tap sample
+  // (n - 4, from the word before for n < 4) is saturated keep y
+  const int16_t zero[8] = {};
+  const uint8_t steps[8] = {0, 0, 3, 3, 0, 0, 3, 3};
+  const uint8_t sat[8] = {1, 0, 0, 1, 0, 0, 0, 1};
+  const uint8_t sat_before[8] = {1, 1, 1, 1, 0, 1, 0, 0};
+  const int corrected[8] = {-128, 127, 127, -128, -128, 127, 127, -128};
+  int16_t lanes_out[8];
+  arx::retime_word(8, zero, steps, 3, 0, sat, sat_before, c, lanes_out);
+  for (int n = 0; n < 8; ++n) {
+    const bool clipped = n == 1 || n == 4 || n == 7;
+    expect(lanes_out[n], clipped ? 0 : corrected[n], "lane with a saturated main-tap sample", n);
+  }
+  arx::retime_word(8, zero, steps, 3, 0, sat, nullptr, c, lanes_out);
+  for (int n = 0; n < 4; ++n) expect(lanes_out[n], corrected[n], "no word before", n);
 }
 
 void test_model_retime() {
