@@ -26,6 +26,8 @@ constexpr int kRecipFrac = 6;
 constexpr int kDecDelay = 2;
 constexpr int kTedDelay = 3;
 constexpr int kOutDelay = 7;
+// edges before the sample edge at which the ingress flags of a word appear (SAT_LATENCY)
+constexpr int kSatLead = 2;
 
 // the targets of a word are read four edges after its sample edge, so a bank is reloaded no earlier
 // than five edges after the commit that retired it
@@ -101,14 +103,19 @@ int main(int argc, char** argv) {
   // words indexed by their sample edge
   std::vector<std::vector<int16_t>> y(span, std::vector<int16_t>(kLanes));
   std::vector<std::vector<uint8_t>> dec(span, std::vector<uint8_t>(kLanes));
+  std::vector<std::vector<uint8_t>> sat(span, std::vector<uint8_t>(kLanes));
   std::vector<int> ted(span, 0);
   std::vector<bool> valid(span, false);
   for (int w = 0; w < span; ++w) {
     const bool rails = random.chance(0.2);
     const bool big = random.chance(0.3);
+    // ingress flags none, sparse, dense or on every sample
+    const int flags = random.range(0, 9);
+    const double p_sat = flags < 4 ? 0.0 : flags < 7 ? 0.05 : flags < 9 ? 0.5 : 1.0;
     for (int n = 0; n < kLanes; ++n) {
       y[w][n] = int16_t(rails && random.chance(0.5) ? (random.chance(0.5) ? 511 : -512) : random.range(-512, 511));
       dec[w][n] = uint8_t(random.range(0, 3));
+      sat[w][n] = uint8_t(random.chance(p_sat));
     }
     ted[w] = big ? (random.chance(0.5) ? 131071 : -131072) : random.range(-20000, 20000);
     valid[w] = random.chance(0.8);
@@ -117,6 +124,7 @@ int main(int argc, char** argv) {
   std::vector<int16_t> expected(kLanes);
   int words_checked = 0, corrected_lanes = 0, clamped_lanes = 0, disabled_words = 0, resets = 0;
   int scaled_words = 0;
+  int held_lanes = 0, held_first_lanes = 0;
   int version_changes = 0, last_version = 0;
   int version_words[2] = {0, 0};
 
@@ -130,6 +138,7 @@ int main(int argc, char** argv) {
     for (int n = 0; n < kLanes; ++n) {
       bench::put(dut->s_data, n, kYW, y[t][n]);
       bench::put(dut->s_dec, n, kSymW, t >= kDecDelay ? dec[t - kDecDelay][n] : 0);
+      bench::put(dut->s_sat, n, 1, t + kSatLead < span ? sat[t + kSatLead][n] : 0);
     }
     dut->s_ted = uint32_t(t >= kTedDelay ? ted[t - kTedDelay] : 0) & ((1u << kTedW) - 1);
     for (int b = 0; b < 2; ++b)
@@ -161,14 +170,21 @@ int main(int argc, char** argv) {
         scaled_words += scaled_gain > 1023;
         int16_t correction[16];
         arx::retime_table(timing, level.data(), correction);
-        if (c.enable)
-          arx::retime_word(kLanes, y[w].data(), dec[w].data(), dec[w - 1][kLanes - 1], dec[w + 1][0], correction,
-                           expected.data());
-        else
+        std::vector<int16_t> unflagged = y[w];
+        if (c.enable) {
+          arx::retime_word(kLanes, y[w].data(), dec[w].data(), dec[w - 1][kLanes - 1], dec[w + 1][0],
+                           sat[w].data(), sat[w - 1].data(), correction, expected.data());
+          arx::retime_word(kLanes, y[w].data(), dec[w].data(), dec[w - 1][kLanes - 1], dec[w + 1][0], nullptr,
+                           nullptr, correction, unflagged.data());
+        } else {
           expected = y[w];
+        }
         for (int n = 0; n < kLanes; ++n) {
           const int seen = bench::to_signed(bench::get(dut->m_data, n, kYW), kYW);
           if (seen != expected[n]) report.fail(t, "m_data", n, expected[n], seen);
+          // lanes that a saturated main-tap sample kept from a correction, the first four by the word before
+          held_lanes += unflagged[n] != expected[n];
+          held_first_lanes += unflagged[n] != expected[n] && n < 4;
           corrected_lanes += expected[n] != y[w][n];
           clamped_lanes += expected[n] != y[w][n] && (expected[n] == 511 || expected[n] == -512);
         }
@@ -191,11 +207,15 @@ int main(int argc, char** argv) {
   report.require(version_words[0] > 0 && version_words[1] > 0, "checked words of both versions");
   report.require(version_changes > 20, "twenty version changes between corrected words");
   report.require(scaled_words > 20, "words whose scaled gain is above the range of cfg_gain");
+  report.require(held_lanes > 100 && held_first_lanes > 10,
+                 "lanes left uncorrected by a saturated main-tap sample, of this word and of the word before");
   std::printf(
       "PASS arx_retime lanes=%d seed=%u cycles=%d words=%d corrected_lanes=%d clamped_lanes=%d "
-      "disabled_words=%d changes=%d resets=%d commits=%d version_words=%d/%d version_changes=%d scaled_words=%d\n",
+      "disabled_words=%d changes=%d resets=%d commits=%d version_words=%d/%d version_changes=%d scaled_words=%d "
+      "held_lanes=%d/%d\n",
       kLanes, options.seed, cycles, words_checked, corrected_lanes, clamped_lanes, disabled_words, changes,
-      resets, commits, version_words[0], version_words[1], version_changes, scaled_words);
+      resets, commits, version_words[0], version_words[1], version_changes, scaled_words, held_lanes,
+      held_first_lanes);
   dut->final();
   return 0;
 }
