@@ -55,6 +55,7 @@ struct Events {
   bool entered = false;
   bool boundary = false;
   bool spoiled = false;
+  bool held = false;
   bool phase_found = false;
 };
 
@@ -142,7 +143,9 @@ class Sequencer {
     if (done_) {
       const uint64_t mean = (done_sum_ << 4) >> cfg.lock_win;
       result_found_ = int64_t(mean) < lock_limit_;
-      result_lost_ = int64_t(mean) >= unlock_limit_;
+      // a window with a word that gave the clock loop no update cannot lose the lock
+      result_lost_ = int64_t(mean) >= unlock_limit_ && done_update_;
+      events.held = int64_t(mean) >= unlock_limit_ && !done_update_ && done_epoch_ == epoch_ && state == kValid;
       events.boundary = int64_t(mean) == lock_limit_ || int64_t(mean) == unlock_limit_;
       // signed mean of the timing detector, floored like an arithmetic shift
       const int64_t ted_mean = (done_ted_ * 16) >> cfg.lock_win;
@@ -261,13 +264,14 @@ int main(int argc, char** argv) {
   int reset_left = 4, next_reset = random.range(200, 600);
   int resets = 0, timeouts[kStages] = {}, entries[kStages] = {}, lock_losses = 0, signal_losses = 0;
   int valid_signal_losses = 0, boundaries = 0, configs = 1;
-  int phase_locks = 0, spoiled = 0, fine_exits = 0, fine_valid = 0, scale_changes = 0;
+  int phase_locks = 0, spoiled = 0, held = 0, fine_exits = 0, fine_valid = 0, scale_changes = 0;
 
   // stimulus phases
   int phase_left = 0;
   double p_sig_drop = 0.0, p_cal = 1.0, p_freq = 0.5;
   enum Goal { kGoalValid, kGoalTimeout, kGoalRandom, kGoalFine };
   int err_mode = 0, boundary_offset = 0, valid_dwell = 0, valid_cycles = 0, valid_exit = 0;
+  int valid_held = 0;
   int ted_mode = 0, ted_sign = 1, withhold_variant = 0;
   bool adapt_on_time = false;
   double p_ted_update = 1.0, p_ted_other = 1.0;
@@ -317,6 +321,8 @@ int main(int argc, char** argv) {
       ++phase;
       valid_dwell = random.range(0, 20);
       valid_exit = random.range(0, 3);
+      // the exits without a signal loss are held for 5 to 45 cycles
+      valid_held = valid_exit == 2 ? 0 : 5 + 2 * valid_dwell;
       // a short signal loss opens every phase, so that new settings are taken in signal detect
       sig_low_left = random.range(2, 4);
       if (goal != kGoalRandom) p_sig_drop = 0.0;
@@ -345,6 +351,9 @@ int main(int argc, char** argv) {
         err_mode = valid_exit == 0 ? 2 : 1;
         boundary_unlock = true;
         boundary_offset = 0;
+        // a high error leaves data valid only in windows whose every word updated the clock loop, so
+        // the exit is held off for a while by words without an update
+        p_ted_update = valid_cycles <= valid_dwell + valid_held ? 0.5 : 1.0;
         if (valid_exit == 2 && sig_low_left == 0) sig_low_left = random.range(2, 4);
       }
       if (goal == kGoalFine && model.state == kValid && ++valid_cycles > valid_dwell + 20 && sig_low_left == 0) {
@@ -494,6 +503,7 @@ int main(int argc, char** argv) {
       boundaries += events.boundary;
       phase_locks += events.phase_found;
       spoiled += events.spoiled;
+      held += events.held;
       fine_exits += goal == kGoalFine && before == kAdapt && model.state == kDetect;
       fine_valid += goal == kGoalFine && before == kValid && model.state == kValid && err_mode == 5;
     }
@@ -529,14 +539,15 @@ int main(int argc, char** argv) {
   report.require(boundaries >= 1, "a window mean on a threshold");
   report.require(resets >= 2, "two resets");
   report.require(phase_locks >= 3 && spoiled >= 1, "phase locks, and a window spoiled by a word without update");
+  report.require(held >= 1, "a window over the lock-loss threshold in data valid kept by a word without update");
   report.require(fine_exits >= 1 && fine_valid >= 20, "window means just below a threshold, in adaptation and data valid");
   report.require(scale_changes >= 10, "ten changes of the signal scale in traffic");
   std::printf(
       "PASS arx_seq lanes=%d seed=%u cycles=%d valid_entries=%d timeouts=%d/%d/%d/%d/%d lock_losses=%d "
-      "signal_losses=%d boundaries=%d phase_locks=%d spoiled=%d fine=%d/%d configs=%d scale_changes=%d "
+      "signal_losses=%d boundaries=%d phase_locks=%d spoiled=%d held=%d fine=%d/%d configs=%d scale_changes=%d "
       "resets=%d\n",
       kLanes, options.seed, cycles, entries[kValid], timeouts[kCal], timeouts[kFreqAcq], timeouts[kPhaseLock],
-      timeouts[kAdapt], timeouts[kDetect], lock_losses, signal_losses, boundaries, phase_locks, spoiled, fine_exits,
+      timeouts[kAdapt], timeouts[kDetect], lock_losses, signal_losses, boundaries, phase_locks, spoiled, held, fine_exits,
       fine_valid, configs, scale_changes, resets);
   dut->final();
   return 0;

@@ -80,6 +80,7 @@ module arx_seq #(
   reg                     ted_all_update_reg;
   reg                     ted_window_update_reg;
   reg                     ted_steady_reg;
+  reg                     window_updated_reg;
 
   reg                     done;
   reg                     timed;
@@ -89,7 +90,7 @@ module arx_seq #(
   wire [       TIMER_W:0] elapsed = {1'b0, timer_reg} + 1'b1;
 
   wire                    phase_found = result_ready_reg && ted_steady_reg;
-  wire                    lock_lost = result_ready_reg && above_unlock_reg;
+  wire                    lock_lost = result_ready_reg && above_unlock_reg && window_updated_reg;
 
   always @(*) begin
     done = 1'b0;
@@ -256,12 +257,16 @@ module arx_seq #(
   end
 
   // timing detector windows, a word without a detector update spoils its window
+  //
+  // A spoiled window cannot lose the lock either. A single-level run or a saturation burst gives
+  // no detector update, and its error sum measures the rails against the targets, not the lock.
   always @(posedge clk) begin
     if (!rst_n || stage_change) begin
       ted_acc_reg           <= {TED_SUM_W{1'b0}};
       ted_all_update_reg    <= 1'b1;
       ted_window_update_reg <= 1'b0;
       ted_steady_reg        <= 1'b0;
+      window_updated_reg    <= 1'b0;
     end else begin
       ted_acc_reg        <= window_end ? {TED_SUM_W{1'b0}} : ted_total;
       ted_all_update_reg <= window_end ? 1'b1 : ted_all_update_reg && ted_update;
@@ -269,7 +274,8 @@ module arx_seq #(
         ted_window_update_reg <= ted_all_update_reg && ted_update;
       end
       if (window_ready_reg) begin
-        ted_steady_reg <= ted_window_update_reg && ted_inside;
+        ted_steady_reg     <= ted_window_update_reg && ted_inside;
+        window_updated_reg <= ted_window_update_reg;
       end
     end
   end
