@@ -633,12 +633,13 @@ void Link::observe() {
     const int64_t hold = int64_t(uint64_t(root->arx_top__DOT__u_cdr__DOT__hold_acc_reg) << 21) >> 21;
     const int shift = int(root->arx_top__DOT__u_cdr__DOT__hold_shift_reg);
     printf("loop: cycle %lld seq %d code %d phase %.4f freq %d mean %lld residual %d ted %d "
-           "update %d trans %d sat %d\n",
+           "update %d trans %d sat %d err_sum %d outer %d\n",
            cycle_, int(root->arx_top__DOT__seq_state), code, word(cycle_).phase,
            signed_field(root->arx_top__DOT__cdr_freq, 28), (long long)(hold >> shift),
            int32_t(root->arx_top__DOT__u_cdr__DOT__residual_reg),
            signed_field(root->arx_top__DOT__cdr_ted, 18), int(root->arx_top__DOT__cdr_ted_update),
-           int(root->arx_top__DOT__slicer_trans), int(root->arx_top__DOT__ingress_sat_count));
+           int(root->arx_top__DOT__slicer_trans), int(root->arx_top__DOT__ingress_sat_count),
+           int(root->arx_top__DOT__slicer_err_sum), int(root->arx_top__DOT__scale_outer));
   }
 
 
