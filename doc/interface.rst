@@ -308,8 +308,11 @@ in which a level is under-represented or saturation is excessive is discarded an
 a long single-level run or a saturation burst leaves every correction, trim, tap, target and rho
 unchanged. The clock loop
 takes no timing update from a word with more than half of its samples saturated, nor from the words
-on either side of it, so a saturation burst leaves the phase and frequency as they were. None of
-these updates makes a gap, loss or duplicate.
+on either side of it, so a saturation burst leaves the phase and frequency as they were. In data
+valid, a lock-monitor window (``SEQ_LOCK.LOCK_WIN``) in which any word gave the clock loop no timing
+update, because it had too few transitions or was saturated as above, never declares a lock loss,
+so neither a long single-level run nor a saturation burst drops ``m_rx_valid``. None of these
+updates makes a gap, loss or duplicate.
 
 Registers
 ---------

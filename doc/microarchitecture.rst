@@ -764,6 +764,28 @@ for one cycle, ``relock_count`` counts up and ``link_up`` falls at the same edge
 pulse, so the adapted state is kept. If ``freq_lock`` is still high the link passes straight on to
 phase lock.
 
+Only a window in which every word had ``ted_update`` high can lose the lock:
+
+.. code-block:: text
+
+   lock lost    when m >= U x LANES and every word had ted_update
+
+The clock loop lowers ``ted_update`` for a word with too few transitions and for an overloaded word
+(`Loop filter`_), and the error sum of such a word says nothing about the lock. In a single-level run
+every lane of a word has about the same error, the distance of the run's equalized value from its
+expected value, and on a channel that clips the run that distance alone can exceed the threshold. In
+``cal_hold_outer`` (large build, strong-postcursor channel, every ingress sample of the outer-level
+run saturated) the clipped samples equalize to about 121 LSB against an expected value of 136 LSB
+(T[3] of 88 and rho of 70), and ``err_sum`` is 2,132 in every word of the run, 14.8 LSB per lane
+against the applied lock-loss threshold of 13.6 LSB (217 at a scale of 87), while the traffic before
+it gave about 4 LSB (``arx_sim --loop-trace``, revision 8763e49). The first full window of the run
+therefore ended as a lock loss, although the clock loop held the phase to within 0.01 UI. A window
+spoiled in this way keeps the stage and the windows after the run judge the lock again, so a run or
+burst leaves the link in data valid as the clock loop leaves its phase. In that trace ``ted_update``
+is low from one cycle before the first error sum of the run until one cycle after the last, because
+the words on either side of an overloaded word count as overloaded. The lock found of adaptation and
+the steady window of phase lock are unchanged.
+
 Signal loss
 ~~~~~~~~~~~
 

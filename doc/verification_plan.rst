@@ -265,11 +265,13 @@ fails unless it has reached each of its coverage goals.
        then otherwise. Reset pulses as above.
    * - ``arx_retime``
      - y uniform or rail-heavy, random decisions, detector sums within 20,000 of zero or at the
-       18-bit extremes. Targets, ``enable``, ``cfg_gain`` (0 to 1023) and ``cfg_shift`` (0 to 31)
+       18-bit extremes. Ingress flags on no sample, on 5 or 50 percent of the samples, or on every
+       sample of a word. Targets, ``enable``, ``cfg_gain`` (0 to 1023) and ``cfg_shift`` (0 to 31)
        change about every 150 cycles. Reset pulses as above.
    * - ``arx_seq``
      - Phases of 120 to 250 cycles, taken in turn, that bring the link to data valid and leave it by
-       lock loss (``err_sum`` above the unlock threshold or exactly on it) or by signal loss, hold
+       lock loss (``err_sum`` above the unlock threshold or exactly on it, in most exits after 5 to
+       45 cycles in which half of the words have ``ted_update`` low) or by signal loss, hold
        back the exit of one stage until it times out, or drive ``cal_done``, ``freq_lock``,
        ``sig_det`` and ``err_sum`` at random. Minimum times of 0 to 30 cycles, timeouts of 0 to 80
        cycles, windows of 1 to 16 cycles. Every phase opens with a short signal loss, and ``rst_n``
@@ -313,11 +315,13 @@ fails unless it has reached each of its coverage goals.
        without a rail input
    * - ``arx_retime``
      - half of the words compared, corrected lanes and lanes clamped by the correction, a word with
-       the correction disabled, two reset pulses
+       the correction disabled, 100 lanes kept from their correction by a saturated main-tap sample
+       and 10 of them in lanes 0 to 3, two reset pulses
    * - ``arx_seq``
      - every stage entered three times, a timeout in each of the five timed stages, two lock losses,
-       five signal losses with one in data valid, a window mean exactly on a threshold, two reset
-       pulses
+       a window in data valid above the unlock threshold that a word without ``ted_update`` keeps
+       from a lock loss, five signal losses with one in data valid, a window mean exactly on a
+       threshold, two reset pulses
    * - ``arx_cdr``
      - 20 slew-clamped steps, 5 code wraps, saturation of R and of F, 50 unqualified words, 50
        updates with a nonzero D, 100 updates with each gain set, 20 held cycles, two rises and one
@@ -1389,7 +1393,7 @@ All 35 cover point rows are hit.
    * - ``arx_mon_counter.v`` line 25, ``arx_mon_hist.v`` line 62, ``arx_mon_stats.v`` line 173
      - Saturation of a 32-bit event counter, histogram bin and SNR sum. No case comes near the top
        of their range.
-   * - ``arx_seq.v`` lines 156 and 157
+   * - ``arx_seq.v`` lines 157 and 158
      - The stage timer held at its top value. No case stays 65,535 cycles in one stage.
    * - ``arx_tical.v`` line 382
      - The calibration's mean magnitude saturated at 255. No case has a mean ingress magnitude of
