@@ -215,8 +215,10 @@ commits from e17c5b2 to a3dd0c9 (build document).
        and after the event on the strong-postcursor channel and find them unchanged. The burst case
        passes. The two single-level cases failed on the clock loop's phase drift in the 9,000-cycle
        run and a slip after it. Since the mean of F restarts when adaptation settles, both pass in the
-       small build and ``cal_hold_inner`` in the large build, where ``cal_hold_outer`` fails on a
-       lock loss in the run (known issues). A gain written through the registers is not built
+       small build and ``cal_hold_inner`` in the large build, where ``cal_hold_outer`` failed on a
+       lock loss in the run. Since a lock-monitor window with a word that gave the clock loop no
+       update cannot lose the lock, ``cal_hold_outer`` passes in both builds (revision 8763e49). A
+       gain written through the registers is not built
    * - T4
      - A clip-rate servo cannot keep calibration from clipping, because at a negligible clip rate it
        sees too few clips to converge.

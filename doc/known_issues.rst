@@ -35,9 +35,8 @@ Features not yet built
        ``make synth`` only.
    * - release
      - No release is made. ``make pnr`` has not passed, a feature is not built (the common gain
-       written through the registers), and the known-failing cases below include delivered errors
-       at high SNR (``jitter_postcursor`` in the large build), a lock loss inside a single-level run
-       (``cal_hold_outer`` in the large build) and links that never reach data valid.
+       written through the registers), and the known-failing cases below include links that never
+       reach data valid.
    * - a common gain written through the registers
      - The plan has a gain written through the registers reach the ingress together with level
        targets scaled to match. Not built: it needs a register of the common gain and a strobe that
@@ -80,33 +79,10 @@ Targets and tests
        are at the rails while the ADC, whose largest magnitude is 96 and 93 LSB, clips none, so the
        ingress clips more than the ADC. The same start
        at a steady 32 dB (``rails_optical_half``) clips nothing at either point.
-   * - ``cal_hold_outer`` in the large build
-     - The clock loop holds the phase through the 9,000-cycle outer-level run on the
-       strong-postcursor channel (within 0.01 UI, every ingress sample of the run saturated), but the
-       lock monitor declares a lock loss 548 cycles into the run. ``m_rx_valid`` falls at cycle 21849,
-       the link relocks, the calibration presets are reloaded, and the readbacks, the freeze check
-       and the run's end while valid then fail (seed 107). The same happens on revision f6515ae. The
-       small build and ``cal_hold_inner`` pass in both builds, and with seed 207 both cases pass in
-       both builds. Cause of the lock loss not examined.
    * - ``trim_recentre`` in the small build
      - Re-centring steps happen and are checked, but with the peak-target calibration the trim sums
        of seed 85 never land exactly on 36 or -35, so the check that the bounds are not one code off
        is not exercised, and the case fails. It passes in the large build.
-   * - ``jitter_postcursor`` in the large build
-     - Two symbol errors at 32 dB on the strong-postcursor channel under the jitter tone and 150 ppm,
-       where none are expected (cycle 28079, seed 99). The ADC clips 12.7 percent of this channel's
-       samples at the harness's analog gain. The errors come from the timing correction: the
-       tentative slicer makes no error in the run and the final slicer makes 8, in lanes 38 to 40 of
-       words 22632, 22906 and 23479, sampled near the peak of the tone (``arx_sim --loop-trace`` with
-       ``--check-model``, revision 0e2a630). In each word lane 38 holds a top-level symbol after a
-       top-level symbol whose ADC sample is clipped, so its equalized value is 106 or 107 where the
-       table expects 127, only 7 LSB above the threshold of 99.5. The next symbol is at the bottom
-       level, so the correction (t = 11) subtracts 8, the corrected value falls below the threshold,
-       and the wrong decision moves the thresholds of the next one or two lanes. A clipped sample does
-       not move with the sampling instant, so correcting it by the slope of the targets is wrong. The
-       RTL and the bit-exact model agree on every word. A remedy is to leave lanes whose main-tap
-       sample was saturated at the ingress uncorrected, which needs the ingress flags carried to the
-       timing correction and the same rule in the model. Not built. The small build passes.
    * - strong-postcursor channel and the ADC range
      - The harness ADC clips this channel at its analog gain (its largest noiseless samples are
        about 144 LSB against the 8-bit limit of 127, about 12 percent of the samples), and the float
