@@ -983,7 +983,11 @@ and the four diagonal entries are constant 0. The output stage holds, per lane, 
 table by (d[n-1], d[n+1]), an 11-bit add and the clamp. With ``enable`` low the select result is
 bypassed, so ``m_data`` is y delayed by eight edges. A lane whose main-tap flag is set is bypassed in
 the same way. The flag and ``enable`` are both registers, so the bypass adds an AND of two registers
-to the select and nothing to the path through the add.
+to the select and nothing to the path through the add. ``make synth-unit UNIT=arx_retime
+UNIT_LANES=8`` gives the output registers a worst setup slack of 1,690.8 ps with the flags (revision
+627acc3) against 1,641.7 ps without them (revision 0dc803e), and 21,975 cells against 21,922. The
+unit's worst path, from ``s_ted`` into the product register, which the flags do not reach, moved from
+887.8 ps to 854.2 ps with the new mapping.
 
 Only the eight valid flags are reset, to 0. The delay lines, including the version bits, the
 arithmetic stages and ``m_data`` load in every cycle, in reset too. The data of word w depend only on
