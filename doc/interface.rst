@@ -311,6 +311,33 @@ takes no timing update from a word with more than half of its samples saturated,
 on either side of it, so a saturation burst leaves the phase and frequency as they were. None of
 these updates makes a gap, loss or duplicate.
 
+A gain write changes the amplitude of the whole receive path in traffic. ``COMMAND.GAIN_WRITE`` takes
+the factor ``CAL_SCALE.FACTOR`` in force (F, LSB 1/256) and the common gain C in force, and computes
+
+.. code-block:: text
+
+   C' = (C x F + 128) >> 8
+   t' = (t x F + 128) >>> 8      for each of the four level targets t of adaptation
+
+The ingress applies C' to every slice from one word on, and that word is the first that the slicer
+and the detector take with the targets t'. The taps and rho are unchanged, because the equalizer is
+linear and rho is a ratio, and every loop gain and threshold that is bound to the amplitude follows
+the outer target. No symbol is therefore decided against targets of the other gain, and the write
+makes no gap, loss or duplicate. The adaptation and calibration windows that hold words of both gains
+are discarded and counted in ``ST_DISCARDS``. ``ST_GAIN.COMMON`` reads C, and the slice gains read
+through ``IND_DATA`` follow it.
+
+A gain write is refused, changes nothing and sets ``ST_LINK.GAIN_REFUSED`` when any of these holds:
+
+* C' would be 0 or above 1023, or a scaled target would leave the 10-bit range;
+* the sequencer is in signal detect or ADC calibration, where the peak target sets C;
+* ``ADAPT_CTRL`` freezes or forces the level targets;
+* an earlier gain write has not yet taken effect at the slicer.
+
+``GAIN_REFUSED`` clears at the next gain write that is accepted. A gain write takes effect at the
+slicer within 64 rx_clk cycles of the command. A written gain lasts until the next bring-up, because a
+relock runs ADC calibration again and sets C from the peak target.
+
 Registers
 ---------
 
@@ -378,6 +405,7 @@ reset. ``COMMAND.CLEAR_COUNTERS`` clears the five ``CNT_`` counters at one rx_cl
 no sample is counted. When one write names both, the snapshot holds the counts from before the
 clear. The ``ST_EVENTS`` and ``ST_DISCARDS`` counts clear only on an rx_clk reset. Every ``CNT_``
 counter stops at 2^32 - 1.
+``COMMAND.GAIN_WRITE`` starts a gain write, as Settings and calibration in traffic describes.
 
 The adaptation groups follow ``ADAPT_CTRL``. A group with its ``FREEZE`` bit set keeps its values. A
 group with its ``FORCE`` bit set takes the ``FORCE`` set values through the same commit path as
@@ -597,6 +625,13 @@ Register map
      - WO
      - 0
      - clear the four histograms
+   * -
+     -
+     - ``GAIN_WRITE``
+     - 3
+     - WO
+     - 0
+     - scale the common gain and the level targets by CAL_SCALE.FACTOR
    * - 0x010
      - ``INT_STATUS``
      - ``LOCK_LOSS``
@@ -1201,6 +1236,13 @@ Register map
      - RW
      - 14
      - skew estimate shift
+   * - 0x190
+     - ``CAL_SCALE``
+     - ``FACTOR``
+     - 9:0
+     - RW
+     - 256
+     - factor of a gain write, LSB 1/256
 
 .. list-table:: Monitor set (set 6)
    :header-rows: 1
@@ -1316,6 +1358,13 @@ Register map
      - RO
      - 0
      - phase-interpolator code
+   * -
+     -
+     - ``GAIN_REFUSED``
+     - 10
+     - RO
+     - 0
+     - the last gain write was refused
    * - 0x204
      - ``ST_FREQ``
      - ``FREQ``
@@ -1330,6 +1379,13 @@ Register map
      - RO
      - 0
      - rho of the last commit, two's complement
+   * - 0x20C
+     - ``ST_GAIN``
+     - ``COMMON``
+     - 9:0
+     - RO
+     - 0
+     - common gain in force, LSB 1/512
    * - 0x210 to 0x21C
      - ``ST_LEVEL`` n
      - ``VALUE``

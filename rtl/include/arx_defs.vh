@@ -165,6 +165,7 @@
 `define ARX_RELATIVE_FRAC 7
 `define ARX_MAG_W 8
 `define ARX_TICAL_PEAK_TARGET_RST 8'd124
+`define ARX_TICAL_SCALE_RST 10'd256
 
 // common gain and mean magnitude of the interleave calibration
 `define ARX_TICAL_GROUPS 6
