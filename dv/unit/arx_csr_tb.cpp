@@ -29,6 +29,8 @@ constexpr int kLanes = ARX_LANES;
 constexpr int kSegments = 4;
 constexpr int kHistLatencyMax = 8;
 constexpr int kBoundCycles = 12;
+constexpr int kPulses = 3;
+const char* const kPulseName[kPulses] = {"cmd_clear_counters", "cmd_clear_hist", "cmd_gain_write"};
 
 enum Interrupt { kLockLoss = 0, kSaturation, kSignalLoss, kTimeout, kRxReset };
 const char* const kInterruptName[csr::kInterrupts] = {"LOCK_LOSS", "SATURATION", "SIGNAL_LOSS", "TIMEOUT",
@@ -119,6 +121,7 @@ std::vector<CfgPort> cfg_ports() {
       CFG(CAL_GAIN, SETTLE_STEP, cfg_settle_step),
       CFG(CAL_SKEW, INTERVAL, cfg_skew_interval),
       CFG(CAL_SKEW, SHIFT, cfg_skew_shift),
+      CFG(CAL_SCALE, FACTOR, cfg_gain_scale),
       CFG(MON_CTRL, PRBS_SEL, cfg_prbs_sel),
       CFG(MON_CTRL, HIST_FREEZE, cfg_hist_freeze),
       CFG(MON_CTRL, SNR_WINDOW, cfg_snr_window),
@@ -165,9 +168,9 @@ struct Request {
   bool taken = false;
   int64_t take_time = kNever;
   uint32_t command = 0;
-  int pulses[2] = {0, 0};
-  int64_t pulse_edge[2] = {-1, -1};
-  int64_t pulse_time[2] = {kNever, kNever};
+  int pulses[kPulses] = {0, 0, 0};
+  int64_t pulse_edge[kPulses] = {-1, -1, -1};
+  int64_t pulse_time[kPulses] = {kNever, kNever, kNever};
   uint32_t space = 0;
   uint32_t index = 0;
   bool requested = false;
@@ -381,7 +384,7 @@ class Bench {
   int event_phase_left_ = 0;
   std::vector<Scheduled> scheduled_;
   std::vector<HistResponse> responses_;
-  int64_t pulse_seen_after_[2] = {-1, -1};
+  int64_t pulse_seen_after_[kPulses] = {-1, -1, -1};
 
   // interrupts
   csr::InterruptBit status_[csr::kInterrupts];
@@ -574,7 +577,8 @@ void Bench::rx_before(int64_t t) {
     observe_cfg(j - 1);
     count_pulses(j - 1);
     observe_hist_request(j);
-    if (reset_prev && dut_->cmd_clear_counters) fail("command pulses are reset", "cmd_clear_counters high in reset");
+    if (reset_prev && (dut_->cmd_clear_counters || dut_->cmd_clear_hist || dut_->cmd_gain_write))
+      fail("command pulses are reset", "command pulse high in reset");
     if (reset_prev && dut_->hist_rd_req) fail("histogram reads are reset", "hist_rd_req high in reset");
   }
 
@@ -613,7 +617,7 @@ void Bench::rx_before(int64_t t) {
         bool before_take = false;
         if (q->kind == Request::kCommit) before_take = !q->taken && apply(in_force_, *q) != in_force_;
         if (q->kind == Request::kCommand)
-          for (int b = 0; b < 2; ++b) before_take |= (q->command >> (b + 1) & 1) && q->pulses[b] == 0;
+          for (int b = 0; b < kPulses; ++b) before_take |= (q->command >> (b + 1) & 1) && q->pulses[b] == 0;
         if (q->kind == Request::kHist) before_take = !q->answered;
         q->must_fail |= before_take;
       }
@@ -671,8 +675,9 @@ void Bench::take(Request& q, int64_t time, const char* what) {
 }
 
 void Bench::count_pulses(int64_t edge) {
-  const bool high[2] = {dut_->cmd_clear_counters != 0, dut_->cmd_clear_hist != 0};
-  for (int b = 0; b < 2; ++b) {
+  const bool high[kPulses] = {dut_->cmd_clear_counters != 0, dut_->cmd_clear_hist != 0,
+                              dut_->cmd_gain_write != 0};
+  for (int b = 0; b < kPulses; ++b) {
     if (!high[b] || pulse_seen_after_[b] == edge) continue;
     pulse_seen_after_[b] = edge;
     bool matched = false;
@@ -681,13 +686,13 @@ void Bench::count_pulses(int64_t edge) {
       q->pulses[b] = 1;
       q->pulse_edge[b] = edge + 1;
       q->pulse_time[b] = rx_times_[edge];
-      take(*q, rx_times_[edge], b == 0 ? "cmd_clear_counters" : "cmd_clear_hist");
+      take(*q, rx_times_[edge], kPulseName[b]);
       matched = true;
       break;
     }
     if (!matched)
       fail("a command pulse is given exactly once for each accepted command",
-           std::string(b == 0 ? "cmd_clear_counters" : "cmd_clear_hist") + " high with no command waiting for it");
+           std::string(kPulseName[b]) + " high with no command waiting for it");
   }
 }
 
@@ -836,6 +841,8 @@ void Bench::drive_rx(int64_t t) {
   dut_->st_pi_code = s.pi_code;
   dut_->st_freq = s.freq;
   dut_->st_rho = s.rho;
+  dut_->st_gain_common = s.gain_common;
+  dut_->st_gain_refused = s.gain_refused;
   uint64_t level = 0;
   for (int n = 0; n < csr::kLevels; ++n) level |= uint64_t(s.level[n]) << (10 * n);
   dut_->st_level = level;
@@ -1176,7 +1183,7 @@ void Bench::begin_transfer(int64_t t) {
       x.waits = true;
     }
     const uint32_t command_mask = ARX_COMMAND_SNAPSHOT_MASK | ARX_COMMAND_CLEAR_COUNTERS_MASK |
-                                  ARX_COMMAND_CLEAR_HIST_MASK;
+                                  ARX_COMMAND_CLEAR_HIST_MASK | ARX_COMMAND_GAIN_WRITE_MASK;
     if (address == ARX_COMMAND_ADDR && x.write && (x.data & strobe_mask & command_mask)) {
       q->kind = Request::kCommand;
       q->command = x.data & strobe_mask & command_mask;
@@ -1422,7 +1429,7 @@ void Bench::complete_request(const Transfer& x, int64_t t, uint32_t prdata, bool
     if (q.kind == Request::kCommit && q.taken && !reset_edge_between(q.take_time, t))
       fail("nothing of a request that completed with PSLVERR is in force", "commit in force");
     if (q.kind == Request::kCommand)
-      for (int b = 0; b < 2; ++b)
+      for (int b = 0; b < kPulses; ++b)
         if (q.pulses[b] && !reset_edge_between(q.pulse_time[b], t))
           fail("nothing of a request that completed with PSLVERR is in force", "command pulse given");
     count(std::string(name) + " PSLVERR on rx_clk reset");
@@ -1445,10 +1452,10 @@ void Bench::complete_request(const Transfer& x, int64_t t, uint32_t prdata, bool
       break;
     }
     case Request::kCommand: {
-      for (int b = 0; b < 2; ++b)
+      for (int b = 0; b < kPulses; ++b)
         if ((q.command >> (b + 1) & 1) && q.pulses[b] != 1)
           fail("a command pulse is given exactly once for each accepted command",
-               std::string(b == 0 ? "cmd_clear_counters" : "cmd_clear_hist") + " not given before completion");
+               std::string(kPulseName[b]) + " not given before completion");
       if (q.command & ARX_COMMAND_SNAPSHOT_MASK) {
         snapshot_zero_ = false;
         snapshot_edges_.clear();
@@ -1615,7 +1622,7 @@ void Bench::op_indirect() {
 }
 
 void Bench::op_command() {
-  queue_.push_back(write(ARX_COMMAND_ADDR, random_.chance(0.8) ? uint32_t(random_.range(0, 7)) : random_data(),
+  queue_.push_back(write(ARX_COMMAND_ADDR, random_.chance(0.8) ? uint32_t(random_.range(0, 15)) : random_data(),
                          random_strobe()));
 }
 
@@ -1673,7 +1680,7 @@ void Bench::op_during_rx_reset() {
   queue_.push_back(read(ARX_LINK_ADDR));
   const int pick = random_.range(0, 2);
   if (pick == 0) queue_.push_back(write(ARX_COMMIT_ADDR, uint32_t(random_.range(1, 127))));
-  if (pick == 1) queue_.push_back(write(ARX_COMMAND_ADDR, uint32_t(random_.range(1, 7))));
+  if (pick == 1) queue_.push_back(write(ARX_COMMAND_ADDR, uint32_t(random_.range(1, 15))));
   if (pick == 2) {
     const uint32_t space = random_.chance(0.5) ? uint32_t(random_.range(0, 2)) : uint32_t(random_.range(4, 7));
     queue_.push_back(write(ARX_IND_ADDR_ADDR, space << ARX_IND_ADDR_SPACE_LSB | uint32_t(random_.range(0, 35))));

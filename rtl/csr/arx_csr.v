@@ -88,6 +88,8 @@ module arx_csr #(
     output wire              [`ARX_COUNT_W-1:0] cfg_sat_thr,
     output wire                                 cmd_clear_counters,
     output wire                                 cmd_clear_hist,
+    output wire                                 cmd_gain_write,
+    output wire               [`ARX_GAIN_W-1:0] cfg_gain_scale,
     input  wire              [`ARX_STATE_W-1:0] st_state,
     input  wire                                 st_link_up,
     input  wire                                 st_freq_lock,
@@ -95,9 +97,11 @@ module arx_csr #(
     input  wire                                 st_adapt_frozen,
     input  wire                                 st_adapt_blind,
     input  wire                                 st_prbs_lock,
+    input  wire                                 st_gain_refused,
     input  wire               [`ARX_CODE_W-1:0] st_pi_code,
     input  wire               [`ARX_FREQ_W-1:0] st_freq,
     input  wire                [`ARX_RHO_W-1:0] st_rho,
+    input  wire               [`ARX_GAIN_W-1:0] st_gain_common,
     input  wire  [`ARX_LEVELS*`ARX_LEVEL_W-1:0] st_level,
     input  wire     [`ARX_TAPS*`ARX_COEF_W-1:0] st_coef,
     input  wire              [`ARX_EVENT_W-1:0] st_timeout_count,
@@ -175,11 +179,12 @@ module arx_csr #(
   localparam integer CAL_LEVEL = CAL_CTRL + 1;
   localparam integer CAL_GAIN = CAL_CTRL + 2;
   localparam integer CAL_SKEW = CAL_CTRL + 3;
-  localparam integer MON_CTRL = CAL_CTRL + 4;
-  localparam integer MON_THR = CAL_CTRL + 5;
+  localparam integer CAL_SCALE = CAL_CTRL + 4;
+  localparam integer MON_CTRL = CAL_CTRL + 5;
+  localparam integer MON_THR = CAL_CTRL + 6;
   localparam integer SHADOWS = MON_THR + 1;
 
-  localparam integer PAYLOAD_W = `ARX_SETS + 3;
+  localparam integer PAYLOAD_W = `ARX_SETS + 4;
 
   // coverage is off here, because these functions only compute parameters during elaboration
   /* verilator coverage_off */
@@ -440,6 +445,11 @@ module arx_csr #(
                          `ARX_F_CAL_SKEW_INTERVAL_W) |
                 field(`ARX_TICAL_SKEW_SHIFT_RST, `ARX_F_CAL_SKEW_SHIFT_LSB, `ARX_F_CAL_SKEW_SHIFT_W);
           end
+          CAL_SCALE: begin
+            address = `ARX_REG_CAL_SCALE;
+            set = `ARX_SET_CAL;
+            bits = field(`ARX_TICAL_SCALE_RST, `ARX_F_CAL_SCALE_FACTOR_LSB, `ARX_F_CAL_SCALE_FACTOR_W);
+          end
           MON_CTRL: begin
             address = `ARX_REG_MON_CTRL;
             set = `ARX_SET_MON;
@@ -511,7 +521,6 @@ module arx_csr #(
       for (index = 0; index < words; index = index + 1) begin
         status_present[index] = 1'b1;
       end
-      status_present[status_word(`ARX_REG_ST_RHO)+1] = 1'b0;
       for (index = status_word(`ARX_REG_ST_DISCARDS) + 1; index < status_word(`ARX_REG_CNT_WORDS);
            index = index + 1) begin
         status_present[index] = 1'b0;
@@ -524,6 +533,7 @@ module arx_csr #(
   localparam integer ST_LINK = status_word(`ARX_REG_ST_LINK);
   localparam integer ST_FREQ = status_word(`ARX_REG_ST_FREQ);
   localparam integer ST_RHO = status_word(`ARX_REG_ST_RHO);
+  localparam integer ST_GAIN = status_word(`ARX_REG_ST_GAIN);
   localparam integer ST_LEVEL = status_word(`ARX_REG_ST_LEVEL);
   localparam integer ST_TAP = status_word(`ARX_REG_ST_TAP);
   localparam integer ST_EVENTS = status_word(`ARX_REG_ST_EVENTS);
@@ -555,9 +565,11 @@ module arx_csr #(
     status_reg_word[ST_LINK][`ARX_F_ST_LINK_ADAPT_FROZEN_LSB] = st_adapt_frozen;
     status_reg_word[ST_LINK][`ARX_F_ST_LINK_ADAPT_BLIND_LSB] = st_adapt_blind;
     status_reg_word[ST_LINK][`ARX_F_ST_LINK_PRBS_LOCK_LSB] = st_prbs_lock;
+    status_reg_word[ST_LINK][`ARX_F_ST_LINK_GAIN_REFUSED_LSB] = st_gain_refused;
     status_reg_word[ST_LINK][`ARX_F_ST_LINK_PI_CODE_LSB+:`ARX_F_ST_LINK_PI_CODE_W] = st_pi_code;
     status_reg_word[ST_FREQ][`ARX_F_ST_FREQ_FREQ_LSB+:`ARX_F_ST_FREQ_FREQ_W] = st_freq;
     status_reg_word[ST_RHO][`ARX_F_ST_RHO_RHO_LSB+:`ARX_F_ST_RHO_RHO_W] = st_rho;
+    status_reg_word[ST_GAIN][`ARX_F_ST_GAIN_COMMON_LSB+:`ARX_F_ST_GAIN_COMMON_W] = st_gain_common;
 
     for (level = 0; level < `ARX_LEVELS; level = level + 1) begin
       status_reg_word[ST_LEVEL+level][`ARX_F_ST_LEVEL_VALUE_LSB+:`ARX_F_ST_LEVEL_VALUE_W] =
@@ -675,6 +687,7 @@ module arx_csr #(
       .cmd_ack_ok        (cmd_ack_ok),
       .cmd_clear_counters(cmd_clear_counters),
       .cmd_clear_hist    (cmd_clear_hist),
+      .cmd_gain_write    (cmd_gain_write),
       .status            (status_image),
       .snapshot          (snapshot),
       .ind_req_toggle    (ind_req_toggle),
@@ -822,6 +835,8 @@ module arx_csr #(
   assign cfg_skew_interval =
       setting[CAL_SKEW][`ARX_F_CAL_SKEW_INTERVAL_LSB+:`ARX_F_CAL_SKEW_INTERVAL_W];
   assign cfg_skew_shift = setting[CAL_SKEW][`ARX_F_CAL_SKEW_SHIFT_LSB+:`ARX_F_CAL_SKEW_SHIFT_W];
+  assign cfg_gain_scale =
+      setting[CAL_SCALE][`ARX_F_CAL_SCALE_FACTOR_LSB+:`ARX_F_CAL_SCALE_FACTOR_W];
 
   assign cfg_prbs_sel = setting[MON_CTRL][`ARX_F_MON_CTRL_PRBS_SEL_LSB+:`ARX_F_MON_CTRL_PRBS_SEL_W];
   assign cfg_hist_freeze = setting[MON_CTRL][`ARX_F_MON_CTRL_HIST_FREEZE_LSB];

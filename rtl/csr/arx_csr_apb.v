@@ -47,7 +47,7 @@ module arx_csr_apb #(
   localparam integer DECODERS = LANES / `ARX_BLOCK;
   localparam integer INT_W = `ARX_F_INT_ENABLE_ENABLE_W;
   localparam integer IND_W = `ARX_F_IND_ADDR_INDEX_W + `ARX_F_IND_ADDR_SPACE_W;
-  localparam integer COMMAND_W = 3;
+  localparam integer COMMAND_W = 4;
   localparam [11:0] STATUS_FIRST = `ARX_REG_ST_LINK;
   localparam [11:0] STATUS_LAST = `ARX_REG_SNR_SUM;
   localparam [63:0] STATUS_MAP = {{64 - STATUS_WORDS{1'b0}}, STATUS_PRESENT};

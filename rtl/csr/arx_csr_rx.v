@@ -22,6 +22,7 @@ module arx_csr_rx #(
     output wire                                       cmd_ack_ok,
     output wire                                       cmd_clear_counters,
     output wire                                       cmd_clear_hist,
+    output wire                                       cmd_gain_write,
     input  wire [                STATUS_WORDS*32-1:0] status,
     output wire [                STATUS_WORDS*32-1:0] snapshot,
     input  wire                                       ind_req_toggle,
@@ -54,6 +55,7 @@ module arx_csr_rx #(
   localparam integer SNAPSHOT_BIT = COMMAND_BASE + `ARX_F_COMMAND_SNAPSHOT_LSB;
   localparam integer CLEAR_COUNTERS_BIT = COMMAND_BASE + `ARX_F_COMMAND_CLEAR_COUNTERS_LSB;
   localparam integer CLEAR_HIST_BIT = COMMAND_BASE + `ARX_F_COMMAND_CLEAR_HIST_LSB;
+  localparam integer GAIN_WRITE_BIT = COMMAND_BASE + `ARX_F_COMMAND_GAIN_WRITE_LSB;
 
   // arx_mon answers a histogram read within 8 cycles, the guard only keeps the bus from hanging
   localparam [3:0] HIST_GUARD = 4'd15;
@@ -134,19 +136,23 @@ module arx_csr_rx #(
   // command pulses
   reg clear_counters_reg;
   reg clear_hist_reg;
+  reg gain_write_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       clear_counters_reg <= 1'b0;
       clear_hist_reg     <= 1'b0;
+      gain_write_reg     <= 1'b0;
     end else begin
       clear_counters_reg <= cmd_take && cmd_payload[CLEAR_COUNTERS_BIT];
       clear_hist_reg     <= cmd_take && cmd_payload[CLEAR_HIST_BIT];
+      gain_write_reg     <= cmd_take && cmd_payload[GAIN_WRITE_BIT];
     end
   end
 
   assign cmd_clear_counters = clear_counters_reg;
   assign cmd_clear_hist = clear_hist_reg;
+  assign cmd_gain_write = gain_write_reg;
 
   // snapshot holding registers, kept through a reset of this domain
   reg [STATUS_WORDS*32-1:0] snapshot_reg;

@@ -50,6 +50,7 @@ module arx_csr_sva #(
     input logic [     SHADOWS*32-1:0] active,
     input logic                       cmd_clear_counters,
     input logic                       cmd_clear_hist,
+    input logic                       cmd_gain_write,
     input logic                       hist_rd_req
 );
 
@@ -337,11 +338,13 @@ module arx_csr_sva #(
       cmd_clear_counters == (prev_take_reg &&
                              prev_rx_payload_reg[COMMAND_BASE+`ARX_F_COMMAND_CLEAR_COUNTERS_LSB]) &&
       cmd_clear_hist == (prev_take_reg &&
-                         prev_rx_payload_reg[COMMAND_BASE+`ARX_F_COMMAND_CLEAR_HIST_LSB]));
+                         prev_rx_payload_reg[COMMAND_BASE+`ARX_F_COMMAND_CLEAR_HIST_LSB]) &&
+      cmd_gain_write == (prev_take_reg &&
+                         prev_rx_payload_reg[COMMAND_BASE+`ARX_F_COMMAND_GAIN_WRITE_LSB]));
 
   command_reset :
   assert property (@(posedge rx_clk) rx_seen_reg && !prev_rx_rst_n_reg |->
-      !cmd_clear_counters && !cmd_clear_hist && !hist_rd_req);
+      !cmd_clear_counters && !cmd_clear_hist && !cmd_gain_write && !hist_rd_req);
 
   // an acknowledge moves only to answer a request, and its answer holds until the next one
   acknowledge_rules :
@@ -419,5 +422,6 @@ bind arx_csr arx_csr_sva #(
     .active            (active),
     .cmd_clear_counters(cmd_clear_counters),
     .cmd_clear_hist    (cmd_clear_hist),
+    .cmd_gain_write    (cmd_gain_write),
     .hist_rd_req       (hist_rd_req)
 );

@@ -13,6 +13,8 @@ module arx_tical #(
     input  wire                                    hold,
     input  wire                                    restart,
     input  wire                                    gain_hold,
+    input  wire                                    gain_apply,
+    input  wire [                 `ARX_GAIN_W-1:0] gain_common,
     input  wire [                             3:0] cfg_window,
     input  wire [                `ARX_TIMER_W-1:0] cfg_level_min,
     input  wire [                `ARX_TIMER_W-1:0] cfg_sat_max,
@@ -28,6 +30,7 @@ module arx_tical #(
     output wire [     `ARX_SLICES*`ARX_TRIM_W-1:0] m_skew_trim,
     output wire                                    m_cal_done,
     output wire [                  `ARX_MAG_W-1:0] m_mag,
+    output wire [                 `ARX_GAIN_W-1:0] m_common,
     output wire [                `ARX_EVENT_W-1:0] m_discard_count
 );
 
@@ -109,6 +112,31 @@ module arx_tical #(
     end
   end
 
+  // a gain write reaches the slice gains two edges after its strobe, and the first word it corrects
+  // enters the window sums two edges later again, so the window in progress then holds both gains
+  // unless it has just started
+  reg [3:0] rescale_pipe_reg;
+  reg mixed_reg;
+
+  wire mixed_now = rescale_pipe_reg[3] && !first_reg;
+  wire mixed = mixed_reg || mixed_now;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rescale_pipe_reg <= 4'd0;
+    end else begin
+      rescale_pipe_reg <= {rescale_pipe_reg[2:0], gain_apply};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || restart || !run || window_end) begin
+      mixed_reg <= 1'b0;
+    end else if (mixed_now) begin
+      mixed_reg <= 1'b1;
+    end
+  end
+
   // window verdict, then the update pipeline, applied five cycles after the window
   reg                 window_valid_reg;
   reg                 qualified_reg;
@@ -145,7 +173,7 @@ module arx_tical #(
 
   always @(posedge clk) begin
     if (window_end) begin
-      qualified_reg <= !(|sparse) && !sat_over_next;
+      qualified_reg <= !(|sparse) && !sat_over_next && !mixed;
       sat_ok_reg    <= !sat_over_next;
     end
     qualified_pipe_reg <= {qualified_pipe_reg[2:0], qualified_reg};
@@ -196,6 +224,7 @@ module arx_tical #(
   (* keep *) reg [GROUPS-1:0] estimate_group_reg;
   (* keep *) reg [GROUPS-1:0] apply_group_reg;
   (* keep *) reg [GROUPS-1:0] reload_group_reg;
+  (* keep *) reg [GROUPS-1:0] rescale_group_reg;
   (* keep *) reg [GROUPS*TIMER_W-1:0] level_min_group_reg;
   (* keep *) reg [GROUPS*MAG_W-1:0] level_edge_group_reg;
   (* keep *) reg [GROUPS*7-1:0] offset_exponent_group_reg;
@@ -243,9 +272,11 @@ module arx_tical #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      reload_group_reg <= {GROUPS{1'b0}};
+      reload_group_reg  <= {GROUPS{1'b0}};
+      rescale_group_reg <= {GROUPS{1'b0}};
     end else begin
-      reload_group_reg <= {GROUPS{restart}};
+      reload_group_reg  <= {GROUPS{restart}};
+      rescale_group_reg <= {GROUPS{gain_apply}};
     end
   end
 
@@ -260,9 +291,15 @@ module arx_tical #(
       total_reg       <= total_next;
       peak_reg        <= peak_next;
     end
+    // a written gain wins over the estimate of a window, whose apply then carries it
+    if (gain_apply) begin
+      common_group_reg <= {GROUPS{gain_common}};
+      common_next_reg  <= gain_common;
+    end else if (estimate_stage) begin
+      common_group_reg <= {GROUPS{common_update}};
+      common_next_reg  <= common_update;
+    end
     if (estimate_stage) begin
-      common_group_reg   <= {GROUPS{common_update}};
-      common_next_reg    <= common_update;
       recentre_group_reg <= {GROUPS{recentre}};
     end
   end
@@ -336,7 +373,22 @@ module arx_tical #(
   wire common_still = common_limited == common_reg;
   wire common_small = {peak_distance, 1'b0} <= {2'b00, cfg_settle_step};
 
-  assign common_update = gain_hold ? common_reg : common_limited;
+  // C changes at the edge where the slices take it, one edge after the strobe
+  reg rescale_reg;
+  reg [GAIN_W-1:0] rescale_common_reg;
+
+  wire [GAIN_W-1:0] common_held = rescale_reg ? rescale_common_reg : common_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rescale_reg <= 1'b0;
+    end else begin
+      rescale_reg <= gain_apply;
+    end
+    rescale_common_reg <= gain_common;
+  end
+
+  assign common_update = gain_hold ? common_held : common_limited;
 
   always @(posedge clk) begin
     common_product_reg <= common_product_next;
@@ -351,6 +403,8 @@ module arx_tical #(
   always @(posedge clk) begin
     if (!rst_n || restart) begin
       common_reg <= `ARX_GAIN_RST;
+    end else if (rescale_reg) begin
+      common_reg <= rescale_common_reg;
     end else if (apply_reg) begin
       common_reg <= common_next_reg;
     end
@@ -437,6 +491,7 @@ module arx_tical #(
             .estimate       (estimate_group_reg[group]),
             .apply          (apply_group_reg[group]),
             .reload         (reload_group_reg[group]),
+            .rescale        (rescale_group_reg[group]),
             .cfg_level_min  (level_min_group_reg[group*TIMER_W+:TIMER_W]),
             .level_edge     (level_edge_group_reg[group*MAG_W+:MAG_W]),
             .offset_exponent(offset_exponent_group_reg[group*7+:7]),
@@ -515,6 +570,7 @@ module arx_tical #(
 
   assign m_cal_done = cal_done_reg;
   assign m_mag = mag_reg;
+  assign m_common = common_reg;
   assign m_discard_count = discard_count_reg;
 
 endmodule

@@ -11,6 +11,7 @@ module arx_tical_slice #(
     input  wire                               estimate,
     input  wire                               apply,
     input  wire                               reload,
+    input  wire                               rescale,
     input  wire [           `ARX_TIMER_W-1:0] cfg_level_min,
     input  wire [             `ARX_MAG_W-1:0] level_edge,
     input  wire [                        6:0] offset_exponent,
@@ -221,10 +222,11 @@ module arx_tical_slice #(
   wire [MATCH_W-1:0] match_limited =
       match_fits ? match_sum[MATCH_W-1:0]
                  : {match_sum[DELTA_W], {(MATCH_W - 1) {~match_sum[DELTA_W]}}};
+  wire [MATCH_W-1:0] match_used = apply ? match_limited : match_reg;
   wire signed [GAIN_W+1:0] gain_sum = $signed(
       {2'b00, common_gain}
   ) + $signed(
-      {{3{match_limited[MATCH_W-1]}}, match_limited}
+      {{3{match_used[MATCH_W-1]}}, match_used}
   );
   wire [GAIN_W-1:0] gain_limited =
       gain_sum[GAIN_W+1] ? {GAIN_W{1'b0}} : (gain_sum[GAIN_W] ? GAIN_MAX : gain_sum[GAIN_W-1:0]);
@@ -238,6 +240,8 @@ module arx_tical_slice #(
       offset_reg <= offset_limited;
       match_reg  <= match_limited;
       gain_reg   <= gain_limited;
+    end else if (rescale) begin
+      gain_reg <= gain_limited;
     end
   end
 
