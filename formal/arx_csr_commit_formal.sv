@@ -27,7 +27,7 @@ module arx_csr_commit_formal (
   localparam integer SHADOWS = 4;
   localparam integer STATUS_WORDS = 2;
   localparam integer SETS = `ARX_SETS;
-  localparam integer PAYLOAD_W = SETS + 3;
+  localparam integer PAYLOAD_W = SETS + 4;
   localparam [SHADOWS*3-1:0] SHADOW_SET = {3'd6, 3'd3, 3'd0, 3'd0};
   localparam [SHADOWS*32-1:0] SHADOW_MASK = {
     32'hffff_ffff, 32'h8000_0001, 32'hffff_03ff, 32'h0000_000f
@@ -43,6 +43,7 @@ module arx_csr_commit_formal (
   wire                         cmd_ack_ok;
   wire                         cmd_clear_counters;
   wire                         cmd_clear_hist;
+  wire                         cmd_gain_write;
   wire [  STATUS_WORDS*32-1:0] snapshot;
   wire                         ind_ack_toggle;
   wire                         ind_ack_ok;
@@ -75,6 +76,7 @@ module arx_csr_commit_formal (
       .cmd_ack_ok        (cmd_ack_ok),
       .cmd_clear_counters(cmd_clear_counters),
       .cmd_clear_hist    (cmd_clear_hist),
+      .cmd_gain_write    (cmd_gain_write),
       .status            (status),
       .snapshot          (snapshot),
       .ind_req_toggle    (ind_req_toggle),

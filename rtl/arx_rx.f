@@ -22,6 +22,7 @@ rtl/tical/arx_tical_skew.v
 rtl/tical/arx_tical.v
 rtl/adapt/arx_adapt_integrator.v
 rtl/adapt/arx_adapt_sample.v
+rtl/adapt/arx_adapt_gain.v
 rtl/adapt/arx_adapt.v
 rtl/mlse/arx_mlse_delay.v
 rtl/mlse/arx_mlse_bm.v

@@ -12,3 +12,4 @@ rtl/sva/arx_mlse_stage_sva.sv
 rtl/sva/arx_mlse_sva.sv
 rtl/sva/arx_mon_sva.sv
 rtl/sva/arx_csr_sva.sv
+rtl/sva/arx_gain_sva.sv

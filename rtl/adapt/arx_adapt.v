@@ -19,6 +19,10 @@ module arx_adapt #(
     input  wire                                start,
     input  wire [              `ARX_MAG_W-1:0] s_mag,
     input  wire [            `ARX_OUTER_W-1:0] s_outer,
+    input  wire                                gain_write,
+    input  wire                                gain_blocked,
+    input  wire [             `ARX_GAIN_W-1:0] s_common,
+    input  wire [             `ARX_GAIN_W-1:0] cfg_gain_scale,
     input  wire [             `ARX_COEF_W-1:0] cfg_main,
     input  wire [             `ARX_COEF_W-1:0] cfg_pre_min,
     input  wire [             `ARX_COEF_W-1:0] cfg_pre_max,
@@ -47,7 +51,10 @@ module arx_adapt #(
     output wire                                m_commit,
     output wire                                m_frozen,
     output wire                                m_blind,
-    output wire [            `ARX_EVENT_W-1:0] m_discard_count
+    output wire [            `ARX_EVENT_W-1:0] m_discard_count,
+    output wire                                m_gain_apply,
+    output wire [             `ARX_GAIN_W-1:0] m_gain_common,
+    output wire                                m_gain_refused
 );
 
   localparam integer TAPS = `ARX_TAPS;
@@ -198,6 +205,38 @@ module arx_adapt #(
   wire [FRAC:0] level_step = track ? level_step_trk_reg : level_step_acq_reg;
   wire [FRAC:0] rho_step = track ? rho_step_trk_reg : rho_step_acq_reg;
 
+  // gain write
+  wire gain_load;
+  wire [LEVELS*LEVEL_W-1:0] gain_level;
+  wire gain_request;
+  wire gain_hold;
+  wire gain_lock;
+  wire gain_mark;
+
+  arx_adapt_gain #(
+      .ERR_LATENCY(ERR_LATENCY)
+  ) u_gain (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .command     (gain_write),
+      .blocked     (gain_blocked),
+      .restart     (restart),
+      .targets_held(cfg_freeze[GROUP_LEVELS] || cfg_force[GROUP_LEVELS]),
+      .cfg_scale   (cfg_gain_scale),
+      .s_common    (s_common),
+      .s_level     (m_level),
+      .commit      (m_commit),
+      .m_apply     (m_gain_apply),
+      .m_common    (m_gain_common),
+      .m_load      (gain_load),
+      .m_level     (gain_level),
+      .m_request   (gain_request),
+      .m_hold      (gain_hold),
+      .m_lock      (gain_lock),
+      .m_mark      (gain_mark),
+      .m_refused   (m_gain_refused)
+  );
+
   // window state
   reg [TIMER_W-1:0] sample_count_reg;
   reg [TIMER_W-1:0] level_count_reg[0:LEVELS-1];
@@ -207,6 +246,7 @@ module arx_adapt #(
   reg window_request_reg;
   reg force_request_reg;
   reg [BLIND_W-1:0] blind_count_reg;
+  reg mixed_reg;
 
   wire taken = enable && sample_valid;
   wire moving = taken && err_nonzero;
@@ -230,9 +270,24 @@ module arx_adapt #(
     end
   end
 
-  wire       qualified = (&level_used) && sat_sum_next <= {1'b0, cfg_sat_max};
-  wire [GROUP_RHO:GROUP_LEVELS] keep = {2{window_end && qualified}} & ~cfg_freeze[2:1];
-  wire [GROUP_RHO:GROUP_LEVELS] restore = {2{!enable || window_end}} & ~keep;
+  // a window that holds samples of words from before and after a gain write is discarded
+  wire mixed_now = gain_mark && sample_count_reg != {TIMER_W{1'b0}};
+  wire mixed = mixed_reg || mixed_now;
+
+  always @(posedge clk) begin
+    if (!rst_n || !enable || window_end) begin
+      mixed_reg <= 1'b0;
+    end else if (mixed_now) begin
+      mixed_reg <= 1'b1;
+    end
+  end
+
+  // while a gain write waits for its products, a kept window leaves the targets to the working set,
+  // which carries the update on to the next window end
+  wire       qualified = (&level_used) && sat_sum_next <= {1'b0, cfg_sat_max} && !mixed;
+  wire [GROUP_RHO:GROUP_LEVELS] kept = {2{window_end && qualified}} & ~cfg_freeze[2:1];
+  wire [GROUP_RHO:GROUP_LEVELS] keep = kept & {1'b1, !gain_lock};
+  wire [GROUP_RHO:GROUP_LEVELS] restore = {2{!enable || window_end}} & ~kept;
 
   // window end, keep and restore of each group of taps, from the group's own strobes
   wire window_full = sample_count_next >= {1'b0, cfg_window};
@@ -272,15 +327,21 @@ module arx_adapt #(
       {{(LEVEL_W - MAG_W) {1'b0}}, s_mag} + {{(LEVEL_W - MAG_W) {1'b0}}, mag_half};
   wire [LEVELS*LEVEL_W-1:0] start_level = {start_outer, start_inner, -start_inner, -start_outer};
   wire start_load = start && |s_mag && !cfg_freeze[GROUP_LEVELS];
-  wire level_load = load_group[GROUP_LEVELS] || start_load;
+
+  // a restart wins over a gain write, and a force of the targets waits until the write is done
+  wire level_forced =
+      (cfg_force[GROUP_LEVELS] && !gain_lock) || (restart && !cfg_freeze[GROUP_LEVELS]);
+  wire level_load = level_forced || gain_load || start_load;
   wire [LEVELS*LEVEL_W-1:0] level_load_value =
-      load_group[GROUP_LEVELS] ? cfg_force_level : start_level;
+      level_forced ? cfg_force_level : (gain_load ? gain_level : start_level);
 
   // discards and commits
   wire window_request = window_end && qualified && !(&cfg_freeze);
   wire force_request = |load_group || start_load;
 
-  assign m_commit = commit_ready && (force_request_reg || (window_request_reg && enable));
+  // other requests wait while a gain write empties the table stage for its own commit
+  assign m_commit = commit_ready &&
+      (gain_request || (!gain_hold && (force_request_reg || (window_request_reg && enable))));
 
   always @(posedge clk) begin
     if (!rst_n) begin

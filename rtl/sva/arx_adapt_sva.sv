@@ -250,7 +250,7 @@ bind arx_adapt arx_adapt_sva u_arx_adapt_sva (
     .cfg_post_min     (cfg_post_min),
     .cfg_post_max     (cfg_post_max),
     .cfg_rho_max      (cfg_rho_max),
-    .cfg_force        (load_group),
+    .cfg_force        ({load_group[2], level_forced || gain_load, load_group[0]}),
     .start_load       (start_load),
     .start_level      (start_level),
     .cfg_blind_windows(cfg_blind_windows),

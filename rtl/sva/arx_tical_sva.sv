@@ -6,6 +6,8 @@ module arx_tical_sva (
     input logic                                   restart,
     input logic                                   apply,
     input logic                                   reload,
+    input logic                                   rescale,
+    input logic [                `ARX_GAIN_W-1:0] rescale_common,
     input logic                                   gain_hold,
     input logic                                   window_valid,
     input logic                                   qualified,
@@ -42,6 +44,8 @@ module arx_tical_sva (
   logic                                   prev_restart_reg;
   logic                                   prev_apply_reg;
   logic                                   prev_reload_reg;
+  logic                                   prev_rescale_reg;
+  logic [                `ARX_GAIN_W-1:0] prev_rescale_common_reg;
   logic                                   prev_hold_reg;
   logic                                   prev2_hold_reg;
   logic [                `ARX_GAIN_W-1:0] prev_common_reg;
@@ -60,6 +64,8 @@ module arx_tical_sva (
     prev_restart_reg  <= restart;
     prev_apply_reg    <= apply;
     prev_reload_reg   <= reload;
+    prev_rescale_reg  <= rescale;
+    prev_rescale_common_reg <= rescale_common;
     prev_hold_reg     <= gain_hold;
     prev2_hold_reg    <= prev_hold_reg;
     prev_common_reg   <= common;
@@ -88,12 +94,14 @@ module arx_tical_sva (
 
   assign checked = reset_seen_reg && prev_rst_n_reg && !prev_restart_reg && !prev_reload_reg;
 
-  // corrections move only when a qualifying window is applied, so a discarded window moves nothing
-  assign corrections_held = prev_apply_reg || (offset == prev_offset_reg && gain == prev_gain_reg
-      && match == prev_match_reg && common == prev_common_reg);
+  // corrections move only when a qualifying window is applied, so a discarded window moves nothing,
+  // and a gain write moves the common gain and with it the slice gains alone
+  assign corrections_held = prev_apply_reg || (offset == prev_offset_reg && match == prev_match_reg
+      && (prev_rescale_reg || (gain == prev_gain_reg && common == prev_common_reg)));
 
   // the step of a window was decided with the gain hold of the cycle before it was applied
-  assign common_held = !(prev_hold_reg && prev2_hold_reg) || common == prev_common_reg;
+  assign common_held = !(prev_hold_reg && prev2_hold_reg) || common == prev_common_reg ||
+      (prev_rescale_reg && common == prev_rescale_common_reg);
   assign trims_held = prev_step_reg || prev_recenter_reg || trim == prev_trim_reg;
 
   always_comb begin
@@ -218,6 +226,8 @@ bind arx_tical arx_tical_sva u_arx_tical_sva (
     .restart           (restart),
     .apply             (apply_reg),
     .reload            (reload_group_reg[0]),
+    .rescale           (rescale_reg),
+    .rescale_common    (rescale_common_reg),
     .gain_hold         (gain_hold),
     .window_valid      (window_valid_reg),
     .qualified         (qualified_reg),

@@ -127,6 +127,8 @@ module arx_top #(
   wire [`ARX_COUNT_W-1:0] cfg_sat_thr;
   wire cmd_clear_counters;
   wire cmd_clear_hist;
+  wire cmd_gain_write;
+  wire [`ARX_GAIN_W-1:0] cfg_gain_scale;
 
   // calibration outputs
   wire [`ARX_SLICES*`ARX_OFFSET_W-1:0] ingress_offset;
@@ -222,6 +224,15 @@ module arx_top #(
 
   assign cal_end = cal_stage_reg && seq_state == `ARX_ST_FACQ;
   assign cal_gain_hold = seq_state != `ARX_ST_CAL;
+
+  // gain write, refused where the peak target sets the common gain
+  wire gain_blocked;
+  wire gain_apply;
+  wire [`ARX_GAIN_W-1:0] gain_common;
+  wire gain_refused;
+  wire [`ARX_GAIN_W-1:0] tical_common;
+
+  assign gain_blocked = seq_state == `ARX_ST_SIGDET || seq_state == `ARX_ST_CAL;
 
   // the first valid word needs a valid predecessor, because its first lanes reach back into it
   reg  link_up_d1_reg;
@@ -376,6 +387,10 @@ module arx_top #(
       .start              (cal_end),
       .s_mag              (tical_mag),
       .s_outer            (scale_outer),
+      .gain_write         (cmd_gain_write),
+      .gain_blocked       (gain_blocked),
+      .s_common           (tical_common),
+      .cfg_gain_scale     (cfg_gain_scale),
       .cfg_main           (cfg_main),
       .cfg_pre_min        (cfg_pre_min),
       .cfg_pre_max        (cfg_pre_max),
@@ -404,7 +419,10 @@ module arx_top #(
       .m_commit           (adapt_request),
       .m_frozen           (adapt_frozen),
       .m_blind            (adapt_blind),
-      .m_discard_count    (adapt_discard_count)
+      .m_discard_count    (adapt_discard_count),
+      .m_gain_apply       (gain_apply),
+      .m_gain_common      (gain_common),
+      .m_gain_refused     (gain_refused)
   );
 
   // clock recovery
@@ -510,6 +528,8 @@ module arx_top #(
       .hold             (seq_hold),
       .restart          (seq_restart),
       .gain_hold        (cal_gain_hold),
+      .gain_apply       (gain_apply),
+      .gain_common      (gain_common),
       .cfg_window       (cfg_cal_window),
       .cfg_level_min    (cfg_cal_level_min),
       .cfg_sat_max      (cfg_cal_sat_max),
@@ -525,6 +545,7 @@ module arx_top #(
       .m_skew_trim      (m_skew_trim),
       .m_cal_done       (tical_cal_done),
       .m_mag            (tical_mag),
+      .m_common         (tical_common),
       .m_discard_count  (tical_discard_count)
   );
 
@@ -730,6 +751,8 @@ module arx_top #(
       .cfg_sat_thr        (cfg_sat_thr),
       .cmd_clear_counters (cmd_clear_counters),
       .cmd_clear_hist     (cmd_clear_hist),
+      .cmd_gain_write     (cmd_gain_write),
+      .cfg_gain_scale     (cfg_gain_scale),
       .st_state           (seq_state),
       .st_link_up         (seq_link_up),
       .st_freq_lock       (cdr_freq_lock),
@@ -737,9 +760,11 @@ module arx_top #(
       .st_adapt_frozen    (adapt_frozen),
       .st_adapt_blind     (adapt_blind),
       .st_prbs_lock       (mon_prbs_lock),
+      .st_gain_refused    (gain_refused),
       .st_pi_code         (m_pi_code),
       .st_freq            (cdr_freq),
       .st_rho             (committed_rho_reg),
+      .st_gain_common     (tical_common),
       .st_level           (committed_level_reg),
       .st_coef            (coef_active),
       .st_timeout_count   (seq_timeout_count),

@@ -1,0 +1,185 @@
+`include "arx_defs.vh"
+
+module arx_adapt_gain #(
+    parameter integer ERR_LATENCY = 4
+) (
+    input  wire                                clk,
+    input  wire                                rst_n,
+    input  wire                                command,
+    input  wire                                blocked,
+    input  wire                                restart,
+    input  wire                                targets_held,
+    input  wire [             `ARX_GAIN_W-1:0] cfg_scale,
+    input  wire [             `ARX_GAIN_W-1:0] s_common,
+    input  wire [`ARX_LEVELS*`ARX_LEVEL_W-1:0] s_level,
+    input  wire                                commit,
+    output wire                                m_apply,
+    output wire [             `ARX_GAIN_W-1:0] m_common,
+    output wire                                m_load,
+    output wire [`ARX_LEVELS*`ARX_LEVEL_W-1:0] m_level,
+    output wire                                m_request,
+    output wire                                m_hold,
+    output wire                                m_lock,
+    output wire                                m_mark,
+    output wire                                m_refused
+);
+
+  localparam integer LEVELS = `ARX_LEVELS;
+  localparam integer LEVEL_W = `ARX_LEVEL_W;
+  localparam integer GAIN_W = `ARX_GAIN_W;
+  localparam integer COMMON_PRODUCT_W = 2 * GAIN_W;
+  localparam integer LEVEL_PRODUCT_W = LEVEL_W + GAIN_W + 1;
+  localparam integer SCALE_FRAC = 8;
+  localparam integer DRAIN_W = 7;
+  localparam [DRAIN_W-1:0] DRAIN = `ARX_TABLE_DRAIN;
+  localparam integer SAMPLE_DELAY = ERR_LATENCY + 1;
+  localparam [2:0] SETTLE_LAST = SAMPLE_DELAY[2:0];
+
+  localparam [2:0] IDLE = 3'd0;
+  localparam [2:0] CHECK = 3'd1;
+  localparam [2:0] WAIT = 3'd2;
+  localparam [2:0] LOAD = 3'd3;
+  localparam [2:0] COMMIT = 3'd4;
+  localparam [2:0] SETTLE = 3'd5;
+
+  reg [2:0] state_reg;
+  reg [2:0] count_reg;
+  reg refused_reg;
+  reg [GAIN_W-1:0] scale_reg;
+
+  // cycles left until the table stage is ready again, mirrored from the commits
+  reg [DRAIN_W-1:0] drain_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drain_reg <= {DRAIN_W{1'b0}};
+    end else if (commit) begin
+      drain_reg <= DRAIN;
+    end else if (drain_reg != {DRAIN_W{1'b0}}) begin
+      drain_reg <= drain_reg - 1'b1;
+    end
+  end
+
+  // scaled common gain and targets, one multiply per stage
+  reg [COMMON_PRODUCT_W-1:0] common_product_reg;
+  reg [LEVELS*LEVEL_PRODUCT_W-1:0] level_product_reg;
+  reg [GAIN_W-1:0] common_scaled_reg;
+  reg [LEVELS*LEVEL_W-1:0] level_scaled_reg;
+  reg range_ok_reg;
+
+  localparam [COMMON_PRODUCT_W-1:0] COMMON_HALF = 1 << (SCALE_FRAC - 1);
+  localparam signed [LEVEL_PRODUCT_W-1:0] LEVEL_HALF = 1 << (SCALE_FRAC - 1);
+
+  // the low bits of the rounded products are the fraction that the shift drops
+  // verilator lint_off UNUSEDSIGNAL
+  wire [COMMON_PRODUCT_W-1:0] common_rounded = (common_product_reg + COMMON_HALF) >> SCALE_FRAC;
+  // verilator lint_on UNUSEDSIGNAL
+  wire common_fits = common_rounded[COMMON_PRODUCT_W-1:GAIN_W] == {(COMMON_PRODUCT_W - GAIN_W) {1'b0}}
+      && common_rounded[GAIN_W-1:0] != {GAIN_W{1'b0}};
+
+  reg [LEVELS*LEVEL_W-1:0] level_rounded;
+  reg levels_fit;
+
+  always @(*) begin : p_levels
+    integer level;
+    reg signed [LEVEL_PRODUCT_W-1:0] rounded;
+    levels_fit = 1'b1;
+    for (level = 0; level < LEVELS; level = level + 1) begin
+      rounded = ($signed(level_product_reg[level*LEVEL_PRODUCT_W+:LEVEL_PRODUCT_W]) + LEVEL_HALF)
+          >>> SCALE_FRAC;
+      level_rounded[level*LEVEL_W+:LEVEL_W] = rounded[LEVEL_W-1:0];
+      if (rounded[LEVEL_PRODUCT_W-1:LEVEL_W-1] != {(LEVEL_PRODUCT_W - LEVEL_W + 1) {1'b0}} &&
+          rounded[LEVEL_PRODUCT_W-1:LEVEL_W-1] != {(LEVEL_PRODUCT_W - LEVEL_W + 1) {1'b1}}) begin
+        levels_fit = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin : p_products
+    integer level;
+    common_product_reg <= s_common * scale_reg;
+    for (level = 0; level < LEVELS; level = level + 1) begin
+      level_product_reg[level*LEVEL_PRODUCT_W+:LEVEL_PRODUCT_W] <=
+          $signed(s_level[level*LEVEL_W+:LEVEL_W]) * $signed({1'b0, scale_reg});
+    end
+    common_scaled_reg <= common_rounded[GAIN_W-1:0];
+    level_scaled_reg  <= level_rounded;
+    range_ok_reg      <= common_fits && levels_fit;
+  end
+
+  // refusal rules at the command, and the range once the products describe the held targets
+  wire idle = state_reg == IDLE;
+  wire accept = command && idle && !blocked && !targets_held;
+  wire refuse_command = command && !accept;
+  wire abort = (state_reg == CHECK || state_reg == WAIT) && (restart || blocked);
+  wire refuse_range = state_reg == WAIT && !abort && !range_ok_reg;
+
+  // the strobe goes out two cycles before the table is ready, so that the commit meets the
+  // first word that the ingress corrects with the new gain
+  wire go = state_reg == WAIT && !abort && range_ok_reg && drain_reg <= 7'd2;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg   <= IDLE;
+      count_reg   <= 3'd0;
+      refused_reg <= 1'b0;
+    end else begin
+      case (state_reg)
+        IDLE: begin
+          count_reg <= 3'd0;
+          if (accept) begin
+            state_reg <= CHECK;
+          end
+        end
+        CHECK: begin
+          count_reg <= count_reg + 1'b1;
+          if (abort) begin
+            state_reg <= IDLE;
+          end else if (count_reg == 3'd1) begin
+            state_reg <= WAIT;
+          end
+        end
+        WAIT: begin
+          if (abort || refuse_range) begin
+            state_reg <= IDLE;
+          end else if (go) begin
+            state_reg <= LOAD;
+          end
+        end
+        LOAD: state_reg <= COMMIT;
+        COMMIT: begin
+          state_reg <= SETTLE;
+          count_reg <= 3'd0;
+        end
+        default: begin
+          count_reg <= count_reg + 1'b1;
+          if (count_reg == SETTLE_LAST) begin
+            state_reg <= IDLE;
+          end
+        end
+      endcase
+      if (refuse_command || abort || refuse_range) begin
+        refused_reg <= 1'b1;
+      end else if (go) begin
+        refused_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept) begin
+      scale_reg <= cfg_scale;
+    end
+  end
+
+  assign m_apply = go;
+  assign m_common = common_scaled_reg;
+  assign m_load = state_reg == LOAD;
+  assign m_level = level_scaled_reg;
+  assign m_request = state_reg == COMMIT;
+  assign m_hold = accept || state_reg == CHECK || state_reg == WAIT || state_reg == LOAD;
+  assign m_lock = state_reg == CHECK || state_reg == WAIT || state_reg == LOAD;
+  assign m_mark = state_reg == SETTLE && count_reg == SETTLE_LAST;
+  assign m_refused = refused_reg;
+
+endmodule
