@@ -34,15 +34,9 @@ Features not yet built
        (coefficient sets, Booth digits, correction copies and the sample history) are timed by
        ``make synth`` only.
    * - release
-     - No release is made. ``make pnr`` has not passed, a feature is not built (the common gain
-       written through the registers), and the known-failing cases below include delivered errors
+     - No release is made. ``make pnr`` has not passed, and the known-failing cases below include delivered errors
        at high SNR (``jitter_postcursor`` in the large build), a lock loss inside a single-level run
        (``cal_hold_outer`` in the large build) and links that never reach data valid.
-   * - a common gain written through the registers
-     - The plan has a gain written through the registers reach the ingress together with level
-       targets scaled to match. Not built: it needs a register of the common gain and a strobe that
-       makes adaptation rescale its targets. ``cal_gain_write`` is in the top-level list for it and
-       fails in both builds with a "cannot run" message, because no register can carry the gain.
    * - relative branch-metric scale
      - The detector's branch-metric clip (63) and shift (4) are absolute, for the reason given in the
        microarchitecture (Branch-metric scale). Above a signal scale of about 95 the clip cuts the
@@ -63,6 +57,18 @@ Targets and tests
 
    * - item
      - reason and state
+   * - ``cal_gain_write``
+     - The gain write is built (microarchitecture, Gain write), but the harness option
+       ``--gain-write`` still stops the run with a "cannot run" message, so the case fails in both
+       builds until its check drives ``CAL_SCALE`` and ``COMMAND.GAIN_WRITE``.
+   * - a gain write at the slicer within 64 cycles
+     - The interface specification has a gain write take effect at the slicer within 64 rx_clk
+       cycles of the command. The write's commit must wait for the table stage to drain a commit
+       taken before the command (64 edges), and the first word with the scaled targets reaches the
+       slicer four edges after the write's commit edge. When the table stage took a commit in the
+       four cycles before the command pulse, that word reaches the slicer up to 68 cycles after it.
+       The write's commit itself is presented within 64 cycles of the pulse, which
+       ``arx_gain_sva`` asserts. The figures come from the RTL, and no run has exercised the case.
    * - cold starts at twice the harness's analog gain
      - ``cold_gain_double_flat``, ``cold_gain_double_optical``, ``cold_gain_double_postcursor``,
        ``lock_loss_gain_double``, ``lock_loss_double_optical`` and ``lock_loss_double_postcursor``

@@ -1470,7 +1470,7 @@ Commit
 ~~~~~~
 
 A commit is requested at the end of every qualifying window unless all three groups are frozen, by
-every force and by a load of the starting targets. ``m_commit`` is high in a cycle where ``commit_ready`` is high and a request is
+every force, by a load of the starting targets and by a gain write (`Gain write`_). ``m_commit`` is high in a cycle where ``commit_ready`` is high and a request is
 pending, where a window request counts only while ``enable`` is high and a force request counts
 always. The requests clear at the commit edge, and a request made at that same edge stays pending.
 Because ``commit_ready`` falls at the commit edge, ``m_commit`` is never high for two cycles in a row.
@@ -1478,6 +1478,82 @@ Because ``commit_ready`` falls at the commit edge, ``m_commit`` is never high fo
 A commit carries ``m_coef``, ``m_level`` and ``m_rho`` of the commit cycle, which are the published
 values of all three groups, so the taps, targets and rho reach the same word. The harness replays
 every commit with these values to the model.
+
+Gain write
+~~~~~~~~~~
+
+A gain write scales the common gain C of the calibration and the four level targets by the factor
+F of ``cfg_gain_scale`` (``CAL_SCALE.FACTOR``, LSB 1/256) and brings both changes to the same word.
+It is run by arx_adapt_gain inside arx_adapt on the ``gain_write`` pulse (``COMMAND.GAIN_WRITE``).
+The taps and rho are not changed.
+
+The scaled values are formed off the data path with one 10 x 10-bit multiply per register stage.
+The first stage registers C x F, with C from the calibration's ``m_common``, and T[i] x F for the
+four published targets. The second stage registers the rounded values and their range check:
+
+.. code-block:: text
+
+   C' = (C F + 128) >> 8            valid for 1 <= C' <= 1023
+   T' = (T[i] F + 128) >>> 8        valid for -512 <= T' <= 511
+
+Both sets of every target integrator load T' with a zero fraction, so the fraction bits are
+cleared. F is taken at the pulse.
+
+The pulse is refused when the sequencer is in signal detect or ADC calibration (``gain_blocked`` at
+the top), when ``cfg_freeze[1]`` or ``cfg_force[1]`` is set, or while an earlier write is in
+progress. An accepted write is refused three cycles after its pulse when a value is out of range,
+and it is dropped as refused when ``restart`` or ``gain_blocked`` rises before its strobe. A
+refused write changes no gain or target. It sets ``m_gain_refused`` (``ST_LINK.GAIN_REFUSED``),
+which clears at the strobe of the next write.
+
+With the pulse in cycle 0, the write runs as below. The table stage's ready flag is mirrored in the
+unit from its own commits, so the strobe can be placed two cycles before the table is ready.
+
+.. list-table:: Gain write, pulse in cycle 0 and strobe in cycle k
+   :header-rows: 1
+   :widths: 25 75
+
+   * - cycle or edge
+     - action
+   * - cycle 0 to cycle k + 1
+     - No commit but the write's own is presented, and window and force requests stay pending.
+   * - cycle 1 to cycle k + 1
+     - The targets hold. A kept window leaves its target update in the working set, which carries
+       it to the next window end, and a force of the targets waits. The products of edge 2 and the
+       rounded values of edge 3 therefore describe the targets that the write replaces.
+   * - cycle k, k >= 3
+     - ``m_gain_apply`` is high with C' on ``m_gain_common``, when the values are in range and the
+       table stage will be ready in cycle k + 2.
+   * - edge k + 1
+     - The calibration registers the strobe into its copy per group of slices.
+   * - edge k + 2
+     - Every slice gain becomes min(max(C' + m_s, 0), 1023) and C becomes C'. The targets load T'.
+   * - cycle k + 2
+     - ``m_commit`` is high and carries T', the taps and rho.
+   * - edge k + 3
+     - The table stage and the equalizer take the commit. The ingress output register takes the
+       first word corrected with C', which the equalizer samples at edge k + 4 with the new
+       version.
+   * - edge k + 9
+     - Adaptation makes the update of the first sample of a C' word. The write is in progress until
+       this edge.
+
+The pipeline distance from the ingress gain input to the word that the commit's version marks is
+one edge, the ingress output register. The slice gains therefore change one edge before the commit
+edge, and the commit is presented two cycles after the strobe, which the checker ``arx_gain_sva``
+asserts (``apply_to_commit``). The products need k >= 3. A commit taken before the pulse delays the
+strobe until its drain of 64 edges ends, so the write's commit is presented in cycle 64 at the
+latest, and the first word with T' reaches the slicer four edges after the commit edge.
+
+A window that holds words of both gains is discarded and counted. The calibration sees the first
+word corrected with C' on ``s_data`` in cycle k + 3, so the window in progress in cycle k + 4 is
+discarded unless it started in that cycle. Its discard still moves the bin edge E, as a discard for
+an empty bin does. Adaptation takes the first sample of a C' word at edge k + 9, and a window that
+has taken samples before it and goes on past it is discarded. Its working set is reloaded from the
+kept set, which holds T'. A window that ends before edge k + 9 holds only words of the old gain,
+sliced with the old targets, and is judged as usual. A written C wins over the estimate of a window
+whose apply follows the strobe, so the apply carries C'. C then holds (``gain_hold``) until the
+next ADC calibration sets it from the peak target.
 
 Pipeline and registers
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1570,6 +1646,16 @@ and 96, rho 0), no request is pending and ``m_commit`` is low.
      - last window discarded, number of discarded windows
    * - ``m_blind``
      - the current window is blind
+   * - ``gain_write``
+     - one-cycle pulse of ``COMMAND.GAIN_WRITE``
+   * - ``gain_blocked``
+     - the sequencer is in signal detect or ADC calibration
+   * - ``s_common``
+     - common gain C of the calibration
+   * - ``m_gain_apply``, ``m_gain_common``
+     - strobe and C' of a gain write, to the calibration
+   * - ``m_gain_refused``
+     - the last gain write was refused
 
 .. list-table:: Adaptation settings
    :header-rows: 1
@@ -1619,6 +1705,9 @@ and 96, rho 0), no request is pending and ``m_commit`` is low.
    * - ``cfg_force_coef``, ``cfg_force_level``, ``cfg_force_rho``
      - forced values
      - the reset values
+   * - ``cfg_gain_scale``
+     - factor F of a gain write, LSB 1/256
+     - 256 (1.0)
 
 A window of 512 samples holds about 128 samples of every level, far above the least count of 32, and
 gives a commit about every 512 cycles, well above the drain time of the table stage. At the
@@ -1755,7 +1844,8 @@ with the largest correction, 128 + 6 = 134 LSB times 1.05 for offsets of 6 LSB a
 percent. C then settles near T/141, so the ingress clips nothing that the ADC did not. The reset
 target of 124 keeps the amplitude as close to unit gain as that rule allows, because the clock loop
 and the lock thresholds are set for the unit-gain amplitude (mean magnitude 64, outer target about 96).
-A gain written through the registers is not supported, because the register file has no field for it.
+A gain write (`Gain write`_) scales C in traffic, and C holds the written value until the next ADC
+calibration.
 
 Mean magnitude
 ~~~~~~~~~~~~~~
@@ -1859,6 +1949,9 @@ the same names. Window sums, estimates and snapshots are datapath registers with
    * - ``gain_hold``
      - 1
      - holds the common gain, high outside ADC calibration
+   * - ``gain_apply``, ``gain_common``
+     - 1, 10
+     - strobe and new common gain of a gain write (`Gain write`_)
    * - ``m_offset``, ``m_gain``
      - 10 x 36 each
      - ingress corrections of slice s in bits [10s+9:10s]
@@ -1874,6 +1967,9 @@ the same names. Window sums, estimates and snapshots are datapath registers with
    * - ``m_discard_count``
      - 16
      - discarded windows, saturating
+   * - ``m_common``
+     - 10
+     - common gain C, LSB 1/512
 
 .. list-table:: Interleave calibration settings
    :header-rows: 1
