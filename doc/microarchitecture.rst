@@ -1502,7 +1502,7 @@ cleared. F is taken at the pulse.
 The pulse is refused when the sequencer is in signal detect or ADC calibration (``gain_blocked`` at
 the top), when ``cfg_freeze[1]`` or ``cfg_force[1]`` is set, or while an earlier write is in
 progress. An accepted write is refused three cycles after its pulse when a value is out of range,
-and it is dropped as refused when ``restart`` or ``gain_blocked`` rises before its strobe. A
+and it is dropped as refused when ``restart`` or ``gain_blocked`` is high before its strobe. A
 refused write changes no gain or target. It sets ``m_gain_refused`` (``ST_LINK.GAIN_REFUSED``),
 which clears at the strobe of the next write.
 
