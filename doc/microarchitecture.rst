@@ -1534,9 +1534,11 @@ unit from its own commits, so the strobe can be placed two cycles before the tab
      - The table stage and the equalizer take the commit. The ingress output register takes the
        first word corrected with C', which the equalizer samples at edge k + 4 with the new
        version.
+   * - edge k + 6
+     - The slicer takes the first word with T'. The write is in progress until this edge, and a
+       pulse from cycle k + 6 on can start the next write.
    * - edge k + 9
-     - Adaptation makes the update of the first sample of a C' word. The write is in progress until
-       this edge.
+     - Adaptation makes the update of the first sample of a C' word.
 
 The pipeline distance from the ingress gain input to the word that the commit's version marks is
 one edge, the ingress output register. The slice gains therefore change one edge before the commit

@@ -33,7 +33,10 @@ module arx_adapt_gain #(
   localparam integer DRAIN_W = 7;
   localparam [DRAIN_W-1:0] DRAIN = `ARX_TABLE_DRAIN;
   localparam integer SAMPLE_DELAY = ERR_LATENCY + 1;
-  localparam [2:0] SETTLE_LAST = SAMPLE_DELAY[2:0];
+
+  // the slicer takes the first word of the write three edges after the commit edge, through the
+  // two stages of the equalizer, and a new write is taken from then on
+  localparam [2:0] SETTLE_LAST = 3'd2;
 
   localparam [2:0] IDLE = 3'd0;
   localparam [2:0] CHECK = 3'd1;
@@ -172,6 +175,17 @@ module arx_adapt_gain #(
     end
   end
 
+  // adaptation takes the first sample of a word of the new gain this many cycles after the commit
+  reg [SAMPLE_DELAY:0] mark_pipe_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mark_pipe_reg <= {(SAMPLE_DELAY + 1) {1'b0}};
+    end else begin
+      mark_pipe_reg <= {mark_pipe_reg[SAMPLE_DELAY-1:0], state_reg == COMMIT};
+    end
+  end
+
   assign m_apply = go;
   assign m_common = common_scaled_reg;
   assign m_load = state_reg == LOAD;
@@ -179,7 +193,7 @@ module arx_adapt_gain #(
   assign m_request = state_reg == COMMIT;
   assign m_hold = accept || state_reg == CHECK || state_reg == WAIT || state_reg == LOAD;
   assign m_lock = state_reg == CHECK || state_reg == WAIT || state_reg == LOAD;
-  assign m_mark = state_reg == SETTLE && count_reg == SETTLE_LAST;
+  assign m_mark = mark_pipe_reg[SAMPLE_DELAY];
   assign m_refused = refused_reg;
 
 endmodule
