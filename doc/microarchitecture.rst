@@ -1545,7 +1545,7 @@ one edge, the ingress output register. The slice gains therefore change one edge
 edge, and the commit is presented two cycles after the strobe, which the checker ``arx_gain_sva``
 asserts (``apply_to_commit``). The products need k >= 3. A commit taken before the pulse delays the
 strobe until its drain of 64 edges ends, so the write's commit is presented in cycle 64 at the
-latest, and the first word with T' reaches the slicer four edges after the commit edge.
+latest, and the slicer takes the first word with T' three edges after the commit edge.
 
 A window that holds words of both gains is discarded and counted. The calibration sees the first
 word corrected with C' on ``s_data`` in cycle k + 3, so the window in progress in cycle k + 4 is
