@@ -1504,7 +1504,7 @@ the top), when ``cfg_freeze[1]`` or ``cfg_force[1]`` is set, or while an earlier
 progress. An accepted write is refused three cycles after its pulse when a value is out of range,
 and it is dropped as refused when ``restart`` or ``gain_blocked`` is high before its strobe. A
 refused write changes no gain or target. It sets ``m_gain_refused`` (``ST_LINK.GAIN_REFUSED``),
-which clears at the strobe of the next write.
+which clears when a later pulse is accepted.
 
 With the pulse in cycle 0, the write runs as below. The table stage's ready flag is mirrored in the
 unit from its own commits, so the strobe can be placed two cycles before the table is ready.

@@ -161,9 +161,10 @@ module arx_adapt_gain #(
           end
         end
       endcase
+      // the flag tells of the last pulse, so a write refused while another runs keeps it set
       if (refuse_command || abort || refuse_range) begin
         refused_reg <= 1'b1;
-      end else if (go) begin
+      end else if (accept) begin
         refused_reg <= 1'b0;
       end
     end
