@@ -218,7 +218,8 @@ commits from e17c5b2 to a3dd0c9 (build document).
        small build and ``cal_hold_inner`` in the large build, where ``cal_hold_outer`` failed on a
        lock loss in the run. Since a lock-monitor window with a word that gave the clock loop no
        update cannot lose the lock, ``cal_hold_outer`` passes in both builds (revision 8763e49). A
-       gain written through the registers is not built
+       gain written through the registers is built (microarchitecture, Gain write) and checked by
+       ``cal_gain_write`` and ``cal_gain_refused``
    * - T4
      - A clip-rate servo cannot keep calibration from clipping, because at a negligible clip rate it
        sees too few clips to converge.
