@@ -54,6 +54,7 @@ void usage() {
           "  --snr-step +CYCLE,SNR               --stage-trace       --rails-check\n"
           "  --cal-readback +CYCLE,+CYCLE (offsets and gains read twice inside an event)\n"
           "  --gain-write +CYCLE,GAIN (common gain through the registers, targets scaled with it)\n"
+          "  --gain-refused +CYCLE (refused gain writes in ADC calibration and from CYCLE on)\n"
           "  --random (scenario drawn from --seed, printed as its option line)\n"
           "  --at +CYCLE,sigloss|sat,LEN  --at +CYCLE,commit,SETS  --at +CYCLE,freeze,GROUPS\n"
           "  --at +CYCLE,force,GROUPS,HOLD  --at +CYCLE,snapshot,SPACE  --at +CYCLE,reset-rx|reset-p\n"
@@ -683,6 +684,8 @@ int main(int argc, char** argv) {
              options.gain_write.relative;
       if (good) options.gain_write_value = std::atof(parts[1].c_str());
       good = good && options.gain_write_value > 0.0;
+    } else if (key == "--gain-refused") {
+      good = parse_when(value(), &options.gain_refused) && options.gain_refused.relative;
     } else if (key == "--recentres") {
       options.min_recentres = std::atoll(value());
       good = options.min_recentres >= 0;

@@ -172,9 +172,12 @@ bool Link::setup(std::string* error) {
   else if (options_.rails_check && (!kTical || !kObserveIngress))
     missing = "the ingress output is computed from ingress_offset and ingress_gain, which this "
               "build does not observe";
-  else if (options_.gain_write.set)
-    missing = "the register map has no field for the common gain (CAL_GAIN holds PEAK_TARGET and "
-              "the step settings only), so a gain written through the registers cannot be driven";
+  else if ((options_.gain_write.set || options_.gain_refused.set) &&
+           (!kTical || !kObserveIngress || !kObserveAdapt))
+    missing = "a gain write is followed at ingress_gain and at the adaptation observation points, "
+              "which this build does not observe";
+  else if (options_.gain_write.set && options_.gain_refused.set)
+    missing = "--gain-write and --gain-refused each place their own writes";
   else if (options_.check_model && kAdapt && !kObserveAdapt)
     missing = "commits cannot be replayed to the model without the adaptation observation points";
   else if (options_.check_model && kTical && !kObserveIngress)
@@ -249,6 +252,7 @@ bool Link::setup(std::string* error) {
   stage_entered_.fill(-1);
   stage_after_.fill(-1);
   stage_by_.fill(-1);
+  plan_gain_writes();
   if (options_.inject.set && !options_.inject.relative) inject_symbol_ = options_.inject.value;
   if (idle_at_ >= 0) {
     idle_first_ = idle_at_ * kLanes;
@@ -359,6 +363,7 @@ void Link::resolve_events() {
     if (options_.readback[which].set)
       schedule(lock + options_.readback[which].value, [this, which]() { cal_readback(which); });
   if (scenario()) resolve_stimuli(lock);
+  next_gain_write();
 }
 
 bool Link::excused(long long index) {
@@ -619,6 +624,7 @@ void Link::observe() {
 
   // adaptation and calibration, replayed to the model before it takes this cycle's ADC word
   read_observed(&seen_);
+  watch_gain(seen_, int(top_->rootp->arx_top__DOT__seq_state));
   if (model_) replay(seen_);
   watch_settings(seen_, wrapped);
   if (model_ && options_.snr_check.set) record_squares();
@@ -754,6 +760,7 @@ void Link::observe() {
     }
     ++model_words_;
     if (mismatches) ++model_bad_words_;
+    if (!gain_writes_.empty()) check_gain_slicer();
   }
 
   if (!aligned_) find_alignment(cycle_ - kAdcToData);
@@ -773,6 +780,9 @@ void Link::observe() {
       if (!counted) continue;
       ++counters_.symbols;
       counters_.bits += 2;
+      if (wrong && (error_words_.empty() || error_words_.back() != data_word.index) &&
+          error_words_.size() < 4096)
+        error_words_.push_back(data_word.index);
       if (wrong) {
         ++counters_.symbol_errors;
         counters_.bit_errors += __builtin_popcount(unsigned(wrong));
@@ -906,6 +916,12 @@ void Link::replay(const Observed& seen) {
     changed = true;
   }
 #endif
+  // the word of a gain step is the first that the slicer and the detector take with the scaled
+  // targets, whether or not a commit shows them at the adaptation observation points
+  if (gain_step_now_ && !seen.commit) {
+    std::copy(gain_levels_, gain_levels_ + 4, replay_.level);
+    changed = true;
+  }
   // set() takes a commit exactly, because words of either version see the same table whenever a
   // commit repeats the settings in force
   if (changed) model_->set(replay_);
@@ -943,8 +959,27 @@ void Link::watch_settings(const Observed& seen, bool wrapped) {
       release_slot_ = cycle_ + 1;
       force_release();
     }
+    if (gain_step_now_) {
+      // an adaptation update may ride on the commit of the step, within one window's steps
+      const int outer = std::max(16, (gain_levels_[3] - gain_levels_[0]) >> 1) + 8;
+      const int bound = target_drift(0, outer) + 1;
+      for (int n = 0; n < 4; ++n)
+        if (std::abs(seen.level[n] - gain_levels_[n]) > bound) {
+          fail("the commit at the gain step carries target " + std::to_string(n) + " = " +
+               std::to_string(seen.level[n]) + ", the scaled target is " +
+               std::to_string(gain_levels_[n]) + " within " + std::to_string(bound));
+          break;
+        }
+    }
+  } else if (counting && gain_step_now_) {
+    // the scaled targets take the other bank at the step, as a commit does
+    gain_commit_seen_ = cycle_;
+    commit_edges_.push_back(cycle_ + 1);
+    std::copy(gain_levels_, gain_levels_ + 4, held_.level);
+    commit_history_.push_back({cycle_ + 1, held_});
   }
-  const bool commit_edge = counting && last_commit_seen_ == cycle_ - 1;
+  const bool commit_edge =
+      counting && (last_commit_seen_ == cycle_ - 1 || gain_commit_seen_ == cycle_ - 1);
   if (wrapped && commit_edge) {
     if (coincidences_++ < kReportLimit)
       notes_.push_back("phase wrap at the commit edge " + std::to_string(cycle_));
@@ -1468,6 +1503,7 @@ bool Link::done() const {
          !handler_busy_ && bring_up_done_ && recommitted_ && stimuli_done() &&
          (!options_.snr_check.set || snr_checked_) &&
          (!options_.readback[1].set || readback_[1].done || readback_[1].bad) &&
+         gain_writes_done() &&
          (snr_step_at_ < 0 || cycle_ > snr_step_at_) &&
          (!options_.force.set || (release_last_ >= 0 && cycle_ > release_last_ + 8 * kTableDrain));
 }
@@ -1577,6 +1613,8 @@ void Link::finish() {
   }
   check_cal_discards();
   if (options_.readback[0].set) check_readback();
+  for (const GainWrite& entry : gain_writes_)
+    if (!entry.checked) fail("the " + entry.name + " did not finish before the run ended");
   if (snr_step_at_ >= 0 && cycle_ <= snr_step_at_) fail("the run ended before the SNR step");
   if (options_.stage_trace && stage_polls_ == 0) fail("the stage trace read no ST_LINK snapshot");
   if (options_.rails_check) {

@@ -211,6 +211,9 @@ struct Options {
   // a common gain written through the registers after data valid
   When gain_write;
   double gain_write_value = 1.0;
+  // gain writes that must be refused, in ADC calibration and from this cycle after data valid on,
+  // each followed by one that is accepted
+  When gain_refused;
 
   // events of a random scenario, any number of each and in any order
   std::vector<Stimulus> stimuli;
@@ -520,6 +523,20 @@ class Link {
   bool scenario() const { return !options_.stimuli.empty(); }
   bool stimuli_done() const;
 
+  // gain writes through CAL_SCALE and COMMAND.GAIN_WRITE
+  struct GainReadout;
+  struct GainWrite;
+  void plan_gain_writes();
+  void next_gain_write();
+  void start_gain_write(size_t index);
+  void read_gain_state(size_t index, int which, std::function<void()> then);
+  void watch_gain(const Observed& seen, int stage);
+  void check_gain_write(size_t index);
+  void check_gain_slicer();
+  void check_gain_words();
+  int target_drift(long long span, int outer) const;
+  bool gain_writes_done() const;
+
   Options options_;
   Channel channel_;
   std::unique_ptr<VerilatedContext> context_;
@@ -827,6 +844,57 @@ class Link {
   long long forces_checked_ = 0;
   long long freezes_checked_ = 0;
   long long last_valid_rise_ = -1;
+  // gain writes, the edge of each accepted one's ingress step and the words around it
+  struct GainReadout {
+    bool done = false;
+    bool bad = false;
+    long long first = -1;
+    long long last = -1;
+    uint32_t link = 0;
+    int common = -1;
+    int level[4] = {};
+    uint32_t discards = 0;
+    int reads = 0;
+    int gain[36] = {};
+    long long slice_first[36] = {};
+    long long slice_last[36] = {};
+  };
+  struct GainWrite {
+    std::string name;
+    int factor = 256;
+    bool accept = true;
+    bool calibration = false;
+    bool freeze = false;
+    bool slices = true;
+    GainReadout before;
+    GainReadout after;
+    GainReadout late;
+    long long command_first = -1;
+    long long command_last = -1;
+    bool command_error = false;
+    long long step = -1;
+    int step_off = 0;
+    int step_worst = 0;
+    long long outside_stage = -1;
+    double largest_rise = 0.0;
+    double largest_fall = 0.0;
+    long long largest_at = -1;
+    double magnitude_ratio = -1.0;
+    long long slicer_words = 0;
+    long long slicer_bad = 0;
+    bool checked = false;
+  };
+  std::vector<GainWrite> gain_writes_;
+  size_t gain_started_ = 0;
+  bool gain_queued_ = false;
+  long long gain_watch_ = -1;
+  bool gain_step_now_ = false;
+  long long gain_commit_seen_ = -10;
+  int16_t gain_levels_[4] = {};
+  uint16_t gain_last_[36] = {};
+  std::vector<double> magnitude_ring_;
+  std::vector<long long> error_words_;
+
   Counters counters_;
   std::vector<std::string> failures_;
   std::vector<std::string> notes_;
