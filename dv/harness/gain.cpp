@@ -15,8 +15,9 @@ namespace {
 constexpr long long kGainEffect = 64;
 // the readout after a write starts this long after the command, when the step must have been made
 constexpr long long kGainSettle = 96;
-// a discards snapshot follows the step by two windows of either kind and the detector's latency
-constexpr long long kGainLate = 1200;
+// a late snapshot follows the step by three windows of either kind, so that the window that holds
+// words of both gains has been discarded and the next has been committed
+constexpr long long kGainLate = 1600;
 constexpr long long kGainGap = 1000;
 // A calibration window moves a slice's match by the clamped step of 16 codes and the re-centring
 // code, so no kept window moves a slice gain, or the mean of the 36, by more than 17 codes.
@@ -26,7 +27,6 @@ constexpr long long kMagnitudeWords = 64;
 // words of the delivered data and of the tentative slicer compared around each step
 constexpr long long kAroundBefore = 64;
 constexpr long long kAroundAfter = 256;
-constexpr long long kSlicerBefore = 16;
 constexpr long long kSlicerAfter = 64;
 
 int scaled(int value, int factor) {
@@ -154,14 +154,47 @@ void Link::start_gain_write(size_t index) {
   });
 }
 
-// snapshot registers, then the 36 slice gains through IND_DATA, or ST_DISCARDS alone (which 2)
+// The 36 slice gains through IND_DATA and the snapshot registers, the snapshot nearest the command.
+// The late readout takes the targets and ST_DISCARDS alone.
 void Link::read_gain_state(size_t index, int which, std::function<void()> then) {
-  const char* names[3] = {" before the ", " after the ", " two windows after the "};
+  const char* names[3] = {" before the ", " after the ", " three windows after the "};
   const std::string when = names[which] + gain_writes_[index].name;
   auto readout = [this, index, which]() -> GainReadout& {
     GainWrite& entry = gain_writes_[index];
     return which == 0 ? entry.before : which == 1 ? entry.after : entry.late;
   };
+  const bool slices = which < 2 && gain_writes_[index].slices;
+  auto read_slices = [this, index, which, when, readout, slices]() {
+    if (!slices) return;
+    for (int slice = 0; slice < 36; ++slice) {
+      const uint32_t address = with_field(with_field(0, ARX_IND_ADDR_SPACE_MASK, 1),
+                                          ARX_IND_ADDR_INDEX_MASK, uint32_t(slice));
+      write(ARX_IND_ADDR_ADDR, address, "IND_ADDR gain" + when);
+      read(ARX_IND_DATA_ADDR, "IND_DATA gain" + when,
+           [this, readout, slice](const Response& response) {
+             GainReadout& state = readout();
+             if (response.error || response.abandoned) {
+               state.bad = true;
+               return;
+             }
+             state.gain[slice] = int(response.data);
+             state.slice_first[slice] = response.first_cycle;
+             state.slice_last[slice] = response.last_cycle;
+             // the value read must be one that ingress_gain held while the read was served
+             bool held = false;
+             for (long long c = std::max(0LL, response.first_cycle - 2); c <= response.last_cycle;
+                  ++c)
+               held |= gain_ring_[size_t(c) % gain_ring_.size()][size_t(slice)] == response.data;
+             if (!held)
+               fail("IND_DATA gain of slice " + std::to_string(slice) + " read " +
+                    std::to_string(response.data) + " in cycles " +
+                    std::to_string(response.first_cycle) + " to " +
+                    std::to_string(response.last_cycle) +
+                    ", a value that ingress_gain did not hold then");
+           });
+    }
+  };
+  if (which == 0) read_slices();
   write(ARX_COMMAND_ADDR, ARX_COMMAND_SNAPSHOT_MASK, "COMMAND snapshot" + when,
         [readout](const Response& response) {
           GainReadout& state = readout();
@@ -183,54 +216,19 @@ void Link::read_gain_state(size_t index, int which, std::function<void()> then) 
     get(ARX_ST_GAIN_ADDR, "ST_GAIN" + when, [](GainReadout& state, uint32_t data) {
       state.common = int(field_of(data, ARX_ST_GAIN_COMMON_MASK));
     });
-    for (unsigned n = 0; n < ARX_ST_LEVEL_COUNT; ++n)
-      get(ARX_ST_LEVEL_ADDR(n), "ST_LEVEL" + when, [n](GainReadout& state, uint32_t data) {
-        state.level[n] = signed_of(data, ARX_ST_LEVEL_VALUE_MASK);
-      });
   }
-  const bool slices = which < 2 && gain_writes_[index].slices;
-  read(ARX_ST_DISCARDS_ADDR, "ST_DISCARDS" + when,
-       [readout, slices, then](const Response& response) {
-         GainReadout& state = readout();
-         if (response.error || response.abandoned) state.bad = true;
-         else state.discards = response.data;
-         if (!slices) {
-           state.done = true;
-           then();
-         }
-       });
-  if (!slices) return;
-  for (int slice = 0; slice < 36; ++slice) {
-    const uint32_t address = with_field(with_field(0, ARX_IND_ADDR_SPACE_MASK, 1),
-                                        ARX_IND_ADDR_INDEX_MASK, uint32_t(slice));
-    write(ARX_IND_ADDR_ADDR, address, "IND_ADDR gain" + when);
-    read(ARX_IND_DATA_ADDR, "IND_DATA gain" + when,
-         [this, readout, slice, then](const Response& response) {
-           GainReadout& state = readout();
-           if (response.error || response.abandoned) {
-             state.bad = true;
-           } else {
-             state.gain[slice] = int(response.data);
-             state.slice_first[slice] = response.first_cycle;
-             state.slice_last[slice] = response.last_cycle;
-             // the value read must be one that ingress_gain held while the read was served
-             bool held = false;
-             for (long long c = std::max(0LL, response.first_cycle - 2); c <= response.last_cycle;
-                  ++c)
-               held |= gain_ring_[size_t(c) % gain_ring_.size()][size_t(slice)] == response.data;
-             if (!held)
-               fail("IND_DATA gain of slice " + std::to_string(slice) + " read " +
-                    std::to_string(response.data) + " in cycles " +
-                    std::to_string(response.first_cycle) + " to " +
-                    std::to_string(response.last_cycle) +
-                    ", a value that ingress_gain did not hold then");
-           }
-           if (slice == 35) {
-             state.done = true;
-             then();
-           }
-         });
-  }
+  for (unsigned n = 0; n < ARX_ST_LEVEL_COUNT; ++n)
+    get(ARX_ST_LEVEL_ADDR(n), "ST_LEVEL" + when, [n](GainReadout& state, uint32_t data) {
+      state.level[n] = signed_of(data, ARX_ST_LEVEL_VALUE_MASK);
+    });
+  get(ARX_ST_DISCARDS_ADDR, "ST_DISCARDS" + when,
+      [](GainReadout& state, uint32_t data) { state.discards = data; });
+  if (which == 1) read_slices();
+  // transfers complete in order, so a marker read behind the others closes the readout
+  read(ARX_ID_ADDR, "ID" + when, [readout, then](const Response&) {
+    readout().done = true;
+    then();
+  });
 }
 
 // The gain step of an accepted write is the first edge after the command at which the mean of the
@@ -299,14 +297,19 @@ void Link::watch_gain(const Observed& seen, int stage) {
   }
 }
 
-// tentative decisions and errors of the words around each step against the model, which takes
-// the scaled targets from the step's word on
+// Tentative decisions and errors of the words from the command on against the model, which takes
+// the scaled targets from the step's word on. The first word is the one at the slicer in the cycle
+// after the command's access phase began, and the words run to 64 after the step, or to the end of
+// the watch of a write without a step.
 void Link::check_gain_slicer() {
   const long long index = cycle_ - kAdcToSlicer;
   const WordInfo& info = word(index);
   if (info.index != index || info.model.dec.empty() || info.model.err.empty()) return;
   for (GainWrite& entry : gain_writes_) {
-    if (entry.step < 0 || index < entry.step - kSlicerBefore || index > entry.step + kSlicerAfter)
+    const long long last = entry.step >= 0         ? entry.step + kSlicerAfter
+                           : entry.command_last >= 0 ? entry.command_last + kGainSettle
+                                                     : index;
+    if (entry.command_first < 0 || index <= entry.command_first - kAdcToSlicer || index > last)
       continue;
     ++entry.slicer_words;
     for (int lane = 0; lane < kLanes; ++lane) {
@@ -331,20 +334,21 @@ void Link::check_gain_slicer() {
   }
 }
 
-// Largest move of a published target over span cycles in tracking. A window holds WINDOW taken
+// Largest move of a published target over span cycles, in tracking from the detector stage on and
+// in acquisition before it. A window holds WINDOW taken
 // samples, at most one a cycle, so at most span / WINDOW + 1 windows end in the span. A taken
 // sample moves one target integrator by step_t = 4096 >> shift_t, with
 // shift_t = LEVEL_TRK + 6 - q and q the leading one of the outer target, so a window moves a
 // published target by at most WINDOW x step_t / 4096, rounded up.
-int Link::target_drift(long long span, int outer) const {
+int Link::target_drift(long long span, int outer, bool tracking) const {
   const long long window = std::max<long long>(
       1, field_of(shadow(ARX_ADAPT_WINDOW_ADDR), ARX_ADAPT_WINDOW_WINDOW_MASK));
-  const int tracking = int(field_of(shadow(ARX_ADAPT_SHIFT0_ADDR), ARX_ADAPT_SHIFT0_LEVEL_TRK_MASK));
-  const int acquisition =
-      int(field_of(shadow(ARX_ADAPT_SHIFT0_ADDR), ARX_ADAPT_SHIFT0_LEVEL_ACQ_MASK));
+  const uint32_t shifts = shadow(ARX_ADAPT_SHIFT0_ADDR);
+  const int level_shift = int(tracking ? field_of(shifts, ARX_ADAPT_SHIFT0_LEVEL_TRK_MASK)
+                                       : field_of(shifts, ARX_ADAPT_SHIFT0_LEVEL_ACQ_MASK));
   int q = 0;
   while ((outer >> (q + 1)) > 0) ++q;
-  const int shift = std::min(std::max(std::min(tracking, acquisition) + 6 - q, 0), 31);
+  const int shift = std::min(std::max(level_shift + 6 - q, 0), 31);
   const long long step = shift > 12 ? 0 : 4096 >> shift;
   const long long per_window = (window * step + 4095) / 4096;
   return int((std::max(0LL, span) / window + 1) * per_window);
@@ -388,11 +392,12 @@ void Link::check_gain_write(size_t index) {
   for (int n = 0; n < 4; ++n) {
     if (entry.accept) {
       expected[n] = scaled(before.level[n], entry.factor);
-      bound[n] = (target_drift(span_before, outer) * entry.factor + 255) / 256 +
-                 target_drift(span_after, outer) + 1;
+      bound[n] = (target_drift(span_before, outer, true) * entry.factor + 255) / 256 +
+                 target_drift(span_after, outer, true) + 1;
     } else {
       expected[n] = before.level[n];
-      bound[n] = entry.freeze ? 0 : target_drift(after.last - before.first, outer);
+      bound[n] =
+          entry.freeze ? 0 : target_drift(after.last - before.first, outer, !entry.calibration);
     }
   }
   std::string level_fault;
@@ -413,6 +418,7 @@ void Link::check_gain_write(size_t index) {
     double mean_after = 0.0;
     double allowed = 0.0;
     std::string slice_fault;
+    int largest = 0;
     const int jump = entry.accept ? c_next - c : 0;
     for (int s = 0; s < 36; ++s) {
       mean_before += before.gain[s] / 36.0;
@@ -421,6 +427,7 @@ void Link::check_gain_write(size_t index) {
       const int limit = int(windows) * kMatchStep;
       allowed += limit / 36.0;
       const int drift = after.gain[s] - std::min(std::max(before.gain[s] + jump, 0), 1023);
+      largest = std::max(largest, std::abs(drift));
       if (std::abs(drift) > limit && slice_fault.empty())
         slice_fault = "slice " + std::to_string(s) + " gain " + std::to_string(before.gain[s]) +
                       " then " + std::to_string(after.gain[s]) + ", its match moved by " +
@@ -428,10 +435,10 @@ void Link::check_gain_write(size_t index) {
     }
     snprintf(text, sizeof text,
              "%s: mean of the 36 slice gains through IND_DATA %.2f before and %.2f after, a move "
-             "of %.2f against C' - C = %d, each slice within %d codes a calibration window "
-             "(mean allowance %.1f)",
-             name.c_str(), mean_before, mean_after, mean_after - mean_before, jump, kMatchStep,
-             allowed);
+             "of %.2f against C' - C = %d; largest move of a slice's match %d codes, each within "
+             "%d codes a calibration window between its two reads (mean allowance %.1f)",
+             name.c_str(), mean_before, mean_after, mean_after - mean_before, jump, largest,
+             kMatchStep, allowed);
     notes_.push_back(text);
     if (!slice_fault.empty()) fail(std::string(text) + ", " + slice_fault);
   }
@@ -471,11 +478,33 @@ void Link::check_gain_write(size_t index) {
     if (entry.magnitude_ratio < 0.0 || std::fabs(entry.magnitude_ratio / ratio - 1.0) > 0.03)
       fail(std::string(text) + ", the ingress output does not scale by C'/C within 3 percent");
 
-    // windows that hold words of both gains are discarded
+    // windows that hold words of both gains are discarded, and the next commit carries targets that
+    // adaptation took on from the scaled ones
     const GainReadout& late = entry.late;
     if (!late.done || late.bad || late.first < entry.step + kGainLate - 8) {
-      fail(name + ": ST_DISCARDS was not read two windows after the step");
+      fail(name + ": the late snapshot was not read three windows after the step");
     } else {
+      long long commits = 0;
+      for (const auto& commit : commit_history_)
+        commits += commit.first > entry.step + 1 && commit.first < late.first;
+      int late_bound[4];
+      std::string late_fault;
+      for (int n = 0; n < 4; ++n) {
+        late_bound[n] = (target_drift(span_before, outer, true) * entry.factor + 255) / 256 +
+                        target_drift(late.last - entry.step, outer, true) + 1;
+        if (std::abs(late.level[n] - expected[n]) > late_bound[n] && late_fault.empty())
+          late_fault = "ST_LEVEL" + std::to_string(n);
+      }
+      snprintf(text, sizeof text,
+               "%s: ST_LEVEL %s at the late snapshot of cycle %lld, after %lld commits that "
+               "followed the step, expected %s within %s",
+               name.c_str(), text_of(late.level).c_str(), late.first, commits,
+               text_of(expected).c_str(), text_of(late_bound).c_str());
+      notes_.push_back(text);
+      if (!late_fault.empty()) fail(std::string(text) + ", " + late_fault + " outside");
+      if (commits == 0)
+        fail(std::string(text) + ", so the targets that adaptation goes on from are not checked");
+
       auto count = [](uint32_t value, uint32_t mask) {
         return static_cast<long long>(field_of(value, mask));
       };
@@ -499,14 +528,15 @@ void Link::check_gain_write(size_t index) {
       wrong += word_index >= entry.step - kAroundBefore && word_index <= entry.step + kAroundAfter;
     snprintf(text, sizeof text,
              "%s: %lld delivered words with a symbol error from %lld words before the step to "
-             "%lld after; tentative slicer of %lld words around the step compared with the "
-             "model, %lld differ",
-             name.c_str(), wrong, kAroundBefore, kAroundAfter, entry.slicer_words,
+             "%lld after; tentative slicer of %lld words from the command to %lld after the step "
+             "compared with the model, %lld differ",
+             name.c_str(), wrong, kAroundBefore, kAroundAfter, entry.slicer_words, kSlicerAfter,
              entry.slicer_bad);
     notes_.push_back(text);
     if (wrong) fail(text);
-    if (options_.check_model && entry.slicer_words < kSlicerBefore + kSlicerAfter)
-      fail(std::string(text) + ", too few words compared");
+    if (options_.check_model &&
+        entry.slicer_words != entry.step + kSlicerAfter - entry.command_first + kAdcToSlicer)
+      fail(std::string(text) + ", not every word from the command on was compared");
     return;
   }
 
@@ -520,11 +550,13 @@ void Link::check_gain_write(size_t index) {
     const int fall = (c * std::max(0, 128 - peak_target) + 127) / 128 + 1;
     const long long windows = (after.last - before.first) / window + 1;
     snprintf(text, sizeof text,
-             "%s: sequencer in ADC calibration from the command to cycle %lld, largest fall of the "
-             "mean ingress gain %.2f codes (servo at most %d, and %d more for the matches), "
-             "ST_GAIN.COMMON %d then %d over %lld windows",
-             name.c_str(), entry.outside_stage, entry.largest_fall, fall, kMatchStep, c,
-             after.common, windows);
+             "%s: seq_state left ADC calibration %s, largest fall of the mean ingress gain %.2f "
+             "codes (servo at most %d, and %d more for the matches), ST_GAIN.COMMON %d then %d "
+             "over %lld windows",
+             name.c_str(),
+             entry.outside_stage < 0 ? "after the watch"
+                                     : ("at cycle " + std::to_string(entry.outside_stage)).c_str(),
+             entry.largest_fall, fall, kMatchStep, c, after.common, windows);
     notes_.push_back(text);
     if (entry.outside_stage >= 0 && entry.outside_stage <= entry.command_last)
       fail(std::string(text) + ", the command was not made in ADC calibration");
@@ -537,9 +569,13 @@ void Link::check_gain_write(size_t index) {
   }
   snprintf(text, sizeof text,
            "%s: largest move of the mean ingress gain from the command to %lld cycles after it "
-           "%+.2f, %+.2f codes",
-           name.c_str(), kGainSettle, entry.largest_rise, -entry.largest_fall);
+           "%+.2f, %+.2f codes; tentative slicer of %lld words compared with the model, %lld "
+           "differ",
+           name.c_str(), kGainSettle, entry.largest_rise, -entry.largest_fall,
+           entry.slicer_words, entry.slicer_bad);
   notes_.push_back(text);
+  if (options_.check_model && entry.slicer_words == 0)
+    fail(std::string(text) + ", so the data after the write is not checked");
   if (after.common != c) fail(name + ": ST_GAIN.COMMON changed from " + std::to_string(c) +
                               " to " + std::to_string(after.common));
   if (std::max(entry.largest_rise, entry.largest_fall) > kMatchStep)

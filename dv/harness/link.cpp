@@ -962,7 +962,7 @@ void Link::watch_settings(const Observed& seen, bool wrapped) {
     if (gain_step_now_) {
       // an adaptation update may ride on the commit of the step, within one window's steps
       const int outer = std::max(16, (gain_levels_[3] - gain_levels_[0]) >> 1) + 8;
-      const int bound = target_drift(0, outer) + 1;
+      const int bound = target_drift(0, outer, true) + 1;
       for (int n = 0; n < 4; ++n)
         if (std::abs(seen.level[n] - gain_levels_[n]) > bound) {
           fail("the commit at the gain step carries target " + std::to_string(n) + " = " +

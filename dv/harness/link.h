@@ -534,7 +534,7 @@ class Link {
   void check_gain_write(size_t index);
   void check_gain_slicer();
   void check_gain_words();
-  int target_drift(long long span, int outer) const;
+  int target_drift(long long span, int outer, bool tracking) const;
   bool gain_writes_done() const;
 
   Options options_;
