@@ -963,6 +963,15 @@ void Link::watch_settings(const Observed& seen, bool wrapped) {
       // an adaptation update may ride on the commit of the step, within one window's steps
       const int outer = std::max(16, (gain_levels_[3] - gain_levels_[0]) >> 1) + 8;
       const int bound = target_drift(0, outer, true) + 1;
+      std::string carried;
+      std::string scaled;
+      for (int n = 0; n < 4; ++n) {
+        carried += " " + std::to_string(seen.level[n]);
+        scaled += " " + std::to_string(gain_levels_[n]);
+      }
+      notes_.push_back("adapt_commit at the gain step of cycle " + std::to_string(cycle_) +
+                       " carries the targets" + carried + ", the scaled targets in force are" +
+                       scaled);
       for (int n = 0; n < 4; ++n)
         if (std::abs(seen.level[n] - gain_levels_[n]) > bound) {
           fail("the commit at the gain step carries target " + std::to_string(n) + " = " +
