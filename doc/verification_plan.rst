@@ -965,15 +965,30 @@ no delivered error.
        equalizer output of the same words.
    * - cal_gain_write
      - 118
-     - Reserved for a common gain of 1.25 written through the registers 2,000 cycles after data
-       valid, which must reach the ingress with the level targets scaled to match. The register map
-       has no field for the gain, so ``--gain-write`` stops the run with a "cannot run" message and
-       the case fails (known issues). The check of the ingress gain and the targets is not written.
+     - A gain of 1.25 (``CAL_SCALE.FACTOR`` 320) is written on the flat channel 2,000 cycles after
+       data valid, by the factor, a commit of the calibration set and ``COMMAND.GAIN_WRITE``.
+       ``ST_GAIN.COMMON`` must then read (C x F + 128) >> 8 of the C read before, and
+       ``GAIN_REFUSED`` must be 0. The 36 ingress gains must step at one edge, each by C' - C
+       on top of its match, and the word of that edge must reach the slicer within 64 cycles of
+       the command. The model takes the scaled targets from that word on, and the tentative
+       slicer must match it in every word from the command to 64 words after the step. The
+       targets, the slice gains and the discards are bounded as described below the table. The
+       PRBS count must agree, and the data must be free of errors, gaps and slips.
    * - rails_optical_half, rails_optical_half_low_snr
      - 119, 120
      - The rail check of rails_optical at an analog gain of 0.5. In the second case the SNR steps
        to 15 dB 1,000 cycles after data valid and stays there for 720,000 symbols, with the PRBS
        count checked.
+   * - cal_gain_refused
+     - 121
+     - Three gain writes that must be refused, each followed by one that must be accepted, on the
+       flat channel at -150 ppm. The first halves the gain (``FACTOR`` 128) while the sequencer is
+       in ADC calibration. From 2,000 cycles after data valid a factor of 1023 takes C' above 1023,
+       and a factor of 320 is written with the targets frozen through ``ADAPT_CTRL``. The accepted
+       writes use factors of 205, 320 and 307 and are checked as in cal_gain_write. A refused
+       write must set ``GAIN_REFUSED`` and leave ``ST_GAIN.COMMON``, the targets, the ingress gains
+       and the tentative slicer's words as they were, within the steps of calibration and
+       adaptation. The next accepted write must clear ``GAIN_REFUSED``.
 
 A build without the sequence detector stops the six cold starts at once with a "cannot run"
 message.
@@ -1017,6 +1032,47 @@ tolerance is therefore zero. ``ST_DISCARDS.CAL`` must rise by the number of wind
 between the two snapshots (the floor or the ceiling of their distance over the window), and at
 least one offset or gain must have changed between data valid and the event, so that unchanged
 values show discarded windows rather than a calibration that had stopped.
+
+``--gain-write +CYCLE,GAIN`` writes one gain after data valid, and ``--gain-refused +CYCLE`` makes
+the writes of cal_gain_refused. Each write lies between two readouts. The first reads the 36 slice
+gains through ``IND_DATA`` and then takes a snapshot of ``ST_LINK``, ``ST_GAIN``, ``ST_LEVEL`` and
+``ST_DISCARDS``. The second starts 96 cycles after the command with the snapshot and then reads the
+slice gains. An accepted write has a third snapshot 1,600 cycles after its step, when the window
+that holds words of both gains has been discarded and the next has been committed.
+
+The step of an accepted write is the first edge after the command's access phase at which the mean
+of the 36 values at ``ingress_gain`` moves more than half way to C' - C. At any other edge of the
+watch, which ends 96 cycles after the command, the mean may move by at most 17 codes. That is the
+largest move of a slice's match in one calibration window, the clamp of 16 codes and the
+re-centring code of the update rule in the microarchitecture (Offset and gain). Every slice gain read
+through ``IND_DATA`` must be a value that ``ingress_gain`` held during its read. Its match, the slice
+gain less C, may move by at most 17 codes for every calibration window that can end between its two
+reads. The mean of the 36 is printed beside C' - C.
+
+The targets are bounded by the adaptation steps. A taken sample moves one target integrator by
+4096 >> (``LEVEL_TRK`` + 6 - q), where q is the leading one of the outer target, and a window holds
+``ADAPT_WINDOW.WINDOW`` taken samples, at most one a cycle. A published target therefore moves by at
+most ``WINDOW`` x 2^-(``LEVEL_TRK`` + 6 - q) in a window (2 LSB at the reset settings and an outer
+target from 64 to 127), and at most span / ``WINDOW`` + 1 windows end in a span of cycles. The outer
+target is taken 8 LSB above the larger one read. After an accepted write ``ST_LEVEL`` must lie within
+that bound of t', with the part before the step scaled by F and one more LSB for the rounding. This
+holds at the snapshot after the write and at the late one, which must follow at least one adaptation
+commit after the step. The targets of a refused write must lie within the bound of those before it,
+and they must be equal when the targets are frozen. The write in ADC calibration takes the
+acquisition shift. When ``adapt_commit`` is high at the step, its targets must lie within one
+window's steps of t', and the step inverts the expected table version as a commit does.
+
+The late snapshot must show ``ST_DISCARDS.ADAPT`` and ``ST_DISCARDS.CAL`` each risen by at least one.
+The ingress output over the 64 words after the step, from the model's ingress with the corrections
+seen at the observation points, must be C'/C times that over the 64 words before, within 3 percent.
+No delivered word from 64 words before the step to 256 after may hold a symbol error.
+
+In ADC calibration the peak servo moves C by itself. The write there must see ``seq_state`` in ADC
+calibration from the command to the end of the watch and ``ST_LINK.STATE`` 1 in both snapshots. Because
+the window peak at the ingress output is at most 128, the servo lowers C by at most
+C (128 - ``PEAK_TARGET``) / 128 + 1 in a window. No edge may lower the mean gain by more than that and
+17 codes for the matches, and ``ST_GAIN.COMMON`` may not fall by more than the servo's fall for every
+window between the snapshots. A halving is far outside both bounds.
 
 ``make test-top-long`` runs the longer runs of ``dv/tests/cases/top_long.txt`` in the same way,
 outside CI, with a time-out of 7,200 s: a single-level run of 60,000 cycles, trim centring over
