@@ -656,7 +656,10 @@ equalizer samples at edge t + 2, which is the ADC word of edge t, so the taps, t
 ``adapt_coef``, ``adapt_level`` and ``adapt_rho`` go to ``Model::commit`` before that word. The
 ingress corrects the word of edge t with the offset and gain presented at edge t + 1, which are
 ``ingress_offset`` and ``ingress_gain`` after edge t, and a change of them goes to ``Model::set``
-before the same word. While a reset is in effect and until its release has been seen, the model is
+before the same word. At the step of an accepted gain write, the edge at which the ingress gains
+take C', the model takes the targets of the commit seen there or, when ``adapt_commit`` is low,
+(t x F + 128) >>> 8 of the targets in force, so the word of the step is the first with the scaled
+targets, as the interface specification requires. While a reset is in effect and until its release has been seen, the model is
 rebuilt with the reset settings, because the block returns to them. The comparison therefore holds
 exactly with adaptation and calibration running.
 
