@@ -777,12 +777,12 @@ void Link::observe() {
       const int seen = int(field(top_->m_rx_data, 2 * lane, 2));
       const int wrong = seen ^ expected_data(sent.data);
       wrong_lanes += wrong != 0;
-      if (!counted) continue;
-      ++counters_.symbols;
-      counters_.bits += 2;
       if (wrong && (error_words_.empty() || error_words_.back() != data_word.index) &&
           error_words_.size() < 4096)
         error_words_.push_back(data_word.index);
+      if (!counted) continue;
+      ++counters_.symbols;
+      counters_.bits += 2;
       if (wrong) {
         ++counters_.symbol_errors;
         counters_.bit_errors += __builtin_popcount(unsigned(wrong));
