@@ -217,7 +217,8 @@ commits from e17c5b2 to a3dd0c9 (build document).
        run and a slip after it. Since the mean of F restarts when adaptation settles, both pass in the
        small build and ``cal_hold_inner`` in the large build, where ``cal_hold_outer`` fails on a
        lock loss in the run (known issues). A gain written through the registers is built
-       (microarchitecture, Gain write), and its top-level case ``cal_gain_write`` does not yet run
+       (microarchitecture, Gain write), and its top-level cases ``cal_gain_write`` and
+       ``cal_gain_refused`` pass in both builds.
    * - T4
      - A clip-rate servo cannot keep calibration from clipping, because at a negligible clip rate it
        sees too few clips to converge.

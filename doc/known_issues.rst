@@ -57,10 +57,6 @@ Targets and tests
 
    * - item
      - reason and state
-   * - ``cal_gain_write``
-     - The gain write is built (microarchitecture, Gain write), but the harness option
-       ``--gain-write`` still stops the run with a "cannot run" message, so the case fails in both
-       builds until its check drives ``CAL_SCALE`` and ``COMMAND.GAIN_WRITE``.
    * - a gain write at the slicer within 64 cycles
      - The interface specification has a gain write take effect at the slicer within 64 rx_clk
        cycles of the command. The write's commit must wait for the table stage to drain a commit
