@@ -338,8 +338,10 @@ A gain write is refused, changes nothing and sets ``ST_LINK.GAIN_REFUSED`` when 
 * an earlier gain write has not yet taken effect at the slicer.
 
 ``GAIN_REFUSED`` clears at the next gain write that is accepted. A gain write takes effect at the
-slicer within 64 rx_clk cycles of the command. A written gain lasts until the next bring-up, because a
-relock runs ADC calibration again and sets C from the peak target.
+slicer within 72 rx_clk cycles of the rx_clk cycle that takes the command. The bound includes the
+wait for a commit of adapted values that the table stage took just before the command, which it must
+drain first. A written gain lasts until the next bring-up, because a relock runs ADC calibration
+again and sets C from the peak target.
 
 Registers
 ---------

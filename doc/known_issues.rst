@@ -56,15 +56,6 @@ Targets and tests
 
    * - item
      - reason and state
-   * - a gain write at the slicer within 64 cycles
-     - The interface specification has a gain write take effect at the slicer within 64 rx_clk
-       cycles of the command. The write's commit must wait for the table stage to drain a commit
-       taken before the command (64 edges), and the slicer takes the first word with the scaled
-       targets three edges after the write's commit edge. When the table stage took a commit in the
-       four cycles before the command pulse, the slicer takes that word up to 68 cycles after the
-       pulse. The write's commit itself is presented within 64 cycles of the pulse, which
-       ``arx_gain_sva`` asserts. The bound follows from the RTL, and no case of the top-level list
-       places a write next to a commit.
    * - cold starts at twice the harness's analog gain
      - ``cold_gain_double_flat``, ``cold_gain_double_optical``, ``cold_gain_double_postcursor``,
        ``lock_loss_gain_double``, ``lock_loss_double_optical`` and ``lock_loss_double_postcursor``

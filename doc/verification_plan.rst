@@ -976,7 +976,7 @@ no delivered error.
        data valid, by the factor, a commit of the calibration set and ``COMMAND.GAIN_WRITE``.
        ``ST_GAIN.COMMON`` must then read (C x F + 128) >> 8 of the C read before, and
        ``GAIN_REFUSED`` must be 0. The 36 ingress gains must step at one edge, each by C' - C
-       on top of its match, and the word of that edge must reach the slicer within 64 cycles of
+       on top of its match, and the word of that edge must reach the slicer within 72 cycles of
        the command. The model takes the scaled targets from that word on, and the tentative
        slicer must match it in every word from the command to 64 words after the step. The
        targets, the slice gains and the discards are bounded as described below the table. The

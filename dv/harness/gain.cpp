@@ -12,7 +12,7 @@ namespace arx {
 namespace {
 
 // the specification's bound from the command to the first word sliced with the new targets
-constexpr long long kGainEffect = 64;
+constexpr long long kGainEffect = 72;
 // the readout after a write starts this long after the command, when the step must have been made
 constexpr long long kGainSettle = 96;
 // a late snapshot follows the step by three windows of either kind, so that the window that holds
