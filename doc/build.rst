@@ -415,19 +415,16 @@ limits, for example), so it times paths that the flat run drops.
 Results
 -------
 
-``make synth`` signs off the large build with a worst setup slack of +449 ps at the slow corner. The
-netlist of 3,141,101 cells was synthesized from the RTL of revision 969c886 and timed by the scripts of
-revision 65979ad, whose hierarchical split leaves the detector's branch-metric units, which have no
-clock, in their parent. Every step ran in a memory cgroup capped at 7 GB on the 8-core host beside
-other jobs. Since that run the equalizer's correction word has a copy per lane group, the tap steps a
-copy per free tap integrator, and synthesis keeps the flip-flops of every kept copy, which revision
-969c886 merged into one. The detector's steps without a read margin and its final ranking are built
-without the runner-up select, and the clock loop's hold mean restarts when adaptation settles.
-``make synth`` was started on revision 1e04409 and stopped by hand in its netlist step after 83
-minutes, at the mapping of ``arx_slicer``, to leave the host to the CI run, so it has no result on
-this RTL.
+``make synth`` signs off the large build with a worst setup slack of +518 ps at the slow corner. The
+netlist of 3,112,789 cells was synthesized and timed on revision 0dc803e, whose RTL is that of
+1e04409, with its register copies per lane group, per tap integrator and per group of calibration
+slices, the detector cut and the clock loop's hold mean. The RTL has changed since in five units
+(the gain write in ``arx_adapt``, ``arx_tical`` and ``arx_csr``, the ingress flags into
+``arx_retime`` and the lock monitor's window rule in ``arx_seq``), and ``make synth`` has not been
+run on that RTL. The run took 87 minutes to the netlist and 45 minutes of timing, in a memory cgroup
+capped at 9 GB on the 8-core host beside two layout runs and other jobs, at a load average of 7 to 10.
 
-.. list-table:: ``make synth``, large build, slow corner, per unit of ``arx_top``
+.. list-table:: ``make synth``, large build, slow corner, per unit of ``arx_top``, revision 0dc803e
    :header-rows: 1
 
    * - unit
@@ -437,86 +434,86 @@ this RTL.
      - worst setup slack inside its blocks, ps
    * - ``u_adapt``
      - arx_adapt
-     - 33,442
-     - +742
-     - +1,678
+     - 36,858
+     - +953
+     - +1,673
    * - ``u_cdr``
      - arx_cdr
-     - 39,903
-     - +449
+     - 39,969
+     - +518
      - none
    * - ``u_csr.u_apb``
      - arx_csr_apb
-     - 12,681
-     - +7,462
+     - 12,544
+     - +7,444
      - none
    * - ``u_csr.u_rx``
      - arx_csr_rx
-     - 9,657
-     - +2,035
+     - 9,659
+     - +2,107
      - none
    * - ``u_decode``
      - arx_decode
      - 2,886
-     - +2,317
+     - +2,239
      - none
    * - ``u_ffe``
      - arx_ffe
-     - 620,931
-     - +1,447
-     - +1,891
+     - 623,508
+     - +1,708
+     - +1,836
    * - ``u_ingress``
      - arx_ingress
-     - 137,401
-     - +1,066
+     - 140,850
+     - +1,095
      - none
    * - ``u_mlse``
      - arx_mlse
-     - 1,621,184
-     - +990
-     - +714
+     - 1,584,087
+     - +909
+     - +922
    * - ``u_mon``
      - arx_mon
-     - 20,066
-     - +1,452
+     - 20,385
+     - +1,447
      - none
    * - ``u_retime``
      - arx_retime
-     - 64,104
-     - +1,245
+     - 64,190
+     - +1,272
      - none
    * - ``u_seq``
      - arx_seq
-     - 5,093
-     - +1,436
+     - 5,259
+     - +1,484
      - none
    * - ``u_slicer``
      - arx_slicer
-     - 170,363
-     - +1,457
-     - +813
+     - 171,198
+     - +1,400
+     - +865
    * - ``u_slicer_final``
      - arx_slicer
-     - 170,363
-     - +1,457
-     - +813
+     - 171,198
+     - +1,400
+     - +865
    * - ``u_table``
      - arx_table
-     - 9,459
-     - +1,398
+     - 9,925
+     - +1,316
      - none
    * - ``u_tical``
      - arx_tical
-     - 223,301
-     - +1,091
-     - +1,656
+     - 220,006
+     - +1,081
+     - +1,722
    * - whole block
      -
-     - 3,141,101
-     - +449
-     - +714
+     - 3,112,789
+     - +518
+     - +865
 
-.. list-table:: Repeated blocks of the large build
+.. list-table:: Repeated blocks of the large build, revision 0dc803e
    :header-rows: 1
 
    * - block
@@ -528,54 +525,63 @@ this RTL.
      - longest delay after an output, ps
    * - ``arx_adapt_integrator`` (free taps)
      - 15
-     - 978
-     - 917
-     - +1,678
-     - 1008
-     - 774
+     - 1,128
+     - 526.3
+     - +1,673
+     - 998
+     - 866
    * - ``arx_ffe_group``
      - 16
-     - 38,645
-     - 991
-     - +1,891
-     - 547
-     - 694
+     - 38,745
+     - 70.6
+     - +1,836
+     - 131
+     - 692
    * - ``arx_mlse_decoder``
      - 8
-     - 103,545
-     - 135
-     - +714
+     - 96,046
+     - 134.9
+     - +922
      - 161
      - 91
    * - ``arx_slicer``
      - 2
-     - 170,363
-     - 554
-     - +813
+     - 171,198
+     - 526.3
+     - +865
      - 114
-     - 2154
+     - 2,086
    * - ``arx_tical_slice``
      - 36
-     - 4,081
-     - 587
-     - +1,656
-     - 365
-     - 1541
+     - 4,009
+     - 590.0
+     - +1,722
+     - 366
+     - 1,510
 
-The worst top-level path is that of ``u_cdr``, u_slicer/m_dec[113] -> u_cdr/u_ted/m_ted[17]_DFF_P_/D (+449 ps). Slew and
-capacitance limits at the model pins: 1723 pins over the 320 ps slew limit and 54 drivers over
-their capacitance limit. The report lines are these, and ``top.rpt`` lists every pin and net:
+The worst top-level path is that of ``u_cdr``, u_slicer/m_dec[85] -> u_cdr/u_ted/m_ted[17] (+518 ps),
+and the worst path inside a block is that of ``arx_slicer`` (+865 ps). The limits at the model pins
+leave 36 pins over the 320 ps slew limit and one driver over its capacitance limit, all on one net.
+Synthesis merged the six copies of the calibration's window-start strobe (``first_group_reg``) into
+one flip-flop and buffers, although the register carries the ``keep`` attribute, so one flip-flop
+drives the 36 slices. The other copies of broadcast settings were kept, and the equalizer's
+correction word and the tap steps no longer appear. Reset nets over the limits are counted apart.
+The report lines are these, and ``top.rpt`` lists every pin and net:
 
 .. code-block:: text
 
-   capacitance over the driver's limit: 54 drivers of model inputs, worst 276.6, on 54 nets, the worst u_ffe/correction_reg[7], u_ffe/correction_reg[6], u_ffe/correction_reg[5], u_ffe/correction_reg[4], u_ffe/correction_reg[13], u_ffe/correction_reg[10]
-   slew over 320 ps: 165 pins of arx_adapt_integrator_arx_top_u_adapt_g_tap_0__g_free_u_tap, worst 917.3, on 11 nets, the worst u_adapt/g_tap[0].g_free.tap_step[9], u_adapt/load_group[0], u_adapt/g_tap[0].g_free.tap_step[5], u_adapt/g_tap[0].g_free.tap_step[10], u_adapt/g_tap[0].g_free.tap_step[12], u_adapt/g_tap[0].g_free.tap_step[7]
-   slew over 320 ps: 224 pins of arx_ffe_group, worst 990.5, on 14 nets, the worst u_ffe/correction_reg[7], u_ffe/correction_reg[6], u_ffe/correction_reg[5], u_ffe/correction_reg[4], u_ffe/correction_reg[13], u_ffe/correction_reg[10]
-   slew over 320 ps: 2 pins of arx_slicer, worst 554.1, on 1 nets, the worst rx_rst_sync_n
-   slew over 320 ps: 1332 pins of arx_tical_slice, worst 586.6, on 37 nets, the worst u_tical/total_group_reg[134], u_tical/total_group_reg[105], u_tical/level_min_group_reg[25], u_tical/rst_n, u_tical/settle_group_reg[11], u_tical/first
+   model pins over the slew limit: 36
+   drivers of model pins over the capacitance limit: 1
+   model pins of reset nets over the slew limit, left to layout: 53
+   drivers of reset nets over the capacitance limit, left to layout: 1
+     capacitance over the driver's limit: 1 drivers of model inputs, worst 164.1, on 1 nets, the worst u_tical/first_group_reg[0]
+     reset nets, capacitance over the driver's limit: 1 drivers of model inputs, worst 146.2, on 1 nets, the worst u_adapt/rst_n
+     reset nets, slew over 320 ps: 15 pins of arx_adapt_integrator_arx_top_u_adapt_g_tap_0__g_free_u_tap, worst 526.3, on 1 nets, the worst u_adapt/rst_n
+     reset nets, slew over 320 ps: 2 pins of arx_slicer, worst 526.3, on 1 nets, the worst rx_rst_sync_n
+     reset nets, slew over 320 ps: 36 pins of arx_tical_slice, worst 526.3, on 1 nets, the worst u_tical/rst_n
+     slew over 320 ps: 36 pins of arx_tical_slice, worst 589.9, on 1 nets, the worst u_tical/first_group_reg[0]
 
-
-.. list-table:: Run time and peak memory of ``make synth``, large build
+.. list-table:: Run time and peak memory of ``make synth``, large build, revision 0dc803e
    :header-rows: 1
 
    * - step
@@ -583,61 +589,61 @@ their capacitance limit. The report lines are these, and ``top.rpt`` lists every
      - peak resident set, GB
      - cgroup peak, GB
    * - ``netlist``
-     - 3,270
-     - 3.21
-     - 3.38
+     - 5,242
+     - 3.27
+     - 3.60
    * - ``split``
-     - 16
-     - 0.65
-     - 1.07
+     - 25
+     - 0.66
+     - 1.17
    * - ``blocks-first arx_slicer``
-     - 124
+     - 119
      - 0.58
-     - 1.02
+     - 1.12
    * - ``blocks-first arx_mlse_decoder``
-     - 195
-     - 0.46
-     - 0.89
+     - 193
+     - 0.43
+     - 0.97
    * - ``blocks-first arx_ffe_group``
-     - 24
+     - 18
      - 0.21
-     - 0.62
+     - 0.75
    * - ``blocks-first arx_tical_slice``
-     - 6
+     - 5
      - 0.14
-     - 0.54
+     - 0.67
    * - ``blocks-first arx_adapt_integrator``
      - 5
      - 0.13
-     - 0.53
+     - 0.66
    * - ``top-first``
-     - 258
-     - 3.77
-     - 4.18
+     - 300
+     - 3.86
+     - 4.40
    * - ``blocks arx_slicer``
-     - 178
+     - 390
      - 0.71
-     - 1.11
+     - 1.24
    * - ``blocks arx_mlse_decoder``
-     - 234
-     - 0.56
-     - 0.88
+     - 1,044
+     - 0.53
+     - 1.06
    * - ``blocks arx_ffe_group``
-     - 57
-     - 0.24
-     - 0.56
+     - 249
+     - 0.25
+     - 0.77
    * - ``blocks arx_tical_slice``
-     - 3
+     - 11
      - 0.14
-     - 0.45
+     - 0.67
    * - ``blocks arx_adapt_integrator``
-     - 2
+     - 10
      - 0.13
-     - 0.44
+     - 0.66
    * - ``top``
-     - 123
-     - 3.81
-     - 4.21
+     - 360
+     - 3.90
+     - 4.44
 
 The unit runs below were taken on the RTL of revision 3bc9711, which adds the copies and keeps
 their flip-flops, at 144 lanes. Reset nets were counted apart and none was over either limit.
@@ -904,25 +910,35 @@ at 3b31004.
    * - part
      - f6515ae, measured
      - 3b31004, projected
+     - 3b31004, measured
    * - decoder
      - 103,545
      - 93,313
+     - 96,046
    * - eight decoders
      - 828,360
      - 746,504
+     - 768,368
    * - top of ``arx_mlse``
      - 792,824
      - 792,824
+     - 815,719
    * - detector
      - 1,621,184
      - 1,539,328
+     - 1,584,087
 
-The measured column is ``make synth`` on revision 969c886, whose detector RTL is that of f6515ae.
+The first measured column is ``make synth`` on revision 969c886, whose detector RTL is that of
+f6515ae, and the last is ``make synth`` on revision 0dc803e, whose detector RTL is that of 3b31004.
 The top is the detector less its eight decoders there, and 3b31004 leaves it unchanged. The projected
 decoder is the measured one less the 10,232 cells that the kept wrapper runs differ by, which assumes
-that the whole block keeps the steps as modules in the same way. The projection is not a
-measurement. It stays about 39,000 cells above the budget's 1.5 M, while eight flat decoders of
-3b31004 and the same top would come to 1,384,744 cells.
+that the whole block keeps the steps as modules in the same way. The measured decoder
+saves 7,499 cells against f6515ae, less than the 10,232 of the kept wrapper runs, and the top of
+``arx_mlse`` came out 22,895 cells larger in the same flow, a difference that was not split by part.
+The detector stays 84,087 cells above the budget's 1.5 M. Eight decoders synthesized flat (73,990
+cells each at 3b31004) with the same top would come to 1,407,639 cells, so most of the excess is the
+cost of keeping the decoder's add-compare-select steps and the branch-metric sets as modules in the
+hierarchical flow, which also keeps logic behind their unread outputs.
 
 The top was also synthesized alone at f6515ae with a stub decoder, as described above, by the
 synthesis step of ``make synth-unit UNIT=arx_mlse UNIT_LANES=144 SYNTH_HIERARCHICAL=1``. Its netlist
@@ -1371,11 +1387,14 @@ not end with its end line or it is older than the final database.
 Layout results
 ~~~~~~~~~~~~~~
 
-The runs of revision 1e04409 below were made with ``make pnr-<unit> PNR_THREADS=2`` on the 8-core
-host, up to four flow runs side by side, beside a CI run and the whole-block synthesis, at a load
-average of 10 to 17. Each run had a memory cgroup of its own.
+The runs below were made with ``make pnr-<unit> PNR_THREADS=2`` (``arx_seq`` at revision dafdc3c
+with one thread) on the 8-core host, up to four flow runs side by side, beside a CI run and the
+whole-block synthesis, at a load average of 7 to 17. Each run had a memory cgroup of its own. The
+RTL of every unit in the table is unchanged up to the present revision. ``arx_table`` and
+``arx_mon`` resumed from the global routing of an earlier stopped run of the same revision, and
+their run time counts the steps of both runs.
 
-.. list-table:: Layout of the small build on revision 1e04409, ``make pnr-<unit>``, checked by ``make pnr-check``
+.. list-table:: Layout of the small build, ``make pnr-<unit>``, checked by ``make pnr-check``
    :header-rows: 1
 
    * - unit
@@ -1392,16 +1411,16 @@ average of 10 to 17. Each run had a memory cgroup of its own.
      - revision
    * - ``arx_seq``
      - whole
-     - 5,292
-     - 642.6
-     - +1,087.7
-     - +18.1
-     - +1,691.0
-     - +51.3
-     - 5,523, 0, 0
-     - 22 min
-     - 2.1 GB
-     - 1e04409
+     - 5,193
+     - 631.9
+     - +1,022.1
+     - +29.7
+     - +1,648.8
+     - +51.6
+     - 5,423, 0, 0
+     - 34 min
+     - 1.8 GB
+     - dafdc3c
    * - ``arx_decode``
      - whole
      - 2,104
@@ -1438,18 +1457,42 @@ average of 10 to 17. Each run had a memory cgroup of its own.
      - 69 min
      - 3.4 GB
      - 1e04409
+   * - ``arx_table``
+     - whole
+     - 10,130
+     - 1,337.0
+     - +1,047.9
+     - +62.3
+     - +1,945.6
+     - +55.8
+     - 10,141, 0, 0
+     - 53 min
+     - 3.5 GB
+     - 1e04409
+   * - ``arx_mon``
+     - whole
+     - 13,449
+     - 2,939.9
+     - +1,161.3
+     - +44.0
+     - +1,834.9
+     - +31.7
+     - 15,039, 0, 0
+     - 79 min
+     - 4.5 GB
+     - 1e04409
 
 ``arx_decode``, ``arx_ingress`` and ``arx_slicer`` give the figures of their layouts on revision
-3def977 to the last digit, as their RTL is unchanged. ``arx_seq`` has grown from 3,127 to 5,292
-cells with the lock thresholds relative to the signal scale.
+3def977 to the last digit, as their RTL is unchanged. ``arx_seq`` passed at revision 1e04409 with
+5,292 cells and passed again at dafdc3c, after the lock monitor's window rule, with 5,193.
 
-The other units have no layout result of revision 1e04409. ``arx_csr`` and ``arx_mon`` reached the
-detailed router and were stopped unfinished after about 50 minutes there, with 2,975 and 2,609
-violations in the pass that was running. ``arx_cdr`` and ``arx_mlse`` (revision f6515ae) were stopped in
-detailed routing after about 75 minutes with their routers at 7.9 GB and 9.2 GB, and ``arx_retime``
-at 6.2 GB, because the three routers had filled their 17 GB limit and the whole-block synthesis
-needed the rest of the host. ``arx_table`` was stopped in its first routing pass. ``arx_tical``,
-``arx_adapt`` and ``arx_ffe_group`` were not started.
+The other units have no layout of their present RTL. ``arx_cdr`` (revision 0dc803e, whose clock-loop
+RTL is the present one) was in the detailed router at the end of the runs, with 1,492 violations in
+its second pass after 50 minutes there and its router at 7.6 GB. ``arx_mlse`` (same revision) was
+stopped in its first detailed-routing pass to leave memory for CI. ``arx_retime`` (revision dafdc3c,
+with the ingress flags) and the equalizer's lane group ``arx_ffe_group`` (revision 0dc803e) have
+been placed and clock-tree synthesized (``PNR_UNTIL=cts``) but not routed. ``arx_csr``,
+``arx_adapt`` and ``arx_tical`` changed with the gain write and were not started on its RTL.
 
 The earlier runs below were made with ``make pnr-<unit> PNR_THREADS=2`` on the RTL and flow settings of
 revision 3def977. The exception is ``arx_table``, whose RTL is that of revision 0ea5da3, because at

@@ -43,8 +43,8 @@ commits from e17c5b2 to a3dd0c9 (build document).
      - run: one decoder stage of two steps synthesized at the slow corner inside a register wrapper
        (the ``synth-unit`` recipe in a separate folder), 11,593 cells and +1,142 ps, so two sequential
        steps close without the look-ahead form. ``make synth`` of the whole large build with the
-       branch metrics shared between decoders gives +714 ps inside the decoders and +990 ps on the
-       detector's paths at the top (RTL of revision 969c886)
+       branch metrics shared between decoders gives +922 ps inside the decoders and +909 ps on the
+       detector's paths at the top (revision 0dc803e)
    * - R3
      - The path-metric width rule was one bit short: two candidates can differ by twice the largest
        branch metric, so a difference of 25,345 wraps and the worse path survives while the spread
@@ -118,11 +118,12 @@ commits from e17c5b2 to a3dd0c9 (build document).
        parameters for layout.
      - ``make synth`` on the large build, ``make pnr`` on the small build unit by unit
      - partly run: ``make synth`` synthesizes every unique module once and times the large build
-       hierarchically. On the RTL of revision 969c886 it gives 3,141,101 cells and +449 ps, with the
-       detector at 1,621,184 cells after its branch metrics were shared (2,170,048 before), still
-       above the plan (known issues). ``make pnr`` lays out the small build unit by unit at the sizes
-       of the build document, and six units have passed it; the equalizer's smallest legal size is
-       15 lanes, 81,737 cells, which has not been laid out
+       hierarchically. On revision 0dc803e it gives 3,112,789 cells and +518 ps, with the detector
+       at 1,584,087 cells after its branch metrics were shared and its runner-up selects cut
+       (2,170,048 before), still above the plan (known issues). ``make pnr`` lays out the small
+       build unit by unit at the sizes of the build document, and six units pass it on their
+       present RTL. The equalizer's smallest legal size is 15 lanes, 81,737 cells, which has not
+       been laid out
    * - R10
      - An rx_clk reset alone returns the phase code to its reset value, a step of up to 32 codes.
      - medium
@@ -238,8 +239,10 @@ commits from e17c5b2 to a3dd0c9 (build document).
        checks setup only, and ``make pnr`` checks hold.
      - ``make synth`` report with the slew and capacitance sections on the model pins
      - run: ``make synth`` takes each model at the slowest slew that any instance sees and fails on a
-       slower one. On the RTL of revision 969c886 the decoders' inputs see at most 135 ps, within the
-       320 ps limit. The copies of the calibration settings per group of six slices cut their worst
-       slew from 1,660 ps to 587 ps, but 1,723 pins and 54 drivers still exceed the limits, among
-       them the equalizer's new correction word into every lane group (known issues). ``make synth-compare`` at 36 lanes found the
-       models never optimistic against flat timing
+       slower one. On revision 0dc803e the decoders' inputs see at most 134.9 ps, within the 320 ps
+       limit. With the equalizer's correction word copied per lane group, the tap steps per
+       integrator and the calibration settings per group of six slices, and their flip-flops kept,
+       the 1,723 pins and 54 drivers over the limits at revision 969c886 fell to 36 pins and one
+       driver, all on the calibration's window-start strobe, whose copies synthesis still merged
+       (known issues). ``make synth-compare`` at 36 lanes found the models never optimistic against
+       flat timing

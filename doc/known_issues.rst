@@ -19,15 +19,14 @@ Features not yet built
    * - item
      - reason and effect
    * - ``make pnr`` passing
-     - On revision 1e04409 the units laid out so far pass every check at both corners (README,
-       layout table): ``arx_seq``, ``arx_decode``, ``arx_ingress`` (4 lanes) and ``arx_slicer`` (8
-       lanes). ``arx_table`` and ``arx_retime`` (8 lanes) passed on earlier RTL (revisions 0ea5da3
-       and 3def977) and have changed since. ``arx_csr`` and ``arx_mon`` were stopped in detailed
-       routing. ``arx_cdr`` and ``arx_mlse`` (revision f6515ae) were stopped in
-       detailed routing after about 75 minutes, with their routers at 7.9 and 9.2 GB, and
-       ``arx_retime`` (8 lanes) at 6.2 GB, to leave memory for synthesis and CI beside them. ``arx_tical``
-       (36 lanes), ``arx_adapt`` and the equalizer's lane group (``arx_ffe_group``, 3 lanes) have no
-       layout of this RTL. The equalizer itself is not laid out: its smallest legal size (15 lanes,
+     - Six units pass every check at both corners on their present RTL (README, layout table):
+       ``arx_seq``, ``arx_decode``, ``arx_ingress`` (4 lanes), ``arx_slicer`` (8 lanes),
+       ``arx_table`` and ``arx_mon``. ``arx_cdr`` was still in detailed routing and ``arx_mlse`` was
+       stopped there to leave memory for CI. ``arx_retime`` (8 lanes) and the equalizer's lane group
+       (``arx_ffe_group``, 3 lanes) are placed but not routed. ``arx_csr``, ``arx_adapt`` and
+       ``arx_tical`` (36 lanes) have no layout of their present RTL, which the gain write changed.
+       Routers of 5 to 9 GB each and the machine's 24 GB allow two layouts beside other work. The
+       equalizer itself is not laid out: its smallest legal size (15 lanes,
        because it takes the previous word's last 15 samples from one input word, and its 16 taps are
        fixed) has 81,737 cells after synthesis, more than one router holds in this machine's memory,
        so its repeated lane group stands in for it and the word-level registers around the groups
@@ -95,25 +94,25 @@ Targets and tests
        Code coverage): the saturation of the 32-bit counters, the histogram bins and the SNR sum, and
        the sequencer's stage timer at its top value. No test checks these paths.
    * - detector area
-     - Above the plan's 0.6 to 1.5 M cells. ``make synth`` measured the detector at 1,621,184 cells
-       at 144 lanes on revision 969c886, with the branch metrics shared between decoders (build
-       document, Detector area), after 2,170,048 before the sharing and the compare form before
-       that. Revision 3b31004 builds no runner-up select on the steps whose margin is never read
-       and ranks the final path metrics without a step module, which takes 10,232 cells off each
-       decoder as the hierarchical flow keeps it, so the detector projects to 1,539,328 cells, still
-       about 39,000 above the plan. The projection has not been measured by ``make synth``. The
-       remaining cost is the eight decoders of about 93,000 cells each and, at the top of
-       ``arx_mlse``, the branch metrics (3,817 cells per lane as a kept module) and the metric lines.
+     - Above the plan's 0.6 to 1.5 M cells. ``make synth`` on revision 0dc803e measured the detector
+       at 1,584,087 cells at 144 lanes (build document, Detector area): eight decoders of 96,046 cells
+       and 815,719 cells at the top of ``arx_mlse``, mostly the branch-metric sets and the metric
+       lines. That is 84,087 cells above the plan after four rounds of cuts (the compare form, the
+       branch metrics shared between decoders, the steps without a read margin built without the
+       runner-up select, the final ranking without a step module), from 2,170,048 before the sharing.
+       The decoder synthesized flat is 73,990 cells, so most of what remains is the cost of keeping
+       its add-compare-select steps as modules in the hierarchical flow. A flow that keeps only the
+       decoder would need its own timing run, which has not been made.
    * - equalizer area
-     - 620,931 cells at 144 lanes in ``make synth`` (revision 969c886), after 791,547 before the
-       column tree (revision a0c672d), about 171,000 above the plan's 0.25 to 0.45 M.
+     - 623,508 cells at 144 lanes in ``make synth`` (revision 0dc803e), after 791,547 before the
+       column tree (revision a0c672d), about 173,000 above the plan's 0.25 to 0.45 M.
        A full adder maps to three cells, because the flow's adder map is off, and a partial-product
        bit to about 2.4 cells with its buffers (build document, Equalizer area).
    * - calibration area
-     - ``arx_tical`` is 223,301 cells at 144 lanes in ``make synth`` (revision 969c886), with the
+     - ``arx_tical`` is 220,006 cells at 144 lanes in ``make synth`` (revision 0dc803e), with the
        peak-target common gain and the copies of its settings per group of slices, more than the
        plan's 0.2 M cells for all units other than the detector and the equalizer. The two slicers
-       add 2 x 170,363 cells.
+       add 2 x 171,198 cells.
    * - 144-lane detector testbench
      - Not in CI, because it takes about half an hour to compile. The detector testbench runs at 72
        and 18 lanes, and the detector runs at 144 lanes in every large-build top-level test with its
@@ -127,18 +126,15 @@ Targets and tests
      - The proof covers the step at two states, as the requirements ask. The four-state step was
        undecided after ten minutes and is not in the target.
    * - slew and capacitance limits at block inputs
-     - ``make synth`` has no result since the copies of the equalizer's correction word (one per
-       lane group), of the tap steps (one per integrator) and the ``keep`` attribute on the flip-flops
-       of every kept copy were added. On revision 969c886 it found 1,723 model pins over the
-       libraries' 320 ps slew limit and 54 drivers over their capacitance limit, because synthesis had
-       merged the copies of each broadcast into one register. ``make synth-hier UNIT=arx_adapt
-       UNIT_LANES=144`` on the present RTL still finds the tap load strobe (``load_group[0]``) at
-       437 ps on all 15 free tap integrators. The strobe is formed from the unit's inputs in the cycle
-       it acts, so a registered copy would load the taps one cycle late, and the net is left to the
-       buffering of layout. The unit runs of the equalizer and the calibration find no pin over
-       either limit (build document, Results). The reset nets (``rx_rst_sync_n`` at the slicers and
-       the calibration slices' reset) are waived from both limits while the reset is unbuffered, and
-       are counted apart in ``top.rpt`` (build document, Hierarchical timing).
+     - ``make synth`` on revision 0dc803e finds 36 model pins over the libraries' 320 ps slew limit
+       (589.9 ps) and one driver over its capacitance limit, all on one net: synthesis merged the six
+       copies of the calibration's window-start strobe (``first_group_reg``) into one flip-flop
+       driving the 36 slices, although the register carries the ``keep`` attribute that kept every
+       other copy. The cause in the flow was not examined. Layout would buffer the net, but the
+       copies were meant to make that unnecessary. The reset nets (``rx_rst_sync_n`` at the slicers,
+       the calibration slices' and the tap integrators' reset) are waived from both limits while the
+       reset is unbuffered, and are counted apart in ``top.rpt`` (build document, Hierarchical
+       timing).
    * - pessimism of hierarchical timing
      - A block timed alone sees neither the constants that the top ties to its inputs nor the slew of
        each instance, so ``make synth-compare`` at 36 lanes found four of 20 boundary pins up to
@@ -147,10 +143,17 @@ Targets and tests
      - The runs use the 36-lane build, because the small build's netlist is beyond both simulators in
        the memory of this machine. ``make gate-synth GATE_LANES=36`` synthesized revision 1e04409
        (build document, Gate-level runs), but ``make gate-sim`` and ``make gate-reset`` have not run
-       on that netlist: the reset check was stopped while compiling to leave memory for CI. Their
+       on that netlist: the reset check was stopped while compiling to leave memory for CI. The RTL
+       has changed since (gain write, ingress flags into the timing correction, lock monitor rule),
+       and no netlist of it has been made. Their
        passing runs are of the netlist of revision 3def977 with the table stage mended, before the
        loop, calibration and copy changes. ``make gate-reset`` with the PDK's cell models needs about
        12 GB and fits only while no other large job runs.
+   * - sequencer testbench seeds outside CI
+     - ``arx_seq_tb`` passes its CI seeds 1 to 3 at 72 and 144 lanes. With the lock monitor's rule
+       that a window with a word without a timing update cannot lose the lock, seed 7 no longer
+       reaches the cover goal of a timeout in every timed stage, and seed 6 misses the goal of a
+       window mean on a threshold, as it did before the change. Neither is a failed check.
    * - ``arx_sim`` at 36 lanes
      - It runs through ``make gate-sim-rtl`` when the harness firmware programs
        ``CAL_LEVEL.LEVEL_MIN`` 48 and ``CAL_GAIN.SETTLE_STEP`` 23, settings found with the

@@ -23,16 +23,16 @@ with a C++ Verilator testbench, a bit-exact C++ model and a NumPy/SciPy floating
 | feature | state |
 |---|---|
 | per-slice offset and gain correction, saturation flags and count (arx_ingress) | built |
-| background offset, gain and skew calibration: slice gains matched to their common mean, a common gain set by the window peak against a target below full scale and held after ADC calibration, windows discarded on single-level runs and saturation, re-centred trims (arx_tical) | built |
+| background offset, gain and skew calibration: slice gains matched to their common mean, a common gain set by the window peak against a target below full scale and held after ADC calibration, a gain write through the registers that scales the common gain and the level targets at one word, windows discarded on single-level runs and saturation, re-centred trims (arx_tical) | built |
 | 16-tap FFE, shared Booth recoding, carry-save trees, double-buffered coefficients, settings version per word (arx_ffe) | built |
 | one table stage of targets, rho, expected values and the signal scale with its reciprocal in two banks, so settings reach a word together (arx_table) | built |
 | slicer with adaptive targets and speculative one-tap feedback resolved by a parallel prefix (arx_slicer) | built |
 | sliding-block Viterbi detector, 4 states, 12/18/12 windows, modulo path metrics, reliability from the ACS margin (arx_mlse) | built |
 | Mueller-Muller clock recovery with per-slice sums, PI loop filter with gains normalized by the signal scale, slew limit, frequency detector and lock (arx_cdr) | built |
-| feed-forward timing correction of each word by its own measured timing error, gain normalized by the signal scale of the word's bank (arx_retime) | built |
+| feed-forward timing correction of each word by its own measured timing error, gain normalized by the signal scale of the word's bank, lanes whose main-tap sample was saturated at the ingress left uncorrected (arx_retime) | built |
 | sign-sign LMS of taps, targets and rho, pinned main tap, c(-1) and c(+1) windows, rho cap, decision-free start of rho, target step following the signal scale, starting targets from the calibrated magnitude, presets reloaded after a stage timeout, freeze windows (arx_adapt) | built |
 | precoder inverse, Gray decode, bit order (arx_decode) | built |
-| bring-up sequencer with timeouts, lock monitor with thresholds relative to the signal scale, relock and signal-loss handling (arx_seq) | built |
+| bring-up sequencer with timeouts, lock monitor with thresholds relative to the signal scale that holds through windows without a timing update, relock and signal-loss handling (arx_seq) | built |
 | PRBS7/15/31 checkers on the full word, four 256-bin histograms in one-port RAMs, SNR window, pseudo-error, disagreement and saturation counts (arx_mon) | built |
 | APB4 register file with shadow sets committed atomically through toggle handshakes, snapshots, indirect reads, interrupts, and resets of either domain alone (arx_csr) | built |
 | C register header `sw/arx_rx_regs.h`, generated with the RTL constants and the register tables of `doc/interface.rst` from `sw/regmap.tsv` by `sw/gen_regs.py` | built |
@@ -44,15 +44,17 @@ target.
 
 Each figure names the make target that measured it. The requirements give the targets. The rows
 of `make sweep`, the jitter runs and the cold-start lock cycles were measured on revision 27e55b3.
-Since then the RTL has changed in four ways: registered copies of broadcast settings (the
+Since then the RTL has changed in six ways: registered copies of broadcast settings (the
 equalizer's correction word, the tap steps and the calibration settings), which leave every output
 unchanged; the detector's final ranking and its steps without a read margin built without the
-runner-up select, which Yosys proved equivalent on the whole decoder; and the clock loop's hold
-mean, which now restarts when adaptation settles and is used only on words without a timing update.
-Those rows have not been measured again. The suite counts and the single-level runs are from this
-revision. The invariant and the float model were measured on earlier revisions (5310a1e or before)
-and have not been repeated. SER is that of the delivered data (`m_rx_data`, decided by the sequence
-detector) against the transmitted symbols.
+runner-up select, which Yosys proved equivalent on the whole decoder; the clock loop's hold mean,
+which now restarts when adaptation settles and is used only on words without a timing update; the
+gain write; the timing correction, which leaves a lane uncorrected when its main-tap sample was
+saturated at the ingress; and the lock monitor, which no longer declares a loss from a window with a
+word that gave the clock loop no update. Those rows have not been measured again. The suite counts
+are from the present revision. The invariant and the float model were measured on earlier revisions
+(5310a1e or before) and have not been repeated. SER is that of the delivered data (`m_rx_data`,
+decided by the sequence detector) against the transmitted symbols.
 
 Some figures name revisions (for example 969c886, 27e55b3 and 3def977) of an earlier line of
 development that is not in this repository's log. Its final state was committed again, file for file,
@@ -75,56 +77,56 @@ A revision that `git log` does not show is one of these.
 | register writes and commits of every set in traffic, resets of each domain alone after odd and even commits and during a commit | no gap, loss or duplicate | met in both builds | `make test` (`reg_traffic`, `reset_*`) |
 | the block's PRBS error count against the harness count by the same rule | equal | equal | `make test` (`prbs_noise`) |
 | fraction of samples at the 8-bit rails at the ingress output against the ADC, optical channel | no higher | none at the ingress against 3.4 percent at the ADC (small build) and 3.6 percent (large build), from data valid on; largest ingress magnitude 116 | `make test` (`rails_optical`) |
+| a gain of 1.25 written in traffic (`CAL_SCALE.FACTOR` 320, `COMMAND.GAIN_WRITE`): common gain (C x F + 128) >> 8, targets scaled, the ingress and the slicer change at one word | exact, no error, gap or slip | small build C 484 to 605, targets -91 -31 30 91 to -114 -39 38 114; large build C 492 to 615, targets -92 -30 31 92 to -115 -39 39 115; no error, every word PRBS-checked; refused writes change nothing | `make test` (`cal_gain_write`, `cal_gain_refused`) |
 | line and branch coverage of the RTL, small build, unit testbenches and the passing top-level cases, and the test plan's cover points | 90 percent, every cover point | 99.9 percent of lines, 99.3 percent of branches, 35 of 35 cover points | `make coverage` |
 
 | unit of arx_top, large build, slow corner (ASAP7 WC, 2,711 ps) | cells | worst setup slack, ps | make target |
 |---|---|---|---|
-| arx_top, whole block, hierarchical timing | 3,141,101 | +449 | `make synth` |
-| u_adapt (arx_adapt) | 33,442 | +742 | `make synth` |
-| u_cdr (arx_cdr) | 39,903 | +449 | `make synth` |
-| u_csr.u_apb (arx_csr_apb) | 12,681 | +7,462 | `make synth` |
-| u_csr.u_rx (arx_csr_rx) | 9,657 | +2,035 | `make synth` |
-| u_decode (arx_decode) | 2,886 | +2,317 | `make synth` |
-| u_ffe (arx_ffe) | 620,931 | +1,447 | `make synth` |
-| u_ingress (arx_ingress) | 137,401 | +1,066 | `make synth` |
-| u_mlse (arx_mlse) | 1,621,184 | +714 | `make synth` |
-| u_mon (arx_mon) | 20,066 | +1,452 | `make synth` |
-| u_retime (arx_retime) | 64,104 | +1,245 | `make synth` |
-| u_seq (arx_seq) | 5,093 | +1,436 | `make synth` |
-| u_slicer (arx_slicer) | 170,363 | +813 | `make synth` |
-| u_slicer_final (arx_slicer) | 170,363 | +813 | `make synth` |
-| u_table (arx_table) | 9,459 | +1,398 | `make synth` |
-| u_tical (arx_tical) | 223,301 | +1,091 | `make synth` |
+| arx_top, whole block, hierarchical timing | 3,112,789 | +518 | `make synth` |
+| u_adapt (arx_adapt) | 36,858 | +953 | `make synth` |
+| u_cdr (arx_cdr) | 39,969 | +518 | `make synth` |
+| u_csr.u_apb (arx_csr_apb) | 12,544 | +7,444 | `make synth` |
+| u_csr.u_rx (arx_csr_rx) | 9,659 | +2,107 | `make synth` |
+| u_decode (arx_decode) | 2,886 | +2,239 | `make synth` |
+| u_ffe (arx_ffe) | 623,508 | +1,708 | `make synth` |
+| u_ingress (arx_ingress) | 140,850 | +1,095 | `make synth` |
+| u_mlse (arx_mlse) | 1,584,087 | +909 | `make synth` |
+| u_mon (arx_mon) | 20,385 | +1,447 | `make synth` |
+| u_retime (arx_retime) | 64,190 | +1,272 | `make synth` |
+| u_seq (arx_seq) | 5,259 | +1,484 | `make synth` |
+| u_slicer (arx_slicer) | 171,198 | +865 | `make synth` |
+| u_slicer_final (arx_slicer) | 171,198 | +865 | `make synth` |
+| u_table (arx_table) | 9,925 | +1,316 | `make synth` |
+| u_tical (arx_tical) | 220,006 | +1,081 | `make synth` |
 
-Every row comes from one run of `make synth` on the RTL of revision 969c886. The RTL has changed since
-(register copies, the detector cut and the clock loop's hold mean), and `make synth` has not
-completed on it (known issues). `make synth` checks setup
-only, at the slow corner, and times every repeated block alone against its timing model at the top
-(build document, Hierarchical timing). The slack of a unit is the worse of its paths at the top and
-inside its repeated blocks.
+Every row comes from one run of `make synth` on revision 0dc803e, whose RTL is that of 1e04409. It
+took 87 minutes to the netlist and 45 minutes of timing, at a peak of 4.4 GB. The RTL has changed
+since in five units (the gain write in `arx_adapt`, `arx_tical` and `arx_csr`, the ingress flags
+into `arx_retime` and the lock monitor's window rule in `arx_seq`), and `make synth` has not been
+run on that RTL. `make synth` checks setup only, at the slow corner, and times every repeated block
+alone against its timing model at the top (build document, Hierarchical timing). The slack of a unit
+is the worse of its paths at the top and inside its repeated blocks.
 
 The per-unit table of the whole-block run and the detector figures are in `doc/build.rst`.
 
 Layout of the small build, unit by unit (`make pnr-<unit>`, checked by `make pnr-check`). The
-revision column gives the RTL and flow settings of each row. A unit is laid out whole (72 lanes)
-unless the size column says otherwise. Slack is in ps at the slow (WC) and fast (BC) corners, with
-2,711 ps on `clk`.
+revision column gives the RTL and flow settings of each row, and the RTL of each unit listed is
+unchanged up to the present revision. A unit is laid out whole (72 lanes) unless the size column
+says otherwise. Slack is in ps at the slow (WC) and fast (BC) corners, with 2,711 ps on `clk`.
 
 | unit | size | cells | area, um2 | setup WC | hold WC | setup BC | hold BC | routed, DRC | revision | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
-| arx_seq | whole | 5,292 | 642.6 | +1,087.7 | +18.1 | +1,691.0 | +51.3 | every net, 0 | 1e04409 | `make pnr-arx_seq` |
+| arx_seq | whole | 5,193 | 631.9 | +1,022.1 | +29.7 | +1,648.8 | +51.6 | every net, 0 | dafdc3c | `make pnr-arx_seq` |
 | arx_decode | whole | 2,104 | 282.3 | +1,762.6 | +9.6 | +1,958.9 | +74.3 | every net, 0 | 1e04409 | `make pnr-arx_decode` |
 | arx_ingress | `LANES 4` | 4,772 | 541.1 | +762.4 | +42.9 | +1,543.5 | +49.6 | every net, 0 | 1e04409 | `make pnr-arx_ingress` |
 | arx_slicer | `LANES 8` | 8,588 | 995.7 | +1,073.5 | +38.1 | +1,711.9 | +43.8 | every net, 0 | 1e04409 | `make pnr-arx_slicer` |
+| arx_table | whole | 10,130 | 1,337.0 | +1,047.9 | +62.3 | +1,945.6 | +55.8 | every net, 0 | 1e04409 | `make pnr-arx_table` |
+| arx_mon | whole | 13,449 | 2,939.9 | +1,161.3 | +44.0 | +1,834.9 | +31.7 | every net, 0 | 1e04409 | `make pnr-arx_mon` |
 
-| arx_table | whole | 10,130 | 1,337.0 | +1,047.9 | +62.3 | +1,945.6 | +55.8 | every net, 0 | 0ea5da3 | `make pnr-arx_table` |
-| arx_retime | `LANES 8` | 20,661 | 2,614.2 | +834.4 | +20.9 | +1,579.8 | +28.0 | every net, 0 | 3def977 | `make pnr-arx_retime` |
-
-The last two rows are of earlier RTL (the signal scale and its reciprocal were added to `arx_table`
-and the normalized gain to `arx_retime` since). The other units (`arx_cdr`, `arx_adapt`, `arx_csr`,
-`arx_mon`, `arx_tical`, `arx_mlse` and the equalizer's lane group `arx_ffe_group`, which stands in
-for `arx_ffe`) have no layout result, so `make pnr` has not passed (known issues). Their state is in
-the build document (Layout results).
+The other units (`arx_cdr`, `arx_mlse`, `arx_retime`, `arx_adapt`, `arx_csr`, `arx_tical` and the
+equalizer's lane group `arx_ffe_group`, which stands in for `arx_ffe`) have no layout result of
+their present RTL, so `make pnr` has not passed (known issues). Their state is in the build document
+(Layout results).
 
 ## Running
 
