@@ -1481,15 +1481,29 @@ their run time counts the steps of both runs.
      - 79 min
      - 4.5 GB
      - 1e04409
+   * - ``arx_cdr``
+     - whole
+     - 28,590
+     - 3,397.8
+     - +239.0
+     - +53.9
+     - +1,304.7
+     - +43.8
+     - 29,348, 0, 0
+     - 117 min
+     - 7.8 GB
+     - 0dc803e
 
 ``arx_decode``, ``arx_ingress`` and ``arx_slicer`` give the figures of their layouts on revision
 3def977 to the last digit, as their RTL is unchanged. ``arx_seq`` passed at revision 1e04409 with
 5,292 cells and passed again at dafdc3c, after the lock monitor's window rule, with 5,193.
 
-The other units have no layout of their present RTL. ``arx_cdr`` (revision 0dc803e, whose clock-loop
-RTL is the present one) was in the detailed router at the end of the runs, with 1,492 violations in
-its second pass after 50 minutes there and its router at 7.6 GB. ``arx_mlse`` (same revision) was
-stopped in its first detailed-routing pass to leave memory for CI. ``arx_retime`` (revision dafdc3c,
+``arx_cdr`` ran on revision 0dc803e, whose clock-loop RTL is the present one. Its slow-corner setup
+slack of +239 ps is the smallest of the units laid out, on the path from the input ``track``, which
+carries its input delay, into the frequency accumulator.
+
+The other units have no layout of their present RTL. ``arx_mlse`` (revision 0dc803e) was stopped in
+its first detailed-routing pass to leave memory for CI. ``arx_retime`` (revision dafdc3c,
 with the ingress flags) and the equalizer's lane group ``arx_ffe_group`` (revision 0dc803e) have
 been placed and clock-tree synthesized (``PNR_UNTIL=cts``) but not routed. ``arx_csr``,
 ``arx_adapt`` and ``arx_tical`` changed with the gain write and were not started on its RTL.

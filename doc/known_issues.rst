@@ -19,10 +19,10 @@ Features not yet built
    * - item
      - reason and effect
    * - ``make pnr`` passing
-     - Six units pass every check at both corners on their present RTL (README, layout table):
+     - Seven units pass every check at both corners on their present RTL (README, layout table):
        ``arx_seq``, ``arx_decode``, ``arx_ingress`` (4 lanes), ``arx_slicer`` (8 lanes),
-       ``arx_table`` and ``arx_mon``. ``arx_cdr`` was still in detailed routing and ``arx_mlse`` was
-       stopped there to leave memory for CI. ``arx_retime`` (8 lanes) and the equalizer's lane group
+       ``arx_table``, ``arx_mon`` and ``arx_cdr``. ``arx_mlse`` was stopped in detailed routing to
+       leave memory for CI. ``arx_retime`` (8 lanes) and the equalizer's lane group
        (``arx_ffe_group``, 3 lanes) are placed but not routed. ``arx_csr``, ``arx_adapt`` and
        ``arx_tical`` (36 lanes) have no layout of their present RTL, which the gain write changed.
        Routers of 5 to 9 GB each and the machine's 24 GB allow two layouts beside other work. The

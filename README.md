@@ -122,8 +122,9 @@ says otherwise. Slack is in ps at the slow (WC) and fast (BC) corners, with 2,71
 | arx_slicer | `LANES 8` | 8,588 | 995.7 | +1,073.5 | +38.1 | +1,711.9 | +43.8 | every net, 0 | 1e04409 | `make pnr-arx_slicer` |
 | arx_table | whole | 10,130 | 1,337.0 | +1,047.9 | +62.3 | +1,945.6 | +55.8 | every net, 0 | 1e04409 | `make pnr-arx_table` |
 | arx_mon | whole | 13,449 | 2,939.9 | +1,161.3 | +44.0 | +1,834.9 | +31.7 | every net, 0 | 1e04409 | `make pnr-arx_mon` |
+| arx_cdr | whole | 28,590 | 3,397.8 | +239.0 | +53.9 | +1,304.7 | +43.8 | every net, 0 | 0dc803e | `make pnr-arx_cdr` |
 
-The other units (`arx_cdr`, `arx_mlse`, `arx_retime`, `arx_adapt`, `arx_csr`, `arx_tical` and the
+The other units (`arx_mlse`, `arx_retime`, `arx_adapt`, `arx_csr`, `arx_tical` and the
 equalizer's lane group `arx_ffe_group`, which stands in for `arx_ffe`) have no layout result of
 their present RTL, so `make pnr` has not passed (known issues). Their state is in the build document
 (Layout results).
