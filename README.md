@@ -43,17 +43,10 @@ target.
 ## Measured results
 
 Each figure names the make target that measured it. The requirements give the targets. The rows
-of `make sweep`, the jitter runs and the cold-start lock cycles were measured on revision 27e55b3.
-Since then the RTL has changed in six ways: registered copies of broadcast settings (the
-equalizer's correction word, the tap steps and the calibration settings), which leave every output
-unchanged; the detector's final ranking and its steps without a read margin built without the
-runner-up select, which Yosys proved equivalent on the whole decoder; the clock loop's hold mean,
-which now restarts when adaptation settles and is used only on words without a timing update; the
-gain write; the timing correction, which leaves a lane uncorrected when its main-tap sample was
-saturated at the ingress; and the lock monitor, which no longer declares a loss from a window with a
-word that gave the clock loop no update. Those rows have not been measured again. The suite counts
-are from the present revision. The invariant and the float model were measured on earlier revisions
-(5310a1e or before) and have not been repeated. SER is that of the delivered data (`m_rx_data`,
+of `make sweep`, the jitter runs, the cold-start lock cycles, the suite counts and coverage were
+measured on revision 4f7033a, with the simulators that `bash .ci/run` built in a clean clone. The
+invariant and the float model were measured on earlier revisions (5310a1e or before) and have not
+been repeated. SER is that of the delivered data (`m_rx_data`,
 decided by the sequence detector) against the transmitted symbols.
 
 Some figures name revisions (for example 969c886, 27e55b3 and 3def977) of an earlier line of
@@ -65,11 +58,11 @@ A revision that `git log` does not show is one of these.
 | target | required | measured | make target |
 |---|---|---|---|
 | SNR at SER 2e-4, flat channel, against theory 0.75 erfc(sqrt(SNR/10)) | within 0.2 dB | small build 18.372 dB, +0.147 dB; large build 18.314 dB, +0.088 dB | `make sweep BUILD=small` and `BUILD=large` |
-| SNR at SER 2e-4, optical channel, against the float model (18.710 dB with one lane in 72 sampled for the small build, 18.692 dB with one in 144 for the large) | within 0.3 dB | small build 18.905 dB, +0.195 dB; large build 18.854 dB, +0.162 dB (each between the points at 18.5 and 19.0 dB, 400 errors each) | `make sweep BUILD=small CHANNEL=optical` and `BUILD=large` |
-| SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm, against no jitter, 3 million symbols, at least 549 errors per point | at most 2 | small build: flat (18.3 dB) 1.09, optical (19.0 dB) 1.03, strong postcursor (19.0 dB) 1.23; large build: flat 1.09, optical 0.97, strong postcursor 1.07 | `make jitter BUILD=small` and `BUILD=large` for flat, the same runs with `--channel` and `--snr 19.0` for the others |
+| SNR at SER 2e-4, optical channel, against the float model (18.710 dB with one lane in 72 sampled for the small build, 18.692 dB with one in 144 for the large) | within 0.3 dB | small build 18.898 dB, +0.188 dB; large build 18.865 dB, +0.173 dB (each between the points at 18.5 and 19.0 dB, 400 errors each) | `make sweep BUILD=small CHANNEL=optical` and `BUILD=large` |
+| SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm, against no jitter, 3 million symbols, at least 549 errors per point | at most 2 | small build: flat (18.3 dB) 1.09, optical (19.0 dB) 1.03, strong postcursor (19.0 dB) 1.24; large build: flat 1.09, optical 0.97, strong postcursor 1.07 | `make jitter BUILD=small` and `BUILD=large` for flat, the same runs with `--channel` and `--snr 19.0` for the others |
 | cold start to data valid with the detector on (random phase, ±150 ppm, offsets up to 6 LSB, gain spread, skews up to 0.05 UI) | 60,000 cycles | flat, optical and strong-postcursor channels at +150 and -150 ppm: small build 17,269 to 20,853 cycles, large build 17,269 to 18,805; with the jitter tone at +150 ppm: small 17,269 to 36,445, large 17,269 to 20,341; at half the harness's analog gain: small 18,293 to 20,341, large 18,805 to 23,927; at twice the gain no data valid (known issues) | `make test` (`cold_*`, `jitter_*` cases) |
 | bits per cycle from data valid on, no gap, loss or duplicate across phase wraps, commits and calibration updates | 288 large, 144 small | met in every top-level case that reaches data valid, including a phase wrap forced onto a commit edge | `make test` (`prbs_wraps`, `commit_*`) |
-| directed and random top-level suites on fixed seeds, every delivered word PRBS-checked, events in traffic drawn from the seed (signal loss, saturation bursts, resets of either domain, register writes and commits, freeze, force, snapshots) | every case passes | small build 82 of 91 (75 directed, 16 random), large build 73 of 83 (75 directed, 8 random), on revision 1e04409; the failing cases are listed with their reasons | `make test` |
+| directed and random top-level suites on fixed seeds, every delivered word PRBS-checked, events in traffic drawn from the seed (signal loss, saturation bursts, resets of either domain, register writes and commits, freeze, force, snapshots) | every case passes | small build 84 of 92 (76 directed, 16 random), large build 77 of 84 (76 directed, 8 random), on revision 4f7033a; the failing cases are listed with their reasons | `make test` |
 | equalizer, corrected word, detector output, reliability and decoded bits against the bit-exact model, with every commit and calibration update replayed | exact | exact | `make test` (`model_match`, `commit_traffic` and unit testbenches) |
 | sliding-block decisions against a full-length Viterbi on the model, 10 million symbols per case | under 1e-5 | 0 on flat, postcursor, optical and postcursor with rho at its cap | `make invariant` |
 | float model, SNR at SER 2e-4 with adaptation and the detector | reference | flat 18.228 dB, optical 18.692 dB, postcursor 18.410 dB | `make float-sweep CHANNEL=<channel>` |
@@ -143,9 +136,8 @@ make -j"$jobs" lint && make -j"$jobs" test BUILD=small && make -j"$jobs" test BU
 
 `start_coverage_build` compiles the coverage simulators (`make coverage-build`) in the background
 beside elab, formal and model-checks, and the coverage step waits for them. A run of revision
-1e04409 in a clean clone with an empty HOME passed every step up to coverage in 49 minutes on eight
-cores shared with layout and synthesis jobs, and its mutant step failed on the clock-loop rows, whose
-test commands and table were then mended (build document, Continuous integration). A run of an
+4f7033a in a clean clone with an empty HOME passed every step in 55 minutes on eight cores shared
+with a layout run and SER measurements (build document, Continuous integration). A run of an
 earlier revision on two cores took about 73 minutes.
 
 The simulator built by `make test` runs one link from cold start:
