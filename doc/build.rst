@@ -1727,7 +1727,7 @@ its own time, and the run fails at the first step that fails.
 
 A run of revision 4f7033a in a clean clone with an empty ``HOME`` passed every step in 3,302 s on the
 8-core host, shared with a layout run and SER measurements at a load average of 5 to 12: lint
-436 s, with ``make test-build-all`` beside it ending 951 s after lint, test of the small build 280 s
+436 s, with ``make test-build-all`` beside it ending 951 s after the start, test of the small build 280 s
 (84 of 92 cases, 8 known-failing), test of the large build 509 s (77 of 84, 7 known-failing), elab
 226 s, formal 66 s, model-checks 22 s, coverage-build 356 s, coverage 297 s (99.9 percent of lines,
 99.3 percent of branches, 35 of 35 cover points) and mutants 909 s (34 of 35 rows killed, M22

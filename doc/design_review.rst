@@ -30,9 +30,9 @@ commits from e17c5b2 to a3dd0c9 (build document).
      - ``make jitter-study``; ``arx_sim --sj 0.2,20000 --ppm 150`` against the jitter-free run
      - run: ``make jitter-study`` gives a ratio of 4.0 at nine cycles in the large build. At the
        detector output the RTL with timing correction and the loop gains normalized by the signal
-       scale measures 1.09, 1.03 and 1.23 on the flat, optical and strong-postcursor channels in the
+       scale measures 1.09, 1.03 and 1.24 on the flat, optical and strong-postcursor channels in the
        small build and 1.09, 0.97 and 1.07 in the large build (``make jitter`` and the same runs with
-       ``--channel``, revision 27e55b3)
+       ``--channel``, revision 4f7033a)
    * - R2
      - A four-way ACS step with its branch metric computed in the same stage does not fit two steps in
        2.71 ns.
@@ -155,7 +155,7 @@ commits from e17c5b2 to a3dd0c9 (build document).
      - high
      - Feed-forward timing correction: each word is corrected by its own measured residual timing error before the final decisions, outside the loop, so it costs latency but no loop delay. Large-build frequency acquisition got a rotational frequency detector, because the nine-cycle loop alone pulls in only about 110 ppm.
      - ``make jitter-study``
-     - run: with the loop and correction gains normalized by the signal scale, ratios of 0.97 to 1.23 on the three channels in both builds (``make jitter`` and the same runs with ``--channel``, revision 27e55b3), against 4.0 for the loop alone in the float model (R1)
+     - run: with the loop and correction gains normalized by the signal scale, ratios of 0.97 to 1.24 on the three channels in both builds (``make jitter`` and the same runs with ``--channel``, revision 4f7033a), against 4.0 for the loop alone in the float model (R1)
    * - S4
      - A pclk reset alone resets the outgoing request toggle, so after an odd number of commits the
        rx_clk end sees a change and loads the shadow set at its defaults.
