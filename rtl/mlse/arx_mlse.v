@@ -137,7 +137,8 @@ module arx_mlse #(
   /* verilator coverage_on */
 
   localparam integer MAX_TAP = last_tap(LANES);
-  localparam integer VERSION_DEPTH = MAX_TAP;
+  // two elements at least, because the final slicer reads element 1
+  localparam integer VERSION_DEPTH = (MAX_TAP > 2) ? MAX_TAP : 2;
   localparam integer PAD = LATENCY - STAGES - 3;
 
   // relative thresholds of both banks, recomputed every cycle from the settings and the bank's
