@@ -5,11 +5,6 @@ Every flow is started from the repository root through ``make``. The RTL is read
 lists, ``rtl/arx_rx.f`` for the design and ``rtl/arx_sva.f`` for the bound SystemVerilog checkers.
 ``BUILD`` selects the size, and every output is written under ``build/``.
 
-Some figures name revisions (for example 969c886, 27e55b3 and 3def977) of an earlier line of
-development that is not in this repository's log. Its final state was committed again, file for
-file, in the commits from e17c5b2 to a3dd0c9, and 969c886 and 27e55b3 have the RTL (but for
-one comment) and the harness of a3dd0c9. A revision that ``git log`` does not show is one of these.
-
 .. list-table:: Build variables
    :header-rows: 1
 
@@ -928,7 +923,7 @@ at 3b31004.
      - 1,539,328
      - 1,584,087
 
-The first measured column is ``make synth`` on revision 969c886, whose detector RTL is that of
+The first measured column is ``make synth`` of the whole block with the detector RTL of revision
 f6515ae, and the last is ``make synth`` on revision 0dc803e, whose detector RTL is that of 3b31004.
 The top is the detector less its eight decoders there, and 3b31004 leaves it unchanged. The projected
 decoder is the measured one less the 10,232 cells that the kept wrapper runs differ by, which assumes
@@ -978,90 +973,18 @@ more than ``make synth`` gives. The projection above therefore starts from the w
 Equalizer area
 --------------
 
-The equalizer is synthesized at 18 lanes with ``make synth-unit UNIT=arx_ffe UNIT_LANES=18
-SYNTH_HIERARCHICAL=1``, where it holds two lane groups of nine lanes. The lane group and, in the
-present design, its tree are kept as modules, so their cells come straight from the flow's
-statistics, and registers are counted by name. The saturation, the final adder and the recoding of
-the shadow set were measured on copies of the design with that part taken out, and each figure is
-the difference to the full design. One copy passes the rounded sum through unsaturated and loads the
-shadow coefficients into the digit and correction registers unrecoded, and the other adds the two
-rows of the tree with an exclusive-or in place of the adder. At 3def977 the tree is part of the lane
-group, so a copy without the saturation also loses the tree logic and 144 pipeline registers that
-fed only the saturation. The lane logic of that revision is therefore given as one figure.
-
-.. list-table:: Equalizer at 18 lanes, slow corner, cells by part
-   :header-rows: 1
-
-   * - part
-     - 3def977
-     - 2050717
-   * - recoding of the shadow set, negate sum and correction adder (shared)
-     - 2,033
-     - 1,450
-   * - other logic of the top, mostly the load multiplexers of the active set (shared)
-     - 715
-     - 717
-   * - registers of the active set, digits, correction word, valid and version (shared)
-     - 331
-     - 324
-   * - history register (shared)
-     - 120
-     - 120
-   * - partial products with the buffers of their samples and digits, per group
-     - 48,510 with the three rows below
-     - 15,858
-   * - carry-save tree, per group
-     - in the row above
-     - 20,509
-   * - final adder, per group
-     - in the row above
-     - 975
-   * - saturation, per group
-     - in the row above
-     - 537
-   * - tree pipeline register, per group
-     - 657
-     - 738
-   * - output register, per group
-     - 90
-     - 90
-   * - lane group
-     - 49,257
-     - 38,707
-   * - ``arx_ffe`` at 18 lanes
-     - 101,713
-     - 80,025
-   * - worst setup slack
-     - +1,224 ps
-     - +1,368 ps
-
-The copy without the adder has 14 exclusive-or gates per lane in place of it, which the adder
-figure adds back. In the copy without the recoding, 150 digit registers merge with coefficient
-registers, so the shared rows are the nearest split the copy gives. Both worst paths run from the
-equalizer's sample input through the partial products into the tree pipeline register.
-
-At 144 lanes the equalizer is 16 lane groups and the shared top. ``make synth-unit UNIT=arx_ffe
-SYNTH_HIERARCHICAL=1`` on revision 71e8cda gave 621,923 cells and a worst setup slack of +1,368 ps,
-which is exactly 16 groups of 38,707 and a top of 2,611 cells, with the slack of the 18-lane run.
-The same sum for 3def977 gives 791,311 cells against the 791,324 measured there at +1,224 ps.
-Revision 71e8cda differs from 2050717 only in how one constant of the tree is written.
+The equalizer is 16 lane groups and a shared top at 144 lanes. ``make synth`` on revision 0dc803e
+measured it at 623,508 cells (Results). A lane group forms 144 products, and its column tree
+(microarchitecture specification, Feed-forward equalizer) keeps its pipeline register after the
+eighth of ten adder levels.
 
 The plan's budget of 0.45 M cells for the 2,304 products of the large build allows about 195 cells
-per product, the tree included. A lane group forms 144 products, so the group is 342 cells a product
-at 3def977 and 269 at 2050717. The lane cost is now close to what the cell library gives this
-structure. A lane has 720 partial-product bits, each an AND-OR and an exclusive-or, about 2.4 cells
-with the buffers of the broadcast digits and sample bits, and the tree has 698 full and 26 half
-adders, each full adder mapped to two exclusive-nor gates and a majority gate. That is about 110
-cells of partial products and 140 of tree per product before the adder, saturation and registers.
-
-At 3def977 the rows were 10 bits wide, although the tenth bit was always the inverse of the ninth,
-and the 3:2 tree compressed whole rows. Counted from that structure with its constant inputs
-removed, rows of different offsets met in 286 half adders per lane, and the tree had 780 full adders
-where the columns need 698. The present tree works on columns (microarchitecture specification,
-Feed-forward equalizer), and the elaborated design has 698 full and 26 half adders per lane. It keeps
-its pipeline register after the eighth of ten levels, as before. A register after nine levels was
-also tried and gave a group of 38,694 cells with 64 ps less slack, so the register stayed after
-eight.
+per product, the tree included, against about 270 measured. A lane has 720 partial-product bits,
+each an AND-OR and an exclusive-or, about 2.4 cells with the buffers of the broadcast digits and
+sample bits, and the tree has 698 full and 26 half adders, each full adder mapped to two
+exclusive-nor gates and a majority gate. That is about 110 cells of partial products and 140 of
+tree per product before the adder, saturation and registers, which is what the cell library gives
+this structure with the flow's adder map off.
 
 The equalizer stays about 172,000 cells above the plan's 0.45 M at 144 lanes, and no further cut of
 that size is open in this structure. The full adders are three cells each because the flow maps
@@ -1173,77 +1096,7 @@ and stopped while Icarus compiled the netlist (4.8 GB at that point), and ``make
 started, to leave the memory to the CI run and the whole-block synthesis beside them. So neither
 check has a result on this revision's netlist. The results below are those of the earlier netlist.
 
-The 36-lane runs below were made with the harness, firmware and rules of revision 336c576, the RTL
-reference on the RTL of revision 3def977, on the 8-core host shared with other jobs at a load
-average near 30, each in a memory limit of 7 GB, except the second ``make gate-reset``, which ran
-with the rules of revision 8027dc9 and the same netlist in a limit of 13 GB while the host was quiet. Memory is the
-peak resident set of the step.
-
-The netlist is that of the RTL of revision 3def977 with one change, made to a copy. On that revision
-``make gate-synth`` stops in Yosys's slang frontend on ``arx_table`` (``Cell $procmux$45198 Y port
-signal \g_bank[0].mantissa already driven``), where ``seed = recip_seed(mantissa)`` is called inside
-the combinational block of each bank. The copy assigns ``seed`` by a continuous assignment instead,
-and Yosys proved the copy equal to the original as read by its own Verilog frontend (``equiv_make``,
-``equiv_simple -seq 2``, ``equiv_induct``, 3,218 equivalence cells, none unproven). The flow was run
-by hand on the copy with the settings of ``make gate-synth GATE_LANES=36``. Revision f0c71dd declares
-the function ``automatic`` instead, which the slang frontend reads, and the same check proved that
-``arx_table`` equal to the copy. The netlist has not been synthesized again from it.
-
-.. list-table:: Gate-level runs at 36 lanes
-   :header-rows: 1
-
-   * - step
-     - result
-     - wall time
-     - peak memory
-   * - synthesis (``make gate-synth`` settings, hierarchical)
-     - 1,021,606 cells, 391,275 cell instances in the netlist
-     - 34 min
-     - 1.5 GB
-   * - ``make gate-sim-rtl``, RTL with the bit-exact model, ``-Wno-UNUSEDSIGNAL`` added to
-       ``VFLAGS_COMMON`` because the new ports of revision 3def977 are not yet used
-     - pass, data valid 23,268 cycles after the reset release, one calibration timeout, no error in
-       347,508 symbols, 9,653 words matching the model
-     - 6.5 min to build, 17 s to run
-     - 0.78 GB, 0.24 GB
-   * - ``make gate-sim``, verilation
-     - 585 C++ files, 525 MB
-     - 11 min
-     - 6.7 GB
-   * - ``make gate-sim``, C++ compile
-     - 511 of 595 objects at ``-O0`` with ``GATE_SIM_JOBS=6``, the other 84 compiled at ``-O1`` by an
-       interrupted earlier attempt
-     - 18 min
-     - 0.66 GB
-   * - ``make gate-sim``, cold start
-     - pass, data valid 23,268 cycles after the reset release, one calibration timeout, no error in
-       347,508 symbols, ``PRBS_LOCK`` set and ``CNT_PRBS_ERR`` 0 over 8,002 words
-     - 6.6 min
-     - 0.08 GB
-   * - ``make gate-reset-logic``
-     - pass, every bit of the six outputs known, all 0
-     - 12 min
-     - 6.5 GB
-   * - ``make gate-reset``, PDK cell models, 7 GB limit
-     - killed by the memory limit while compiling
-     - 1.5 min
-     - 7.3 GB
-   * - ``make gate-reset``, PDK cell models, 13 GB limit, no other large job on the host
-     - pass, every bit of the six outputs known, all 0
-     - 2 min to compile, 2 min to run
-     - 11.7 GB (peak of the memory limit's group)
-
-With the flip-flops of the netlist started from another seed (``GATE_SEED=2``) the cold start passes
-alike, with data valid after the same 23,268 cycles, in 7.0 min.
-
-On 20 seeds (31 to 50) of the cold start on the RTL at 36 lanes, run by hand with the settings of
-the firmware, every run passed, with data valid between 18,291 and 23,268 cycles after the reset
-release and one calibration timeout in three of them. The small build reaches data valid after
-17,267 cycles on seed 31 (revision 5310a1e).
-
-On a copy of the netlist of ``make gate-reset-logic`` without the clocked assignment of the
-flip-flop that drives ``m_rx_valid``, named by ``GATE_RESET_LOGIC_NETLIST``, the target fails with
-``m_rx_valid`` unknown and the other five outputs known, in 7.8 min and 6.5 GB.
+Neither check has a result on a netlist of the present RTL (known issues).
 
 In Icarus the PDK's models are the cost. Compiling ``arx_tical`` alone (176,238 cells) took 2.23 GB
 with them and 1.56 GB with the cells written as their Liberty functions, against 0.78 GB for reading
@@ -1494,9 +1347,8 @@ their run time counts the steps of both runs.
      - 7.8 GB
      - 0dc803e
 
-``arx_decode``, ``arx_ingress`` and ``arx_slicer`` give the figures of their layouts on revision
-3def977 to the last digit, as their RTL is unchanged. ``arx_seq`` passed at revision 1e04409 with
-5,292 cells and passed again at dafdc3c, after the lock monitor's window rule, with 5,193.
+``arx_seq`` passed at revision 1e04409 with 5,292 cells and passed again at dafdc3c, after the lock
+monitor's window rule, with 5,193.
 
 ``arx_cdr`` ran on revision 0dc803e, whose clock-loop RTL is the present one. Its slow-corner setup
 slack of +239 ps is the smallest of the units laid out, on the path from the input ``track``, which
@@ -1508,169 +1360,12 @@ with the ingress flags) and the equalizer's lane group ``arx_ffe_group`` (revisi
 been placed and clock-tree synthesized (``PNR_UNTIL=cts``) but not routed. ``arx_csr``,
 ``arx_adapt`` and ``arx_tical`` changed with the gain write and were not started on its RTL.
 
-The earlier runs below were made with ``make pnr-<unit> PNR_THREADS=2`` on the RTL and flow settings of
-revision 3def977. The exception is ``arx_table``, whose RTL is that of revision 0ea5da3, because at
-3def977 its synthesis stops (below). The runs shared one memory limit of 8 GB on the shared 8-core
-host. One detailed router ran at a time, and the steps up to global routing of the next units ran
-beside it. Other jobs kept 25 to 40 processes runnable for most of the time, so a step often had a
-third of one processor, and the times are longer than on an idle host. Run time is the sum of the
-flow steps and peak memory is that of the largest step, which was the detailed router in every unit.
-Revision 845d17f moved the settings shared by synthesis and layout into one file and left every
-setting as it was. The steps that started after it read that file: every step of ``arx_seq`` and the
-later steps of ``arx_table``, ``arx_retime`` and ``arx_decode``.
+The detector's word-version delay line (``version_reg``) is at least two elements deep, so the
+detector elaborates at its layout size without slang's compatibility option. The flow passes that
+option to slang in every run all the same (``--compat=vcs`` in its synthesis preamble).
 
-.. list-table:: Layout of the small build, ``make pnr-<unit>``, checked by ``make pnr-check``
-   :header-rows: 1
-
-   * - unit
-     - size
-     - cells
-     - area, um2
-     - setup WC, ps
-     - hold WC, ps
-     - setup BC, ps
-     - hold BC, ps
-     - routed nets, unrouted, DRC
-     - run time
-     - peak memory
-     - revision
-   * - ``arx_seq``
-     - whole
-     - 3,127
-     - 377.3
-     - +1,289.0
-     - +36.2
-     - +1,754.5
-     - +51.0
-     - 3,353, 0, 0
-     - 9 min
-     - 1.7 GB
-     - 3def977
-   * - ``arx_decode``
-     - whole
-     - 2,104
-     - 282.3
-     - +1,762.6
-     - +9.6
-     - +1,958.9
-     - +74.3
-     - 2,386, 0, 0
-     - 15 min
-     - 2.2 GB
-     - 3def977
-   * - ``arx_table``
-     - whole
-     - 10,130
-     - 1,337.0
-     - +1,047.9
-     - +62.3
-     - +1,945.6
-     - +55.8
-     - 10,141, 0, 0
-     - 90 min
-     - 3.4 GB
-     - 0ea5da3
-   * - ``arx_retime``
-     - ``LANES 8``
-     - 20,661
-     - 2,614.2
-     - +834.4
-     - +20.9
-     - +1,579.8
-     - +28.0
-     - 20,822, 0, 0
-     - 109 min
-     - 6.0 GB
-     - 3def977
-   * - ``arx_ingress``
-     - ``LANES 4``
-     - 4,772
-     - 541.1
-     - +762.4
-     - +42.9
-     - +1,543.5
-     - +49.6
-     - 4,880, 0, 0
-     - 44 min
-     - 5.1 GB
-     - 3def977
-   * - ``arx_slicer``
-     - ``LANES 8``
-     - 8,588
-     - 995.7
-     - +1,073.5
-     - +38.1
-     - +1,711.9
-     - +43.8
-     - 9,241, 0, 0
-     - 60 min
-     - 3.5 GB
-     - 3def977
-
-Every unit in the table meets setup and hold at both corners, with every net routed and no
-violation left by the detailed router. ``arx_decode`` gives the figures of its earlier layout on
-revision ab2ab49 to the last digit, as its RTL is unchanged. The router's memory does not follow the
-cell count. ``arx_ingress`` took 5.1 GB at 4,772 cells and ``arx_retime`` 6.0 GB at 20,661 cells, and
-the whole limit reached 7.3 GB at its highest sample (every 30 s) while ``arx_retime`` was routed,
-so two routers do not fit in 8 GB beside each other. The worst hold slack of ``arx_seq`` and
-``arx_decode`` is at the slow corner, on a path from an input port (``sig_det`` and ``s_rel``), where
-the clock tree is slower than the port's minimum delay assumes.
-
-At revision 3def977 the synthesis of ``arx_table`` stops with conflicting drivers on the argument of
-its reciprocal table function, which the processes of both banks call. Revision 0ea5da3 declares the
-function ``automatic`` (Elaboration), and the unit then synthesizes and is laid out as above.
-
-``arx_mlse`` elaborates at its layout size only because the flow reads the RTL with slang's
-``--compat=vcs``. Its word-version delay line (``version_reg``) is one stage deep at this size, and
-its shift selects ``version_reg[-1:0]``, which slang reports as an error without that option and as
-a warning with it.
-
-The other units have no layout result of revision 3def977.
-
-.. list-table:: Units without a layout result
-   :header-rows: 1
-
-   * - unit
-     - size
-     - cells after synthesis
-     - state
-   * - ``arx_cdr``
-     - whole
-     - 25,216
-     - placed with its clock tree, not routed in the time
-   * - ``arx_adapt``
-     - whole
-     - 17,515
-     - placed with its clock tree, not routed in the time
-   * - ``arx_mlse``
-     - ``LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1``
-     - 26,644
-     - global routing done, with an estimated worst setup slack of +705.0 ps and hold slack of
-       +18.3 ps over both corners, not routed in the time
-   * - ``arx_csr``
-     - whole
-     - not run
-     - not started
-   * - ``arx_mon``
-     - whole, four macros
-     - not run
-     - not started
-   * - ``arx_tical``
-     - ``LANES 36``
-     - not run
-     - not started
-   * - ``arx_ffe``
-     - ``LANES 15``
-     - 81,737
-     - synthesis only (``make pnr-arx_ffe PNR_UNTIL=synth``), not laid out (below)
-
-``arx_ffe`` is not laid out, because on this platform about 60,000 cells need 18 GB in one router,
-far beyond the limit of 8 GB. Its layout size is its smallest legal size. The unit's only parameter
-is ``LANES``, and the previous word's last 15 samples (one less than the 16 taps) are taken from one
-input word, so ``LANES`` must be at least 15. The tap count is a constant of the design, not a
-parameter.
-``arx_retime`` has 20,808 cells after synthesis at 8 lanes against 40,523 at 72, so most of it does
-not scale with the lane count.
+The router's memory does not follow the cell count. ``arx_ingress`` took 5.1 GB at 4,772 cells and
+``arx_cdr`` 7.8 GB at 28,590, so two routers fit beside other work in the 24 GB host but not three.
 
 Coverage
 --------

@@ -6,10 +6,6 @@ a second reading of the plan against the requirements followed. Each row gives t
 severity, the fix or the reason for none, and the test or run that covers it. The last column says
 whether that test or run has been done on the design as it stands.
 
-A revision named beside a figure that ``git log`` does not show (for example 969c886 or 27e55b3)
-is of an earlier line of development whose final state was committed again, file for file, in the
-commits from e17c5b2 to a3dd0c9 (build document).
-
 .. list-table:: Findings
    :header-rows: 1
    :widths: 5 30 7 28 18 12
@@ -187,7 +183,7 @@ commits from e17c5b2 to a3dd0c9 (build document).
      - Only the timing detector and correction gains are normalized by the outer target, and the
        level-target step scales with it.
      - cold starts on all three channels at about half and twice the analog gain of the harness
-     - run (revision 27e55b3): the timing detector and correction gains are normalized by the
+     - run (revision 4f7033a): the timing detector and correction gains are normalized by the
        reciprocal of the signal scale and the target step by its leading one. ``cold_gain_half_*``
        reach data valid on all three channels in both builds. ``cold_gain_double_*`` fail, because at
        twice the harness's gain the ADC itself puts 44 to 48 percent of its samples at the rails
@@ -199,7 +195,7 @@ commits from e17c5b2 to a3dd0c9 (build document).
      - Lock-monitor and reliability thresholds and the branch-metric scale are defined relative to
        the outer target.
      - a sweep to 15 dB on every channel with no lock loss, and a forced SNR drop at each analog gain
-     - run (revision 27e55b3): lock, unlock, phase-lock, reliability and pseudo-error thresholds
+     - run (revision 4f7033a): lock, unlock, phase-lock, reliability and pseudo-error thresholds
        apply relative to the signal scale. ``low_snr_*`` hold valid at 15 dB on every channel and
        ``lock_loss_gain_half`` and ``lock_loss_gain_unit`` raise lock loss; ``lock_loss_gain_double``
        never reaches data valid (T1). The branch-metric scale stays absolute (known issues)
@@ -211,7 +207,7 @@ commits from e17c5b2 to a3dd0c9 (build document).
        ADC calibration ends.
      - single-level runs at the outer and inner levels and saturation bursts on the strong-postcursor
        channel, corrections unchanged across the event
-     - run (revision 27e55b3): the common gain holds from the end of ADC calibration, and
+     - run (revision 4f7033a): the common gain holds from the end of ADC calibration, and
        ``cal_hold_outer``, ``cal_hold_inner`` and ``cal_hold_burst`` read every offset and gain before
        and after the event on the strong-postcursor channel and find them unchanged. The burst case
        passes. The two single-level cases failed on the clock loop's phase drift in the 9,000-cycle
@@ -227,7 +223,7 @@ commits from e17c5b2 to a3dd0c9 (build document).
      - medium
      - The common gain follows a peak target below full scale.
      - optical channel, clipped fraction at the ingress output no higher than at the ADC
-     - run (revision 27e55b3): the common gain follows the window peak against a target of 124, and
+     - run (revision 4f7033a): the common gain follows the window peak against a target of 124, and
        ``rails_optical`` finds no ingress sample at the rails against 3.4 percent at the ADC (small
        build) and 3.6 percent (large build)
    * - T5
@@ -242,7 +238,6 @@ commits from e17c5b2 to a3dd0c9 (build document).
        slower one. On revision 0dc803e the decoders' inputs see at most 134.9 ps, within the 320 ps
        limit. With the equalizer's correction word copied per lane group, the tap steps per
        integrator and the calibration settings per group of six slices, and their flip-flops kept,
-       the 1,723 pins and 54 drivers over the limits at revision 969c886 fell to 36 pins and one
-       driver, all on the calibration's window-start strobe, whose copies synthesis still merged
+       36 pins and one driver remain over the limits, all on the calibration's window-start strobe, whose copies synthesis still merged
        (known issues). ``make synth-compare`` at 36 lanes found the models never optimistic against
        flat timing

@@ -4,11 +4,6 @@ Known issues
 This list holds every feature not yet built, every target not yet met and every test that fails. A
 line gives the item and its reason.
 
-Some figures name revisions (for example 969c886, 27e55b3 and 3def977) of an earlier line of
-development that is not in this repository's log. Its final state was committed again, file for
-file, in the commits from e17c5b2 to a3dd0c9, and 969c886 and 27e55b3 have the RTL (but for
-one comment) and the harness of a3dd0c9. A revision that ``git log`` does not show is one of these.
-
 Features not yet built
 ----------------------
 
@@ -104,8 +99,8 @@ Targets and tests
        its add-compare-select steps as modules in the hierarchical flow. A flow that keeps only the
        decoder would need its own timing run, which has not been made.
    * - equalizer area
-     - 623,508 cells at 144 lanes in ``make synth`` (revision 0dc803e), after 791,547 before the
-       column tree (revision a0c672d), about 173,000 above the plan's 0.25 to 0.45 M.
+     - 623,508 cells at 144 lanes in ``make synth`` (revision 0dc803e), about 173,000 above the
+       plan's 0.25 to 0.45 M.
        A full adder maps to three cells, because the flow's adder map is off, and a partial-product
        bit to about 2.4 cells with its buffers (build document, Equalizer area).
    * - calibration area
@@ -144,11 +139,9 @@ Targets and tests
        the memory of this machine. ``make gate-synth GATE_LANES=36`` synthesized revision 1e04409
        (build document, Gate-level runs), but ``make gate-sim`` and ``make gate-reset`` have not run
        on that netlist: the reset check was stopped while compiling to leave memory for CI. The RTL
-       has changed since (gain write, ingress flags into the timing correction, lock monitor rule),
-       and no netlist of it has been made. Their
-       passing runs are of the netlist of revision 3def977 with the table stage mended, before the
-       loop, calibration and copy changes. ``make gate-reset`` with the PDK's cell models needs about
-       12 GB and fits only while no other large job runs.
+       has changed since, and no netlist of the present RTL has been made, so neither check has a
+       result on the present RTL. ``make gate-reset`` with the PDK's cell models needs about 12 GB
+       and fits only while no other large job runs.
    * - sequencer testbench seeds outside CI
      - ``arx_seq_tb`` passes its CI seeds 1 to 3 at 72 and 144 lanes. With the lock monitor's rule
        that a window with a word without a timing update cannot lose the lock, seed 7 no longer
@@ -159,10 +152,6 @@ Targets and tests
        ``CAL_LEVEL.LEVEL_MIN`` 48 and ``CAL_GAIN.SETTLE_STEP`` 23, settings found with the
        calibration of revision 3def977 and not checked with the present one. ``make test`` does not
        run at 36 lanes, and the reset of ``LEVEL_MIN`` does not scale with the lane count.
-   * - detector at its layout size
-     - With ``LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1`` the word-version delay line is one stage
-       deep and its shift selects ``version_reg[-1:0]``. slang rejects this unless run with
-       ``--compat=vcs``, which the layout flow uses, so the layout elaborates with a warning.
    * - relative thresholds at the reference scale
      - The resets of the relative thresholds keep today's behaviour at a signal scale of 96 only to
        within one code: ``SREL_THR`` 29 and 37 apply as 21 and 27 (before 22 and 28), ``REL_THR`` 28

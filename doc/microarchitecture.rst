@@ -5,10 +5,6 @@ The receiver is a fixed-latency stream. Every unit accepts one word per rx_clk c
 word per cycle and registers its outputs. Adaptive state (coefficients, level targets, phase and
 calibration) changes only between words.
 
-A revision named beside a figure that ``git log`` does not show (for example 03712ae) is of an
-earlier line of development whose final state was committed again, file for file, in the commits
-from e17c5b2 to a3dd0c9 (build document).
-
 .. code-block:: text
 
    s_adc_data -> ingress -> ffe ---+--------------> retime -+-> slicer --+-> mlse -> decode -> m_rx_data
@@ -386,9 +382,8 @@ build, where the phase margin is about 45 degrees, and 0.044 in the small build.
 kp = 11 doubles both. The jitter tone of the requirements is at 1/20,000 of the symbol rate, which
 is 0.045 rad per cycle in the large build and 0.023 in the small build, close to or above the
 crossover at kp = 12, so the tracking loop must be as fast as its delay allows. In the small build
-``make jitter`` and the same runs with ``--channel`` measured SER ratios of 1.07 (flat), 1.06
-(optical) and 1.09 (strong postcursor) at kp = 11 on revision 03712ae, against 1.50, 2.53 and 2.97 at
-kp = 12. The integral gain Kd 2^-ki is 0.0014 for ki = 18 in both gears,
+``make jitter`` and the same runs with ``--channel`` measured SER ratios of 1.09 (flat), 1.03
+(optical) and 1.24 (strong postcursor) at kp = 11 on revision 4f7033a. The integral gain Kd 2^-ki is 0.0014 for ki = 18 in both gears,
 which puts the integral zero at 0.015 rad per cycle, well below the crossover. Acquisition must reach 150 ppm, which is 1.38 codes per cycle in the large build and 0.69
 in the small build. Both are inside the range of F and the slew limit of 4 codes per cycle.
 

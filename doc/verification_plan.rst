@@ -1,10 +1,6 @@
 Verification plan
 =================
 
-A revision named beside a figure that ``git log`` does not show (for example 969c886 or 27e55b3)
-is of an earlier line of development whose final state was committed again, file for file, in the
-commits from e17c5b2 to a3dd0c9 (build document).
-
 Model
 -----
 

@@ -49,12 +49,6 @@ invariant and the float model were measured on earlier revisions (5310a1e or bef
 been repeated. SER is that of the delivered data (`m_rx_data`,
 decided by the sequence detector) against the transmitted symbols.
 
-Some figures name revisions (for example 969c886, 27e55b3 and 3def977) of an earlier line of
-development that is not in this repository's log. Its final state was committed again, file for file,
-in the commits from e17c5b2 to a3dd0c9, and 969c886 and 27e55b3 have the RTL
-(but for one comment) and the harness of a3dd0c9.
-A revision that `git log` does not show is one of these.
-
 | target | required | measured | make target |
 |---|---|---|---|
 | SNR at SER 2e-4, flat channel, against theory 0.75 erfc(sqrt(SNR/10)) | within 0.2 dB | small build 18.372 dB, +0.147 dB; large build 18.314 dB, +0.088 dB | `make sweep BUILD=small` and `BUILD=large` |
