@@ -21,6 +21,9 @@ constexpr long long kWrapRamp = 512;
 constexpr long long kWrapCommitWait = 8192;
 constexpr int kWrapPasses = 8;
 
+// fewer errors than this leave a grade out of the order check
+constexpr long long kGradeMinErrors = 100;
+
 void usage() {
   fprintf(stderr,
           "usage: arx_sim [options]\n"
@@ -37,6 +40,7 @@ void usage() {
           "  --wrap-at-commit AT                 --freeze-check SETTLE\n"
           "  --trim-converge CODES               --trim-centre       --max-ser SER\n"
           "  --count-from +CYCLES (errors and SER counted from then on)\n"
+          "  --grade-ser (symbols, errors and SER per m_rx_rel grade, higher grades no worse)\n"
           "  --sweep snr=FIRST:LAST:STEP         --out FILE\n"
           "  --open-loop (the interpolator ignores m_pi_code)   --trace\n"
           "  --bit-swap on|off                   --det-enable on|off --eye on|off|check\n"
@@ -104,6 +108,50 @@ double theory_snr(double ser) {
 const char* decision_source() {
   return arx::kDetector ? "decided by the sequence detector"
                         : "decided by the final slicer, the sequence detector is not in the design";
+}
+
+double grade_ser(const arx::Counters& count, int grade) {
+  return count.grade_symbols[grade]
+             ? double(count.grade_errors[grade]) / double(count.grade_symbols[grade])
+             : 0.0;
+}
+
+void check_grades(arx::Link* link) {
+  const arx::Counters& count = link->counters();
+  printf("SER by reliability grade (m_rx_rel of every counted symbol, at least %lld errors to "
+         "compare):\n",
+         kGradeMinErrors);
+  for (int grade = 0; grade < 4; ++grade) {
+    const bool enough = count.grade_errors[grade] >= kGradeMinErrors;
+    printf("  grade %d: %lld symbols, %lld errors, SER %.4e%s\n", grade, count.grade_symbols[grade],
+           count.grade_errors[grade], grade_ser(count, grade),
+           enough ? "" : " (too few errors to compare)");
+  }
+
+  int compared = 0;
+  int broken = 0;
+  for (int low = 0; low < 4; ++low) {
+    if (count.grade_errors[low] < kGradeMinErrors) continue;
+    ++compared;
+    for (int high = low + 1; high < 4; ++high) {
+      if (count.grade_errors[high] < kGradeMinErrors) continue;
+      if (grade_ser(count, high) <= grade_ser(count, low)) continue;
+      char text[200];
+      snprintf(text, sizeof text, "grade %d has a higher SER than grade %d: %.4e against %.4e",
+               high, low, grade_ser(count, high), grade_ser(count, low));
+      link->fail(text);
+      ++broken;
+    }
+  }
+  if (compared < 2) {
+    printf("grade order: not checked, fewer than two grades have enough errors\n");
+    link->fail("the grade order was not checked, because fewer than two grades have " +
+               std::to_string(kGradeMinErrors) + " errors");
+  } else if (broken) {
+    printf("grade order: broken in %d pairs of the %d grades compared\n", broken, compared);
+  } else {
+    printf("grade order: met, %d grades compared\n", compared);
+  }
 }
 
 void print_notes(const arx::Link& link) {
@@ -301,6 +349,7 @@ int run_link(arx::Options options) {
          count.symbols ? double(count.symbol_errors) / double(count.symbols) : 0.0,
          count.symbol_errors, count.symbols, options.pattern,
          decision_source());
+  if (options.grade_ser) check_grades(&link);
   printf("delivered BER: %.4e (%lld bit errors in %lld bits)\n",
          count.bits ? double(count.bit_errors) / double(count.bits) : 0.0, count.bit_errors,
          count.bits);
@@ -793,6 +842,8 @@ int main(int argc, char** argv) {
       arx::When when;
       good = parse_when(value(), &when) && when.relative;
       options.count_from = when.value;
+    } else if (key == "--grade-ser") {
+      options.grade_ser = true;
     } else if (key == "--max-ser") {
       options.max_ser = std::atof(value());
       good = options.max_ser >= 0.0;

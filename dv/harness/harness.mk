@@ -82,3 +82,29 @@ jitter: $(BUILD_DIR)/arx_sim
 	        if (off == "" || on == "" || off <= 0) { print "jitter: SER missing from the logs"; exit 1 } \
 	        printf "jitter: SER %.3e with the tone, %.3e without, ratio %.2f (required at most 2)\n", on, off, on / off }' \
 	  $(BUILD_DIR)/jitter_off.log $(BUILD_DIR)/jitter_on.log
+
+# SER per reliability grade on the flat and optical channels, at the nominal gain and after a
+# gain write of 1.25 in traffic
+GRADE_SNR_flat ?= 16.0
+GRADE_SNR_optical ?= 16.5
+GRADE_SYMBOLS ?= 20000000
+GRADE_TIMEOUT ?= 1800
+GRADE_DIR = $(BUILD_DIR)/grades
+GRADE_CASES := flat_nominal flat_gain optical_nominal optical_gain
+GRADE_LOGS = $(GRADE_CASES:%=$(GRADE_DIR)/%.log)
+comma := ,
+grade_channel = $(firstword $(subst _, ,$(1)))
+grade_write = $(if $(filter %_gain,$(1)),--gain-write +2000$(comma)1.25)
+
+# the write is made at 32 dB, because its own check allows no delivered error around the step,
+# and the noise is raised 6,000 cycles after data valid, 2,000 before the count starts
+.PHONY: grades $(GRADE_LOGS)
+$(GRADE_LOGS): $(GRADE_DIR)/%.log: $(BUILD_DIR)/arx_sim
+	@mkdir -p $(@D)
+	timeout $(GRADE_TIMEOUT) $(BUILD_DIR)/arx_sim --channel $(call grade_channel,$*) --snr 32 \
+		--snr-step +6000,$(GRADE_SNR_$(call grade_channel,$*)) --ppm 150 --pattern prbs31 \
+		$(call grade_write,$*) --count-from +8000 --symbols $(GRADE_SYMBOLS) --grade-ser \
+		--watchdog 70000 --eye off --seed 31 > $@ 2>&1; echo "exit status $$?" >> $@
+
+grades: $(GRADE_LOGS)
+	@awk -f $(HARNESS_DIR)/grades.awk $(GRADE_LOGS)

@@ -776,6 +776,7 @@ void Link::observe() {
       const long long index = data_word.first_sample + lane - 4 + alignment_;
       const Symbol& sent = symbol(index);
       const int seen = int(field(top_->m_rx_data, 2 * lane, 2));
+      const int grade = int(field(top_->m_rx_rel, 2 * lane, 2));
       const int wrong = seen ^ expected_data(sent.data);
       wrong_lanes += wrong != 0;
       if (wrong && (error_words_.empty() || error_words_.back() != data_word.index) &&
@@ -783,9 +784,11 @@ void Link::observe() {
         error_words_.push_back(data_word.index);
       if (!counted) continue;
       ++counters_.symbols;
+      ++counters_.grade_symbols[grade];
       counters_.bits += 2;
       if (wrong) {
         ++counters_.symbol_errors;
+        ++counters_.grade_errors[grade];
         counters_.bit_errors += __builtin_popcount(unsigned(wrong));
         if (reported_errors_++ < kReportLimit) {
           char text[200];

@@ -156,6 +156,7 @@ struct Options {
   bool trim_centre = false;
   double max_ser = -1.0;
   long long count_from = -1;
+  bool grade_ser = false;
 
   // extra transmitter phase, ramped in over phase_shift_len cycles from phase_shift_at
   double phase_shift = 0.0;
@@ -249,6 +250,9 @@ struct Counters {
   long long symbol_errors = 0;
   long long bits = 0;
   long long bit_errors = 0;
+  // delivered symbols and symbol errors by their m_rx_rel grade
+  long long grade_symbols[4] = {};
+  long long grade_errors[4] = {};
 };
 
 // registers and counters read back at the end of a run
