@@ -105,6 +105,9 @@ Targets
        final reports (Layout). Outside CI.
    * - ``sweep``
      - Writes the SER curve of the selected build on the flat channel.
+   * - ``grades``
+     - Measures the SER of each reliability grade on the flat and optical channels, with and without
+       a gain write, and fails when a higher grade has a higher SER (Reliability grades). Outside CI.
    * - ``jitter-study``
      - Runs the floating-point model's study of SER against clock-loop delay under sinusoidal jitter.
    * - ``clean``
@@ -1671,6 +1674,157 @@ input word, so ``LANES`` must be at least 15. The tap count is a constant of the
 parameter.
 ``arx_retime`` has 20,808 cells after synthesis at 8 lanes against 40,523 at 72, so most of it does
 not scale with the lane count.
+
+Reliability grades
+------------------
+
+``make grades`` counts the delivered symbols and symbol errors in each grade of ``m_rx_rel`` on the
+flat and optical channels, once at the nominal analog gain and once after a gain write of 1.25. The
+runs and the order rule are given in the verification plan (Measurements). The four runs are
+independent, so ``-j2`` runs two at a time, and each log is kept in ``build/<build>/grades``.
+
+The small build meets the order in every run, with every grade holding at least 187 errors. The
+target took 449 s with ``make grades BUILD=small -j2`` on the shared 8-core host, beside a large-build
+compile. The signal scale in the table is that of the targets read at the end of each run.
+
+.. list-table:: ``make grades BUILD=small``, revision a9a97f5
+   :header-rows: 1
+
+   * - channel
+     - gain
+     - signal scale
+     - grade
+     - symbols
+     - errors
+     - SER
+   * - flat
+     - nominal
+     - 91
+     - 0
+     - 183,633
+     - 51,455
+     - 2.80e-1
+   * - flat
+     - nominal
+     - 91
+     - 1
+     - 571,816
+     - 21,953
+     - 3.84e-2
+   * - flat
+     - nominal
+     - 91
+     - 2
+     - 2,552,537
+     - 3,954
+     - 1.55e-3
+   * - flat
+     - nominal
+     - 91
+     - 3
+     - 16,811,118
+     - 187
+     - 1.11e-5
+   * - flat
+     - 1.25
+     - 114
+     - 0
+     - 175,815
+     - 50,446
+     - 2.87e-1
+   * - flat
+     - 1.25
+     - 114
+     - 1
+     - 595,117
+     - 22,785
+     - 3.83e-2
+   * - flat
+     - 1.25
+     - 114
+     - 2
+     - 2,445,092
+     - 3,733
+     - 1.53e-3
+   * - flat
+     - 1.25
+     - 114
+     - 3
+     - 16,903,080
+     - 199
+     - 1.18e-5
+   * - optical
+     - nominal
+     - 77
+     - 0
+     - 150,578
+     - 48,300
+     - 3.21e-1
+   * - optical
+     - nominal
+     - 77
+     - 1
+     - 462,113
+     - 28,223
+     - 6.11e-2
+   * - optical
+     - nominal
+     - 77
+     - 2
+     - 1,685,278
+     - 10,747
+     - 6.38e-3
+   * - optical
+     - nominal
+     - 77
+     - 3
+     - 17,821,135
+     - 7,117
+     - 3.99e-4
+   * - optical
+     - 1.25
+     - 93
+     - 0
+     - 203,320
+     - 67,441
+     - 3.32e-1
+   * - optical
+     - 1.25
+     - 93
+     - 1
+     - 566,984
+     - 43,677
+     - 7.70e-2
+   * - optical
+     - 1.25
+     - 93
+     - 2
+     - 1,878,715
+     - 16,958
+     - 9.03e-3
+   * - optical
+     - 1.25
+     - 93
+     - 3
+     - 17,470,085
+     - 8,390
+     - 4.80e-4
+
+On the flat channel the write raises the signal scale from 91 to 114, above the scale of about 95 at
+which the branch-metric clip starts to cut (microarchitecture document, Branch-metric scale). The
+share of symbols in each grade and the SER of each grade stay within the spread of the counts, so
+the clip does not reorder the grades at this scale. After the write 7.9 percent of the ingress
+output samples are at the rails, against none at the nominal gain.
+
+On the optical channel the targets settle at a scale of 77, so the write brings it only to 93 and the
+region above 95 is not reached there. With the write 11.7 percent of the ingress output samples are at
+the rails, against none at the nominal gain, and the SER of every grade rises (detector SER 6.8e-3
+against 4.7e-3). The order of the grades holds in both runs.
+
+In runs of ``arx_sim --grade-ser`` on the flat channel at 15, 16 and 17 dB the SER of the lowest
+grade stayed between 0.24 and 0.32, because that grade holds the symbols whose add-compare-select
+margin is close to zero. The SNR of each channel is therefore chosen so that the highest grade
+collects at least 100 errors within the run, and not for a given SER of the lowest grade.
 
 Coverage
 --------

@@ -1539,3 +1539,21 @@ points above it are not run. The file also holds the theoretical SER of the flat
 0.75 erfc(sqrt(SNR/10)). The required SNR at SER 2e-4 is interpolated in log SER between the two
 used points around it, and its distance from theory must be within 0.2 dB. The target fails
 when it is missed or cannot be measured.
+
+``make grades`` checks that a higher reliability grade never has a higher SER. With
+``--grade-ser``, ``arx_sim`` counts every delivered symbol of the counted words in its grade on
+``m_rx_rel``, and counts it as an error there when ``m_rx_data`` differs from the transmitted symbol. The target makes four runs, on the flat
+channel at 16.0 dB and on the optical channel at 16.5 dB, each once at the nominal analog gain and
+once with a gain of 1.25 written 2,000 cycles after data valid (``CAL_SCALE.FACTOR`` 320 and
+``COMMAND.GAIN_WRITE``, checked as in cal_gain_write). Every run starts cold at 32 dB with PRBS31 at
++150 ppm on seed 31. The noise is raised to the run's SNR 6,000 cycles after data valid, after the
+write and its late readout, because the write's own check allows no delivered error around the
+step. Symbols are counted from 8,000 cycles after data valid until at least 20,000,000 have been
+counted.
+
+A grade with fewer than 100 errors is reported as too few to compare. Every pair of grades that both
+have 100 errors or more is compared, and a run fails when the higher grade of a pair has the higher
+SER, when fewer than two of its grades can be compared, or when any other check of the run fails. A
+run is stopped after 1,800 s. The target prints one table of all runs and fails when a run failed,
+ended without its grade table or did not exit cleanly. The results are in the build document
+(Reliability grades).
