@@ -1,5 +1,3 @@
-# table of the grade runs, one arx_sim log per channel and gain
-
 FNR == 1 {
   runs[++count] = FILENAME
   name = FILENAME
@@ -26,7 +24,8 @@ FNR == 1 {
 /^exit status / { status[FILENAME] = $3 }
 
 END {
-  printf "%-8s  %-7s  %5s  %10s  %7s  %11s\n", "channel", "gain", "grade", "symbols", "errors", "SER"
+  printf "%-8s  %-7s  %5s  %10s  %7s  %11s\n",
+         "channel", "gain", "grade", "symbols", "errors", "SER"
   bad = 0
   for (index_run = 1; index_run <= count; ++index_run) {
     run = runs[index_run]
