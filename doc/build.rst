@@ -1683,9 +1683,11 @@ flat and optical channels, once at the nominal analog gain and once after a gain
 runs and the order rule are given in the verification plan (Measurements). The four runs are
 independent, so ``-j2`` runs two at a time, and each log is kept in ``build/<build>/grades``.
 
-The small build meets the order in every run, with every grade holding at least 187 errors. The
-target took 449 s with ``make grades BUILD=small -j2`` on the shared 8-core host, beside a large-build
-compile. The signal scale in the table is that of the targets read at the end of each run.
+Both builds meet the order in every run, and every grade of every run holds at least 187 errors.
+On the shared 8-core host the target took 449 s with ``make grades BUILD=small -j2``, beside a
+large-build compile, and 271 s with ``make grades BUILD=large -j2``. The signal scale in the tables
+is that of the targets read at the end of each run. The simulator and the runs are the same at both
+revisions, which differ only in the script that prints the table.
 
 .. list-table:: ``make grades BUILD=small``, revision a9a97f5
    :header-rows: 1
@@ -1810,16 +1812,141 @@ compile. The signal scale in the table is that of the targets read at the end of
      - 8,390
      - 4.80e-4
 
+.. list-table:: ``make grades BUILD=large``, revision e9a35b4
+   :header-rows: 1
+
+   * - channel
+     - gain
+     - signal scale
+     - grade
+     - symbols
+     - errors
+     - SER
+   * - flat
+     - nominal
+     - 91
+     - 0
+     - 184,141
+     - 52,327
+     - 2.84e-1
+   * - flat
+     - nominal
+     - 91
+     - 1
+     - 608,676
+     - 22,180
+     - 3.64e-2
+   * - flat
+     - nominal
+     - 91
+     - 2
+     - 2,457,617
+     - 3,629
+     - 1.48e-3
+   * - flat
+     - nominal
+     - 91
+     - 3
+     - 16,988,046
+     - 200
+     - 1.18e-5
+   * - flat
+     - 1.25
+     - 114
+     - 0
+     - 172,436
+     - 50,546
+     - 2.93e-1
+   * - flat
+     - 1.25
+     - 114
+     - 1
+     - 605,096
+     - 23,298
+     - 3.85e-2
+   * - flat
+     - 1.25
+     - 114
+     - 2
+     - 2,516,142
+     - 3,689
+     - 1.47e-3
+   * - flat
+     - 1.25
+     - 114
+     - 3
+     - 16,944,806
+     - 188
+     - 1.11e-5
+   * - optical
+     - nominal
+     - 77
+     - 0
+     - 152,396
+     - 48,098
+     - 3.16e-1
+   * - optical
+     - nominal
+     - 77
+     - 1
+     - 464,124
+     - 27,944
+     - 6.02e-2
+   * - optical
+     - nominal
+     - 77
+     - 2
+     - 1,711,809
+     - 10,510
+     - 6.14e-3
+   * - optical
+     - nominal
+     - 77
+     - 3
+     - 17,909,863
+     - 6,628
+     - 3.70e-4
+   * - optical
+     - 1.25
+     - 93
+     - 0
+     - 215,821
+     - 71,545
+     - 3.32e-1
+   * - optical
+     - 1.25
+     - 93
+     - 1
+     - 577,191
+     - 44,795
+     - 7.76e-2
+   * - optical
+     - 1.25
+     - 93
+     - 2
+     - 1,925,001
+     - 17,481
+     - 9.08e-3
+   * - optical
+     - 1.25
+     - 93
+     - 3
+     - 17,520,179
+     - 8,436
+     - 4.82e-4
+
 On the flat channel the write raises the signal scale from 91 to 114, above the scale of about 95 at
-which the branch-metric clip starts to cut (microarchitecture document, Branch-metric scale). The
-share of symbols in each grade and the SER of each grade stay within the spread of the counts, so
-the clip does not reorder the grades at this scale. After the write 7.9 percent of the ingress
-output samples are at the rails, against none at the nominal gain.
+which the branch-metric clip starts to cut (microarchitecture document, Branch-metric scale). In both
+builds the share of symbols in each grade moves by at most 0.6 of a percentage point and the SER of
+each grade by at most 6 percent, so at this scale the grades stay close to those at a scale of 91. After the write 7.9 percent (small build) and
+8.5 percent (large build) of the ingress output samples are at the rails, against none at the
+nominal gain.
 
 On the optical channel the targets settle at a scale of 77, so the write brings it only to 93 and the
-region above 95 is not reached there. With the write 11.7 percent of the ingress output samples are at
-the rails, against none at the nominal gain, and the SER of every grade rises (detector SER 6.8e-3
-against 4.7e-3). The order of the grades holds in both runs.
+region above 95 is not reached there. With the write 11.7 percent (small build) and 12.1 percent
+(large build) of the ingress output samples are at the rails, against none at the nominal gain, and
+the SER of every grade rises. The detector SER rises from 4.7e-3 to 6.8e-3 in the small build and
+from 4.6e-3 to 7.0e-3 in the large build. The order of the grades holds in every run.
 
 In runs of ``arx_sim --grade-ser`` on the flat channel at 15, 16 and 17 dB the SER of the lowest
 grade stayed between 0.24 and 0.32, because that grade holds the symbols whose add-compare-select
