@@ -148,7 +148,7 @@ void check_grades(arx::Link* link) {
     link->fail("the grade order was not checked, because fewer than two grades have " +
                std::to_string(kGradeMinErrors) + " errors");
   } else if (broken) {
-    printf("grade order: broken in %d pairs of the %d grades compared\n", broken, compared);
+    printf("grade order: broken, %d grades compared, %d out of order\n", compared, broken);
   } else {
     printf("grade order: met, %d grades compared\n", compared);
   }
