@@ -100,6 +100,9 @@ Targets
        final reports (Layout). Outside CI.
    * - ``sweep``
      - Writes the SER curve of the selected build on the flat channel.
+   * - ``grades``
+     - Measures the SER of each reliability grade on the flat and optical channels, with and without
+       a gain write, and fails when a higher grade has a higher SER (Reliability grades). Outside CI.
    * - ``jitter-study``
      - Runs the floating-point model's study of SER against clock-loop delay under sinusoidal jitter.
    * - ``clean``
@@ -1366,6 +1369,284 @@ option to slang in every run all the same (``--compat=vcs`` in its synthesis pre
 
 The router's memory does not follow the cell count. ``arx_ingress`` took 5.1 GB at 4,772 cells and
 ``arx_cdr`` 7.8 GB at 28,590, so two routers fit beside other work in the 24 GB host but not three.
+
+Reliability grades
+------------------
+
+``make grades`` counts the delivered symbols and symbol errors in each grade of ``m_rx_rel`` on the
+flat and optical channels, once at the nominal analog gain and once after a gain write of 1.25. The
+runs and the order rule are given in the verification plan (Measurements). The four runs are
+independent, so ``-j2`` runs two at a time, and each log is kept in ``build/<build>/grades``.
+
+Both builds meet the order in every run, and every grade of every run holds at least 187 errors.
+On the shared 8-core host the target took 449 s with ``make grades BUILD=small -j2``, beside a
+large-build compile, and 271 s with ``make grades BUILD=large -j2``. The signal scale in the tables
+is that of the targets read at the end of each run. The simulator and the runs are the same at both
+revisions, which differ only in the script that prints the table.
+
+.. list-table:: ``make grades BUILD=small``, revision a9a97f5
+   :header-rows: 1
+
+   * - channel
+     - gain
+     - signal scale
+     - grade
+     - symbols
+     - errors
+     - SER
+   * - flat
+     - nominal
+     - 91
+     - 0
+     - 183,633
+     - 51,455
+     - 2.80e-1
+   * - flat
+     - nominal
+     - 91
+     - 1
+     - 571,816
+     - 21,953
+     - 3.84e-2
+   * - flat
+     - nominal
+     - 91
+     - 2
+     - 2,552,537
+     - 3,954
+     - 1.55e-3
+   * - flat
+     - nominal
+     - 91
+     - 3
+     - 16,811,118
+     - 187
+     - 1.11e-5
+   * - flat
+     - 1.25
+     - 114
+     - 0
+     - 175,815
+     - 50,446
+     - 2.87e-1
+   * - flat
+     - 1.25
+     - 114
+     - 1
+     - 595,117
+     - 22,785
+     - 3.83e-2
+   * - flat
+     - 1.25
+     - 114
+     - 2
+     - 2,445,092
+     - 3,733
+     - 1.53e-3
+   * - flat
+     - 1.25
+     - 114
+     - 3
+     - 16,903,080
+     - 199
+     - 1.18e-5
+   * - optical
+     - nominal
+     - 77
+     - 0
+     - 150,578
+     - 48,300
+     - 3.21e-1
+   * - optical
+     - nominal
+     - 77
+     - 1
+     - 462,113
+     - 28,223
+     - 6.11e-2
+   * - optical
+     - nominal
+     - 77
+     - 2
+     - 1,685,278
+     - 10,747
+     - 6.38e-3
+   * - optical
+     - nominal
+     - 77
+     - 3
+     - 17,821,135
+     - 7,117
+     - 3.99e-4
+   * - optical
+     - 1.25
+     - 93
+     - 0
+     - 203,320
+     - 67,441
+     - 3.32e-1
+   * - optical
+     - 1.25
+     - 93
+     - 1
+     - 566,984
+     - 43,677
+     - 7.70e-2
+   * - optical
+     - 1.25
+     - 93
+     - 2
+     - 1,878,715
+     - 16,958
+     - 9.03e-3
+   * - optical
+     - 1.25
+     - 93
+     - 3
+     - 17,470,085
+     - 8,390
+     - 4.80e-4
+
+.. list-table:: ``make grades BUILD=large``, revision e9a35b4
+   :header-rows: 1
+
+   * - channel
+     - gain
+     - signal scale
+     - grade
+     - symbols
+     - errors
+     - SER
+   * - flat
+     - nominal
+     - 91
+     - 0
+     - 184,141
+     - 52,327
+     - 2.84e-1
+   * - flat
+     - nominal
+     - 91
+     - 1
+     - 608,676
+     - 22,180
+     - 3.64e-2
+   * - flat
+     - nominal
+     - 91
+     - 2
+     - 2,457,617
+     - 3,629
+     - 1.48e-3
+   * - flat
+     - nominal
+     - 91
+     - 3
+     - 16,988,046
+     - 200
+     - 1.18e-5
+   * - flat
+     - 1.25
+     - 114
+     - 0
+     - 172,436
+     - 50,546
+     - 2.93e-1
+   * - flat
+     - 1.25
+     - 114
+     - 1
+     - 605,096
+     - 23,298
+     - 3.85e-2
+   * - flat
+     - 1.25
+     - 114
+     - 2
+     - 2,516,142
+     - 3,689
+     - 1.47e-3
+   * - flat
+     - 1.25
+     - 114
+     - 3
+     - 16,944,806
+     - 188
+     - 1.11e-5
+   * - optical
+     - nominal
+     - 77
+     - 0
+     - 152,396
+     - 48,098
+     - 3.16e-1
+   * - optical
+     - nominal
+     - 77
+     - 1
+     - 464,124
+     - 27,944
+     - 6.02e-2
+   * - optical
+     - nominal
+     - 77
+     - 2
+     - 1,711,809
+     - 10,510
+     - 6.14e-3
+   * - optical
+     - nominal
+     - 77
+     - 3
+     - 17,909,863
+     - 6,628
+     - 3.70e-4
+   * - optical
+     - 1.25
+     - 93
+     - 0
+     - 215,821
+     - 71,545
+     - 3.32e-1
+   * - optical
+     - 1.25
+     - 93
+     - 1
+     - 577,191
+     - 44,795
+     - 7.76e-2
+   * - optical
+     - 1.25
+     - 93
+     - 2
+     - 1,925,001
+     - 17,481
+     - 9.08e-3
+   * - optical
+     - 1.25
+     - 93
+     - 3
+     - 17,520,179
+     - 8,436
+     - 4.82e-4
+
+On the flat channel the write raises the signal scale from 91 to 114, above the scale of about 95 at
+which the branch-metric clip starts to cut (microarchitecture document, Branch-metric scale). In both
+builds the share of symbols in each grade moves by at most 0.6 of a percentage point and the SER of
+each grade by at most 6 percent, so at this scale the grades stay close to those at a scale of 91. After the write 7.9 percent (small build) and
+8.5 percent (large build) of the ingress output samples are at the rails, against none at the
+nominal gain.
+
+On the optical channel the targets settle at a scale of 77, so the write brings it only to 93 and the
+region above 95 is not reached there. With the write 11.7 percent (small build) and 12.1 percent
+(large build) of the ingress output samples are at the rails, against none at the nominal gain, and
+the SER of every grade rises. The detector SER rises from 4.7e-3 to 6.8e-3 in the small build and
+from 4.6e-3 to 7.0e-3 in the large build. The order of the grades holds in every run.
+
+In runs of ``arx_sim --grade-ser`` on the flat channel at 15, 16 and 17 dB the SER of the lowest
+grade stayed between 0.24 and 0.32, because that grade holds the symbols whose add-compare-select
+margin is close to zero. The SNR of each channel is therefore chosen so that the highest grade
+collects at least 100 errors within the run, and not for a given SER of the lowest grade.
 
 Coverage
 --------
