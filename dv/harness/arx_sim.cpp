@@ -51,6 +51,9 @@ void usage() {
           "  --adc-skew-pattern split            --adc-skew-flip AT[,PERIOD]\n"
           "  --skew-interval WINDOWS             --cal-sat-max WORDS (after data valid)\n"
           "  --analog-gain GAIN (signal at the ADC input, noise follows it)\n"
+          "  --gain-return CYCLE (analog gain back to 1.0, out of range before it)\n"
+          "  --clip-range LOW,HIGH[,PEAK] (percent of the ADC samples at the rails over the run,\n"
+          "      largest noiseless magnitude at the main-cursor phase in LSB)\n"
           "  --snr-step +CYCLE,SNR               --stage-trace       --rails-check\n"
           "  --cal-readback +CYCLE,+CYCLE (offsets and gains read twice inside an event)\n"
           "  --gain-write +CYCLE,GAIN (common gain through the registers, targets scaled with it)\n"
@@ -277,8 +280,8 @@ int run_link(arx::Options options) {
     print_notes(link);
     return print_result(link);
   }
-  printf("lock cycle: %lld (first cycle with m_rx_valid high, counted from rx_rst_n release)\n",
-         link.lock_cycle());
+  printf("lock cycle: %lld (first cycle with m_rx_valid high, counted from %s)\n",
+         link.lock_cycle(), link.gain_returns() ? "the gain return" : "rx_rst_n release");
   if (status.read)
     printf("ST_LINK at the end: stage %u, LINK_UP %u, FREQ_LOCK %u, CAL_DONE %u, PRBS_LOCK %u, "
            "PI_CODE %u, relocks %u, timeouts %u\n",
@@ -663,6 +666,18 @@ int main(int argc, char** argv) {
     } else if (key == "--analog-gain") {
       options.analog_gain = std::atof(value());
       good = options.analog_gain > 0.0 && options.analog_gain <= 8.0;
+    } else if (key == "--gain-return") {
+      good = parse_when(value(), &options.gain_return) && !options.gain_return.relative &&
+             options.gain_return.value > 0;
+    } else if (key == "--clip-range") {
+      const auto parts = split(value(), ',');
+      good = parts.size() == 2 || parts.size() == 3;
+      if (good) {
+        options.clip_low = std::atof(parts[0].c_str());
+        options.clip_high = std::atof(parts[1].c_str());
+        if (parts.size() == 3) options.peak_max = std::atof(parts[2].c_str());
+        good = options.clip_low >= 0.0 && options.clip_high >= options.clip_low;
+      }
     } else if (key == "--snr-step") {
       const auto parts = split(value(), ',');
       good = parts.size() == 2 && parse_when(parts[0].c_str(), &options.snr_step) &&

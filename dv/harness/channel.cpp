@@ -95,4 +95,11 @@ double Channel::sampled_power() const {
   return variance * energy + mean * mean * sum * sum;
 }
 
+double Channel::cursor_peak() const {
+  double sum = 0.0;
+  for (int index = cursor_ % oversample_; index < int(taps_.size()); index += oversample_)
+    sum += std::fabs(taps_[index]);
+  return outer_level() * sum;
+}
+
 }  // namespace arx

@@ -24,6 +24,9 @@ class Channel {
   // mean square of noiseless baud-spaced samples at the main-cursor phase
   double sampled_power() const;
 
+  // largest noiseless sample magnitude at the main-cursor phase
+  double cursor_peak() const;
+
   const std::string& name() const { return name_; }
 
  private:

@@ -253,6 +253,7 @@ bool Link::setup(std::string* error) {
   stage_after_.fill(-1);
   stage_by_.fill(-1);
   plan_gain_writes();
+  plan_range();
   if (options_.inject.set && !options_.inject.relative) inject_symbol_ = options_.inject.value;
   if (idle_at_ >= 0) {
     idle_first_ = idle_at_ * kLanes;
@@ -369,15 +370,17 @@ void Link::resolve_events() {
 bool Link::excused(long long index) {
   if (drop_at_ >= 0 && index >= drop_at_ && index <= drop_at_ + options_.drop_len + kDropTail)
     return true;
-  // the delivered word before a burst carries symbols of its first word once the alignment is
-  // past the precursor lanes, so it is not compared either
-  for (const Burst& burst : bursts_)
-    if (index >= burst.first - 1 && index <= burst.first + burst.length + 1) return true;
-  if (sat_at_ < 0) return false;
-  for (long long burst = 0; burst < options_.sat_count; ++burst) {
-    const long long first = sat_at_ + burst * (options_.sat_len + options_.sat_gap);
-    if (index >= first && index <= first + options_.sat_len + 1) return true;
-  }
+  return burst_reaches(index);
+}
+
+// Word w is formed from ADC words w - 2 to w + 1: the equalizer reaches 15 samples back, and the
+// timing correction adds the detector sums of words w - 1 to w + 1, whose first lanes take two
+// lanes of the word before. The detector's windows reach into the corrected words on either side,
+// so when it delivers the span is w - 3 to w + 2.
+bool Link::burst_reaches(long long index) const {
+  const bool detector = kDetector && in_force_.det_enable;
+  for (long long rail = index - (detector ? 3 : 2); rail <= index + (detector ? 2 : 1); ++rail)
+    if (excused_last(rail) >= 0) return true;
   return false;
 }
 
@@ -651,6 +654,7 @@ void Link::observe() {
 
   final_valid_.push_back(uint8_t(top_->rootp->arx_top__DOT__ffe_valid & 1));
   watch_stage();
+  watch_range();
   if (word(cycle_).index == cycle_ && !excused(cycle_)) {
     for (int8_t sample : word(cycle_).adc) run_adc_rails_ += sample == 127 || sample == -128;
     run_samples_ += kLanes;
@@ -676,7 +680,7 @@ void Link::observe() {
   if (valid && !valid_) {
     last_valid_rise_ = cycle_;
     if (lock_cycle_ < 0) {
-      lock_cycle_ = cycle_ - rx_reset_release_;
+      lock_cycle_ = cycle_ - lock_origin();
       lock_at_ = cycle_;
       if (options_.expect_detector && !detector_stage_seen_)
         fail("data valid without the detector stage before it");
@@ -716,9 +720,10 @@ void Link::observe() {
     hung_ = true;
     fail("watchdog, m_rx_valid low for " + std::to_string(options_.watchdog) + " cycles");
   }
-  if (lock_cycle_ < 0 && cycle_ - rx_reset_release_ > kSpecLockBound && !late_) {
+  if (lock_cycle_ < 0 && cycle_ - lock_origin() > kSpecLockBound && !late_) {
     late_ = true;
-    fail("no data valid within " + std::to_string(kSpecLockBound) + " cycles of reset");
+    fail("no data valid within " + std::to_string(kSpecLockBound) + " cycles of " +
+         (gain_returns() ? "the gain return" : "reset"));
   }
   if (sigloss_at_ >= 0 && cycle_ >= sigloss_at_ + kSigLossValidBound &&
       cycle_ <= sigloss_at_ + options_.sigloss_len && valid_)
@@ -1519,6 +1524,7 @@ bool Link::done() const {
 }
 
 void Link::finish() {
+  check_range_end();
   if (moves_ > kReportLimit)
     notes_.push_back("alignment moved " + std::to_string(moves_) + " times in all");
   if (lock_cycle_ < 0) {

@@ -199,6 +199,12 @@ struct Options {
 
   // channel signal scaled at the ADC input, ahead of noise, slice gain, offset and quantization
   double analog_gain = 1.0;
+  // analog gain back to 1.0 at this cycle, the input being out of range before it
+  When gain_return;
+  // bounds of the fraction of ADC samples at the rails over the whole run, in percent
+  double clip_low = -1.0;
+  double clip_high = -1.0;
+  double peak_max = -1.0;
   // SNR changed for good at a cycle counted from data valid
   When snr_step;
   double step_snr = 15.0;
@@ -357,6 +363,7 @@ class Link {
   void read_status(Status* status);
   Response access(bool is_write, uint32_t address, uint32_t data, const std::string& label);
   long long valid_first() const { return epoch_first_valid_; }
+  bool gain_returns() const { return gain_return_at_ >= 0; }
   long long commit_writes() const { return commit_writes_; }
   long long traffic_rounds() const { return traffic_rounds_; }
   long long interrupts() const { return interrupts_; }
@@ -522,6 +529,15 @@ class Link {
   void excuse_events();
   bool scenario() const { return !options_.stimuli.empty(); }
   bool stimuli_done() const;
+
+  // input out of range until the analog gain returns, and the clipping of a whole run
+  void plan_range();
+  void range_check();
+  void return_gain();
+  void watch_range();
+  void check_range_end();
+  long long lock_origin() const;
+  bool burst_reaches(long long index) const;
 
   // gain writes through CAL_SCALE and COMMAND.GAIN_WRITE
   struct GainReadout;
@@ -894,6 +910,11 @@ class Link {
   uint16_t gain_last_[36] = {};
   std::vector<double> magnitude_ring_;
   std::vector<long long> error_words_;
+
+  // out-of-range start
+  long long gain_return_at_ = -1;
+  bool range_checked_ = false;
+  bool range_reported_ = false;
 
   Counters counters_;
   std::vector<std::string> failures_;
