@@ -186,12 +186,21 @@ commits from e17c5b2 to a3dd0c9 (build document).
      - high
      - Only the timing detector and correction gains are normalized by the outer target, and the
        level-target step scales with it.
-     - cold starts on all three channels at about half and twice the analog gain of the harness
+     - cold starts on all three channels at half the analog gain of the harness and at the top of
+       the input range, and starts at twice the gain, which is above it
      - run (revision 27e55b3): the timing detector and correction gains are normalized by the
        reciprocal of the signal scale and the target step by its leading one. ``cold_gain_half_*``
-       reach data valid on all three channels in both builds. ``cold_gain_double_*`` fail, because at
-       twice the harness's gain the ADC itself puts 44 to 48 percent of its samples at the rails
-       (known issues)
+       reach data valid on all three channels in both builds. At twice the harness's gain the ADC
+       itself puts 43 to 48 percent of its samples at the rails, which no digital receiver can
+       undo, so that gain is outside the input range that the interface specification now states
+       (Input range). ``cold_gain_double_*`` therefore no longer expect data valid at that gain.
+       They check the specified behaviour above the range and then data valid within 60,000 cycles
+       of the gain's return to 1.0, and ``cold_top_*`` start at the top of the range. Just above
+       the top the data are no longer clean: an analog gain of 1.15 on the optical channel (noiseless
+       peak 162 LSB, 10.6 percent at the rails) gave an SER of 6.1e-5 at 32 dB, and 1.10 on the
+       strong-postcursor channel (peak 158 LSB, 15.5 percent) gave 1.7e-2 (``arx_sim`` with the
+       options of cold_top_*, small build, seeds 123 and 124, about 407,000 symbols each, harness of
+       revision d8838d5)
    * - T2
      - Amplitude-bound thresholds kept in LSB let a low-SNR sweep point drop valid or hide a real
        lock loss once the calibration no longer sets the amplitude.
@@ -201,8 +210,9 @@ commits from e17c5b2 to a3dd0c9 (build document).
      - a sweep to 15 dB on every channel with no lock loss, and a forced SNR drop at each analog gain
      - run (revision 27e55b3): lock, unlock, phase-lock, reliability and pseudo-error thresholds
        apply relative to the signal scale. ``low_snr_*`` hold valid at 15 dB on every channel and
-       ``lock_loss_gain_half`` and ``lock_loss_gain_unit`` raise lock loss; ``lock_loss_gain_double``
-       never reaches data valid (T1). The branch-metric scale stays absolute (known issues)
+       ``lock_loss_gain_half`` and ``lock_loss_gain_unit`` raise lock loss, and
+       ``lock_loss_gain_double`` does so once its gain has returned to 1.0 (T1). The branch-metric
+       scale stays absolute (known issues)
    * - T3
      - Calibration that keeps adjusting through frozen adaptation moves the gains during a long
        outer-level run or a saturation burst.

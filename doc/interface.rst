@@ -265,6 +265,67 @@ Latency
 
 The latency is the same whether the detector or the final slicer delivers the word.
 
+Input range
+-----------
+
+The block is specified for an input that meets these conditions at the ADC, where the noiseless
+signal is taken at the sampling phase of the main cursor:
+
+* the noiseless outer level at the main cursor is at least 48 LSB;
+* no noiseless sample is larger than 144 LSB in magnitude;
+* at most 15 percent of the ADC samples of every calibration window (``CAL_CTRL.WINDOW``, 512
+  cycles at reset) are at a rail (-128 or 127).
+
+The rest of this specification applies to an input inside this range. The analog gain control of
+the module must keep the input there, and ``CNT_SAT`` gives it the count of saturated samples.
+Clipping at the ADC cannot be undone by a digital gain. A channel without intersymbol interference
+meets the clipping limit first. On a channel with strong intersymbol interference the peak limit
+applies first, because beyond it samples of different symbol sequences clip to the same value.
+
+When more than ``CAL_LEVEL.SAT_MAX`` samples of a window are saturated (22 percent at the reset
+value), the block cannot calibrate. It then behaves as follows:
+
+* every calibration window is discarded, counted in ``ST_DISCARDS.CAL`` and changes nothing;
+* ADC calibration times out after ``SEQ_TIMEOUT0.CAL`` cycles, the timeout is counted in
+  ``ST_EVENTS.TIMEOUTS`` and sets ``INT_STATUS.TIMEOUT``, and ADC calibration starts again;
+* ``ST_LINK`` shows ADC calibration with ``CAL_DONE``, ``FREQ_LOCK`` and ``LINK_UP`` low, and
+  ``m_rx_valid`` stays low.
+
+There is no status bit or interrupt of its own for an input out of range. Between the top of the
+range and the saturation limit the block may or may not reach data valid, and nothing is specified
+there. Once the input is back in range, the next calibration window is kept and the link comes up
+as from a cold start, without a reset, and ``m_rx_valid`` rises within 60,000 rx_clk cycles of the
+return.
+
+A saturation burst is a run of ADC words whose samples are held at the rails, as an overload of the
+front end gives. It leaves the corrections and the loops as they were (`Settings and calibration in
+traffic`_), but the delivered words that are formed from its samples can carry errors. Delivered
+word w is the word on ``m_rx_data`` after edge k + 37, where k is the edge that sampled ADC word
+w, so its symbol n is that of ADC sample n - 4 of word w. It is formed from these ADC samples,
+counted from sample 0 of word w:
+
+.. list-table:: ADC samples that form delivered word w
+   :header-rows: 1
+
+   * - stage
+     - first sample
+     - last sample
+   * - equalizer (taps -4 to +11)
+     - -15
+     - ``LANES`` - 1
+   * - timing correction (detector sums of words w - 1 to w + 1)
+     - -``LANES`` - 17
+     - 2 x ``LANES`` - 1
+   * - sequence detector (12 lanes into the corrected words on either side)
+     - -2 x ``LANES`` - 17
+     - 3 x ``LANES`` - 1
+
+A delivered word may carry errors from a burst only when one of its samples in the last row that
+applies (the detector's row when the detector delivers, the timing correction's row when the final
+slicer does) belongs to the burst. A burst of ADC words b to e may therefore corrupt delivered words
+b - 2 to e + 3 with the detector and b - 1 to e + 2 without it, and every other word must be free of
+errors.
+
 Resets
 ------
 

@@ -55,15 +55,17 @@ Targets and tests
 
    * - item
      - reason and state
-   * - cold starts at twice the harness's analog gain
-     - ``cold_gain_double_flat``, ``cold_gain_double_optical``, ``cold_gain_double_postcursor``,
-       ``lock_loss_gain_double``, ``lock_loss_double_optical`` and ``lock_loss_double_postcursor``
-       fail in both builds. The harness puts the outer level at the cursor
-       at 96 LSB, so at twice the gain it is 192 LSB against the ADC's 127, and 44 to 48 percent of the
-       ADC samples are at the rails. That is above the calibration's saturation limit of 22 percent
-       (``CAL_LEVEL.SAT_MAX``), so every calibration window is discarded and ADC calibration times
-       out again and again. No digital gain can undo the ADC's clipping. The cases at half the gain
-       pass on all three channels.
+   * - inputs above the input range
+     - At twice the harness's analog gain the outer level at the cursor is 192 LSB against the ADC's
+       127, and 43 to 48 percent of the ADC samples are at the rails. No digital receiver can undo
+       that clipping, so the interface specification now states an input range (Input range) and
+       what the block does above it. ``cold_gain_double_flat``, ``cold_gain_double_optical``,
+       ``cold_gain_double_postcursor``, ``lock_loss_gain_double``, ``lock_loss_double_optical`` and
+       ``lock_loss_double_postcursor`` keep their conditions but no longer expect data valid at that
+       gain. They check the specified behaviour (timeouts counted, ``TIMEOUT`` raised, no data valid,
+       no lock) and then data valid within 60,000 cycles of the gain's return to 1.0, with every word
+       PRBS-checked. The block has no status bit or interrupt of its own for an input out of range,
+       so firmware must infer it from ``TIMEOUT``, ``ST_DISCARDS.CAL`` and ``CNT_SAT``.
    * - ingress clipping after a fall in SNR
      - ``rails_optical_half_low_snr`` fails in both builds. At half the harness's analog gain
        on the optical channel the common gain is set from the window peak at 32 dB and holds from
@@ -72,15 +74,12 @@ Targets and tests
        are at the rails while the ADC, whose largest magnitude is 96 and 93 LSB, clips none, so the
        ingress clips more than the ADC. The same start
        at a steady 32 dB (``rails_optical_half``) clips nothing at either point.
-   * - ``trim_recentre`` in the small build
-     - Re-centring steps happen and are checked, but with the peak-target calibration the trim sums
-       of seed 85 never land exactly on 36 or -35, so the check that the bounds are not one code off
-       is not exercised, and the case fails. It passes in the large build.
    * - strong-postcursor channel and the ADC range
-     - The harness ADC clips this channel at its analog gain (its largest noiseless samples are
-       about 144 LSB against the 8-bit limit of 127, about 12 percent of the samples), and the float
-       model does not clip, so below 19 dB this channel's SER is about three times the float
-       model's at the same SNR. No target names this channel's accuracy.
+     - At the harness's analog gain this channel sits at the top of the input range: its largest
+       noiseless samples at the cursor phase are 144 LSB against the 8-bit limit of 127, and about
+       12 percent of the samples are at the rails. The float model does not clip, so below 19 dB
+       this channel's SER is about three times the float model's at the same SNR. No target names
+       this channel's accuracy.
    * - ``arx_cdr`` timing at 144 lanes
      - ``make synth-unit UNIT=arx_cdr`` gives -0.8 ps at the slow corner (39,882 cells, revision
        03712ae) on the detector word-sum path from ``s_err`` into the registered sum, whose logic is
@@ -189,10 +188,6 @@ Targets and tests
        a cut adaptation stage with the taps frozen) and ``random_long_40`` (an rx_rst_n pulse under
        the jitter tone), which failed before the loops were normalized and a stage timeout reloaded
        the presets.
-   * - word before a saturation burst
-     - On the strong-postcursor channel the delivered word just before each rail burst can carry
-       errors, which the directed cases do not excuse and the random scenario does. Seen by the
-       testbench on revision 3def977, cause not examined.
    * - slicer layout at 8 lanes
      - At 8 lanes the slicer's prefix over the word has 3 of the 7 levels that it has at 72 lanes, so
        its layout timing will not show the critical path of the full word.

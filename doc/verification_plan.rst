@@ -559,6 +559,10 @@ Checks in every run
    * - delivered data
      - every symbol of every valid word equals the transmitted data symbol, counted as symbol and bit
        errors; a test states how many errors it allows
+   * - saturation burst
+     - a delivered word is left uncompared only when the rule of the interface specification (Input
+       range) allows the burst to corrupt it: for a burst of ADC words b to e, words b - 2 to e + 3
+       while the detector delivers and b - 1 to e + 2 while the final slicer does
    * - code slew
      - successive values of ``m_pi_code`` differ by at most 4 codes, except in the initial reset and
        for the step to 0 when an ``rx_rst_n`` pulse is seen
@@ -716,9 +720,9 @@ no delivered error.
        be free of errors afterwards.
    * - saturation_burst
      - 16
-     - Three bursts of four words at the ADC rails, 500 cycles apart. Words that carry rail samples,
-       and the two words after each burst, are not compared. Valid may stay high or fall and relock,
-       and the data must be free of errors outside the bursts.
+     - Three bursts of four words at the ADC rails, 500 cycles apart. The delivered words that the
+       interface specification allows a burst to corrupt (Input range) are not compared, and every
+       other word must be free of errors. Valid may stay high or fall and relock.
    * - single_level
      - 17
      - The transmitter repeats the top level for 2,000 cycles. ``m_rx_valid`` must stay high, the
@@ -862,11 +866,14 @@ no delivered error.
    * - trim_recentre
      - 85
      - Skews of +0.03 UI on every sixth slice and -0.006 UI on the others at 25 dB, inverted 500
-       cycles after data valid and every 6,000 cycles after that. The trims of the six slices
-       travel far, so the trim sum runs past 36 and past -36 in turn. The checks of trim_centre
-       apply, and at least one re-centring in each direction must come while valid. The trim sum
-       must also land on exactly 36 or exactly -35 at least once, where re-centring bounds one
-       code off would act differently.
+       cycles after data valid and every 8,000 cycles after that, over 11,100,000 symbols (about 19
+       inversions in the small build and 9 in the large build). The trims of the six slices travel
+       far, so the trim sum runs past 36 and past -36 in turn. The checks of trim_centre apply, and
+       at least one re-centring in each direction must come while valid. The trim sum must also
+       land on exactly 36 or exactly -35 at least once, where re-centring bounds one code off would
+       act differently. The sum moves by several codes in an interval while the six travel
+       together, so it lands on those values only now and then. Three inversions over 1,296,000
+       symbols gave no landing in the small build, and the long train gives several in both builds.
    * - force_release
      - 80
      - Taps, targets and rho are frozen through ``ADAPT_CTRL`` at bring-up, so no commit may come
@@ -915,14 +922,27 @@ no delivered error.
        of the window that holds the middle word of a burst. When that word lies within 8 cycles of
        a window boundary, either neighbouring window may be the discarded one, and at least one
        burst must lie clear of a boundary. The data must be free of errors outside the bursts.
-   * - cold_gain_half_flat, cold_gain_half_optical, cold_gain_half_postcursor,
-       cold_gain_double_flat, cold_gain_double_optical, cold_gain_double_postcursor
-     - 91 to 96
+   * - cold_gain_half_flat, cold_gain_half_optical, cold_gain_half_postcursor
+     - 91 to 93
      - Cold starts with the detector on, offsets, gain spread and skews as in cold_flat_plus, at an
-       analog gain of 0.5 or 2.0 on each channel, the frequency offset alternating in sign. Data
-       valid within 60,000 cycles from the detector stage, then 288,000 symbols of PRBS31 without
-       error and the block's PRBS count equal to the testbench's. The stage trace prints the entry
-       of every sequencer stage.
+       analog gain of 0.5 on each channel (the bottom of the input range), the frequency offset
+       alternating in sign. Data valid within 60,000 cycles from the detector stage, then 288,000
+       symbols of PRBS31 without error and the block's PRBS count equal to the testbench's. The
+       stage trace prints the entry of every sequencer stage.
+   * - cold_gain_double_flat, cold_gain_double_optical, cold_gain_double_postcursor
+     - 94 to 96
+     - The same cold starts at an analog gain of 2.0, above the input range (43 to 48 percent of
+       the ADC samples at the rails). The checks of the out-of-range start apply until the gain
+       returns to 1.0 at cycle 20,000, and from then on those of cold_gain_half_flat, with data
+       valid due within 60,000 cycles of the return.
+   * - cold_top_flat, cold_top_optical, cold_top_postcursor
+     - 131 to 133
+     - The same cold starts at the top of the input range: an analog gain of 1.28 on the flat
+       channel, where the limit of 15 percent of the samples at the rails applies, 1.015 on the
+       optical channel and 1.0 on the strong-postcursor channel, where the noiseless peak of 144 LSB
+       at the main-cursor phase applies. ``--clip-range`` checks the run against the range, with
+       at least 12 percent at the rails on the flat channel, so that the run is near the top. The
+       fraction is taken over the whole run and not window by window.
    * - jitter_flat, jitter_optical, jitter_postcursor
      - 97 to 99
      - Cold starts as above at unit analog gain with 0.2 UIpp of sinusoidal jitter at 1/20,000 of
@@ -932,12 +952,15 @@ no delivered error.
      - 101 to 103
      - The SNR drop of irq_lock_loss at analog gains of 0.5, 1.0 and 2.0. The lock monitor must
        take the link out of data valid and raise ``LOCK_LOSS``, the link must relock, and the data
-       outside the drop must be free of errors.
+       outside the drop must be free of errors. At 2.0 the input is out of range, so the
+       out-of-range checks apply first and the gain returns to 1.0 at cycle 20,000, and the drop
+       comes 2,000 cycles after the data valid that follows.
    * - lock_loss_half_optical, lock_loss_half_postcursor, lock_loss_double_optical,
        lock_loss_double_postcursor
      - 111 to 114
      - The same SNR drop at analog gains of 0.5 and 2.0 on the optical and strong-postcursor
-       channels, the frequency offset alternating in sign.
+       channels, the frequency offset alternating in sign, with the gain of 2.0 returned to 1.0 at
+       cycle 20,000 as in lock_loss_gain_double.
    * - low_snr_flat, low_snr_optical, low_snr_postcursor
      - 104 to 106
      - From 1,000 cycles after data valid the SNR stays at 15 dB, the lowest point of the sweep.
@@ -1007,8 +1030,25 @@ at the ingress output, with the largest magnitude at each. The ingress output is
 bit-exact model's ingress applied to each ADC word with the offsets and gains seen at
 ``ingress_offset`` and ``ingress_gain`` after the same edge, the path by which the model replay takes
 calibration updates. The run also prints the fraction at the ADC output over the whole run, from
-the first word on, so that a run which never reaches data valid reports its clipping. Words of a
-saturation burst are left out of every count.
+the first word on, so that a run which never reaches data valid reports its clipping. The words
+that a saturation burst may corrupt are left out of every count.
+
+``--clip-range LOW,HIGH,PEAK`` fails a run whose fraction at the ADC output over the whole run lies
+outside LOW to HIGH percent, or whose noiseless peak at the main-cursor phase is above PEAK LSB.
+The peak is the outer level times the sum of the magnitudes of the baud-spaced pulse samples at the
+cursor phase, scaled by the analog gain, and is computed from the channel table alone.
+
+``--gain-return CYCLE`` starts the link with the input out of range and sets the analog gain to 1.0
+at CYCLE, with the noise scaled with it. Until then ``m_rx_valid`` must stay low and the sequencer
+must not leave ADC calibration (seen at ``seq_state``). 1,500 cycles before the return a snapshot
+must show ADC calibration with ``CAL_DONE``, ``FREQ_LOCK`` and ``LINK_UP`` low,
+``ST_EVENTS.TIMEOUTS`` must equal the number of whole ``SEQ_TIMEOUT0.CAL`` periods since the first
+entry into ADC calibration, counted at some cycle between the snapshot write and the read, and
+``ST_DISCARDS.CAL`` must count every 512-cycle window since then, less at most one window per
+stage entry. The stage trace can take its own snapshot between the two, so the read is bounded by
+both. ``INT_STATUS.TIMEOUT`` must be set, and ``irq`` must be high with ``TIMEOUT`` alone
+enabled and low again once it is masked. The status is then cleared, the interrupt handler having
+been held off for these accesses. The lock bound and the watchdog run from the return.
 
 With ``--stage-trace`` a ``COMMAND.SNAPSHOT`` and a read of ``ST_LINK`` go ahead of every other
 transfer, eight cycles apart, from ``LINK.RX_READY`` until data valid. The run prints, for each
@@ -1245,8 +1285,7 @@ one is in progress, is not required to raise ``irq`` (the specification allows i
 it still explains a status bit. After a ``presetn`` pulse the firmware writes ``INT_ENABLE`` again,
 and the interrupt bound of an event runs from that write. A phase wrap on a commit edge is not
 searched for, because the search of ``--wrap-at-commit`` takes eight extra cold starts. The
-delivered word ahead of a saturation burst is not compared, because it carries symbols of the first
-rail word once the alignment is past the precursor lanes.
+random bursts are excused by the same rule as the directed ones.
 
 Seeds and run times
 ~~~~~~~~~~~~~~~~~~~
