@@ -1539,7 +1539,8 @@ goals are not all reached in 3,000.
      - killed by the calibration checker
    * - M42
      - arx_tical
-     - the options of ``trim_recentre`` at seed 86, because seed 85 fails on the unmutated design
+     - a shorter form of ``trim_recentre`` (skew flips every 6,000 cycles, 1,296,000 symbols) at
+       seed 86, which reaches the trim bound in the small build in a tenth of the case's run
      - killed, every trim steps with a trim sum of -35 before it
    * - M43
      - arx_csr
