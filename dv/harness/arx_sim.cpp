@@ -52,6 +52,7 @@ void usage() {
           "  --skew-interval WINDOWS             --cal-sat-max WORDS (after data valid)\n"
           "  --analog-gain GAIN (signal at the ADC input, noise follows it)\n"
           "  --snr-step +CYCLE,SNR               --stage-trace       --rails-check\n"
+          "  --gain-ramp +CYCLE,CYCLES,FACTOR (analog gain raised linearly, noise follows it)\n"
           "  --cal-readback +CYCLE,+CYCLE (offsets and gains read twice inside an event)\n"
           "  --gain-write +CYCLE,GAIN (common gain through the registers, targets scaled with it)\n"
           "  --gain-refused +CYCLE (refused gain writes in ADC calibration and from CYCLE on)\n"
@@ -668,6 +669,16 @@ int main(int argc, char** argv) {
       good = parts.size() == 2 && parse_when(parts[0].c_str(), &options.snr_step) &&
              options.snr_step.relative;
       if (good) options.step_snr = std::atof(parts[1].c_str());
+    } else if (key == "--gain-ramp") {
+      const auto parts = split(value(), ',');
+      good = parts.size() == 3 && parse_when(parts[0].c_str(), &options.gain_ramp) &&
+             options.gain_ramp.relative;
+      if (good) {
+        options.gain_ramp_cycles = std::atoll(parts[1].c_str());
+        options.gain_ramp_factor = std::atof(parts[2].c_str());
+        good = options.gain_ramp_cycles > 0 && options.gain_ramp_factor > 0.0 &&
+               options.analog_gain * options.gain_ramp_factor <= 8.0;
+      }
     } else if (key == "--stage-trace") {
       options.stage_trace = true;
     } else if (key == "--rails-check") {

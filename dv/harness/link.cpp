@@ -34,6 +34,11 @@ constexpr long long kLimitDelay = 100;
 constexpr long long kMinSkewPairs = 3;
 // rx_clk cycles between two polls of the stage trace
 constexpr long long kStagePollGap = 8;
+// The rail check of a run with an SNR step or a gain ramp starts this long after the step or the
+// ramp's end, which leaves time for four background gain steps at the reset settings (each at most
+// five calibration windows of 512 cycles after the one before), and covers at least the span after.
+constexpr long long kRailSettle = 10240;
+constexpr long long kRailSpan = 8192;
 
 template <typename T>
 uint32_t field(const T& value, int lsb, int width) {
@@ -320,6 +325,11 @@ void Link::resolve_events() {
   const long long drop = drop_at_;
   drop_at_ = relative(options_.drop, drop_at_);
   snr_step_at_ = relative(options_.snr_step, snr_step_at_);
+  gain_ramp_at_ = relative(options_.gain_ramp, gain_ramp_at_);
+  if (snr_step_at_ >= 0) settled_from_ = snr_step_at_ + kRailSettle;
+  if (gain_ramp_at_ >= 0)
+    settled_from_ =
+        std::max(settled_from_, gain_ramp_at_ + options_.gain_ramp_cycles + kRailSettle);
   sigloss_at_ = relative(options_.sigloss, sigloss_at_);
   sat_at_ = relative(options_.sat_burst, sat_at_);
   reset_rx_at_ = relative(options_.reset_rx, reset_rx_at_);
@@ -583,6 +593,18 @@ void Link::rx_edge() {
 
 void Link::observe() {
   const int code = top_->m_pi_code;
+
+  const int steps = int(top_->rootp->arx_top__DOT__gain_steps);
+  if (steps != gain_steps_seen_) {
+    if (steps > gain_steps_seen_ && steps <= kReportLimit)
+      notes_.push_back("background gain step at cycle " + std::to_string(cycle_) + ", stage " +
+                       std::to_string(int(top_->rootp->arx_top__DOT__seq_state)) +
+                       (lock_at_ >= 0 ? ", " + std::to_string(cycle_ - lock_at_) +
+                                            " cycles after data valid"
+                                      : ", before data valid"));
+    gain_steps_seen_ = steps;
+  }
+
   // the pulse starts after edge reset_rx_at_, so the code may step to 0 at the second or third
   // edge after that and must hold 0 until the release can be seen
   const long long pulse_edge = reset_rx_at_ >= 0 ? cycle_ - reset_rx_at_ : -1;
@@ -1495,6 +1517,17 @@ void Link::drive_events() {
     notes_.push_back("SNR set to " + std::to_string(options_.step_snr) + " dB from the ADC word of "
                      "cycle " + std::to_string(cycle_ + 1));
   }
+  if (gain_ramp_at_ >= 0 && cycle_ + 1 >= gain_ramp_at_ &&
+      cycle_ + 1 <= gain_ramp_at_ + options_.gain_ramp_cycles) {
+    if (cycle_ + 1 == gain_ramp_at_) {
+      ramp_start_scale_ = scale_;
+      notes_.push_back("analog gain ramp from the ADC word of cycle " + std::to_string(cycle_ + 1));
+    }
+    const double done = double(cycle_ + 1 - gain_ramp_at_) / double(options_.gain_ramp_cycles);
+    scale_ = ramp_start_scale_ * (1.0 + (options_.gain_ramp_factor - 1.0) * done);
+    signal_power_ = scale_ * scale_ * channel_.sampled_power();
+    set_snr(options_.snr_db, tag_);
+  }
   if (drop_at_ >= 0 && cycle_ + 1 == drop_at_) set_snr(options_.drop_snr, 1);
   if (drop_at_ >= 0 && cycle_ + 1 == drop_at_ + options_.drop_len) set_snr(normal_snr_, 0);
 }
@@ -1515,6 +1548,8 @@ bool Link::done() const {
          (!options_.readback[1].set || readback_[1].done || readback_[1].bad) &&
          gain_writes_done() &&
          (snr_step_at_ < 0 || cycle_ > snr_step_at_) &&
+         (gain_ramp_at_ < 0 || cycle_ > gain_ramp_at_ + options_.gain_ramp_cycles) &&
+         (!options_.rails_check || settled_from_ < 0 || cycle_ >= settled_from_ + kRailSpan) &&
          (!options_.force.set || (release_last_ >= 0 && cycle_ > release_last_ + 8 * kTableDrain));
 }
 
@@ -1626,17 +1661,24 @@ void Link::finish() {
   for (const GainWrite& entry : gain_writes_)
     if (!entry.checked) fail("the " + entry.name + " did not finish before the run ended");
   if (snr_step_at_ >= 0 && cycle_ <= snr_step_at_) fail("the run ended before the SNR step");
+  if (gain_ramp_at_ >= 0 && cycle_ <= gain_ramp_at_ + options_.gain_ramp_cycles)
+    fail("the run ended before the end of the gain ramp");
   if (options_.stage_trace && stage_polls_ == 0) fail("the stage trace read no ST_LINK snapshot");
   if (options_.rails_check) {
-    const double adc = rail_samples_ ? double(adc_rails_) / double(rail_samples_) : 0.0;
-    const double ingress = rail_samples_ ? double(ingress_rails_) / double(rail_samples_) : 0.0;
+    const bool settled = settled_from_ >= 0;
+    const long long samples = settled ? settled_samples_ : rail_samples_;
+    const long long adc_count = settled ? settled_adc_rails_ : adc_rails_;
+    const long long ingress_count = settled ? settled_ingress_rails_ : ingress_rails_;
+    const double adc = samples ? double(adc_count) / double(samples) : 0.0;
+    const double ingress = samples ? double(ingress_count) / double(samples) : 0.0;
     char text[240];
     snprintf(text, sizeof text,
-             "samples at the rails from data valid on: %.3e at the ingress output against %.3e at "
-             "the ADC output, over %lld samples",
-             ingress, adc, rail_samples_);
-    if (rail_samples_ == 0) fail("no sample was counted for the rail check");
-    else if (ingress_rails_ > adc_rails_) fail(text);
+             "samples at the rails from %s on: %.3e at the ingress output against %.3e at the ADC "
+             "output, over %lld samples",
+             settled ? ("cycle " + std::to_string(settled_from_)).c_str() : "data valid", ingress,
+             adc, samples);
+    if (samples == 0) fail("no sample was counted for the rail check");
+    else if (ingress_count > adc_count) fail(text);
   }
   if (scenario()) {
     check_group_windows();
@@ -2032,8 +2074,13 @@ void Link::count_rails() {
     ingress_rails_ += ingress == 127 || ingress == -128;
     adc_peak_ = std::max(adc_peak_, std::abs(adc));
     ingress_peak_ = std::max(ingress_peak_, std::abs(ingress));
+    if (settled_from_ >= 0 && cycle_ >= settled_from_) {
+      settled_adc_rails_ += adc == 127 || adc == -128;
+      settled_ingress_rails_ += ingress == 127 || ingress == -128;
+    }
   }
   rail_samples_ += kLanes;
+  if (settled_from_ >= 0 && cycle_ >= settled_from_) settled_samples_ += kLanes;
 }
 
 void Link::watch_stage() {
@@ -2091,6 +2138,14 @@ void Link::print_report() const {
          rail_samples_ ? double(adc_rails_) / double(rail_samples_) : 0.0, ingress_rails_,
          rail_samples_ ? double(ingress_rails_) / double(rail_samples_) : 0.0, adc_peak_,
          ingress_peak_);
+  printf("background gain steps: %d\n", int(top_->rootp->arx_top__DOT__gain_steps));
+  if (settled_from_ >= 0)
+    printf("samples at the 8-bit rails from cycle %lld on, after the settling of the SNR step or "
+           "the gain ramp: ADC output %lld of %lld (%.3e), ingress output %lld (%.3e)\n",
+           settled_from_, settled_adc_rails_, settled_samples_,
+           settled_samples_ ? double(settled_adc_rails_) / double(settled_samples_) : 0.0,
+           settled_ingress_rails_,
+           settled_samples_ ? double(settled_ingress_rails_) / double(settled_samples_) : 0.0);
   printf("samples at the 8-bit rails at the ADC output over the whole run: %lld of %lld (%.3e)\n",
          run_adc_rails_, run_samples_,
          run_samples_ ? double(run_adc_rails_) / double(run_samples_) : 0.0);

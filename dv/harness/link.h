@@ -202,6 +202,11 @@ struct Options {
   // SNR changed for good at a cycle counted from data valid
   When snr_step;
   double step_snr = 15.0;
+  // analog gain raised linearly in traffic, from a cycle counted from data valid, over a number of
+  // cycles, to a factor of its starting value
+  When gain_ramp;
+  long long gain_ramp_cycles = 0;
+  double gain_ramp_factor = 1.0;
   // sequencer stages polled through ST_LINK snapshots until data valid
   bool stage_trace = false;
   // rail fraction at the ingress output no higher than at the ADC output
@@ -548,6 +553,7 @@ class Link {
   Prbs prbs_;
 
   double scale_ = 1.0;
+  double ramp_start_scale_ = 1.0;
   double signal_power_ = 0.0;
   double noise_sigma_ = 0.0;
   double epsilon_ = 0.0;
@@ -665,6 +671,7 @@ class Link {
   long long epoch_first_valid_ = -1;
   long long drop_at_ = -1;
   long long snr_step_at_ = -1;
+  long long gain_ramp_at_ = -1;
   std::vector<long long> error_symbols_;
 
   // checks
@@ -758,6 +765,12 @@ class Link {
   int ingress_peak_ = 0;
   long long run_samples_ = 0;
   long long run_adc_rails_ = 0;
+  // the same counts from the end of an SNR step's or a gain ramp's settling on, where the check is
+  long long settled_from_ = -1;
+  int gain_steps_seen_ = 0;
+  long long settled_samples_ = 0;
+  long long settled_adc_rails_ = 0;
+  long long settled_ingress_rails_ = 0;
 
   // stages from seq_state and from ST_LINK snapshots
   static constexpr int kStages = 7;

@@ -86,7 +86,7 @@ inline uint32_t sign_extend(uint32_t value, int width) {
 // status inputs as seen at one rx_clk edge
 struct Status {
   uint32_t state, link_up, freq_lock, cal_done, adapt_frozen, adapt_blind, prbs_lock, pi_code;
-  uint32_t freq, rho, gain_common, gain_refused;
+  uint32_t freq, rho, gain_common, gain_refused, gain_steps;
   uint32_t level[kLevels];
   uint32_t coef[kTaps];
   uint32_t timeout_count, relock_count, adapt_discard, cal_discard;
@@ -130,6 +130,7 @@ inline Status status_at(int64_t edge, uint32_t timeout_count) {
   for (uint32_t& v : s.trim) v = draw(6);
   s.gain_common = draw(10);
   s.gain_refused = draw(1);
+  s.gain_steps = draw(16);
   return s;
 }
 
@@ -147,7 +148,8 @@ inline uint32_t status_register(const Status& s, uint32_t address) {
            s.pi_code << ARX_ST_LINK_PI_CODE_LSB;
   if (address == ARX_ST_FREQ_ADDR) return s.freq << ARX_ST_FREQ_FREQ_LSB;
   if (address == ARX_ST_RHO_ADDR) return s.rho << ARX_ST_RHO_RHO_LSB;
-  if (address == ARX_ST_GAIN_ADDR) return s.gain_common << ARX_ST_GAIN_COMMON_LSB;
+  if (address == ARX_ST_GAIN_ADDR)
+    return s.gain_common << ARX_ST_GAIN_COMMON_LSB | s.gain_steps << ARX_ST_GAIN_STEPS_LSB;
   if (in_range(address, ARX_ST_LEVEL_ADDR(0), ARX_ST_LEVEL_COUNT))
     return s.level[(address - ARX_ST_LEVEL_ADDR(0)) / 4] << ARX_ST_LEVEL_VALUE_LSB;
   if (in_range(address, ARX_ST_TAP_ADDR(0), ARX_ST_TAP_COUNT))

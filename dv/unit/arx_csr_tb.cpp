@@ -122,6 +122,11 @@ std::vector<CfgPort> cfg_ports() {
       CFG(CAL_SKEW, INTERVAL, cfg_skew_interval),
       CFG(CAL_SKEW, SHIFT, cfg_skew_shift),
       CFG(CAL_SCALE, FACTOR, cfg_gain_scale),
+      CFG(CAL_SCALE, STEP_ENABLE, cfg_step_enable),
+      CFG(CAL_SCALE, STEP_WINDOWS, cfg_step_windows),
+      CFG(CAL_SCALE, STEP_LIMIT, cfg_step_limit),
+      CFG(CAL_SCALE, STEP_HYSTERESIS, cfg_step_hysteresis),
+      CFG(CAL_SCALE, STEP_INTERVAL, cfg_step_interval),
       CFG(MON_CTRL, PRBS_SEL, cfg_prbs_sel),
       CFG(MON_CTRL, HIST_FREEZE, cfg_hist_freeze),
       CFG(MON_CTRL, SNR_WINDOW, cfg_snr_window),
@@ -842,6 +847,7 @@ void Bench::drive_rx(int64_t t) {
   dut_->st_freq = s.freq;
   dut_->st_rho = s.rho;
   dut_->st_gain_common = s.gain_common;
+  dut_->st_gain_steps = s.gain_steps;
   dut_->st_gain_refused = s.gain_refused;
   uint64_t level = 0;
   for (int n = 0; n < csr::kLevels; ++n) level |= uint64_t(s.level[n]) << (10 * n);

@@ -15,6 +15,7 @@ module arx_adapt #(
     input  wire                                enable,
     input  wire                                track,
     input  wire                                commit_ready,
+    input  wire                                commit_ready_early,
     input  wire                                restart,
     input  wire                                start,
     input  wire [              `ARX_MAG_W-1:0] s_mag,
@@ -23,6 +24,13 @@ module arx_adapt #(
     input  wire                                gain_blocked,
     input  wire [             `ARX_GAIN_W-1:0] s_common,
     input  wire [             `ARX_GAIN_W-1:0] cfg_gain_scale,
+    input  wire                                step_peak_valid,
+    input  wire [           `ARX_SAMPLE_W-1:0] s_step_peak,
+    input  wire                                cfg_step_enable,
+    input  wire [                         3:0] cfg_step_windows,
+    input  wire [                         7:0] cfg_step_limit,
+    input  wire [                         3:0] cfg_step_hysteresis,
+    input  wire [                         3:0] cfg_step_interval,
     input  wire [             `ARX_COEF_W-1:0] cfg_main,
     input  wire [             `ARX_COEF_W-1:0] cfg_pre_min,
     input  wire [             `ARX_COEF_W-1:0] cfg_pre_max,
@@ -54,7 +62,8 @@ module arx_adapt #(
     output wire [            `ARX_EVENT_W-1:0] m_discard_count,
     output wire                                m_gain_apply,
     output wire [             `ARX_GAIN_W-1:0] m_gain_common,
-    output wire                                m_gain_refused
+    output wire                                m_gain_refused,
+    output wire [            `ARX_EVENT_W-1:0] m_gain_steps
 );
 
   localparam integer TAPS = `ARX_TAPS;
@@ -216,25 +225,33 @@ module arx_adapt #(
   arx_adapt_gain #(
       .ERR_LATENCY(ERR_LATENCY)
   ) u_gain (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .command     (gain_write),
-      .blocked     (gain_blocked),
-      .restart     (restart),
-      .targets_held(cfg_freeze[GROUP_LEVELS] || cfg_force[GROUP_LEVELS]),
-      .cfg_scale   (cfg_gain_scale),
-      .s_common    (s_common),
-      .s_level     (m_level),
-      .commit      (m_commit),
-      .m_apply     (m_gain_apply),
-      .m_common    (m_gain_common),
-      .m_load      (gain_load),
-      .m_level     (gain_level),
-      .m_request   (gain_request),
-      .m_hold      (gain_hold),
-      .m_lock      (gain_lock),
-      .m_mark      (gain_mark),
-      .m_refused   (m_gain_refused)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .command            (gain_write),
+      .blocked            (gain_blocked),
+      .restart            (restart),
+      .targets_held       (cfg_freeze[GROUP_LEVELS] || cfg_force[GROUP_LEVELS]),
+      .cfg_scale          (cfg_gain_scale),
+      .s_common           (s_common),
+      .s_level            (m_level),
+      .ready_early        (commit_ready_early),
+      .step_peak_valid    (step_peak_valid),
+      .s_step_peak        (s_step_peak),
+      .cfg_step_enable    (cfg_step_enable),
+      .cfg_step_windows   (cfg_step_windows),
+      .cfg_step_limit     (cfg_step_limit),
+      .cfg_step_hysteresis(cfg_step_hysteresis),
+      .cfg_step_interval  (cfg_step_interval),
+      .m_apply            (m_gain_apply),
+      .m_common           (m_gain_common),
+      .m_load             (gain_load),
+      .m_level            (gain_level),
+      .m_request          (gain_request),
+      .m_hold             (gain_hold),
+      .m_lock             (gain_lock),
+      .m_mark             (gain_mark),
+      .m_refused          (m_gain_refused),
+      .m_step_count       (m_gain_steps)
   );
 
   // window state

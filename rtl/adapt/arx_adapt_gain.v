@@ -12,7 +12,14 @@ module arx_adapt_gain #(
     input  wire [             `ARX_GAIN_W-1:0] cfg_scale,
     input  wire [             `ARX_GAIN_W-1:0] s_common,
     input  wire [`ARX_LEVELS*`ARX_LEVEL_W-1:0] s_level,
-    input  wire                                commit,
+    input  wire                                ready_early,
+    input  wire                                step_peak_valid,
+    input  wire [           `ARX_SAMPLE_W-1:0] s_step_peak,
+    input  wire                                cfg_step_enable,
+    input  wire [                         3:0] cfg_step_windows,
+    input  wire [                         7:0] cfg_step_limit,
+    input  wire [                         3:0] cfg_step_hysteresis,
+    input  wire [                         3:0] cfg_step_interval,
     output wire                                m_apply,
     output wire [             `ARX_GAIN_W-1:0] m_common,
     output wire                                m_load,
@@ -21,7 +28,8 @@ module arx_adapt_gain #(
     output wire                                m_hold,
     output wire                                m_lock,
     output wire                                m_mark,
-    output wire                                m_refused
+    output wire                                m_refused,
+    output wire [            `ARX_EVENT_W-1:0] m_step_count
 );
 
   localparam integer LEVELS = `ARX_LEVELS;
@@ -30,9 +38,10 @@ module arx_adapt_gain #(
   localparam integer COMMON_PRODUCT_W = 2 * GAIN_W;
   localparam integer LEVEL_PRODUCT_W = LEVEL_W + GAIN_W + 1;
   localparam integer SCALE_FRAC = 8;
-  localparam integer DRAIN_W = 7;
-  localparam [DRAIN_W-1:0] DRAIN = `ARX_TABLE_DRAIN;
   localparam integer SAMPLE_DELAY = ERR_LATENCY + 1;
+  localparam integer SAMPLE_W = `ARX_SAMPLE_W;
+  localparam integer EVENT_W = `ARX_EVENT_W;
+  localparam integer INTERVAL_W = 16;
 
   // the slicer takes the first word of the write three edges after the commit edge, through the
   // two stages of the equalizer, and a new write is taken from then on
@@ -49,19 +58,7 @@ module arx_adapt_gain #(
   reg [2:0] count_reg;
   reg refused_reg;
   reg [GAIN_W-1:0] scale_reg;
-
-  // cycles left until the table stage is ready again, mirrored from the commits
-  reg [DRAIN_W-1:0] drain_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      drain_reg <= {DRAIN_W{1'b0}};
-    end else if (commit) begin
-      drain_reg <= DRAIN;
-    end else if (drain_reg != {DRAIN_W{1'b0}}) begin
-      drain_reg <= drain_reg - 1'b1;
-    end
-  end
+  reg step_run_reg;
 
   // scaled common gain and targets, one multiply per stage
   reg [COMMON_PRODUCT_W-1:0] common_product_reg;
@@ -110,16 +107,59 @@ module arx_adapt_gain #(
     range_ok_reg      <= common_fits && levels_fit;
   end
 
-  // refusal rules at the command, and the range once the products describe the held targets
+  // background step from the window peak
+  reg [3:0] over_count_reg;
+  reg [INTERVAL_W-1:0] interval_reg;
+  reg [EVENT_W-1:0] step_count_reg;
+
   wire idle = state_reg == IDLE;
-  wire accept = command && idle && !blocked && !targets_held;
-  wire refuse_command = command && !accept;
+  wire step_armed = cfg_step_enable && !blocked && !targets_held;
+  wire peak_over = s_step_peak >= cfg_step_limit;
+  wire signed [SAMPLE_W+1:0] release_level = $signed({2'b00, cfg_step_limit}) -
+      $signed({{(SAMPLE_W - 2) {1'b0}}, cfg_step_hysteresis});
+  wire peak_under = $signed({2'b00, s_step_peak}) < release_level;
+  wire [3:0] over_count_next = &over_count_reg ? over_count_reg : over_count_reg + 1'b1;
+  wire [INTERVAL_W-1:0] interval_next = &interval_reg ? interval_reg : interval_reg + 1'b1;
+  wire [INTERVAL_W-1:0] interval_min = {{(INTERVAL_W - 1) {1'b0}}, 1'b1} << cfg_step_interval;
+  wire step_due = step_peak_valid && peak_over && over_count_next >= cfg_step_windows &&
+      interval_next >= interval_min;
+
+  // refusal rules at the command, and the range once the products describe the held targets
+  wire command_accept = command && idle && !blocked && !targets_held;
+  wire step_accept = step_due && step_armed && idle && !command;
+  wire accept = command_accept || step_accept;
+  wire refuse_command = command && !command_accept;
   wire abort = (state_reg == CHECK || state_reg == WAIT) && (restart || blocked);
   wire refuse_range = state_reg == WAIT && !abort && !range_ok_reg;
 
   // the strobe goes out two cycles before the table is ready, so that the commit meets the
   // first word that the ingress corrects with the new gain
-  wire go = state_reg == WAIT && !abort && range_ok_reg && drain_reg <= 7'd2;
+  wire go = state_reg == WAIT && !abort && range_ok_reg && ready_early;
+
+  always @(posedge clk) begin
+    if (!rst_n || restart || !step_armed) begin
+      over_count_reg <= 4'd0;
+      interval_reg   <= {INTERVAL_W{1'b0}};
+    end else if (accept) begin
+      over_count_reg <= 4'd0;
+      interval_reg   <= {INTERVAL_W{1'b0}};
+    end else if (step_peak_valid) begin
+      if (peak_over) begin
+        over_count_reg <= over_count_next;
+      end else if (peak_under) begin
+        over_count_reg <= 4'd0;
+      end
+      interval_reg <= interval_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_count_reg <= {EVENT_W{1'b0}};
+    end else if (go && step_run_reg && !(&step_count_reg)) begin
+      step_count_reg <= step_count_reg + 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -162,17 +202,27 @@ module arx_adapt_gain #(
         end
       endcase
       // the flag tells of the last pulse, so a write refused while another runs keeps it set
-      if (refuse_command || abort || refuse_range) begin
+      if (refuse_command || ((abort || refuse_range) && !step_run_reg)) begin
         refused_reg <= 1'b1;
-      end else if (accept) begin
+      end else if (command_accept) begin
         refused_reg <= 1'b0;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (accept) begin
+    if (command_accept) begin
       scale_reg <= cfg_scale;
+    end else if (step_accept) begin
+      scale_reg <= `ARX_GAIN_STEP_FACTOR;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_run_reg <= 1'b0;
+    end else if (accept) begin
+      step_run_reg <= step_accept;
     end
   end
 
@@ -196,5 +246,6 @@ module arx_adapt_gain #(
   assign m_lock = state_reg == CHECK || state_reg == WAIT || state_reg == LOAD;
   assign m_mark = mark_pipe_reg[SAMPLE_DELAY];
   assign m_refused = refused_reg;
+  assign m_step_count = step_count_reg;
 
 endmodule

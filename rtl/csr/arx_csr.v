@@ -90,6 +90,11 @@ module arx_csr #(
     output wire                                 cmd_clear_hist,
     output wire                                 cmd_gain_write,
     output wire               [`ARX_GAIN_W-1:0] cfg_gain_scale,
+    output wire                                 cfg_step_enable,
+    output wire                           [3:0] cfg_step_windows,
+    output wire                           [7:0] cfg_step_limit,
+    output wire                           [3:0] cfg_step_hysteresis,
+    output wire                           [3:0] cfg_step_interval,
     input  wire              [`ARX_STATE_W-1:0] st_state,
     input  wire                                 st_link_up,
     input  wire                                 st_freq_lock,
@@ -102,6 +107,7 @@ module arx_csr #(
     input  wire               [`ARX_FREQ_W-1:0] st_freq,
     input  wire                [`ARX_RHO_W-1:0] st_rho,
     input  wire               [`ARX_GAIN_W-1:0] st_gain_common,
+    input  wire              [`ARX_EVENT_W-1:0] st_gain_steps,
     input  wire  [`ARX_LEVELS*`ARX_LEVEL_W-1:0] st_level,
     input  wire     [`ARX_TAPS*`ARX_COEF_W-1:0] st_coef,
     input  wire              [`ARX_EVENT_W-1:0] st_timeout_count,
@@ -448,7 +454,17 @@ module arx_csr #(
           CAL_SCALE: begin
             address = `ARX_REG_CAL_SCALE;
             set = `ARX_SET_CAL;
-            bits = field(`ARX_TICAL_SCALE_RST, `ARX_F_CAL_SCALE_FACTOR_LSB, `ARX_F_CAL_SCALE_FACTOR_W);
+            bits = field(`ARX_TICAL_SCALE_RST, `ARX_F_CAL_SCALE_FACTOR_LSB, `ARX_F_CAL_SCALE_FACTOR_W) |
+                field(`ARX_GAIN_STEP_ENABLE_RST, `ARX_F_CAL_SCALE_STEP_ENABLE_LSB,
+                      `ARX_F_CAL_SCALE_STEP_ENABLE_W) |
+                field(`ARX_GAIN_STEP_WINDOWS_RST, `ARX_F_CAL_SCALE_STEP_WINDOWS_LSB,
+                      `ARX_F_CAL_SCALE_STEP_WINDOWS_W) |
+                field(`ARX_GAIN_STEP_LIMIT_RST, `ARX_F_CAL_SCALE_STEP_LIMIT_LSB,
+                      `ARX_F_CAL_SCALE_STEP_LIMIT_W) |
+                field(`ARX_GAIN_STEP_HYSTERESIS_RST, `ARX_F_CAL_SCALE_STEP_HYSTERESIS_LSB,
+                      `ARX_F_CAL_SCALE_STEP_HYSTERESIS_W) |
+                field(`ARX_GAIN_STEP_INTERVAL_RST, `ARX_F_CAL_SCALE_STEP_INTERVAL_LSB,
+                      `ARX_F_CAL_SCALE_STEP_INTERVAL_W);
           end
           MON_CTRL: begin
             address = `ARX_REG_MON_CTRL;
@@ -570,6 +586,7 @@ module arx_csr #(
     status_reg_word[ST_FREQ][`ARX_F_ST_FREQ_FREQ_LSB+:`ARX_F_ST_FREQ_FREQ_W] = st_freq;
     status_reg_word[ST_RHO][`ARX_F_ST_RHO_RHO_LSB+:`ARX_F_ST_RHO_RHO_W] = st_rho;
     status_reg_word[ST_GAIN][`ARX_F_ST_GAIN_COMMON_LSB+:`ARX_F_ST_GAIN_COMMON_W] = st_gain_common;
+    status_reg_word[ST_GAIN][`ARX_F_ST_GAIN_STEPS_LSB+:`ARX_F_ST_GAIN_STEPS_W] = st_gain_steps;
 
     for (level = 0; level < `ARX_LEVELS; level = level + 1) begin
       status_reg_word[ST_LEVEL+level][`ARX_F_ST_LEVEL_VALUE_LSB+:`ARX_F_ST_LEVEL_VALUE_W] =
@@ -837,6 +854,15 @@ module arx_csr #(
   assign cfg_skew_shift = setting[CAL_SKEW][`ARX_F_CAL_SKEW_SHIFT_LSB+:`ARX_F_CAL_SKEW_SHIFT_W];
   assign cfg_gain_scale =
       setting[CAL_SCALE][`ARX_F_CAL_SCALE_FACTOR_LSB+:`ARX_F_CAL_SCALE_FACTOR_W];
+  assign cfg_step_enable = setting[CAL_SCALE][`ARX_F_CAL_SCALE_STEP_ENABLE_LSB];
+  assign cfg_step_windows =
+      setting[CAL_SCALE][`ARX_F_CAL_SCALE_STEP_WINDOWS_LSB+:`ARX_F_CAL_SCALE_STEP_WINDOWS_W];
+  assign cfg_step_limit =
+      setting[CAL_SCALE][`ARX_F_CAL_SCALE_STEP_LIMIT_LSB+:`ARX_F_CAL_SCALE_STEP_LIMIT_W];
+  assign cfg_step_hysteresis =
+      setting[CAL_SCALE][`ARX_F_CAL_SCALE_STEP_HYSTERESIS_LSB+:`ARX_F_CAL_SCALE_STEP_HYSTERESIS_W];
+  assign cfg_step_interval =
+      setting[CAL_SCALE][`ARX_F_CAL_SCALE_STEP_INTERVAL_LSB+:`ARX_F_CAL_SCALE_STEP_INTERVAL_W];
 
   assign cfg_prbs_sel = setting[MON_CTRL][`ARX_F_MON_CTRL_PRBS_SEL_LSB+:`ARX_F_MON_CTRL_PRBS_SEL_W];
   assign cfg_hist_freeze = setting[MON_CTRL][`ARX_F_MON_CTRL_HIST_FREEZE_LSB];

@@ -167,6 +167,14 @@
 `define ARX_TICAL_PEAK_TARGET_RST 8'd124
 `define ARX_TICAL_SCALE_RST 10'd256
 
+// background gain step
+`define ARX_GAIN_STEP_FACTOR 10'd208
+`define ARX_GAIN_STEP_ENABLE_RST 1'b1
+`define ARX_GAIN_STEP_WINDOWS_RST 4'd2
+`define ARX_GAIN_STEP_LIMIT_RST 8'd127
+`define ARX_GAIN_STEP_HYSTERESIS_RST 4'd8
+`define ARX_GAIN_STEP_INTERVAL_RST 4'd2
+
 // common gain and mean magnitude of the interleave calibration
 `define ARX_TICAL_GROUPS 6
 `define ARX_TICAL_PEAK_SHIFT 7

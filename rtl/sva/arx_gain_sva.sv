@@ -13,10 +13,18 @@ module arx_gain_sva (
     input logic                                request,
     input logic                                restart,
     input logic                                commit,
-    input logic                                commit_ready,
-    input logic [                         6:0] drain,
     input logic [             `ARX_GAIN_W-1:0] common,
-    input logic [`ARX_LEVELS*`ARX_LEVEL_W-1:0] level
+    input logic [`ARX_LEVELS*`ARX_LEVEL_W-1:0] level,
+    input logic                                step_run,
+    input logic                                step_enable,
+    input logic                                blocked,
+    input logic                                targets_held,
+    input logic                                step_peak_valid,
+    input logic [           `ARX_SAMPLE_W-1:0] step_peak,
+    input logic [                         7:0] step_limit,
+    input logic [                         3:0] step_interval,
+    input logic [             `ARX_GAIN_W-1:0] scale,
+    input logic [            `ARX_EVENT_W-1:0] step_count
 );
 
   // checks start at the first reset, because the state before it is arbitrary
@@ -67,26 +75,72 @@ module arx_gain_sva (
   single_write :
   assert property (@(posedge clk) disable iff (!checked) command && busy |-> !accept ##1 refused);
 
-  ready_mirrored :
-  assert property (@(posedge clk) disable iff (!checked) (drain == '0) == commit_ready);
+  // windows since the last accepted write or step, counted here without the unit's resets, and the
+  // window that starts a step is one of them
+  logic [15:0] windows_reg;
+  logic step_start;
+
+  assign step_start = accept && !command;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || accept) begin
+      windows_reg <= '0;
+    end else if (step_peak_valid && !(&windows_reg)) begin
+      windows_reg <= windows_reg + 1'b1;
+    end
+  end
+
+  step_when_allowed :
+  assert property (@(posedge clk) disable iff (!checked)
+      step_start |-> step_enable && !blocked && !targets_held && step_peak_valid &&
+      step_peak >= step_limit);
+
+  step_rate_limited :
+  assert property (@(posedge clk) disable iff (!checked)
+      step_start |-> {1'b0, windows_reg} + 17'd1 >= (17'd1 << step_interval));
+
+  step_factor :
+  assert property (@(posedge clk) disable iff (!checked)
+      step_start |=> scale == `ARX_GAIN_STEP_FACTOR);
+
+  step_counted :
+  assert property (@(posedge clk) disable iff (!checked)
+      apply && step_run && !(&step_count) |=> step_count == $past(step_count) + 1'b1);
+
+  count_only_on_step :
+  assert property (@(posedge clk) disable iff (!checked)
+      !(apply && step_run) |=> step_count == $past(step_count));
+
+  // a step never touches the refusal flag of the register writes
+  step_leaves_refused :
+  assert property (@(posedge clk) disable iff (!checked)
+      step_start |=> refused == $past(refused));
 
 endmodule
 
 bind arx_top arx_gain_sva u_arx_gain_sva (
-    .clk         (rx_clk),
-    .rst_n       (rx_rst_sync_n),
-    .command     (cmd_gain_write),
-    .accept      (u_adapt.u_gain.accept),
-    .busy        (!u_adapt.u_gain.idle),
-    .refused     (gain_refused),
-    .apply       (gain_apply),
-    .apply_common(gain_common),
-    .apply_level (u_adapt.gain_level),
-    .request     (u_adapt.gain_request),
-    .restart     (seq_restart),
-    .commit      (adapt_commit),
-    .commit_ready(table_ready),
-    .drain       (u_adapt.u_gain.drain_reg),
-    .common      (tical_common),
-    .level       (adapt_level)
+    .clk            (rx_clk),
+    .rst_n          (rx_rst_sync_n),
+    .command        (cmd_gain_write),
+    .accept         (u_adapt.u_gain.accept),
+    .busy           (!u_adapt.u_gain.idle),
+    .refused        (gain_refused),
+    .apply          (gain_apply),
+    .apply_common   (gain_common),
+    .apply_level    (u_adapt.gain_level),
+    .request        (u_adapt.gain_request),
+    .restart        (seq_restart),
+    .commit         (adapt_commit),
+    .common         (tical_common),
+    .level          (adapt_level),
+    .step_run       (u_adapt.u_gain.step_run_reg),
+    .step_enable    (cfg_step_enable),
+    .blocked        (gain_blocked),
+    .targets_held   (cfg_adapt_freeze[1] || cfg_adapt_force[1]),
+    .step_peak_valid(step_peak_valid),
+    .step_peak      (step_peak),
+    .step_limit     (cfg_step_limit),
+    .step_interval  (cfg_step_interval),
+    .scale          (u_adapt.u_gain.scale_reg),
+    .step_count     (gain_steps)
 );

@@ -8,6 +8,7 @@ module arx_table_sva (
     input logic                                                            commit,
     input logic                                                            m_version,
     input logic                                                            m_ready,
+    input logic                                                            m_ready_early,
     input logic [                 `ARX_BANKS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] m_level,
     input logic [     `ARX_BANKS*`ARX_LEVELS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] m_expected,
     input logic [`ARX_BANKS*`ARX_LEVELS*(`ARX_LEVELS-1)*`ARX_THRESH_W-1:0] m_threshold,
@@ -174,6 +175,11 @@ module arx_table_sva (
   a_ready :
   assert property (@(posedge clk) disable iff (!reset_seen_reg) m_ready == (drain_count_reg == 8'd0));
 
+  // a gain write places its strobe two cycles ahead of the ready flag
+  a_ready_early :
+  assert property (@(posedge clk) disable iff (!reset_seen_reg)
+      m_ready_early == (drain_count_reg == 8'd0 || drain_count_reg >= DRAIN_COUNT - 8'd1));
+
   a_refused :
   assert property (@(posedge clk) disable iff (!reset_seen_reg)
       !(rst_past_reg && !accept_past_reg) || hold_ok);
@@ -187,17 +193,18 @@ module arx_table_sva (
 endmodule
 
 bind arx_table arx_table_sva u_arx_table_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .level      (level),
-    .rho        (rho),
-    .commit     (commit),
-    .m_version  (m_version),
-    .m_ready    (m_ready),
-    .m_level    (m_level),
-    .m_expected (m_expected),
-    .m_threshold(m_threshold),
-    .rho_reg    (rho_reg),
-    .m_outer    (m_outer),
-    .m_recip    (m_recip)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .level        (level),
+    .rho          (rho),
+    .commit       (commit),
+    .m_version    (m_version),
+    .m_ready      (m_ready),
+    .m_ready_early(m_ready_early),
+    .m_level      (m_level),
+    .m_expected   (m_expected),
+    .m_threshold  (m_threshold),
+    .rho_reg      (rho_reg),
+    .m_outer      (m_outer),
+    .m_recip      (m_recip)
 );

@@ -8,6 +8,7 @@ module arx_table (
     input  wire                                                            commit,
     output wire                                                            m_version,
     output wire                                                            m_ready,
+    output wire                                                            m_ready_early,
     output wire [                 `ARX_BANKS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] m_level,
     output wire [     `ARX_BANKS*`ARX_LEVELS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] m_expected,
     output wire [`ARX_BANKS*`ARX_LEVELS*(`ARX_LEVELS-1)*`ARX_THRESH_W-1:0] m_threshold,
@@ -207,6 +208,7 @@ module arx_table (
 
   assign m_version = version_reg;
   assign m_ready   = ready_reg;
+  assign m_ready_early = ready_reg || drain_reg < 2;
   assign m_level   = level_reg;
 
 endmodule

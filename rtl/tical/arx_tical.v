@@ -31,7 +31,9 @@ module arx_tical #(
     output wire                                    m_cal_done,
     output wire [                  `ARX_MAG_W-1:0] m_mag,
     output wire [                 `ARX_GAIN_W-1:0] m_common,
-    output wire [                `ARX_EVENT_W-1:0] m_discard_count
+    output wire [                `ARX_EVENT_W-1:0] m_discard_count,
+    output wire                                    m_step_peak_valid,
+    output wire [               `ARX_SAMPLE_W-1:0] m_step_peak
 );
 
   localparam integer SLICES = `ARX_SLICES;
@@ -141,6 +143,7 @@ module arx_tical #(
   reg                 window_valid_reg;
   reg                 qualified_reg;
   reg                 sat_ok_reg;
+  reg                 mixed_window_reg;
   reg  [         3:0] valid_pipe_reg;
   reg  [         3:0] qualified_pipe_reg;
   reg  [         3:0] sat_ok_pipe_reg;
@@ -173,8 +176,9 @@ module arx_tical #(
 
   always @(posedge clk) begin
     if (window_end) begin
-      qualified_reg <= !(|sparse) && !sat_over_next && !mixed;
-      sat_ok_reg    <= !sat_over_next;
+      qualified_reg    <= !(|sparse) && !sat_over_next && !mixed;
+      sat_ok_reg       <= !sat_over_next;
+      mixed_window_reg <= mixed;
     end
     qualified_pipe_reg <= {qualified_pipe_reg[2:0], qualified_reg};
     sat_ok_pipe_reg    <= {sat_ok_pipe_reg[2:0], sat_ok_reg};
@@ -238,11 +242,11 @@ module arx_tical #(
   reg [MAG_W-1:0] level_edge_reg;
   reg [TOTAL_W-1:0] total_reg;
   reg [TOTAL_W-1:0] total_acc_reg;
-  reg [ALL_SUM_W-1:0] all_abs_reg;
+  wire [ALL_SUM_W-1:0] all_abs;
   reg [SAMPLE_W-1:0] peak_acc_reg;
   reg [SAMPLE_W-1:0] peak_reg;
-  reg [SAMPLE_W-1:0] all_peak_reg;
-  reg [ALL_MATCH_W-1:0] all_match_reg;
+  wire [SAMPLE_W-1:0] all_peak;
+  wire [ALL_MATCH_W-1:0] all_match;
   reg [GAIN_W-1:0] common_reg;
   reg [GAIN_W-1:0] common_next_reg;
   reg [1:0] recentre;
@@ -251,9 +255,9 @@ module arx_tical #(
   wire [GROUPS*GROUP_MATCH_W-1:0] group_match;
   wire [SLICES*MATCH_W-1:0] match_bus;
 
-  wire [TOTAL_W-1:0] all_abs_wide = {{(TOTAL_W - ALL_SUM_W) {1'b0}}, all_abs_reg};
+  wire [TOTAL_W-1:0] all_abs_wide = {{(TOTAL_W - ALL_SUM_W) {1'b0}}, all_abs};
   wire [TOTAL_W-1:0] total_next = first_pipe_reg[1] ? all_abs_wide : total_acc_reg + all_abs_wide;
-  wire [SAMPLE_W-1:0] fresh_peak = fresh_pipe_reg[1] ? all_peak_reg : {SAMPLE_W{1'b0}};
+  wire [SAMPLE_W-1:0] fresh_peak = fresh_pipe_reg[1] ? all_peak : {SAMPLE_W{1'b0}};
   wire [            SAMPLE_W-1:0] peak_next =
       first_pipe_reg[1] || fresh_peak > peak_acc_reg ? fresh_peak : peak_acc_reg;
   wire [GAIN_W-1:0] common_update;
@@ -305,35 +309,54 @@ module arx_tical #(
   end
 
   // window sum of magnitudes and window peak over every slice
-  reg [ALL_SUM_W-1:0] all_abs_next;
-  reg [SAMPLE_W-1:0] all_peak_next;
-  reg [ALL_MATCH_W-1:0] all_match_next;
+  arx_tical_reduce #(
+      .ITEMS      (GROUPS),
+      .ABS_W      (GROUP_SUM_W),
+      .ABS_SUM_W  (ALL_SUM_W),
+      .MATCH_W    (GROUP_MATCH_W),
+      .MATCH_SUM_W(ALL_MATCH_W)
+  ) u_reduce_groups (
+      .clk    (clk),
+      .s_abs  (group_abs),
+      .s_peak (group_peak),
+      .s_match(group_match),
+      .m_abs  (all_abs),
+      .m_peak (all_peak),
+      .m_match(all_match)
+  );
 
-  always @(*) begin : across_slices
-    integer index;
-    reg [GROUP_MATCH_W-1:0] part;
+  always @(posedge clk) begin
+    total_acc_reg <= total_next;
+    peak_acc_reg  <= peak_next;
+  end
 
-    all_abs_next   = {ALL_SUM_W{1'b0}};
-    all_peak_next  = {SAMPLE_W{1'b0}};
-    all_match_next = {ALL_MATCH_W{1'b0}};
-    for (index = 0; index < GROUPS; index = index + 1) begin
-      all_abs_next = all_abs_next + {{(ALL_SUM_W - GROUP_SUM_W) {1'b0}},
-                                     group_abs[index*GROUP_SUM_W+:GROUP_SUM_W]};
-      if (group_peak[index*SAMPLE_W+:SAMPLE_W] > all_peak_next) begin
-        all_peak_next = group_peak[index*SAMPLE_W+:SAMPLE_W];
-      end
-      part = group_match[index*GROUP_MATCH_W+:GROUP_MATCH_W];
-      all_match_next = all_match_next + {{(ALL_MATCH_W - GROUP_MATCH_W) {part[GROUP_MATCH_W-1]}},
-                                         part};
+  // The step peak leaves out every word with more than half of its samples saturated, so that a
+  // saturation burst at the ADC does not read as a rise of the amplitude.
+  localparam integer BURST_COUNT = LANES / 2;
+
+  reg [1:0] burst_pipe_reg;
+  reg [SAMPLE_W-1:0] step_peak_acc_reg;
+  reg [SAMPLE_W-1:0] step_peak_reg;
+  reg step_peak_valid_reg;
+
+  wire [SAMPLE_W-1:0] step_fresh = burst_pipe_reg[1] ? {SAMPLE_W{1'b0}} : fresh_peak;
+  wire [SAMPLE_W-1:0] step_peak_next =
+      first_pipe_reg[1] || step_fresh > step_peak_acc_reg ? step_fresh : step_peak_acc_reg;
+
+  always @(posedge clk) begin
+    burst_pipe_reg    <= {burst_pipe_reg[0], s_sat_count > BURST_COUNT[COUNT_W-1:0]};
+    step_peak_acc_reg <= step_peak_next;
+    if (end_pipe_reg[1]) begin
+      step_peak_reg <= step_peak_next;
     end
   end
 
   always @(posedge clk) begin
-    all_abs_reg   <= all_abs_next;
-    all_peak_reg  <= all_peak_next;
-    all_match_reg <= all_match_next;
-    total_acc_reg <= total_next;
-    peak_acc_reg  <= peak_next;
+    if (!rst_n || restart || !run) begin
+      step_peak_valid_reg <= 1'b0;
+    end else begin
+      step_peak_valid_reg <= end_pipe_reg[1] && !mixed_window_reg;
+    end
   end
 
   // the settling limit of the slices scales with the common gain, because their steps are taken at
@@ -373,20 +396,10 @@ module arx_tical #(
   wire common_still = common_limited == common_reg;
   wire common_small = {peak_distance, 1'b0} <= {2'b00, cfg_settle_step};
 
-  // C changes at the edge where the slices take it, one edge after the strobe
-  reg rescale_reg;
-  reg [GAIN_W-1:0] rescale_common_reg;
-
-  wire [GAIN_W-1:0] common_held = rescale_reg ? rescale_common_reg : common_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rescale_reg <= 1'b0;
-    end else begin
-      rescale_reg <= gain_apply;
-    end
-    rescale_common_reg <= gain_common;
-  end
+  // C changes at the edge where the slices take it, one edge after the strobe, and the strobe has
+  // just loaded C' into common_next_reg
+  wire rescale = rescale_pipe_reg[0];
+  wire [GAIN_W-1:0] common_held = rescale ? common_next_reg : common_reg;
 
   assign common_update = gain_hold ? common_held : common_limited;
 
@@ -403,8 +416,8 @@ module arx_tical #(
   always @(posedge clk) begin
     if (!rst_n || restart) begin
       common_reg <= `ARX_GAIN_RST;
-    end else if (rescale_reg) begin
-      common_reg <= rescale_common_reg;
+    end else if (rescale) begin
+      common_reg <= common_next_reg;
     end else if (apply_reg) begin
       common_reg <= common_next_reg;
     end
@@ -412,9 +425,9 @@ module arx_tical #(
 
   // the matches are kept centred on zero, so that the common gain alone sets the mean gain
   always @(*) begin
-    if ($signed(all_match_reg) >= MATCH_BOUND) begin
+    if ($signed(all_match) >= MATCH_BOUND) begin
       recentre = 2'b11;
-    end else if ($signed(all_match_reg) <= -MATCH_BOUND) begin
+    end else if ($signed(all_match) <= -MATCH_BOUND) begin
       recentre = 2'b01;
     end else begin
       recentre = 2'b00;
@@ -462,12 +475,9 @@ module arx_tical #(
 
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-      wire [GROUP_SIZE*WORD_W-1:0] word_abs;
+      wire [  GROUP_SIZE*WORD_W-1:0] word_abs;
       wire [GROUP_SIZE*SAMPLE_W-1:0] word_peak;
-      wire [GROUP_SIZE*MATCH_W-1:0] match;
-      reg [GROUP_SUM_W-1:0] abs_sum_reg;
-      reg [SAMPLE_W-1:0] peak_max_reg;
-      reg [GROUP_MATCH_W-1:0] match_sum_reg;
+      wire [ GROUP_SIZE*MATCH_W-1:0] match;
 
       for (slice = 0; slice < GROUP_SIZE; slice = slice + 1) begin : g_slice
         localparam integer INDEX = group * GROUP_SIZE + slice;
@@ -511,37 +521,22 @@ module arx_tical #(
       end
 
       // group sums and peak, one cycle behind the slices
-      reg [GROUP_SUM_W-1:0] abs_sum_next;
-      reg [SAMPLE_W-1:0] peak_max_next;
-      reg [GROUP_MATCH_W-1:0] match_sum_next;
+      arx_tical_reduce #(
+          .ITEMS      (GROUP_SIZE),
+          .ABS_W      (WORD_W),
+          .ABS_SUM_W  (GROUP_SUM_W),
+          .MATCH_W    (MATCH_W),
+          .MATCH_SUM_W(GROUP_MATCH_W)
+      ) u_reduce_slices (
+          .clk    (clk),
+          .s_abs  (word_abs),
+          .s_peak (word_peak),
+          .s_match(match),
+          .m_abs  (group_abs[group*GROUP_SUM_W+:GROUP_SUM_W]),
+          .m_peak (group_peak[group*SAMPLE_W+:SAMPLE_W]),
+          .m_match(group_match[group*GROUP_MATCH_W+:GROUP_MATCH_W])
+      );
 
-      always @(*) begin : group_stats
-        integer index;
-        reg [MATCH_W-1:0] value;
-
-        abs_sum_next   = {GROUP_SUM_W{1'b0}};
-        peak_max_next  = {SAMPLE_W{1'b0}};
-        match_sum_next = {GROUP_MATCH_W{1'b0}};
-        for (index = 0; index < GROUP_SIZE; index = index + 1) begin
-          abs_sum_next = abs_sum_next + {{(GROUP_SUM_W - WORD_W) {1'b0}},
-                                         word_abs[index*WORD_W+:WORD_W]};
-          if (word_peak[index*SAMPLE_W+:SAMPLE_W] > peak_max_next) begin
-            peak_max_next = word_peak[index*SAMPLE_W+:SAMPLE_W];
-          end
-          value = match[index*MATCH_W+:MATCH_W];
-          match_sum_next = match_sum_next + {{(GROUP_MATCH_W - MATCH_W) {value[MATCH_W-1]}}, value};
-        end
-      end
-
-      always @(posedge clk) begin
-        abs_sum_reg   <= abs_sum_next;
-        peak_max_reg  <= peak_max_next;
-        match_sum_reg <= match_sum_next;
-      end
-
-      assign group_abs[group*GROUP_SUM_W+:GROUP_SUM_W] = abs_sum_reg;
-      assign group_peak[group*SAMPLE_W+:SAMPLE_W] = peak_max_reg;
-      assign group_match[group*GROUP_MATCH_W+:GROUP_MATCH_W] = match_sum_reg;
       assign match_bus[group*GROUP_SIZE*MATCH_W+:GROUP_SIZE*MATCH_W] = match;
     end
   endgenerate
@@ -572,5 +567,7 @@ module arx_tical #(
   assign m_mag = mag_reg;
   assign m_common = common_reg;
   assign m_discard_count = discard_count_reg;
+  assign m_step_peak_valid = step_peak_valid_reg;
+  assign m_step_peak = step_peak_reg;
 
 endmodule

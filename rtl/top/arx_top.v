@@ -129,6 +129,11 @@ module arx_top #(
   wire cmd_clear_hist;
   wire cmd_gain_write;
   wire [`ARX_GAIN_W-1:0] cfg_gain_scale;
+  wire cfg_step_enable;
+  wire [3:0] cfg_step_windows;
+  wire [7:0] cfg_step_limit;
+  wire [3:0] cfg_step_hysteresis;
+  wire [3:0] cfg_step_interval;
 
   // calibration outputs
   wire [`ARX_SLICES*`ARX_OFFSET_W-1:0] ingress_offset;
@@ -231,6 +236,9 @@ module arx_top #(
   wire [`ARX_GAIN_W-1:0] gain_common;
   wire gain_refused;
   wire [`ARX_GAIN_W-1:0] tical_common;
+  wire step_peak_valid;
+  wire [`ARX_SAMPLE_W-1:0] step_peak;
+  wire [`ARX_EVENT_W-1:0] gain_steps;
 
   assign gain_blocked = seq_state == `ARX_ST_SIGDET || seq_state == `ARX_ST_CAL;
 
@@ -276,6 +284,7 @@ module arx_top #(
   wire adapt_commit;
   wire table_version;
   wire table_ready;
+  wire table_ready_early;
   wire [`ARX_BANKS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] table_level;
   wire [`ARX_BANKS*`ARX_LEVELS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] table_expected;
   wire [`ARX_BANKS*`ARX_LEVELS*(`ARX_LEVELS-1)*`ARX_THRESH_W-1:0] table_threshold;
@@ -300,18 +309,19 @@ module arx_top #(
   assign scale_recip = table_recip[scale_version_reg*`ARX_RECIP_W+:`ARX_RECIP_W];
 
   arx_table u_table (
-      .clk        (rx_clk),
-      .rst_n      (rx_rst_sync_n),
-      .level      (adapt_level),
-      .rho        (adapt_rho),
-      .commit     (adapt_commit),
-      .m_version  (table_version),
-      .m_ready    (table_ready),
-      .m_level    (table_level),
-      .m_expected (table_expected),
-      .m_threshold(table_threshold),
-      .m_outer    (table_outer),
-      .m_recip    (table_recip)
+      .clk          (rx_clk),
+      .rst_n        (rx_rst_sync_n),
+      .level        (adapt_level),
+      .rho          (adapt_rho),
+      .commit       (adapt_commit),
+      .m_version    (table_version),
+      .m_ready      (table_ready),
+      .m_ready_early(table_ready_early),
+      .m_level      (table_level),
+      .m_expected   (table_expected),
+      .m_threshold  (table_threshold),
+      .m_outer      (table_outer),
+      .m_recip      (table_recip)
   );
 
   // equalizer
@@ -383,6 +393,7 @@ module arx_top #(
       .enable             (seq_en_adapt),
       .track              (seq_adapt_track),
       .commit_ready       (table_ready),
+      .commit_ready_early (table_ready_early),
       .restart            (seq_restart),
       .start              (cal_end),
       .s_mag              (tical_mag),
@@ -391,6 +402,13 @@ module arx_top #(
       .gain_blocked       (gain_blocked),
       .s_common           (tical_common),
       .cfg_gain_scale     (cfg_gain_scale),
+      .step_peak_valid    (step_peak_valid),
+      .s_step_peak        (step_peak),
+      .cfg_step_enable    (cfg_step_enable),
+      .cfg_step_windows   (cfg_step_windows),
+      .cfg_step_limit     (cfg_step_limit),
+      .cfg_step_hysteresis(cfg_step_hysteresis),
+      .cfg_step_interval  (cfg_step_interval),
       .cfg_main           (cfg_main),
       .cfg_pre_min        (cfg_pre_min),
       .cfg_pre_max        (cfg_pre_max),
@@ -422,7 +440,8 @@ module arx_top #(
       .m_discard_count    (adapt_discard_count),
       .m_gain_apply       (gain_apply),
       .m_gain_common      (gain_common),
-      .m_gain_refused     (gain_refused)
+      .m_gain_refused     (gain_refused),
+      .m_gain_steps       (gain_steps)
   );
 
   // clock recovery
@@ -549,7 +568,9 @@ module arx_top #(
       .m_cal_done       (tical_cal_done),
       .m_mag            (tical_mag),
       .m_common         (tical_common),
-      .m_discard_count  (tical_discard_count)
+      .m_discard_count  (tical_discard_count),
+      .m_step_peak_valid(step_peak_valid),
+      .m_step_peak      (step_peak)
   );
 
   // sequence detector
@@ -756,6 +777,11 @@ module arx_top #(
       .cmd_clear_hist     (cmd_clear_hist),
       .cmd_gain_write     (cmd_gain_write),
       .cfg_gain_scale     (cfg_gain_scale),
+      .cfg_step_enable    (cfg_step_enable),
+      .cfg_step_windows   (cfg_step_windows),
+      .cfg_step_limit     (cfg_step_limit),
+      .cfg_step_hysteresis(cfg_step_hysteresis),
+      .cfg_step_interval  (cfg_step_interval),
       .st_state           (seq_state),
       .st_link_up         (seq_link_up),
       .st_freq_lock       (cdr_freq_lock),
@@ -768,6 +794,7 @@ module arx_top #(
       .st_freq            (cdr_freq),
       .st_rho             (committed_rho_reg),
       .st_gain_common     (tical_common),
+      .st_gain_steps      (gain_steps),
       .st_level           (committed_level_reg),
       .st_coef            (coef_active),
       .st_timeout_count   (seq_timeout_count),
