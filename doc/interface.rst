@@ -303,7 +303,7 @@ this, and the detector keeps the old and new expected-value tables until the wor
 version have left it. A further commit is not accepted until then. Interleave calibration changes the
 ingress offsets and gains and the skew trims between words. Its common gain is set during ADC
 calibration from the window peak against ``CAL_GAIN.PEAK_TARGET`` and holds from the end of that stage,
-while the offsets and the matching of the slice gains continue. A window of calibration or adaptation
+but for the gain writes and background steps described below, while the offsets and the matching of the slice gains continue. A window of calibration or adaptation
 in which a level is under-represented or saturation is excessive is discarded and changes nothing, so
 a long single-level run or a saturation burst leaves every correction, trim, tap, target and rho
 unchanged. The clock loop
@@ -335,13 +335,37 @@ A gain write is refused, changes nothing and sets ``ST_LINK.GAIN_REFUSED`` when 
 * C' would be 0 or above 1023, or a scaled target would leave the 10-bit range;
 * the sequencer is in signal detect or ADC calibration, where the peak target sets C;
 * ``ADAPT_CTRL`` freezes or forces the level targets;
-* an earlier gain write has not yet taken effect at the slicer.
+* an earlier gain write or background step has not yet taken effect at the slicer.
 
 ``GAIN_REFUSED`` clears at the next gain write that is accepted. A gain write takes effect at the
 slicer within 72 rx_clk cycles of the rx_clk cycle that takes the command. The bound includes the
 wait for a commit of adapted values that the table stage took just before the command, which it must
-drain first. A written gain lasts until the next bring-up, because a relock runs ADC calibration
-again and sets C from the peak target.
+drain first. A written gain lasts until the next background step or bring-up, because a relock
+runs ADC calibration again and sets C from the peak target.
+
+The block also lowers the gain by itself when the signal grows after ADC calibration, so that a
+rise of the amplitude or of the noise does not clip at the ingress. This background gain step is a
+gain write with the fixed factor 208/256 (0.8125), taken through the same path and at one word, with
+no error, gap or slip. It is decided from the step peak of every calibration window, which is the
+largest ingress output magnitude of the window over the words with at most half of their samples
+saturated. A window that holds words of both gains is not counted. The rule, with the fields of
+``CAL_SCALE``, is:
+
+* a window whose step peak is at or above ``STEP_LIMIT`` adds one to a count of windows over the
+  limit, and a window whose step peak is below ``STEP_LIMIT`` - ``STEP_HYSTERESIS`` clears it;
+* a step is taken at the end of a window that brings the count to ``STEP_WINDOWS`` or beyond, when
+  at least 2^``STEP_INTERVAL`` windows, that window included, have ended since the last accepted
+  gain write or step;
+* a step clears the count, and the count and the interval restart at every bring-up.
+
+The step is off while ``STEP_ENABLE`` is 0, while the sequencer is in signal detect or ADC
+calibration, and while ``ADAPT_CTRL`` freezes or forces the level targets. It waits while a gain
+write is in progress, and a ``COMMAND.GAIN_WRITE`` in the cycle of a step wins. A gain write that
+arrives while a step is in progress is refused. A step never sets or clears ``GAIN_REFUSED``.
+``ST_GAIN.STEPS`` counts the steps since rx_clk reset. The block never raises the gain by itself, and
+the next bring-up sets C from the peak target again. With the reset settings and windows, the first
+step is taken within three windows (1,536 cycles) of the first window at the limit, and each further
+step within five windows (2,560 cycles) of the one before while the peak stays there.
 
 Registers
 ---------
@@ -1248,6 +1272,41 @@ Register map
      - RW
      - 256
      - factor of a gain write, LSB 1/256
+   * -
+     -
+     - ``STEP_ENABLE``
+     - 10
+     - RW
+     - 1
+     - background gain step on
+   * -
+     -
+     - ``STEP_WINDOWS``
+     - 15:12
+     - RW
+     - 2
+     - windows in a row with the step peak at or above STEP_LIMIT that take a step
+   * -
+     -
+     - ``STEP_LIMIT``
+     - 23:16
+     - RW
+     - 127
+     - step peak magnitude that counts a window as over
+   * -
+     -
+     - ``STEP_HYSTERESIS``
+     - 27:24
+     - RW
+     - 8
+     - the count of windows over restarts at a step peak below STEP_LIMIT - STEP_HYSTERESIS
+   * -
+     -
+     - ``STEP_INTERVAL``
+     - 31:28
+     - RW
+     - 2
+     - fewest windows from one gain change to the next step, log2
 
 .. list-table:: Monitor set (set 6)
    :header-rows: 1
@@ -1391,6 +1450,13 @@ Register map
      - RO
      - 0
      - common gain in force, LSB 1/512
+   * -
+     -
+     - ``STEPS``
+     - 31:16
+     - RO
+     - 0
+     - background gain steps since rx_clk reset
    * - 0x210 to 0x21C
      - ``ST_LEVEL`` n
      - ``VALUE``

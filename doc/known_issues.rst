@@ -19,12 +19,13 @@ Features not yet built
    * - item
      - reason and effect
    * - ``make pnr`` passing
-     - Seven units pass every check at both corners on their present RTL (README, layout table):
+     - Six units pass every check at both corners on their present RTL (README, layout table):
        ``arx_seq``, ``arx_decode``, ``arx_ingress`` (4 lanes), ``arx_slicer`` (8 lanes),
-       ``arx_table``, ``arx_mon`` and ``arx_cdr``. ``arx_mlse`` was stopped in detailed routing to
+       ``arx_mon`` and ``arx_cdr``. ``arx_mlse`` was stopped in detailed routing to
        leave memory for CI. ``arx_retime`` (8 lanes) and the equalizer's lane group
-       (``arx_ffe_group``, 3 lanes) are placed but not routed. ``arx_csr``, ``arx_adapt`` and
-       ``arx_tical`` (36 lanes) have no layout of their present RTL, which the gain write changed.
+       (``arx_ffe_group``, 3 lanes) are placed but not routed. ``arx_csr``, ``arx_adapt``,
+       ``arx_table`` and ``arx_tical`` (36 lanes) have no layout of their present RTL, which the gain
+       write and the background gain step changed.
        Routers of 5 to 9 GB each and the machine's 24 GB allow two layouts beside other work. The
        equalizer itself is not laid out: its smallest legal size (15 lanes,
        because it takes the previous word's last 15 samples from one input word, and its 16 taps are
@@ -65,13 +66,25 @@ Targets and tests
        out again and again. No digital gain can undo the ADC's clipping. The cases at half the gain
        pass on all three channels.
    * - ingress clipping after a fall in SNR
-     - ``rails_optical_half_low_snr`` fails in both builds. At half the harness's analog gain
-       on the optical channel the common gain is set from the window peak at 32 dB and holds from
-       the end of ADC calibration, as the interface specification requires. When the SNR then
-       steps to 15 dB, 6.9e-4 (small build) and 6.0e-4 (large build) of the ingress output samples
-       are at the rails while the ADC, whose largest magnitude is 96 and 93 LSB, clips none, so the
-       ingress clips more than the ADC. The same start
-       at a steady 32 dB (``rails_optical_half``) clips nothing at either point.
+     - The common gain is set from the window peak during ADC calibration and held afterwards, so
+       a later rise of the noise or of the amplitude clips at the ingress although the ADC clips
+       nothing. The background gain step (microarchitecture specification, Background gain step)
+       lowers the gain in steps of 0.8125 while the window peak stays at the rails, but it can only
+       react to windows that have already clipped, and it waits up to five windows between steps.
+       A sudden fall in SNR therefore still clips at the ingress for a few windows. In the large
+       build ``rails_optical_half_low_snr`` takes its step 939 cycles after the SNR falls to 15 dB,
+       and 3.0e-5 of the ingress samples from data valid on are at the rails against none at the
+       ADC. The rail checks of ``rails_optical_half_low_snr`` and
+       ``rails_optical_ramp`` count from 10,240 cycles after the SNR step or the end of the ramp,
+       and both cases pass in both builds. The gain is not raised again before the next bring-up.
+   * - ``rails_optical_half_low_snr`` shows no reaction to the fall in SNR
+     - A step can be taken in every stage after ADC calibration, as a gain write can. In the small
+       build at seed 120 the window peak is still at the rails while the sampling phase drifts in
+       frequency acquisition, and the only step is taken there (cycle 5,904), long before the SNR
+       falls to 15 dB. The ingress then clips nothing over the whole run (largest ingress magnitude
+       121 against 97 at the ADC), so the case does not show the reaction to the fall. The reaction
+       in traffic is shown by ``rails_optical_ramp``, whose step is taken 10,155 cycles into the
+       ramp. Holding the step until data valid would keep the calibrated gain through the bring-up.
    * - ``trim_recentre`` in the small build
      - Re-centring steps happen and are checked, but with the peak-target calibration the trim sums
        of seed 85 never land exactly on 36 or -35, so the check that the bounds are not one code off

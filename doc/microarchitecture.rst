@@ -1040,7 +1040,8 @@ only while ``m_ready`` is high, so neither can take a commit that the other refu
      - ``m_version``, the bank of the last commit
    * - drain
      - ``m_ready`` high, count 0
-     - ``m_ready`` and a 6-bit count of the cycles left
+     - ``m_ready`` and a 6-bit count of the cycles left. ``m_ready_early`` is high while
+       ``m_ready`` is high or the count is 0 or 1.
    * - tables
      - none
      - E (16 x 10 bits), th (12 x 11 bits), outer (9 bits) and recip (8 bits) of both banks, loaded
@@ -1553,8 +1554,9 @@ and it is dropped as refused when ``restart`` or ``gain_blocked`` is high before
 refused write changes no gain or target. It sets ``m_gain_refused`` (``ST_LINK.GAIN_REFUSED``),
 which clears when a later pulse is accepted.
 
-With the pulse in cycle 0, the write runs as below. The table stage's ready flag is mirrored in the
-unit from its own commits, so the strobe can be placed two cycles before the table is ready.
+With the pulse in cycle 0, the write runs as below. The table stage's ``m_ready_early`` is high from
+two cycles before ``m_ready`` rises until it falls, so the strobe can be placed two cycles before the
+table is ready.
 
 .. list-table:: Gain write, pulse in cycle 0 and strobe in cycle k
    :header-rows: 1
@@ -1602,7 +1604,69 @@ has taken samples before it and goes on past it is discarded. Its working set is
 kept set, which holds T'. A window that ends before edge k + 9 holds only words of the old gain,
 sliced with the old targets, and is judged as usual. A written C wins over the estimate of a window
 whose apply follows the strobe, so the apply carries C'. C then holds (``gain_hold``) until the
-next ADC calibration sets it from the peak target.
+next ADC calibration sets it from the peak target or the next write or background step scales it.
+
+Background gain step
+~~~~~~~~~~~~~~~~~~~~
+
+The common gain is set during ADC calibration and held afterwards, so a later rise of the amplitude
+or of the noise would clip at the ingress although the ADC clips nothing. arx_adapt_gain therefore
+starts a write of its own when the window peak of the calibration stays at a limit near full
+scale. The step uses the same path as a register write, with the fixed factor
+``ARX_GAIN_STEP_FACTOR`` of 208/256 (0.8125, -1.8 dB) in place of ``cfg_gain_scale``, so C and the
+four targets are scaled at one word with the rounding and range rules above. Two steps take back a
+rise of 1.3 in amplitude.
+
+The calibration sends a step peak Ps with a one-cycle ``m_step_peak_valid`` after every window. Ps is
+the window peak without the words that have more than half of their samples saturated
+(``s_sat_count`` above LANES/2), because a saturation burst at the ADC is not a rise of the
+amplitude. A window that holds words of both gains sends nothing. The unit counts the windows in a
+row with Ps at or above ``cfg_step_limit``. A window with Ps below ``cfg_step_limit`` -
+``cfg_step_hysteresis`` restarts the count, and a window between the two leaves it as it is. A step
+is started by the window that brings the count to ``cfg_step_windows`` or beyond, when at least
+2^``cfg_step_interval`` windows, that one included, have ended since the last accepted write or
+step. The windows are counted at ``m_step_peak_valid``, so a window that holds both gains is not
+counted.
+
+.. list-table:: Background step settings (``CAL_SCALE``)
+   :header-rows: 1
+
+   * - port
+     - function
+     - reset
+   * - ``cfg_step_enable``
+     - steps allowed
+     - 1
+   * - ``cfg_step_windows``
+     - windows in a row at or above the limit that start a step
+     - 2
+   * - ``cfg_step_limit``
+     - step peak that counts a window as over
+     - 127
+   * - ``cfg_step_hysteresis``
+     - band below the limit in which the count holds
+     - 8
+   * - ``cfg_step_interval``
+     - log2 of the fewest windows from one write or step to the next step
+     - 2
+
+Both counts clear on reset, on ``restart``, and while the step is not allowed, which is while
+``cfg_step_enable`` is low, ``gain_blocked`` is high or the targets are frozen or forced. A step is
+taken only in IDLE and gives way to a ``gain_write`` pulse of the same cycle. It runs through CHECK,
+WAIT, LOAD, COMMIT and SETTLE as a write does, so a register write during a step is refused as busy.
+A step that ``restart``, ``gain_blocked`` or the range check stops is dropped without a trace and
+leaves ``m_gain_refused`` alone, which reports register writes only. ``m_gain_steps``
+(``ST_GAIN.STEPS``) counts the strobes of steps and stops at 65,535.
+
+The unit never steps up. After a step the gain stays below the one that the peak target gave, which
+costs at most the quantization of the 8-bit ingress output, and the next bring-up sets C from the
+peak target again. A step up would have to be judged from a peak that the next rise of the noise
+can push into the rails again, so the gain would hunt, and every change discards a calibration and
+an adaptation window.
+
+With the reset settings and windows of 512 cycles, the first step follows at most three windows
+after the peak reaches the limit. A further step follows at most five windows after the one before,
+because the window in progress at a step holds both gains and the interval counts four whole windows.
 
 Pipeline and registers
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1681,6 +1745,8 @@ and 96, rho 0), no request is pending and ``m_commit`` is low.
      - the sequencer's ``adapt_track``, so the steps gear down from the detector stage on
    * - ``commit_ready``
      - the table stage's ``m_ready``
+   * - ``commit_ready_early``
+     - the table stage's ``m_ready_early``
    * - ``start``
      - one-cycle pulse as the sequencer goes from ADC calibration to frequency acquisition
    * - ``s_mag``
@@ -1705,6 +1771,10 @@ and 96, rho 0), no request is pending and ``m_commit`` is low.
      - strobe and C' of a gain write, to the calibration
    * - ``m_gain_refused``
      - the last gain write was refused
+   * - ``step_peak_valid``, ``s_step_peak``
+     - step peak Ps of the calibration and its one-cycle strobe
+   * - ``m_gain_steps``
+     - background steps taken, saturating
 
 .. list-table:: Adaptation settings
    :header-rows: 1
@@ -1893,8 +1963,11 @@ with the largest correction, 128 + 6 = 134 LSB times 1.05 for offsets of 6 LSB a
 percent. C then settles near T/141, so the ingress clips nothing that the ADC did not. The reset
 target of 124 keeps the amplitude as close to unit gain as that rule allows, because the clock loop
 and the lock thresholds are set for the unit-gain amplitude (mean magnitude 64, outer target about 96).
-A gain write (`Gain write`_) scales C in traffic, and C holds the written value until the next ADC
-calibration.
+A gain write (`Gain write`_) or a background step (`Background gain step`_) scales C in traffic,
+and C holds the new value until the next ADC calibration.
+
+The sums and peaks across slices are formed by two instances of arx_tical_reduce, one per group of
+six slices and one over the six groups, each with a register at its output.
 
 Mean magnitude
 ~~~~~~~~~~~~~~
@@ -2019,6 +2092,9 @@ the same names. Window sums, estimates and snapshots are datapath registers with
    * - ``m_common``
      - 10
      - common gain C, LSB 1/512
+   * - ``m_step_peak_valid``, ``m_step_peak``
+     - 1, 8
+     - step peak Ps of the window that has just ended, without burst words (`Background gain step`_)
 
 .. list-table:: Interleave calibration settings
    :header-rows: 1

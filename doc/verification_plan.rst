@@ -984,8 +984,16 @@ no delivered error.
    * - rails_optical_half, rails_optical_half_low_snr
      - 119, 120
      - The rail check of rails_optical at an analog gain of 0.5. In the second case the SNR steps
-       to 15 dB 1,000 cycles after data valid and stays there for 720,000 symbols, with the PRBS
-       count checked.
+       to 15 dB 1,000 cycles after data valid and stays there for at least 720,000 symbols, with the
+       PRBS count checked. The background gain step must bring the ingress back inside the ADC's rails,
+       so the rail check counts from the settling point described below the table.
+   * - rails_optical_ramp
+     - 122
+     - The rail check of rails_optical_half while the analog gain rises linearly from 0.5 to 0.65
+       (a factor of 1.3) over 16,000 cycles from 1,000 cycles after data valid, at 32 dB with the
+       noise following the signal. The rail check counts from the settling point described below
+       the table. The data must be free of errors, gaps and slips, and the model replay must stay
+       exact across every background step.
    * - cal_gain_refused
      - 121
      - Three gain writes that must be refused, each followed by one that must be accepted, on the
@@ -1020,6 +1028,19 @@ bring-up writes, which carry the reset values in these cases.
 ``--rails-check`` needs ``ingress_offset`` and ``ingress_gain`` among the observation points, and a
 build without them stops with a "cannot run" message, because the ingress output would otherwise be
 computed with the reset corrections and equal the ADC output.
+
+A rise of the signal or of the noise reaches the ingress rails before the background gain step can
+react, because the step is decided from windows that have already clipped. With ``--snr-step`` or
+``--gain-ramp`` the rail check therefore counts from the settling point, 10,240 cycles after the SNR
+step or after the end of the ramp, and the run goes on for at least 8,192 cycles past that point.
+The settling time allows four steps at the specification's rate with the reset settings, which are
+at most three windows of 512 cycles to the first step and five to each further one. The counts from
+data valid on are printed as well, and every run prints ``gain_steps``, the number of background
+steps taken.
+
+``--gain-ramp +CYCLE,CYCLES,FACTOR`` raises the analog gain linearly, from CYCLE cycles after data
+valid, over CYCLES cycles, to FACTOR times its value before the ramp, with the noise following the
+signal as for ``--analog-gain``.
 
 ``--loop-trace FIRST,LAST`` prints the clock loop in every cycle from FIRST to LAST (cycles from
 ``rx_rst_n`` release): the stage, the code, the sampling phase against the symbols, F, the mean
@@ -1365,6 +1386,9 @@ Each cover point is reported by a line of the ``arx_sim`` output and is reached 
    * - forced rho read back and released
      - ``ST_RHO`` note
      - rho_preset_flat
+   * - background gain step in traffic
+     - background gain steps
+     - rails_optical_ramp
 
 Code coverage
 -------------

@@ -23,7 +23,7 @@ with a C++ Verilator testbench, a bit-exact C++ model and a NumPy/SciPy floating
 | feature | state |
 |---|---|
 | per-slice offset and gain correction, saturation flags and count (arx_ingress) | built |
-| background offset, gain and skew calibration: slice gains matched to their common mean, a common gain set by the window peak against a target below full scale and held after ADC calibration, a gain write through the registers that scales the common gain and the level targets at one word, windows discarded on single-level runs and saturation, re-centred trims (arx_tical) | built |
+| background offset, gain and skew calibration: slice gains matched to their common mean, a common gain set by the window peak against a target below full scale and held after ADC calibration, a gain write through the registers that scales the common gain and the level targets at one word, a background gain step through the same path when the window peak stays at the rails, windows discarded on single-level runs and saturation, re-centred trims (arx_tical) | built |
 | 16-tap FFE, shared Booth recoding, carry-save trees, double-buffered coefficients, settings version per word (arx_ffe) | built |
 | one table stage of targets, rho, expected values and the signal scale with its reciprocal in two banks, so settings reach a word together (arx_table) | built |
 | slicer with adaptive targets and speculative one-tap feedback resolved by a parallel prefix (arx_slicer) | built |
@@ -70,6 +70,7 @@ A revision that `git log` does not show is one of these.
 | register writes and commits of every set in traffic, resets of each domain alone after odd and even commits and during a commit | no gap, loss or duplicate | met in both builds | `make test` (`reg_traffic`, `reset_*`) |
 | the block's PRBS error count against the harness count by the same rule | equal | equal | `make test` (`prbs_noise`) |
 | fraction of samples at the 8-bit rails at the ingress output against the ADC, optical channel | no higher | none at the ingress against 3.4 percent at the ADC (small build) and 3.6 percent (large build), from data valid on; largest ingress magnitude 116 | `make test` (`rails_optical`) |
+| fraction of samples at the 8-bit rails at the ingress output against the ADC at half the analog gain on the optical channel, after the SNR falls from 32 to 15 dB and after a 1.3x rise of the analog gain over 16,000 cycles, with the background gain step | no higher, from 10,240 cycles after the fall or the end of the rise | none at either point in both builds (revision 73107d9); from data valid on, the ingress has 3.0e-5 at the rails after the fall (large build, none in the small build, whose step came in frequency acquisition) and 1 and 2 samples in the rise (small, large); one step in every run; no error in the rise, model replay exact | `make test` (`rails_optical_half_low_snr`, `rails_optical_ramp`) |
 | a gain of 1.25 written in traffic (`CAL_SCALE.FACTOR` 320, `COMMAND.GAIN_WRITE`): common gain (C x F + 128) >> 8, targets scaled, the ingress and the slicer change at one word | exact, no error, gap or slip | small build C 484 to 605, targets -91 -31 30 91 to -114 -39 38 114; large build C 492 to 615, targets -92 -30 31 92 to -115 -39 39 115; no error, every word PRBS-checked; refused writes change nothing | `make test` (`cal_gain_write`, `cal_gain_refused`) |
 | line and branch coverage of the RTL, small build, unit testbenches and the passing top-level cases, and the test plan's cover points | 90 percent, every cover point | 99.9 percent of lines, 99.3 percent of branches, 35 of 35 cover points | `make coverage` |
 
