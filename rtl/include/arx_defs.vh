@@ -8,6 +8,9 @@
 `define ARX_PRE_TAPS 4
 `define ARX_MAIN_TAP 4
 
+// equalizer latency in rx_clk cycles
+`define ARX_FFE_LATENCY 2
+
 // datapath formats
 `define ARX_SAMPLE_W 8
 `define ARX_COEF_W 10

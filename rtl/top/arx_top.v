@@ -477,7 +477,7 @@ module arx_top #(
   // the ingress flags of a word lead its equalized samples by the equalizer
   arx_retime #(
       .LANES      (LANES),
-      .SAT_LATENCY(2)
+      .SAT_LATENCY(`ARX_FFE_LATENCY)
   ) u_retime (
       .clk      (rx_clk),
       .rst_n    (rx_rst_sync_n),
