@@ -3,6 +3,11 @@
 # The flip-flops that drive a kept wire take the attribute themselves.
 yosys setattr -set keep 1 {w:*} {a:keep} %i %ci1 {t:$*dff*} %i
 
+# The kept flip-flops are split into single bits. wreduce takes a word whose data bits are all one
+# signal for a sign extension and folds it into one bit whatever its attributes, so a register of
+# one-bit copies (first_group_reg of the calibration) would still end up as one flip-flop.
+yosys simplemap {t:$*dff*} {a:keep} %i
+
 # The frontend gives every instance its own module, so the lane groups of the equalizer and the
 # two slicers would be synthesized once per instance. Modules with the same netlist are merged
 # here, and the kept module takes the definition name when it is the only body of its definition.
