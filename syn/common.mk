@@ -1,5 +1,9 @@
 export PLATFORM = asap7
 export CORNER = WC
+# The slow corner is read first, because STA builds its timing graph from the first corner's cells.
+# The platform's fast SIMPLE library adds an unconditional arc to each input of XOR2, XNOR2 and
+# HAxp5, which the slow library lacks (STA-1111). Read in this order those arcs stay out of the
+# graph, and the conditional arcs that both libraries share time every transition at both corners.
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -20,6 +20,9 @@ CORNER_KEYS = {
     "hold_BC": float,
 }
 ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\. .*Peak memory: (\d+)KB\.")
+READ_LIBERTY = re.compile(r"^read_liberty -corner (\S+) ")
+UNMATCHED_ARC = re.compile(r"^\[WARNING STA-1111\] cell (\S+)/\S+ \S+ -> \S+ timing group \S+ "
+                           r"not found in cell (\S+)/\S+\.$")
 
 
 def read_corners(path):
@@ -69,6 +72,33 @@ def read_runs(log_dir):
     return seconds, peak
 
 
+def read_arcs(path):
+    # STA builds its timing graph from the cells of the first corner read, and times a graph arc
+    # that the fast-corner library lacks with its slow-corner tables at BC, which hides hold
+    # failures. Arcs found only in the fast-corner library never enter the graph.
+    corners = []
+    slow_only = 0
+    for line in path.read_text(errors="replace").splitlines():
+        read = READ_LIBERTY.match(line)
+        if read:
+            corners.append(read.group(1))
+            continue
+        if "STA-1111" not in line:
+            continue
+        match = UNMATCHED_ARC.match(line)
+        if not match:
+            raise ValueError(f"{path}: cannot parse '{line}'")
+        if "_SS_" in match.group(1) and "_FF_" in match.group(2):
+            slow_only += 1
+        elif not ("_FF_" in match.group(1) and "_SS_" in match.group(2)):
+            raise ValueError(f"{path}: unmatched arc between libraries of no known corner: '{line}'")
+    if "BC" not in corners or "WC" not in corners:
+        raise ValueError(f"{path}: the log does not read the libraries of both corners")
+    if corners[0] != "WC":
+        raise ValueError(f"{path}: the fast-corner libraries are read first")
+    return slow_only
+
+
 def check_unit(work, unit, name):
     reports = work / "reports" / "asap7" / name / "base"
     logs = work / "logs" / "asap7" / name / "base"
@@ -81,6 +111,7 @@ def check_unit(work, unit, name):
         raise ValueError(f"{reports}: design {values['design']}, expected {unit}")
     values["drc"] = read_drc(logs / "5_2_route.json")
     values["seconds"], values["peak_kb"] = read_runs(logs)
+    values["slow_only_arcs"] = read_arcs(logs / "7_corners.log")
     misses = []
     if values["unrouted_nets"] != 0:
         misses.append(f"{values['unrouted_nets']} unrouted nets")
@@ -88,6 +119,8 @@ def check_unit(work, unit, name):
         misses.append("no routed net")
     if values["drc"] != 0:
         misses.append(f"{values['drc']} router DRC violations")
+    if values["slow_only_arcs"] != 0:
+        misses.append(f"{values['slow_only_arcs']} slow-corner arcs without a fast-corner arc")
     if values["ports_missing_delay"] != 0:
         misses.append(f"{values['ports_missing_delay']} port delays missing")
     for key in ("setup_WC", "hold_WC", "setup_BC", "hold_BC"):
