@@ -144,7 +144,7 @@ SYN_JOBS ?= 1
 syn_variable = $(SYN_FLOW) -s print-$(1) | sed -n 's/^$(1): //p'
 # the timing steps take the same reset exceptions as the flow
 SYN_STA_ENV = $(TOOL_ENV) ARX_UNBUFFERED_RESET=1
-.PHONY: synth-hier synth-netlist synth-timing synth-compare synth-flow-check
+.PHONY: synth-hier synth-netlist synth-timing synth-compare synth-flow-check synth-arcs
 
 synth:
 	$(MAKE) synth-hier UNIT=arx_top UNIT_LANES=144
@@ -183,6 +183,19 @@ synth-compare: synth-flow-check
 	  ARX_REPORT=$(SYN_HIER)/flat.rpt \
 	  $(STA) -no_splash -no_init -threads $(SYN_THREADS) -exit syn/flat_compare.tcl
 	$(PYTHON) syn/hier_compare.py $(SYN_HIER)
+
+# hold of a synth-unit netlist at BC as the flow times it, and again with the fast-corner libraries
+# alone, whose unconditional XOR and XNOR arcs then enter the timing graph
+synth-arcs: synth-flow-check
+	wc_libs="$$($(call syn_variable,WC_LIB_FILES))"; test -n "$$wc_libs" && \
+	bc_libs="$$($(call syn_variable,BC_LIB_FILES))"; test -n "$$bc_libs" && \
+	for order in flow fast; do \
+	  $(SYN_STA_ENV) ARX_ORDER=$$order ARX_WC_LIBS="$$wc_libs" ARX_BC_LIBS="$$bc_libs" \
+	    ARX_NETLIST=$(SYN_RESULTS)/1_2_yosys.v ARX_TOP=$(UNIT) ARX_SDC=$(SYN_RESULTS)/1_2_yosys.sdc \
+	    ARX_REPORT=$(SYN_REPORTS)/arc_hold_$$order.txt \
+	    $(STA) -no_splash -no_init -threads $(SYN_THREADS) -exit syn/arc_hold.tcl || exit 1; \
+	done
+	$(PYTHON) syn/arc_compare.py $(SYN_REPORTS)/arc_hold_flow.txt $(SYN_REPORTS)/arc_hold_fast.txt
 
 synth-unit:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
