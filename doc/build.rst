@@ -283,10 +283,41 @@ elaborated. The frontend gives every instance a module of its own, so before syn
 ``SYNTH_HIERARCHICAL=1`` each repeated module (an equalizer lane group, a detector decoder, a
 calibration slice) is synthesized once. The frontend places the ``keep`` attribute of a register on
 its wire, which does not stop synthesis from merging equal flip-flops, so the same script also sets
-the attribute on the flip-flops that drive a kept wire. The copies of a broadcast register kept in
-the RTL for fan-out therefore reach the netlist. Modules under the platform's
+the attribute on the flip-flops that drive a kept wire and splits them into single bits. Yosys
+``wreduce`` takes a flip-flop word whose data bits are all one signal for a sign extension and
+folds it into one bit whatever its attributes, so without the split a register of one-bit copies
+(the calibration's strobes, ``first_group_reg`` among them) would reach the netlist as one
+flip-flop. The copies of a broadcast register kept in the RTL for fan-out therefore reach the
+netlist. Modules under the platform's
 ``SYNTH_MINIMUM_KEEP_SIZE`` are flattened into their parent. The flow's default adder map is disabled and timing is reported at the slow
 corner (WC), with the fast corner (BC) used for hold.
+
+.. list-table:: ``make synth-unit UNIT=arx_tical UNIT_LANES=36`` without and with the split
+   :header-rows: 1
+
+   * - figure
+     - revision d45b5f9, no split
+     - revision 85b92c1, split
+   * - flip-flops of each one-bit copy register (``first_group_reg``, ``estimate_group_reg``,
+       ``apply_group_reg``, ``reload_group_reg``, ``rescale_group_reg``)
+     - 1
+     - 6
+   * - flip-flops of the wider copy registers (``common_group_reg`` and seven more)
+     - 6 copies each
+     - 6 copies each
+   * - cells
+     - 174,588
+     - 179,831
+   * - worst setup slack, WC
+     - +565.6 ps
+     - +670.4 ps
+   * - worst hold slack, BC
+     - +36.7 ps
+     - +36.7 ps
+
+The split adds 25 flip-flops. The other 5,218 added cells are spread over the logic gates of the
+netlist (AND2 +1,065, MAJ -635, for example), and their cause was not examined. The worst setup path
+of both runs is in the skew trims (``cfg_skew_shift`` into ``u_skew.up_reg``), away from the strobes.
 
 .. list-table:: Constraints
    :header-rows: 1
@@ -559,14 +590,16 @@ capped at 9 GB on the 8-core host beside two layout runs and other jobs, at a lo
      - 366
      - 1,510
 
-The worst top-level path is that of ``u_cdr``, u_slicer/m_dec[85] -> u_cdr/u_ted/m_ted[17] (+518 ps),
-and the worst path inside a block is that of ``arx_slicer`` (+865 ps). The limits at the model pins
-leave 36 pins over the 320 ps slew limit and one driver over its capacitance limit, all on one net.
-Synthesis merged the six copies of the calibration's window-start strobe (``first_group_reg``) into
-one flip-flop and buffers, although the register carries the ``keep`` attribute, so one flip-flop
-drives the 36 slices. The other copies of broadcast settings were kept, and the equalizer's
-correction word and the tap steps no longer appear. Reset nets over the limits are counted apart.
-The report lines are these, and ``top.rpt`` lists every pin and net:
+The worst top-level path is that of ``u_cdr``, u_slicer/m_dec[85] -> u_cdr/u_ted/m_ted[17] (+518
+ps), and the worst path inside a block is that of ``arx_slicer`` (+865 ps). The limits at the model
+pins leave 36 pins over the 320 ps slew limit and one driver over its capacitance limit, all on one
+net. Synthesis merged the six copies of the calibration's window-start strobe (``first_group_reg``)
+into one flip-flop and buffers, although the register carries the ``keep`` attribute, so one
+flip-flop drives the 36 slices. The cause is Yosys ``wreduce``, which the flow now avoids
+(Synthesis). The calibration's other one-bit strobes are folded in the same way but stayed within
+the limits here. The copies of wider settings were kept, and the equalizer's correction word and the
+tap steps no longer appear. Reset nets over the limits are counted apart. The report lines are
+these, and ``top.rpt`` lists every pin and net:
 
 .. code-block:: text
 
@@ -1367,6 +1400,36 @@ port other than the clocks has a minimum and a maximum delay in the domain of it
 exception is the asynchronous clock group of ``arx_csr``, whose reason is given in the constraint
 file.
 
+Corner libraries
+~~~~~~~~~~~~~~~~
+
+Every layout step reads the libraries of both corners, and so does the timing report of
+``make synth-unit``. STA builds its timing graph from the cells of the first corner read and takes
+the delays at the other corner from the matching arcs of that corner's library. An arc that the
+other library lacks is timed there with the tables of the first corner. The slow corner is read
+first (``CORNERS = WC BC`` in ``syn/common.mk``), and the layout check fails a unit otherwise.
+
+The platform installs a later characterization of the fast-corner SIMPLE library
+(``asap7sc7p5t_SIMPLE_RVT_FF_nldm_250407``) under the file name of the 211120 release. It gives the
+path from each input to the output of XOR2 and XNOR2 (three drive strengths each) and to the sum
+output of HAxp5 an unconditional non-unate arc beside the two conditional arcs that the slow-corner
+library also has. Each delay and slew table of an unconditional arc is that of one of the
+conditional arcs. STA reports these 14 arcs as unmatched (STA-1111), each of them twice, which gives
+28 warnings. The arcs belong to the fast-corner cells only and never enter the graph, so every arc
+of the graph has its own fast-corner arc and no BC figure rests on a missing one. The conditional
+arcs cover both edges of every input. Being non-unate, the unconditional arcs would also pair each
+input edge with the delay of the other input state, which the cell never shows. HAxp5, XOR2xp5 and
+XNOR2xp5 are on the platform's dont-use list, so netlists hold only the x1 and x2 gates. Read in the
+other order, the unconditional arcs would be in the graph and WC would time them with fast-corner
+tables.
+
+``make synth-arcs`` times the hold of a ``make synth-unit`` netlist at BC twice, once with the
+libraries read as the flow reads them and once with the fast-corner libraries alone, where the
+unconditional arcs are in the graph. It fails when an endpoint meets hold only without them. On the
+netlist of ``make synth-unit UNIT=arx_tical UNIT_LANES=36`` (179,831 cells, revision 85b92c1) the
+worst BC hold slack is +36.7 ps both ways. The unconditional arcs lower the hold slack of 1,919 of
+the 16,823 endpoints by at most 6.1 ps, and none of these endpoints has less than +60.9 ps.
+
 Check
 ~~~~~
 
@@ -1382,7 +1445,10 @@ worst hold slack, so the script asks for each corner by name.
 step logs, and prints one row per unit with the run time and the peak memory of the largest step.
 It fails on a negative slack, an unrouted net, a router DRC violation or a port without both
 delays, and also when a report or a field is missing, a line cannot be parsed, the report does
-not end with its end line or it is older than the final database.
+not end with its end line or it is older than the final database. From the log of the corner step
+(``7_corners.log``) it also fails a unit whose fast-corner libraries were read first, and a unit
+for which STA reports a slow-corner arc that the fast-corner library lacks, because that arc would
+be timed at BC with slow-corner tables (Corner libraries).
 
 Layout results
 ~~~~~~~~~~~~~~

@@ -127,11 +127,12 @@ Targets and tests
        undecided after ten minutes and is not in the target.
    * - slew and capacitance limits at block inputs
      - ``make synth`` on revision 0dc803e finds 36 model pins over the libraries' 320 ps slew limit
-       (589.9 ps) and one driver over its capacitance limit, all on one net: synthesis merged the six
-       copies of the calibration's window-start strobe (``first_group_reg``) into one flip-flop
-       driving the 36 slices, although the register carries the ``keep`` attribute that kept every
-       other copy. The cause in the flow was not examined. Layout would buffer the net, but the
-       copies were meant to make that unnecessary. The reset nets (``rx_rst_sync_n`` at the slicers,
+       (589.9 ps) and one driver over its capacitance limit, all on one net. Synthesis had merged the
+       six copies of the calibration's window-start strobe (``first_group_reg``) into one flip-flop
+       driving the 36 slices. Yosys ``wreduce`` folds a register of one-bit copies into one bit
+       whatever its ``keep`` attribute, and the flow now splits kept registers into single bits
+       before synthesis (build document, Synthesis), but ``make synth`` has not been run since.
+       The reset nets (``rx_rst_sync_n`` at the slicers,
        the calibration slices' and the tap integrators' reset) are waived from both limits while the
        reset is unbuffered, and are counted apart in ``top.rpt`` (build document, Hierarchical
        timing).
@@ -196,7 +197,3 @@ Targets and tests
    * - slicer layout at 8 lanes
      - At 8 lanes the slicer's prefix over the word has 3 of the 7 levels that it has at 72 lanes, so
        its layout timing will not show the critical path of the full word.
-   * - fast-corner timing arcs
-     - STA reports 28 XOR and XNOR timing arcs that it cannot match between the platform's fast-corner
-       and slow-corner libraries (STA-1111). Their effect on the BC figures of the layout has not
-       been examined.
