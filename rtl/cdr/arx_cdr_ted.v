@@ -27,6 +27,7 @@ module arx_cdr_ted #(
   reg  [         TED_W-1:0] ted_reg;
 
   wire [  LANES*TERM_W-1:0] lane_terms;
+  wire [         LANES-1:0] lane_twos;
   wire [2*SLICES*TED_W-1:0] slice_partials;
   wire [SLICES*SLICE_W-1:0] slice_ted_next;
   wire [         TED_W-1:0] word_sum;
@@ -66,30 +67,48 @@ module arx_cdr_ted #(
       wire negative = dec_before < dec_after;
       wire [SYM_W-1:0] magnitude = negative ? dec_after - dec_before : dec_before - dec_after;
 
-      wire signed [ERR_W:0] error_wide = $signed({error[ERR_W-1], error});
-      wire signed [ERR_W:0] error_signed = negative ? -error_wide : error_wide;
-      wire signed [TED_W-1:0] single = {{(TED_W - ERR_W - 1) {error_signed[ERR_W]}}, error_signed};
+      // A negative term is taken as the inverted error, -e - 1, to keep the carry of the negation
+      // off the error path. The missing one goes into the free low bit of the doubled term, and the
+      // missing two of the doubled term into the slice's count of twos.
+      wire [ERR_W:0] error_wide = {error[ERR_W-1], error};
+      wire [ERR_W:0] error_signed = error_wide ^ {(ERR_W + 1) {negative}};
+      wire [TED_W-1:0] single = {{(TED_W - ERR_W - 1) {error_signed[ERR_W]}}, error_signed};
 
       assign lane_terms[lane*TERM_W+:TED_W] = magnitude[0] ? single : {TED_W{1'b0}};
-      assign lane_terms[lane*TERM_W+TED_W+:TED_W] =
-          magnitude[1] ? {single[TED_W-2:0], 1'b0} : {TED_W{1'b0}};
+      assign lane_terms[lane*TERM_W+TED_W+:TED_W] = {
+        magnitude[1] ? single[TED_W-2:0] : {(TED_W - 1) {1'b0}}, negative & magnitude[0]
+      };
+      assign lane_twos[lane] = negative & magnitude[1];
     end
   endgenerate
 
   // per-slice trees, lane n belongs to slice (n - 4) mod 36
   generate
     for (slice = 0; slice < SLICES; slice = slice + 1) begin : slice_sum
-      wire [PER_SLICE*TERM_W-1:0] operands;
-      wire [           TED_W-1:0] sum;
-      wire [           TED_W-1:0] carry;
+      wire    [PER_SLICE*TERM_W+TED_W-1:0] operands;
+      wire    [                 TED_W-1:0] sum;
+      wire    [                 TED_W-1:0] carry;
+      wire    [             PER_SLICE-1:0] twos;
+      reg     [                 TED_W-1:0] twos_count;
+      integer                              index;
 
       for (member = 0; member < PER_SLICE; member = member + 1) begin : gather
         assign operands[member*TERM_W+:TERM_W] =
             lane_terms[(((slice + 4) % SLICES) + member * SLICES)*TERM_W+:TERM_W];
+        assign twos[member] = lane_twos[((slice+4)%SLICES)+member*SLICES];
       end
 
+      always @* begin
+        twos_count = {TED_W{1'b0}};
+        for (index = 0; index < PER_SLICE; index = index + 1) begin
+          twos_count = twos_count + {{(TED_W - 1) {1'b0}}, twos[index]};
+        end
+      end
+
+      assign operands[PER_SLICE*TERM_W+:TED_W] = {twos_count[TED_W-2:0], 1'b0};
+
       arx_cdr_adder_tree #(
-          .OPERANDS(2 * PER_SLICE),
+          .OPERANDS(2 * PER_SLICE + 1),
           .WIDTH   (TED_W)
       ) u_tree (
           .operands(operands),
