@@ -319,6 +319,34 @@ The split adds 25 flip-flops. The other 5,218 added cells are spread over the lo
 netlist (AND2 +1,065, MAJ -635, for example), and their cause was not examined. The worst setup path
 of both runs is in the skew trims (``cfg_skew_shift`` into ``u_skew.up_reg``), away from the strobes.
 
+At 144 lanes the clock loop's detector failed its unit timing on the path from ``s_err`` into the
+registered word total. The unit constraints put the 542 ps input budget on ``s_err``, and the
+negation of the error took about 260 ps of the path before its 14 carry-save levels and the final
+18-bit add. The detector now takes a negative term from the inverted error and adds the missing ones
+in the slice trees (microarchitecture, Timing detector), at a cost of 7,292 cells.
+
+.. list-table:: ``make synth-unit UNIT=arx_cdr UNIT_LANES=144``
+   :header-rows: 1
+
+   * - figure
+     - revision 85b92c1
+     - revision a5f5aa6
+   * - cells
+     - 40,185
+     - 47,477
+   * - endpoints failing setup, WC
+     - 21 of 1,585
+     - 0 of 1,585
+   * - worst setup slack, WC
+     - -61.4 ps
+     - +179.1 ps
+   * - worst setup path
+     - ``s_err[513]`` to ``u_ted.m_ted[17]``
+     - ``s_dec[57]`` to ``u_ted.m_ted[15]``
+   * - worst hold slack, BC
+     - +37.6 ps
+     - +37.2 ps
+
 .. list-table:: Constraints
    :header-rows: 1
 
@@ -449,11 +477,12 @@ Results
 ``make synth`` signs off the large build with a worst setup slack of +518 ps at the slow corner. The
 netlist of 3,112,789 cells was synthesized and timed on revision 0dc803e, whose RTL is that of
 1e04409, with its register copies per lane group, per tap integrator and per group of calibration
-slices, the detector cut and the clock loop's hold mean. The RTL has changed since in five units
-(the gain write in ``arx_adapt``, ``arx_tical`` and ``arx_csr``, the ingress flags into
-``arx_retime`` and the lock monitor's window rule in ``arx_seq``), and ``make synth`` has not been
-run on that RTL. The run took 87 minutes to the netlist and 45 minutes of timing, in a memory cgroup
-capped at 9 GB on the 8-core host beside two layout runs and other jobs, at a load average of 7 to 10.
+slices, the detector cut and the clock loop's hold mean. The RTL has changed since in six units (the
+gain write in ``arx_adapt``, ``arx_tical`` and ``arx_csr``, the ingress flags into ``arx_retime``,
+the lock monitor's window rule in ``arx_seq`` and the timing detector's negative terms in
+``arx_cdr``), and ``make synth`` has not been run on that RTL. The run took 87 minutes to the
+netlist and 45 minutes of timing, in a memory cgroup capped at 9 GB on the 8-core host beside two
+layout runs and other jobs, at a load average of 7 to 10.
 
 .. list-table:: ``make synth``, large build, slow corner, per unit of ``arx_top``, revision 0dc803e
    :header-rows: 1
@@ -1456,7 +1485,8 @@ Layout results
 The runs below were made with ``make pnr-<unit> PNR_THREADS=2`` (``arx_seq`` at revision dafdc3c
 with one thread) on the 8-core host, up to four flow runs side by side, beside a CI run and the
 whole-block synthesis, at a load average of 7 to 17. Each run had a memory cgroup of its own. The
-RTL of every unit in the table is unchanged up to the present revision. ``arx_table`` and
+RTL of every unit in the table is unchanged up to the present revision, but for the timing detector
+of ``arx_cdr`` (revision a5f5aa6). ``arx_table`` and
 ``arx_mon`` resumed from the global routing of an earlier stopped run of the same revision, and
 their run time counts the steps of both runs.
 
@@ -1564,7 +1594,8 @@ their run time counts the steps of both runs.
 3def977 to the last digit, as their RTL is unchanged. ``arx_seq`` passed at revision 1e04409 with
 5,292 cells and passed again at dafdc3c, after the lock monitor's window rule, with 5,193.
 
-``arx_cdr`` ran on revision 0dc803e, whose clock-loop RTL is the present one. Its slow-corner setup
+``arx_cdr`` ran on revision 0dc803e, before its timing detector took negative terms from the
+inverted error (revision a5f5aa6), and has not been laid out since. Its slow-corner setup
 slack of +239 ps is the smallest of the units laid out, on the path from the input ``track``, which
 carries its input delay, into the frequency accumulator.
 

@@ -121,7 +121,7 @@ commits from e17c5b2 to a3dd0c9 (build document).
        hierarchically. On revision 0dc803e it gives 3,112,789 cells and +518 ps, with the detector
        at 1,584,087 cells after its branch metrics were shared and its runner-up selects cut
        (2,170,048 before), still above the plan (known issues). ``make pnr`` lays out the small
-       build unit by unit at the sizes of the build document, and seven units pass it on their
+       build unit by unit at the sizes of the build document, and six units pass it on their
        present RTL. The equalizer's smallest legal size is 15 lanes, 81,737 cells, which has not
        been laid out
    * - R10

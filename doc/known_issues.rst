@@ -19,10 +19,11 @@ Features not yet built
    * - item
      - reason and effect
    * - ``make pnr`` passing
-     - Seven units pass every check at both corners on their present RTL (README, layout table):
+     - Six units pass every check at both corners on their present RTL (README, layout table):
        ``arx_seq``, ``arx_decode``, ``arx_ingress`` (4 lanes), ``arx_slicer`` (8 lanes),
-       ``arx_table``, ``arx_mon`` and ``arx_cdr``. ``arx_mlse`` was stopped in detailed routing to
-       leave memory for CI. ``arx_retime`` (8 lanes) and the equalizer's lane group
+       ``arx_table`` and ``arx_mon``. ``arx_cdr`` passed on its RTL before the timing detector's
+       change of revision a5f5aa6 and has not been laid out since. ``arx_mlse`` was stopped in
+       detailed routing to leave memory for CI. ``arx_retime`` (8 lanes) and the equalizer's lane group
        (``arx_ffe_group``, 3 lanes) are placed but not routed. ``arx_csr``, ``arx_adapt`` and
        ``arx_tical`` (36 lanes) have no layout of their present RTL, which the gain write changed.
        Routers of 5 to 9 GB each and the machine's 24 GB allow two layouts beside other work. The
@@ -81,11 +82,6 @@ Targets and tests
        about 144 LSB against the 8-bit limit of 127, about 12 percent of the samples), and the float
        model does not clip, so below 19 dB this channel's SER is about three times the float
        model's at the same SNR. No target names this channel's accuracy.
-   * - ``arx_cdr`` timing at 144 lanes
-     - ``make synth-unit UNIT=arx_cdr`` gives -0.8 ps at the slow corner (39,882 cells, revision
-       03712ae) on the detector word-sum path from ``s_err`` into the registered sum, whose logic is
-       unchanged by the normalization; the same target gave +8.7 ps on revision 3def977. In the
-       whole block (``make synth``, revision 969c886) the same path has +449 ps.
    * - equivalent mutants outside CI
      - M38 and M44 survive their testbenches, and eqy proves both equivalent (``make formal-equiv``,
        about six minutes at one job each), which is outside CI.

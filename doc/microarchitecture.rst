@@ -277,14 +277,18 @@ Lane ``LANES`` - 1 needs the first decision of the next word, so a word's sum co
 The per-slice sums go to interleave calibration. A positive TED means early sampling, so the loop
 raises the code.
 
-The products are formed without a multiplier. A difference d[n-1] - d[n+1] of magnitude 0 to 3 selects
-e, 2e or both, taken from the error or its negation (a 9-bit value, so -128 is negated exactly). The two
-terms of every lane of a slice are reduced by a 3:2 carry-save tree to a sum and a carry vector, a
-13-bit add gives the per-slice sum, and the 72 vectors of the 36 slices are reduced by a second tree
-and one 18-bit add to the word total. Neither sum can overflow for ``LANES`` up to 288. The error of
-lane ``LANES`` - 1 and the last two decisions of the word are held for one word. A word presented on
-``s_dec`` and ``s_err`` at edge k gives ``m_ted`` and ``m_slice_ted`` after edge k, and these
-registers are not reset.
+The products are formed without a multiplier. A difference d[n-1] - d[n+1] of magnitude 0 to 3
+selects e, 2e or both. A negative product takes the inverted error (a 9-bit value, so -128 is
+exact), which is -e - 1, and the ones left out are added back in the slice's tree. The missing one
+of the single term goes into the low bit of the doubled term, which is otherwise zero. The missing
+two of the doubled term is counted over the lanes of the slice, and twice the count enters the tree
+as one more vector. This keeps the carry of a negation off the path from ``s_err`` to the sums. The
+terms and the count of every slice are reduced by a 3:2 carry-save tree to a sum and a carry vector,
+a 13-bit add gives the per-slice sum, and the 72 vectors of the 36 slices are reduced by a second
+tree and one 18-bit add to the word total. Neither sum can overflow for ``LANES`` up to 288. The
+error of lane ``LANES`` - 1 and the last two decisions of the word are held for one word. A word
+presented on ``s_dec`` and ``s_err`` at edge k gives ``m_ted`` and ``m_slice_ted`` after edge k, and
+these registers are not reset.
 
 Loop filter
 ~~~~~~~~~~~

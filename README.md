@@ -94,18 +94,20 @@ A revision that `git log` does not show is one of these.
 
 Every row comes from one run of `make synth` on revision 0dc803e, whose RTL is that of 1e04409. It
 took 87 minutes to the netlist and 45 minutes of timing, at a peak of 4.4 GB. The RTL has changed
-since in five units (the gain write in `arx_adapt`, `arx_tical` and `arx_csr`, the ingress flags
-into `arx_retime` and the lock monitor's window rule in `arx_seq`), and `make synth` has not been
-run on that RTL. `make synth` checks setup only, at the slow corner, and times every repeated block
-alone against its timing model at the top (build document, Hierarchical timing). The slack of a unit
-is the worse of its paths at the top and inside its repeated blocks.
+since in six units (the gain write in `arx_adapt`, `arx_tical` and `arx_csr`, the ingress flags into
+`arx_retime`, the lock monitor's window rule in `arx_seq` and the timing detector's negative terms
+in `arx_cdr`), and `make synth` has not been run on that RTL. `make synth` checks setup only, at the
+slow corner, and times every repeated block alone against its timing model at the top (build
+document, Hierarchical timing). The slack of a unit is the worse of its paths at the top and inside
+its repeated blocks.
 
 The per-unit table of the whole-block run and the detector figures are in `doc/build.rst`.
 
 Layout of the small build, unit by unit (`make pnr-<unit>`, checked by `make pnr-check`). The
 revision column gives the RTL and flow settings of each row, and the RTL of each unit listed is
-unchanged up to the present revision. A unit is laid out whole (72 lanes) unless the size column
-says otherwise. Slack is in ps at the slow (WC) and fast (BC) corners, with 2,711 ps on `clk`.
+unchanged up to the present revision, but for the timing detector of `arx_cdr` (revision a5f5aa6). A
+unit is laid out whole (72 lanes) unless the size column says otherwise. Slack is in ps at the slow
+(WC) and fast (BC) corners, with 2,711 ps on `clk`.
 
 | unit | size | cells | area, um2 | setup WC | hold WC | setup BC | hold BC | routed, DRC | revision | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -117,10 +119,10 @@ says otherwise. Slack is in ps at the slow (WC) and fast (BC) corners, with 2,71
 | arx_mon | whole | 13,449 | 2,939.9 | +1,161.3 | +44.0 | +1,834.9 | +31.7 | every net, 0 | 1e04409 | `make pnr-arx_mon` |
 | arx_cdr | whole | 28,590 | 3,397.8 | +239.0 | +53.9 | +1,304.7 | +43.8 | every net, 0 | 0dc803e | `make pnr-arx_cdr` |
 
-The other units (`arx_mlse`, `arx_retime`, `arx_adapt`, `arx_csr`, `arx_tical` and the
-equalizer's lane group `arx_ffe_group`, which stands in for `arx_ffe`) have no layout result of
-their present RTL, so `make pnr` has not passed (known issues). Their state is in the build document
-(Layout results).
+The other units (`arx_mlse`, `arx_retime`, `arx_adapt`, `arx_csr`, `arx_tical` and the equalizer's
+lane group `arx_ffe_group`, which stands in for `arx_ffe`) have no layout result of their present
+RTL, nor has `arx_cdr` since its timing detector changed, so `make pnr` has not passed (known
+issues). Their state is in the build document (Layout results).
 
 ## Running
 
