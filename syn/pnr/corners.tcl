@@ -1,7 +1,10 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
-read_spef $::env(RESULTS_DIR)/6_final.spef
+# read_spef without a corner annotates only the first corner, which left BC timed without wires
+foreach corner {WC BC} {
+  read_spef -corner $corner $::env(RESULTS_DIR)/6_final.spef
+}
 
 set report [open $::env(REPORTS_DIR)/7_corners.rpt w]
 puts $report "design $::env(DESIGN_NAME)"
