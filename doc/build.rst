@@ -1462,13 +1462,14 @@ the 16,823 endpoints by at most 6.1 ps, and none of these endpoints has less tha
 Check
 ~~~~~
 
-After the flow's final report, ``syn/pnr/corners.tcl`` reads the final database, its constraints
-and the parasitics extracted by OpenRCX (``6_final.spef``) and writes ``7_corners.rpt``: the cells
-and their area (fillers, tap cells and spacers left out), routed and unrouted signal nets, the port
-counts, the ports that lack a minimum or a maximum delay in the applied constraints, and the worst
-setup and hold slack at WC and at BC. The worst paths of each corner are written beside it. The
-flow's own final report (``6_finish.rpt``) gives one worst setup slack over both corners and no
-worst hold slack, so the script asks for each corner by name.
+After the flow's final report, ``syn/pnr/corners.tcl`` reads the final database, its constraints and
+the parasitics extracted by OpenRCX (``6_final.spef``) and writes ``7_corners.rpt``. The parasitics
+are read for each corner by name, because ``read_spef`` without a corner annotates only the first
+one. The report holds the cells and their area (fillers, tap cells and spacers left out), routed and
+unrouted signal nets, the port counts, the ports that lack a minimum or a maximum delay in the
+applied constraints, and the worst setup and hold slack at WC and at BC. The worst paths of each
+corner are written beside it. The flow's own final report (``6_finish.rpt``) gives one worst setup
+slack over both corners and no worst hold slack, so the script asks for each corner by name.
 
 ``syn/pnr/check_layout.py`` reads that report, the router's DRC count (``5_2_route.json``) and the
 step logs, and prints one row per unit with the run time and the peak memory of the largest step.
@@ -1523,12 +1524,12 @@ their run time counts the steps of both runs.
      - 282.3
      - +1,762.6
      - +9.6
-     - +1,958.9
-     - +74.3
+     - +1,939.4
+     - +68.4
      - 2,386, 0, 0
-     - 16 min
+     - 13 min
      - 2.2 GB
-     - 1e04409
+     - 60fa3a2
    * - ``arx_ingress``
      - ``LANES 4``
      - 4,772
@@ -1591,7 +1592,11 @@ their run time counts the steps of both runs.
      - 0dc803e
 
 ``arx_decode``, ``arx_ingress`` and ``arx_slicer`` give the figures of their layouts on revision
-3def977 to the last digit, as their RTL is unchanged. ``arx_seq`` passed at revision 1e04409 with
+3def977 to the last digit, as their RTL is unchanged. ``arx_decode`` was laid out again on revision
+fb03068 with the same cells, area, nets and WC figures, and its corner report was taken again on
+revision 60fa3a2, the first to read the extracted parasitics for BC as well. Without them its BC
+figures were +1,958.9 ps of setup and +74.3 ps of hold. Every other BC figure in the tables was
+taken without wire parasitics at BC (known issues). ``arx_seq`` passed at revision 1e04409 with
 5,292 cells and passed again at dafdc3c, after the lock monitor's window rule, with 5,193.
 
 ``arx_cdr`` ran on revision 0dc803e, before its timing detector took negative terms from the

@@ -190,6 +190,13 @@ Targets and tests
      - On the strong-postcursor channel the delivered word just before each rail burst can carry
        errors, which the directed cases do not excuse and the random scenario does. Seen by the
        testbench on revision 3def977, cause not examined.
+   * - BC figures of the layouts
+     - Before revision 60fa3a2 the corner report read the extracted parasitics for WC only, so the
+       BC setup and hold of every layout in the README and the build document but ``arx_decode``
+       were taken without wire parasitics at BC. On ``arx_decode`` the parasitics lower the BC hold
+       slack from +74.3 to +68.4 ps and the BC setup slack from +1,958.9 to +1,939.4 ps. The other
+       units need their layout run again, or only its corner step where the final database is
+       still there (``make pnr-<unit>`` on a finished layout runs only that step).
    * - slicer layout at 8 lanes
      - At 8 lanes the slicer's prefix over the word has 3 of the 7 levels that it has at 72 lanes, so
        its layout timing will not show the critical path of the full word.

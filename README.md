@@ -112,7 +112,7 @@ unit is laid out whole (72 lanes) unless the size column says otherwise. Slack i
 | unit | size | cells | area, um2 | setup WC | hold WC | setup BC | hold BC | routed, DRC | revision | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
 | arx_seq | whole | 5,193 | 631.9 | +1,022.1 | +29.7 | +1,648.8 | +51.6 | every net, 0 | dafdc3c | `make pnr-arx_seq` |
-| arx_decode | whole | 2,104 | 282.3 | +1,762.6 | +9.6 | +1,958.9 | +74.3 | every net, 0 | 1e04409 | `make pnr-arx_decode` |
+| arx_decode | whole | 2,104 | 282.3 | +1,762.6 | +9.6 | +1,939.4 | +68.4 | every net, 0 | 60fa3a2 | `make pnr-arx_decode` |
 | arx_ingress | `LANES 4` | 4,772 | 541.1 | +762.4 | +42.9 | +1,543.5 | +49.6 | every net, 0 | 1e04409 | `make pnr-arx_ingress` |
 | arx_slicer | `LANES 8` | 8,588 | 995.7 | +1,073.5 | +38.1 | +1,711.9 | +43.8 | every net, 0 | 1e04409 | `make pnr-arx_slicer` |
 | arx_table | whole | 10,130 | 1,337.0 | +1,047.9 | +62.3 | +1,945.6 | +55.8 | every net, 0 | 1e04409 | `make pnr-arx_table` |
