@@ -1,7 +1,7 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
-# read_spef without a corner annotates only the first corner, which left BC timed without wires
+# read_spef without a corner would annotate WC alone and leave BC without wire parasitics
 foreach corner {WC BC} {
   read_spef -corner $corner $::env(RESULTS_DIR)/6_final.spef
 }
