@@ -1454,10 +1454,34 @@ tables.
 
 ``make synth-arcs`` times the hold of a ``make synth-unit`` netlist at BC twice, once with the
 libraries read as the flow reads them and once with the fast-corner libraries alone, where the
-unconditional arcs are in the graph. It fails when an endpoint meets hold only without them. On the
-netlist of ``make synth-unit UNIT=arx_tical UNIT_LANES=36`` (179,831 cells, revision 85b92c1) the
-worst BC hold slack is +36.7 ps both ways. The unconditional arcs lower the hold slack of 1,919 of
-the 16,823 endpoints by at most 6.1 ps, and none of these endpoints has less than +60.9 ps.
+unconditional arcs are in the graph. It fails when an endpoint meets hold only without them. In both
+netlists below the unconditional arcs lower the hold slack of some endpoints by a few ps and leave
+the worst BC hold slack as it is.
+
+.. list-table:: ``make synth-arcs``, hold slack at BC
+   :header-rows: 1
+
+   * - netlist
+     - endpoints
+     - worst, as the flow reads the libraries
+     - worst, fast-corner libraries alone
+     - endpoints that change
+     - largest change
+     - least slack of a changed endpoint
+   * - ``make synth-unit UNIT=arx_tical UNIT_LANES=36``, revision 85b92c1
+     - 16,823
+     - +36.7 ps
+     - +36.7 ps
+     - 1,919
+     - -6.1 ps
+     - +60.9 ps
+   * - ``make synth-unit UNIT=arx_cdr UNIT_LANES=144``, revision a5f5aa6
+     - 1,585
+     - +37.2 ps
+     - +37.2 ps
+     - 361
+     - -8.2 ps
+     - +76.2 ps
 
 Check
 ~~~~~
