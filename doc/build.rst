@@ -281,10 +281,69 @@ elaborated. The frontend gives every instance a module of its own, so before syn
 ``SYNTH_HIERARCHICAL=1`` each repeated module (an equalizer lane group, a detector decoder, a
 calibration slice) is synthesized once. The frontend places the ``keep`` attribute of a register on
 its wire, which does not stop synthesis from merging equal flip-flops, so the same script also sets
-the attribute on the flip-flops that drive a kept wire. The copies of a broadcast register kept in
-the RTL for fan-out therefore reach the netlist. Modules under the platform's
+the attribute on the flip-flops that drive a kept wire and splits them into single bits. Yosys
+``wreduce`` takes a flip-flop word whose data bits are all one signal for a sign extension and
+folds it into one bit whatever its attributes, so without the split a register of one-bit copies
+(the calibration's strobes, ``first_group_reg`` among them) would reach the netlist as one
+flip-flop. The copies of a broadcast register kept in the RTL for fan-out therefore reach the
+netlist. Modules under the platform's
 ``SYNTH_MINIMUM_KEEP_SIZE`` are flattened into their parent. The flow's default adder map is disabled and timing is reported at the slow
 corner (WC), with the fast corner (BC) used for hold.
+
+.. list-table:: ``make synth-unit UNIT=arx_tical UNIT_LANES=36`` without and with the split
+   :header-rows: 1
+
+   * - figure
+     - revision d45b5f9, no split
+     - revision 85b92c1, split
+   * - flip-flops of each one-bit copy register (``first_group_reg``, ``estimate_group_reg``,
+       ``apply_group_reg``, ``reload_group_reg``, ``rescale_group_reg``)
+     - 1
+     - 6
+   * - flip-flops of the wider copy registers (``common_group_reg`` and seven more)
+     - 6 copies each
+     - 6 copies each
+   * - cells
+     - 174,588
+     - 179,831
+   * - worst setup slack, WC
+     - +565.6 ps
+     - +670.4 ps
+   * - worst hold slack, BC
+     - +36.7 ps
+     - +36.7 ps
+
+The split adds 25 flip-flops. The other 5,218 added cells are spread over the logic gates of the
+netlist (AND2 +1,065, MAJ -635, for example), and their cause was not examined. The worst setup path
+of both runs is in the skew trims (``cfg_skew_shift`` into ``u_skew.up_reg``), away from the strobes.
+
+At 144 lanes the clock loop's detector failed its unit timing on the path from ``s_err`` into the
+registered word total. The unit constraints put the 542 ps input budget on ``s_err``, and the
+negation of the error took about 260 ps of the path before its 14 carry-save levels and the final
+18-bit add. The detector now takes a negative term from the inverted error and adds the missing ones
+in the slice trees (microarchitecture, Timing detector), at a cost of 7,292 cells.
+
+.. list-table:: ``make synth-unit UNIT=arx_cdr UNIT_LANES=144``
+   :header-rows: 1
+
+   * - figure
+     - revision 85b92c1
+     - revision a5f5aa6
+   * - cells
+     - 40,185
+     - 47,477
+   * - endpoints failing setup, WC
+     - 21 of 1,585
+     - 0 of 1,585
+   * - worst setup slack, WC
+     - -61.4 ps
+     - +179.1 ps
+   * - worst setup path
+     - ``s_err[513]`` to ``u_ted.m_ted[17]``
+     - ``s_dec[57]`` to ``u_ted.m_ted[15]``
+   * - worst hold slack, BC
+     - +37.6 ps
+     - +37.2 ps
 
 .. list-table:: Constraints
    :header-rows: 1
@@ -416,11 +475,12 @@ Results
 ``make synth`` signs off the large build with a worst setup slack of +518 ps at the slow corner. The
 netlist of 3,112,789 cells was synthesized and timed on revision 0dc803e, whose RTL is that of
 1e04409, with its register copies per lane group, per tap integrator and per group of calibration
-slices, the detector cut and the clock loop's hold mean. The RTL has changed since in five units
-(the gain write in ``arx_adapt``, ``arx_tical`` and ``arx_csr``, the ingress flags into
-``arx_retime`` and the lock monitor's window rule in ``arx_seq``), and ``make synth`` has not been
-run on that RTL. The run took 87 minutes to the netlist and 45 minutes of timing, in a memory cgroup
-capped at 9 GB on the 8-core host beside two layout runs and other jobs, at a load average of 7 to 10.
+slices, the detector cut and the clock loop's hold mean. The RTL has changed since in six units (the
+gain write in ``arx_adapt``, ``arx_tical`` and ``arx_csr``, the ingress flags into ``arx_retime``,
+the lock monitor's window rule in ``arx_seq`` and the timing detector's negative terms in
+``arx_cdr``), and ``make synth`` has not been run on that RTL. The run took 87 minutes to the
+netlist and 45 minutes of timing, in a memory cgroup capped at 9 GB on the 8-core host beside two
+layout runs and other jobs, at a load average of 7 to 10.
 
 .. list-table:: ``make synth``, large build, slow corner, per unit of ``arx_top``, revision 0dc803e
    :header-rows: 1
@@ -557,14 +617,16 @@ capped at 9 GB on the 8-core host beside two layout runs and other jobs, at a lo
      - 366
      - 1,510
 
-The worst top-level path is that of ``u_cdr``, u_slicer/m_dec[85] -> u_cdr/u_ted/m_ted[17] (+518 ps),
-and the worst path inside a block is that of ``arx_slicer`` (+865 ps). The limits at the model pins
-leave 36 pins over the 320 ps slew limit and one driver over its capacitance limit, all on one net.
-Synthesis merged the six copies of the calibration's window-start strobe (``first_group_reg``) into
-one flip-flop and buffers, although the register carries the ``keep`` attribute, so one flip-flop
-drives the 36 slices. The other copies of broadcast settings were kept, and the equalizer's
-correction word and the tap steps no longer appear. Reset nets over the limits are counted apart.
-The report lines are these, and ``top.rpt`` lists every pin and net:
+The worst top-level path is that of ``u_cdr``, u_slicer/m_dec[85] -> u_cdr/u_ted/m_ted[17] (+518
+ps), and the worst path inside a block is that of ``arx_slicer`` (+865 ps). The limits at the model
+pins leave 36 pins over the 320 ps slew limit and one driver over its capacitance limit, all on one
+net. Synthesis merged the six copies of the calibration's window-start strobe (``first_group_reg``)
+into one flip-flop and buffers, although the register carries the ``keep`` attribute, so one
+flip-flop drives the 36 slices. The cause is Yosys ``wreduce``, which the flow now avoids
+(Synthesis). The calibration's other one-bit strobes are folded in the same way but stayed within
+the limits here. The copies of wider settings were kept, and the equalizer's correction word and the
+tap steps no longer appear. Reset nets over the limits are counted apart. The report lines are
+these, and ``top.rpt`` lists every pin and net:
 
 .. code-block:: text
 
@@ -1223,22 +1285,80 @@ port other than the clocks has a minimum and a maximum delay in the domain of it
 exception is the asynchronous clock group of ``arx_csr``, whose reason is given in the constraint
 file.
 
+Corner libraries
+~~~~~~~~~~~~~~~~
+
+Every layout step reads the libraries of both corners, and so does the timing report of
+``make synth-unit``. STA builds its timing graph from the cells of the first corner read and takes
+the delays at the other corner from the matching arcs of that corner's library. An arc that the
+other library lacks is timed there with the tables of the first corner. The slow corner is read
+first (``CORNERS = WC BC`` in ``syn/common.mk``), and the layout check fails a unit otherwise.
+
+The platform installs a later characterization of the fast-corner SIMPLE library
+(``asap7sc7p5t_SIMPLE_RVT_FF_nldm_250407``) under the file name of the 211120 release. It gives the
+path from each input to the output of XOR2 and XNOR2 (three drive strengths each) and to the sum
+output of HAxp5 an unconditional non-unate arc beside the two conditional arcs that the slow-corner
+library also has. Each delay and slew table of an unconditional arc is that of one of the
+conditional arcs. STA reports these 14 arcs as unmatched (STA-1111), each of them twice, which gives
+28 warnings. The arcs belong to the fast-corner cells only and never enter the graph, so every arc
+of the graph has its own fast-corner arc and no BC figure rests on a missing one. The conditional
+arcs cover both edges of every input. Being non-unate, the unconditional arcs would also pair each
+input edge with the delay of the other input state, which the cell never shows. HAxp5, XOR2xp5 and
+XNOR2xp5 are on the platform's dont-use list, so netlists hold only the x1 and x2 gates. Read in the
+other order, the unconditional arcs would be in the graph and WC would time them with fast-corner
+tables.
+
+``make synth-arcs`` times the hold of a ``make synth-unit`` netlist at BC twice, once with the
+libraries read as the flow reads them and once with the fast-corner libraries alone, where the
+unconditional arcs are in the graph. It fails when an endpoint meets hold only without them. In both
+netlists below the unconditional arcs lower the hold slack of some endpoints by a few ps and leave
+the worst BC hold slack as it is.
+
+.. list-table:: ``make synth-arcs``, hold slack at BC
+   :header-rows: 1
+
+   * - netlist
+     - endpoints
+     - worst, as the flow reads the libraries
+     - worst, fast-corner libraries alone
+     - endpoints that change
+     - largest change
+     - least slack of a changed endpoint
+   * - ``make synth-unit UNIT=arx_tical UNIT_LANES=36``, revision 85b92c1
+     - 16,823
+     - +36.7 ps
+     - +36.7 ps
+     - 1,919
+     - -6.1 ps
+     - +60.9 ps
+   * - ``make synth-unit UNIT=arx_cdr UNIT_LANES=144``, revision a5f5aa6
+     - 1,585
+     - +37.2 ps
+     - +37.2 ps
+     - 361
+     - -8.2 ps
+     - +76.2 ps
+
 Check
 ~~~~~
 
-After the flow's final report, ``syn/pnr/corners.tcl`` reads the final database, its constraints
-and the parasitics extracted by OpenRCX (``6_final.spef``) and writes ``7_corners.rpt``: the cells
-and their area (fillers, tap cells and spacers left out), routed and unrouted signal nets, the port
-counts, the ports that lack a minimum or a maximum delay in the applied constraints, and the worst
-setup and hold slack at WC and at BC. The worst paths of each corner are written beside it. The
-flow's own final report (``6_finish.rpt``) gives one worst setup slack over both corners and no
-worst hold slack, so the script asks for each corner by name.
+After the flow's final report, ``syn/pnr/corners.tcl`` reads the final database, its constraints and
+the parasitics extracted by OpenRCX (``6_final.spef``) and writes ``7_corners.rpt``. The parasitics
+are read for each corner by name, because ``read_spef`` without a corner annotates only the first
+one. The report holds the cells and their area (fillers, tap cells and spacers left out), routed and
+unrouted signal nets, the port counts, the ports that lack a minimum or a maximum delay in the
+applied constraints, and the worst setup and hold slack at WC and at BC. The worst paths of each
+corner are written beside it. The flow's own final report (``6_finish.rpt``) gives one worst setup
+slack over both corners and no worst hold slack, so the script asks for each corner by name.
 
 ``syn/pnr/check_layout.py`` reads that report, the router's DRC count (``5_2_route.json``) and the
 step logs, and prints one row per unit with the run time and the peak memory of the largest step.
 It fails on a negative slack, an unrouted net, a router DRC violation or a port without both
 delays, and also when a report or a field is missing, a line cannot be parsed, the report does
-not end with its end line or it is older than the final database.
+not end with its end line or it is older than the final database. From the log of the corner step
+(``7_corners.log``) it also fails a unit whose fast-corner libraries were read first, and a unit
+for which STA reports a slow-corner arc that the fast-corner library lacks, because that arc would
+be timed at BC with slow-corner tables (Corner libraries).
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -1246,7 +1366,8 @@ Layout results
 The runs below were made with ``make pnr-<unit> PNR_THREADS=2`` (``arx_seq`` at revision dafdc3c
 with one thread) on the 8-core host, up to four flow runs side by side, beside a CI run and the
 whole-block synthesis, at a load average of 7 to 17. Each run had a memory cgroup of its own. The
-RTL of every unit in the table is unchanged up to the present revision. ``arx_table`` and
+RTL of every unit in the table is unchanged up to the present revision, but for the timing detector
+of ``arx_cdr`` (revision a5f5aa6). ``arx_table`` and
 ``arx_mon`` resumed from the global routing of an earlier stopped run of the same revision, and
 their run time counts the steps of both runs.
 
@@ -1283,12 +1404,12 @@ their run time counts the steps of both runs.
      - 282.3
      - +1,762.6
      - +9.6
-     - +1,958.9
-     - +74.3
+     - +1,939.4
+     - +68.4
      - 2,386, 0, 0
-     - 16 min
+     - 13 min
      - 2.2 GB
-     - 1e04409
+     - 60fa3a2
    * - ``arx_ingress``
      - ``LANES 4``
      - 4,772
@@ -1350,10 +1471,15 @@ their run time counts the steps of both runs.
      - 7.8 GB
      - 0dc803e
 
-``arx_seq`` passed at revision 1e04409 with 5,292 cells and passed again at dafdc3c, after the lock
-monitor's window rule, with 5,193.
+``arx_decode`` was laid out again on revision fb03068 with the same cells, area, nets and WC
+figures as its row, and its corner report was taken again on revision 60fa3a2, the first to read
+the extracted parasitics for BC as well. Without them its BC figures were +1,958.9 ps of setup and
++74.3 ps of hold. Every other BC figure in the tables was taken without wire parasitics at BC
+(known issues). ``arx_seq`` passed at revision 1e04409 with 5,292 cells and passed again at
+dafdc3c, after the lock monitor's window rule, with 5,193.
 
-``arx_cdr`` ran on revision 0dc803e, whose clock-loop RTL is the present one. Its slow-corner setup
+``arx_cdr`` ran on revision 0dc803e, before its timing detector took negative terms from the
+inverted error (revision a5f5aa6), and has not been laid out since. Its slow-corner setup
 slack of +239 ps is the smallest of the units laid out, on the path from the input ``track``, which
 carries its input delay, into the frequency accumulator.
 

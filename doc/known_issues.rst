@@ -14,10 +14,11 @@ Features not yet built
    * - item
      - reason and effect
    * - ``make pnr`` passing
-     - Six units pass every check at both corners on their present RTL (README, layout table):
-       ``arx_seq``, ``arx_decode``, ``arx_ingress`` (4 lanes), ``arx_slicer`` (8 lanes),
-       ``arx_mon`` and ``arx_cdr``. ``arx_mlse`` was stopped in detailed routing to
-       leave memory for CI. ``arx_retime`` (8 lanes) and the equalizer's lane group
+     - Five units pass every check at both corners on their present RTL (README, layout table):
+       ``arx_seq``, ``arx_decode``, ``arx_ingress`` (4 lanes), ``arx_slicer`` (8 lanes) and
+       ``arx_mon``. ``arx_cdr`` passed on its RTL before the timing detector's
+       change of revision a5f5aa6 and has not been laid out since. ``arx_mlse`` was stopped in
+       detailed routing to leave memory for CI. ``arx_retime`` (8 lanes) and the equalizer's lane group
        (``arx_ffe_group``, 3 lanes) are placed but not routed. ``arx_csr``, ``arx_adapt``,
        ``arx_table`` and ``arx_tical`` (36 lanes) have no layout of their present RTL, which the gain
        write and the background gain step changed.
@@ -88,11 +89,6 @@ Targets and tests
        12 percent of the samples are at the rails. The float model does not clip, so below 19 dB
        this channel's SER is about three times the float model's at the same SNR. No target names
        this channel's accuracy.
-   * - ``arx_cdr`` timing at 144 lanes
-     - ``make synth-unit UNIT=arx_cdr`` gives -0.8 ps at the slow corner (39,882 cells, revision
-       03712ae) on the detector word-sum path from ``s_err`` into the registered sum, whose logic is
-       unchanged by the normalization; the same target gave +8.7 ps on revision 3def977. In the
-       whole block (``make synth``, revision 969c886) the same path has +449 ps.
    * - equivalent mutants outside CI
      - M38 and M44 survive their testbenches, and eqy proves both equivalent (``make formal-equiv``,
        about six minutes at one job each), which is outside CI.
@@ -134,11 +130,12 @@ Targets and tests
        undecided after ten minutes and is not in the target.
    * - slew and capacitance limits at block inputs
      - ``make synth`` on revision 0dc803e finds 36 model pins over the libraries' 320 ps slew limit
-       (589.9 ps) and one driver over its capacitance limit, all on one net: synthesis merged the six
-       copies of the calibration's window-start strobe (``first_group_reg``) into one flip-flop
-       driving the 36 slices, although the register carries the ``keep`` attribute that kept every
-       other copy. The cause in the flow was not examined. Layout would buffer the net, but the
-       copies were meant to make that unnecessary. The reset nets (``rx_rst_sync_n`` at the slicers,
+       (589.9 ps) and one driver over its capacitance limit, all on one net. Synthesis had merged the
+       six copies of the calibration's window-start strobe (``first_group_reg``) into one flip-flop
+       driving the 36 slices. Yosys ``wreduce`` folds a register of one-bit copies into one bit
+       whatever its ``keep`` attribute, and the flow now splits kept registers into single bits
+       before synthesis (build document, Synthesis), but ``make synth`` has not been run since.
+       The reset nets (``rx_rst_sync_n`` at the slicers,
        the calibration slices' and the tap integrators' reset) are waived from both limits while the
        reset is unbuffered, and are counted apart in ``top.rpt`` (build document, Hierarchical
        timing).
@@ -190,10 +187,13 @@ Targets and tests
        a cut adaptation stage with the taps frozen) and ``random_long_40`` (an rx_rst_n pulse under
        the jitter tone), which failed before the loops were normalized and a stage timeout reloaded
        the presets.
+   * - BC figures of the layouts
+     - Before revision 60fa3a2 the corner report read the extracted parasitics for WC only, so the
+       BC setup and hold of every layout in the README and the build document but ``arx_decode``
+       were taken without wire parasitics at BC. On ``arx_decode`` the parasitics lower the BC hold
+       slack from +74.3 to +68.4 ps and the BC setup slack from +1,958.9 to +1,939.4 ps. The other
+       units need their layout run again, or only its corner step where the final database is
+       still there (``make pnr-<unit>`` on a finished layout runs only that step).
    * - slicer layout at 8 lanes
      - At 8 lanes the slicer's prefix over the word has 3 of the 7 levels that it has at 72 lanes, so
        its layout timing will not show the critical path of the full word.
-   * - fast-corner timing arcs
-     - STA reports 28 XOR and XNOR timing arcs that it cannot match between the platform's fast-corner
-       and slow-corner libraries (STA-1111). Their effect on the BC figures of the layout has not
-       been examined.

@@ -89,33 +89,35 @@ decided by the sequence detector) against the transmitted symbols.
 
 Every row comes from one run of `make synth` on revision 0dc803e, whose RTL is that of 1e04409. It
 took 87 minutes to the netlist and 45 minutes of timing, at a peak of 4.4 GB. The RTL has changed
-since in five units (the gain write in `arx_adapt`, `arx_tical` and `arx_csr`, the ingress flags
-into `arx_retime` and the lock monitor's window rule in `arx_seq`), and `make synth` has not been
-run on that RTL. `make synth` checks setup only, at the slow corner, and times every repeated block
-alone against its timing model at the top (build document, Hierarchical timing). The slack of a unit
-is the worse of its paths at the top and inside its repeated blocks.
+since in six units (the gain write in `arx_adapt`, `arx_tical` and `arx_csr`, the ingress flags into
+`arx_retime`, the lock monitor's window rule in `arx_seq` and the timing detector's negative terms
+in `arx_cdr`), and `make synth` has not been run on that RTL. `make synth` checks setup only, at the
+slow corner, and times every repeated block alone against its timing model at the top (build
+document, Hierarchical timing). The slack of a unit is the worse of its paths at the top and inside
+its repeated blocks.
 
 The per-unit table of the whole-block run and the detector figures are in `doc/build.rst`.
 
 Layout of the small build, unit by unit (`make pnr-<unit>`, checked by `make pnr-check`). The
 revision column gives the RTL and flow settings of each row, and the RTL of each unit listed is
-unchanged up to the present revision. A unit is laid out whole (72 lanes) unless the size column
-says otherwise. Slack is in ps at the slow (WC) and fast (BC) corners, with 2,711 ps on `clk`.
+unchanged up to the present revision, but for the timing detector of `arx_cdr` (revision a5f5aa6). A
+unit is laid out whole (72 lanes) unless the size column says otherwise. Slack is in ps at the slow
+(WC) and fast (BC) corners, with 2,711 ps on `clk`.
 
 | unit | size | cells | area, um2 | setup WC | hold WC | setup BC | hold BC | routed, DRC | revision | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
 | arx_seq | whole | 5,193 | 631.9 | +1,022.1 | +29.7 | +1,648.8 | +51.6 | every net, 0 | dafdc3c | `make pnr-arx_seq` |
-| arx_decode | whole | 2,104 | 282.3 | +1,762.6 | +9.6 | +1,958.9 | +74.3 | every net, 0 | 1e04409 | `make pnr-arx_decode` |
+| arx_decode | whole | 2,104 | 282.3 | +1,762.6 | +9.6 | +1,939.4 | +68.4 | every net, 0 | 60fa3a2 | `make pnr-arx_decode` |
 | arx_ingress | `LANES 4` | 4,772 | 541.1 | +762.4 | +42.9 | +1,543.5 | +49.6 | every net, 0 | 1e04409 | `make pnr-arx_ingress` |
 | arx_slicer | `LANES 8` | 8,588 | 995.7 | +1,073.5 | +38.1 | +1,711.9 | +43.8 | every net, 0 | 1e04409 | `make pnr-arx_slicer` |
 | arx_table | whole | 10,130 | 1,337.0 | +1,047.9 | +62.3 | +1,945.6 | +55.8 | every net, 0 | 1e04409 | `make pnr-arx_table` |
 | arx_mon | whole | 13,449 | 2,939.9 | +1,161.3 | +44.0 | +1,834.9 | +31.7 | every net, 0 | 1e04409 | `make pnr-arx_mon` |
 | arx_cdr | whole | 28,590 | 3,397.8 | +239.0 | +53.9 | +1,304.7 | +43.8 | every net, 0 | 0dc803e | `make pnr-arx_cdr` |
 
-The other units (`arx_mlse`, `arx_retime`, `arx_adapt`, `arx_csr`, `arx_tical` and the
-equalizer's lane group `arx_ffe_group`, which stands in for `arx_ffe`) have no layout result of
-their present RTL, so `make pnr` has not passed (known issues). Their state is in the build document
-(Layout results).
+The other units (`arx_mlse`, `arx_retime`, `arx_adapt`, `arx_csr`, `arx_tical` and the equalizer's
+lane group `arx_ffe_group`, which stands in for `arx_ffe`) have no layout result of their present
+RTL, nor has `arx_cdr` since its timing detector changed, so `make pnr` has not passed (known
+issues). Their state is in the build document (Layout results).
 
 ## Running
 
@@ -150,7 +152,7 @@ its seed and prints the option line that repeats it; `make test` runs the direct
 random seeds of `dv/tests/cases/random_<build>.txt` together. Other targets are
 `make sweep`, `make jitter`, `make test-top-long`, `make test-random-long`, `make invariant`,
 `make jitter-study`, `make float-sweep CHANNEL=<channel>`, `make formal-equiv`, `make coverage`,
-`make synth-unit UNIT=<unit> UNIT_LANES=<n>`, `make synth`, `make synth-compare` and the gate-level
+`make synth-unit UNIT=<unit> UNIT_LANES=<n>`, `make synth-arcs` (on the same unit), `make synth`, `make synth-compare` and the gate-level
 runs `make gate-synth`, `make gate-sim`, `make gate-sim-rtl`, `make gate-reset`, `make gate-reset-logic` and `make gate-reset-yosys` (build
 document, Gate-level runs; they run at 36 lanes on a netlist of an earlier revision, see known issues).
 `make pnr` lays out the small build unit by unit and is not part of CI (the layout table above). Tools: Verilator 5.052, slang, Yosys with read_slang,
