@@ -200,7 +200,8 @@ threshold, which compares a difference of squared distances, applies as (R x o x
 The word's own bank is the bank named by the word's settings version, the bank whose expected values
 the detector uses for it, so a word's reliability grades follow the targets it was equalized with.
 The sequencer and the pseudo-error count use the newest bank, the one of the last commit, and apply a
-new setting or scale one rx_clk cycle after it reaches them. The detector applies ``REL_THR`` and
+new setting or scale one rx_clk cycle after it reaches them. For ``PE_THR`` that cycle is shared by
+the whole ``MON`` set (`Sets, commands and snapshots`_). The detector applies ``REL_THR`` and
 ``SREL_THR`` to the same words as a plain setting would. An applied detector margin threshold of 256
 or more is never reached, because the margin saturates at 255. The branch metrics themselves stay
 absolute (microarchitecture document, Branch-metric scale).
@@ -403,6 +404,26 @@ Bit s of ``COMMIT`` sends set s (``CTRL`` 0, ``CDR`` 1, ``SEQ`` 2, ``ADAPT`` 3, 
 ``MON`` 6). Because the write holds the bus until the rx_clk domain has taken the sets, no shadow
 register can change while its set is in flight. A set that is not named keeps the values in force.
 
+The capture edge of a commit is the rx_clk edge at which the register file copies the named sets
+into the registers in force. A field applies at the first edge whose register updates are formed
+with the new value.
+
+.. list-table:: Edge at which a committed set applies
+   :header-rows: 1
+   :widths: 12 58 30
+
+   * - set
+     - fields
+     - applies at
+   * - ``MON``
+     - ``MON_CTRL.PRBS_SEL``, ``MON_CTRL.HIST_FREEZE``, ``MON_CTRL.SNR_WINDOW``,
+       ``MON_THR.PE_THR``, ``MON_THR.SAT_THR``
+     - capture edge + 2
+
+For the ``MON`` set that edge forms the PRBS flags, the histogram update, the SNR window, the
+``SATURATION`` comparison and the pseudo-error flags with the new values. ``PE_THR`` is applied
+through a registered product with the signal scale, and the other fields pass one register to match.
+
 ``COMMAND.SNAPSHOT`` copies every register from ``ST_LINK`` to ``SNR_SUM`` at one rx_clk edge.
 The snapshot registers are reset by ``presetn`` to 0 and keep the last snapshot through an rx_clk
 reset. ``COMMAND.CLEAR_COUNTERS`` clears the five ``CNT_`` counters at one rx_clk edge.
@@ -448,24 +469,42 @@ with polynomial x^k + x^j + 1 (PRBS7 7 and 6, PRBS15 15 and 14, PRBS31 31 and 28
 stream is flagged when b[n] xor b[n-k] xor b[n-j] is 1, with the earlier bits taken from the
 previous valid word. A single wrong bit therefore raises three flags. The checker locks after 16
 valid words in a row without a flag and unlocks after 16 valid words in a row each with at least one
-flag, and it is unlocked while ``m_rx_valid`` is low. ``CNT_PRBS_ERR`` adds the flags of every valid
-word that starts with the checker locked, and ``CNT_WORDS`` counts valid words. Both take a word at
-the same rx_clk edge, two cycles after it is delivered, so in every snapshot ``CNT_PRBS_ERR`` holds
-the flags of exactly the words that ``CNT_WORDS`` counts. ``CNT_SAT``, ``CNT_DISAGREE`` and
-``CNT_PSEUDO_ERR`` take a word at its own stage of the pipeline, before it is delivered, so in
-traffic a snapshot of them also covers words still in the pipeline that ``CNT_WORDS`` has not yet
-counted.
+flag, and it is unlocked while ``m_rx_valid`` is low.
 
-``CNT_SAT`` adds the ingress saturation count of every word, in every stage. The ``SATURATION``
-interrupt is raised by a word with more than ``MON_THR.SAT_THR`` saturated samples. ``CNT_DISAGREE``
-adds the detector's disagreement count of every valid word. ``CNT_PSEUDO_ERR`` adds, for every valid
-word, the lanes whose final-slicer error magnitude is the applied ``MON_THR.PE_THR`` (`Relative
-thresholds`_) or more. ``SNR_SUM`` is the
-sum of e^2 over the last complete window of 2^``SNR_WINDOW`` samples of the final-slicer error e,
-one pseudo-randomly chosen lane of every valid word. With level targets T0 to T3, the SNR at the
-decision point is (T0^2 + T1^2 + T2^2 + T3^2) / 4 divided by ``SNR_SUM`` / 2^``SNR_WINDOW``.
-``SNR_SUM`` stops at 2^32 - 1, is not cleared by ``CLEAR_COUNTERS``, and a change of
-``SNR_WINDOW`` starts a new window. ``PRBS_SEL`` 3 selects PRBS31. A commit that changes
+Every ``CNT_`` counter takes a word at the edge at which ``CNT_WORDS`` counts it, so the five
+counters of a snapshot cover exactly the same words. The word of a count is a word delivered on
+``m_rx_data`` with ``m_rx_valid`` high. When it is delivered after edge c, every counter adds its
+figures for that word at edge c + 3, and a snapshot taken at that edge or earlier does not include
+it. The figures of a word are these:
+
+.. list-table:: What each counter adds for a delivered word
+   :header-rows: 1
+   :widths: 22 78
+
+   * - counter
+     - figure
+   * - ``CNT_WORDS``
+     - 1
+   * - ``CNT_PRBS_ERR``
+     - the flags of the word, when the checker was locked at its start
+   * - ``CNT_SAT``
+     - the saturated samples of the ingress word that became it (the ADC word 37 cycles earlier),
+       that is, ADC samples at a rail and corrected samples clamped to 8 bits
+   * - ``CNT_DISAGREE``
+     - the lanes whose detector decision differs from the final slicer's decision
+   * - ``CNT_PSEUDO_ERR``
+     - the lanes whose final-slicer error magnitude is the applied ``MON_THR.PE_THR`` (`Relative
+       thresholds`_) or more
+
+Saturation in words that are not delivered with ``m_rx_valid`` high, before data valid or during a
+relock, is not counted. The ``SATURATION`` interrupt does not depend on delivery. It is raised by
+any ingress word with more than ``MON_THR.SAT_THR`` saturated samples.
+
+``SNR_SUM`` is the sum of e^2 over the last complete window of 2^``SNR_WINDOW`` samples of the
+final-slicer error e, one pseudo-randomly chosen lane of every valid word. With level targets T0 to
+T3, the SNR at the decision point is (T0^2 + T1^2 + T2^2 + T3^2) / 4 divided by ``SNR_SUM`` /
+2^``SNR_WINDOW``. ``SNR_SUM`` stops at 2^32 - 1, is not cleared by ``CLEAR_COUNTERS``, and a change
+of ``SNR_WINDOW`` starts a new window. ``PRBS_SEL`` 3 selects PRBS31. A commit that changes
 ``BIT_SWAP`` can raise flags in one word. An rx_clk reset clears the histograms, so they read 0 and
 count nothing for 256 cycles after it.
 

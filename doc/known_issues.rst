@@ -166,13 +166,13 @@ Targets and tests
    * - relative thresholds at the reference scale
      - The resets of the relative thresholds keep today's behaviour at a signal scale of 96 only to
        within one code: ``SREL_THR`` 29 and 37 apply as 21 and 27 (before 22 and 28), ``REL_THR`` 28
-       and 71 as 31 and 79 (before 32 and 80). A committed ``LOCK_THR``, ``UNLOCK_THR``, ``TED_THR``
-       or ``PE_THR`` takes effect one rx_clk cycle after the other fields of its set.
-   * - monitor counters in a snapshot
-     - CNT_WORDS and CNT_PRBS_ERR take a word at the same edge, but CNT_SAT, CNT_DISAGREE and
-       CNT_PSEUDO_ERR take it at their own pipeline stage, earlier, so in traffic a snapshot of these
-       three covers a slightly different set of words. The monitor checker's rule on the PRBS pair
-       (``a_flags_with_words``) only fires when flags fall at the end of a valid run.
+       and 71 as 31 and 79 (before 32 and 80). A committed ``LOCK_THR``, ``UNLOCK_THR`` or
+       ``TED_THR`` takes effect one rx_clk cycle after the other fields of its set.
+   * - synthesis and layout of ``arx_mon``
+     - The monitor's rows in the README and the build document are of revision 1e04409. The
+       counters now wait for their word in delay lines of 576 flops and the ``MON`` set passes one
+       register of 17 flops (microarchitecture document, Monitors). Neither ``make synth`` nor
+       ``make pnr-arx_mon`` has been run on that RTL.
    * - cold start on the strong-postcursor channel with the jitter tone and the detector off
      - ``random_long_04`` (small build, seed 3004, ``make test-random-long``) reaches no data valid
        within 60,000 cycles of the cold start at 30.27 dB, -97.5 ppm, with the jitter tone and the

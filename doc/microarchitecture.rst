@@ -2131,29 +2131,53 @@ Monitors
 ``arx_mon`` takes the delivered word, the corrected word with the final slicer's decisions and
 errors two cycles later, the ingress saturation count and the detector's disagreement count.
 
-.. list-table:: Monitor outputs, for a word sampled at edge k
+.. list-table:: Monitor outputs
    :header-rows: 1
 
    * - output
      - changes at
    * - ``m_sat_event``
-     - k
-   * - ``m_prbs_lock``, ``m_sat_count``, ``m_disagree_count``
-     - k + 1
-   * - ``m_word_count``, ``m_prbs_err_count``, ``m_pe_count``
-     - k + 2
+     - k, for the saturation count sampled at edge k
+   * - ``m_prbs_lock``
+     - k + 1, for the delivered word sampled at edge k
+   * - ``m_word_count``, ``m_prbs_err_count``, ``m_sat_count``, ``m_disagree_count``, ``m_pe_count``
+     - k + 2, for the delivered word sampled at edge k
    * - ``m_snr_sum``
      - k + 2 after the last sample of a window
 
-A lane of a valid word counts as a pseudo-error when its final-slicer error has abs(e) >= P, with P
-relative to the signal scale ``s_outer`` of the newest bank:
+Every counter adds under the word counter's enable, and the counts formed at earlier stages wait in
+delay lines until their word reaches it. The ingress saturation count of a word arrives 35 cycles
+before the word is on ``m_rx_data`` (``ARX_INGRESS_TO_DATA``) and the final slicer's errors 24
+cycles before (``ARX_FINAL_TO_DATA``), and the detector gives its disagreement count in the cycle of
+the word.
+
+.. list-table:: Delay lines of the counters, 9 bits each
+   :header-rows: 1
+
+   * - count
+     - stages
+   * - saturated samples
+     - 37
+   * - disagreements
+     - 2
+   * - pseudo-errors, after the flag register
+     - 25
+
+The lines are datapath registers and are not reset. They refill long before a word can be counted
+again, because ``m_rx_valid`` stays low for thousands of cycles after a reset.
+
+A lane counts as a pseudo-error when its final-slicer error has abs(e) >= P, with P relative to the
+signal scale ``s_outer`` of the newest bank:
 
 .. code-block:: text
 
    P = min((cfg_pe_thr x s_outer) >> 7, 255)
 
-P is registered in every cycle, so a new setting or scale applies to the words from the next cycle
-on. The reset 32 applies as 24 at a scale of 96.
+P is registered in every cycle, so a new scale applies one cycle after it reaches the monitor. The
+other fields of the ``MON`` set (``cfg_prbs_sel``, ``cfg_hist_freeze``, ``cfg_snr_window`` and
+``cfg_sat_thr``) pass one register at the monitor's input for the same reason, so the whole set
+applies at the second edge after the commit's capture edge. The reset 32 applies as 24 at a scale of
+96.
 
 The PRBS checker forms the flags of a word in one XOR level from the word and the last 31 bits of
 the previous valid word, and counts them with the shared flag-count cell (``arx_count``), as the

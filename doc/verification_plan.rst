@@ -567,6 +567,13 @@ Checks in every run
    * - simulator
      - an assertion failure, a crash or a time-out fails the test
 
+The monitor's bound checker (``arx_mon_sva``) asserts that ``CNT_WORDS`` adds one at the third edge
+after a word is delivered with ``m_rx_valid`` high and at no other edge, that the other four
+counters move only at an edge at which ``CNT_WORDS`` moves, and that ``CNT_SAT``, ``CNT_DISAGREE``
+and ``CNT_PSEUDO_ERR`` then add the saturation count, disagreement count and pseudo-errors of that
+word taken at their own stages. It also asserts that every field of the ``MON`` set reaches the
+monitor's logic one edge after it is in force, ``PE_THR`` through the registered limit.
+
 The slicer SER is counted at ``final_dec`` and the tentative SER at ``slicer_dec``, both against the
 transmitted line levels. The detector SER and the BER are counted at ``m_rx_data`` against the
 transmitted data, so they measure whichever source delivers the word.
@@ -644,6 +651,18 @@ expects errors fails when the testbench raised no flag. The bits delivered per c
 be a code of ``m_pi_code`` during the snapshot, and when no commit falls near the snapshot the taps,
 targets and rho of ``ST_TAP``, ``ST_LEVEL`` and ``ST_RHO`` must equal the last commit seen at the
 observation points.
+
+With ``--check-model`` the testbench also keeps three sums for every valid word, taken from the
+model's replay of the same ADC words and never from the block. They are the saturated ingress
+samples of the word, the lanes where the model's detector and final slicer disagree, and the lanes
+whose final-slicer error reaches the applied ``PE_THR``. The limit takes ``PE_THR`` as committed and
+the signal scale of the model word of the ADC word sampled ten cycles after this one, which is the
+newest bank when the monitor forms the limit. ``CNT_SAT``, ``CNT_DISAGREE`` and ``CNT_PSEUDO_ERR``
+of every checked snapshot must equal the sums at the word that ``CNT_WORDS`` names. The capture edge
+of a ``MON`` commit is known only to lie inside its transfer. When such a commit changes ``PE_THR``
+while a word is at the final slicer, the pseudo-error sum is not compared from that word until the
+counters clear, and the log says so. A run without the model logs that the counters were not
+compared.
 
 With ``--eye check`` the histogram counts of the four levels must add up to half the cycles with a
 valid final-slicer word (``ffe_valid`` ten cycles earlier) between the end of the bring-up clear
@@ -996,6 +1015,14 @@ no delivered error.
        write must set ``GAIN_REFUSED`` and leave ``ST_GAIN.COMMON``, the targets, the ingress gains
        and the tentative slicer's words as they were, within the steps of calibration and
        adaptation. The next accepted write must clear ``GAIN_REFUSED``.
+   * - snapshot_counts
+     - 137
+     - At 17 dB, where most words carry pseudo-errors and disagreements between the detector and the
+       final slicer, three bursts of four to six words at the rails are sent, and five snapshots are
+       taken in traffic, two of them while a burst is between the ingress and ``m_rx_data``. At
+       every snapshot and at the end of the run, ``CNT_SAT``, ``CNT_DISAGREE`` and
+       ``CNT_PSEUDO_ERR`` must equal the model's figures over exactly the words that ``CNT_WORDS``
+       counts, and ``CNT_PRBS_ERR`` the testbench's flags.
 
 A build without the sequence detector stops the six cold starts at once with a "cannot run"
 message.
@@ -1188,7 +1215,9 @@ event.
      - when valid has held from before the snapshot to the last read and no reset came between:
        ``ST_LINK`` stage and ``PI_CODE``, taps, targets and rho against the last commit,
        ``CNT_WORDS`` against the testbench's count of valid words and ``CNT_PRBS_ERR`` against its
-       PRBS flags; a trim read against ``m_skew_trim``; PSLVERR for a refused read
+       PRBS flags, and with the model ``CNT_SAT``, ``CNT_DISAGREE`` and ``CNT_PSEUDO_ERR`` against
+       its sums over the same words; a trim read against ``m_skew_trim``; PSLVERR for a refused
+       read
 
 A scenario composes these events with the link options above, and the random tests keep every
 check of the directed tests: the gap, relock, code slew, delivered-data and watchdog checks of
@@ -1449,7 +1478,7 @@ All 35 cover point rows are hit.
 
    * - place
      - construct and gap
-   * - ``arx_mon_counter.v`` line 25, ``arx_mon_hist.v`` line 62, ``arx_mon_stats.v`` line 173
+   * - ``arx_mon_counter.v`` line 25, ``arx_mon_hist.v`` line 62, ``arx_mon_stats.v`` line 164
      - Saturation of a 32-bit event counter, histogram bin and SNR sum. No case comes near the top
        of their range.
    * - ``arx_seq.v`` lines 157 and 158

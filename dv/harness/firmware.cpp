@@ -440,6 +440,9 @@ void Link::check_completion(const Transfer& transfer, const Response& response) 
       const uint32_t sets = transfer.data & strobe & entry->mask;
       if (sets) ++commit_writes_;
       if (sets & (1u << ARX_SET_CTRL)) take_in_force(in_force_from_shadow());
+      if (sets & (1u << ARX_SET_MON))
+        mon_commits_.push_back({response.first_cycle, response.last_cycle,
+                                int(field_of(shadow(ARX_MON_THR_ADDR), ARX_MON_THR_PE_THR_MASK))});
     }
     return;
   }
@@ -965,6 +968,7 @@ void Link::check_status(Status* status, bool at_end) {
   for (size_t index = 0; index < prbs_words_.size(); ++index)
     if (prbs_words_[index].words == status->words) status->words_cycle = prbs_words_[index].cycle;
   if (status->words == 0 && prbs_words_.empty()) status->words_cycle = status->first_cycle;
+  check_monitor_counts(*status);
   if (!options_.prbs_check) return;
   const PrbsWord* match = nullptr;
   for (const PrbsWord& entry : prbs_words_)
@@ -1068,7 +1072,94 @@ void Link::prbs_word() {
   if (!prbs_locked_ && prbs_clean_ >= 16) prbs_locked_ = true;
   if (prbs_locked_ && prbs_dirty_ >= 16) prbs_locked_ = false;
   ++prbs_count_;
-  prbs_words_.push_back({prbs_count_, prbs_flags_, prbs_locked_, locked_before, cycle_});
+  PrbsWord entry{prbs_count_, prbs_flags_, prbs_locked_, locked_before, cycle_};
+  monitor_word(&entry);
+  prbs_words_.push_back(entry);
+}
+
+// PE_THR in force at the edge before the final slicer's flags of the word of cycle final_cycle
+int Link::pe_thr_at(long long final_cycle, bool* known) const {
+  int value = int(ARX_MON_THR_PE_THR_RST);
+  *known = true;
+  for (const MonCommit& commit : mon_commits_) {
+    // the capture edge lies inside the transfer, so only words around it are in doubt
+    if (final_cycle > commit.last_cycle) value = commit.pe_thr;
+    else if (final_cycle > commit.first_cycle && commit.pe_thr != value) *known = false;
+  }
+  return value;
+}
+
+// saturated samples, disagreements and pseudo-errors of the delivered word, from the model's
+// replay of its ADC word
+void Link::monitor_word(PrbsWord* entry) {
+  const long long final_cycle = cycle_ - (kAdcToData - kAdcToFinal);
+  const arx::Word& data = word(cycle_ - kAdcToData).model;
+  // the limit register takes the newest bank's scale one edge before the flags, and that scale
+  // follows the version of the word two edges older than it
+  const arx::Word& scale = word(final_cycle - 3).model;
+  if (mon_counts_known_) {
+    if (!model_) mon_unknown_reason_ = "the run has no model (--check-model)";
+    else if (!kDetector) mon_unknown_reason_ = "the build has no detector to count disagreements";
+    else if (data.final_err.empty() || data.bits.empty())
+      mon_unknown_reason_ =
+          "the model had no output for the word of cycle " + std::to_string(cycle_);
+    mon_counts_known_ = mon_unknown_reason_.empty();
+  }
+  if (mon_counts_known_) {
+    mon_saturated_ += data.sat_count;
+    mon_disagree_ += data.disagree;
+    bool known = true;
+    const int thr = pe_thr_at(final_cycle, &known);
+    if (!known && mon_pseudo_known_)
+      notes_.push_back("pseudo-errors not compared from cycle " + std::to_string(cycle_) +
+                       " until the counters clear, because a MON commit changed PE_THR while the "
+                       "word was at the final slicer");
+    mon_pseudo_known_ &= known;
+    const int limit = std::min(255, (thr * scale.outer) >> arx::kRelativeFrac);
+    for (int lane = 0; lane < kLanes; ++lane)
+      mon_pseudo_errors_ += std::abs(int(data.final_err[size_t(lane)])) >= limit;
+  }
+  entry->saturated = mon_saturated_;
+  entry->disagree = mon_disagree_;
+  entry->pseudo_errors = mon_pseudo_errors_;
+  entry->counts_known = mon_counts_known_;
+  entry->pseudo_known = mon_counts_known_ && mon_pseudo_known_;
+}
+
+// CNT_SAT, CNT_DISAGREE and CNT_PSEUDO_ERR over exactly the words that CNT_WORDS counts
+void Link::check_monitor_counts(const Status& status) {
+  PrbsWord none{0, 0, false, false, -1};
+  none.counts_known = true;
+  none.pseudo_known = true;
+  const PrbsWord* match = status.words == 0 && prbs_words_.empty() ? &none : nullptr;
+  for (const PrbsWord& entry : prbs_words_)
+    if (entry.words == status.words) match = &entry;
+  if (!match) {
+    if (model_ && !options_.prbs_check)
+      fail("CNT_WORDS " + std::to_string(status.words) +
+           " matches no valid-word count of the testbench, so the monitor counters cannot be "
+           "compared");
+    return;
+  }
+  if (!match->counts_known) {
+    ++mon_snapshots_partial_;
+    if (mon_snapshots_partial_ == 1)
+      notes_.push_back("monitor counters not compared: " + mon_unknown_reason_);
+    return;
+  }
+  ++mon_snapshots_checked_;
+  char text[320];
+  snprintf(text, sizeof text,
+           "monitor counts over %u words: CNT_SAT %u model %lld, CNT_DISAGREE %u model %lld, "
+           "CNT_PSEUDO_ERR %u model %lld%s",
+           status.words, status.saturated, match->saturated, status.disagree, match->disagree,
+           status.pseudo_errors, match->pseudo_errors,
+           match->pseudo_known ? "" : " (pseudo-errors not compared)");
+  notes_.push_back(text);
+  if (status.saturated != uint32_t(match->saturated) ||
+      status.disagree != uint32_t(match->disagree) ||
+      (match->pseudo_known && status.pseudo_errors != uint32_t(match->pseudo_errors)))
+    fail(std::string(text) + ", the counts differ");
 }
 
 void Link::prbs_invalid() {
@@ -1081,6 +1172,12 @@ void Link::prbs_clear() {
   prbs_count_ = 0;
   prbs_flags_ = 0;
   prbs_words_.clear();
+  mon_saturated_ = 0;
+  mon_disagree_ = 0;
+  mon_pseudo_errors_ = 0;
+  mon_counts_known_ = true;
+  mon_pseudo_known_ = true;
+  mon_unknown_reason_.clear();
   prbs_invalid();
 }
 

@@ -1469,6 +1469,7 @@ void Link::drive_events() {
     top_->rx_rst_n = 1;
     note_rx_reset(false);
     take_in_force(in_force_reset());
+    mon_commits_.push_back({cycle_, cycle_, int(ARX_MON_THR_PE_THR_RST)});
     prbs_clear();
     epoch_first_valid_ = -1;
     recommitted_ = false;
@@ -1653,7 +1654,10 @@ void Link::finish() {
                      (skipped.empty() ? "" : ", not applied:" + skipped));
     notes_.push_back("scenario checks: " + std::to_string(snapshots_checked_) +
                      " snapshots checked (" + std::to_string(snapshots_skipped_) +
-                     " met a reset or a valid gap), " + std::to_string(indirect_checked_) +
+                     " met a reset or a valid gap, " + std::to_string(mon_snapshots_checked_) +
+                     " with the monitor counters against the model and " +
+                     std::to_string(mon_snapshots_partial_) + " without), " +
+                     std::to_string(indirect_checked_) +
                      " trims read back, " + std::to_string(freezes_checked_) + " freezes and " +
                      std::to_string(forces_checked_) + " forces checked, " +
                      std::to_string(rx_resets_driven_) + " rx_rst_n and " +

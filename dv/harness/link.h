@@ -389,6 +389,17 @@ class Link {
     bool locked;
     bool locked_before;
     long long cycle;
+    // monitor counts of the same words from the model, unknown once a word had no exact count
+    long long saturated = 0;
+    long long disagree = 0;
+    long long pseudo_errors = 0;
+    bool counts_known = false;
+    bool pseudo_known = false;
+  };
+  struct MonCommit {
+    long long first_cycle;
+    long long last_cycle;
+    int pe_thr;
   };
   static constexpr uint32_t kForceRho = 4;
 
@@ -455,6 +466,9 @@ class Link {
   void start_rx_reset();
   void probe_registers();
   void check_status(Status* status, bool at_end = true);
+  void check_monitor_counts(const Status& status);
+  void monitor_word(PrbsWord* entry);
+  int pe_thr_at(long long cycle, bool* known) const;
   void check_eye(const Status& status);
   void prbs_word();
   void prbs_invalid();
@@ -662,6 +676,17 @@ class Link {
   long long prbs_flags_ = 0;
   long long prbs_flags_total_ = 0;
   std::vector<PrbsWord> prbs_words_;
+
+  // monitor counters as the model gives them, and MON commits that set PE_THR
+  long long mon_saturated_ = 0;
+  long long mon_disagree_ = 0;
+  long long mon_pseudo_errors_ = 0;
+  bool mon_counts_known_ = true;
+  bool mon_pseudo_known_ = true;
+  std::string mon_unknown_reason_;
+  std::vector<MonCommit> mon_commits_;
+  long long mon_snapshots_checked_ = 0;
+  long long mon_snapshots_partial_ = 0;
   long long epoch_first_valid_ = -1;
   long long drop_at_ = -1;
   long long snr_step_at_ = -1;

@@ -319,6 +319,12 @@ void Link::random_snapshot(int space) {
          [status, take, n](const Response& response) { status->tap[n] = take(response); });
   read(ARX_CNT_WORDS_ADDR, "CNT_WORDS",
        [status, take](const Response& response) { status->words = take(response); });
+  read(ARX_CNT_SAT_ADDR, "CNT_SAT",
+       [status, take](const Response& response) { status->saturated = take(response); });
+  read(ARX_CNT_DISAGREE_ADDR, "CNT_DISAGREE",
+       [status, take](const Response& response) { status->disagree = take(response); });
+  read(ARX_CNT_PSEUDO_ERR_ADDR, "CNT_PSEUDO_ERR",
+       [status, take](const Response& response) { status->pseudo_errors = take(response); });
   read(ARX_CNT_PRBS_ERR_ADDR, "CNT_PRBS_ERR", [=](const Response& response) {
     status->prbs_errors = take(response);
     // valid from before the snapshot to now, and no reset in between

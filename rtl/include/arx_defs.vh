@@ -105,6 +105,11 @@
 `define ARX_MARGIN_W 8
 `define ARX_MLSE_LATENCY 24
 
+// rx_clk cycles from the ingress saturation count and the final slicer register to the word they
+// become on m_rx_data
+`define ARX_INGRESS_TO_DATA 35
+`define ARX_FINAL_TO_DATA 24
+
 // detector reliability thresholds, metric margin and slicer error magnitude, relative to the
 // signal scale
 `define ARX_REL_THR0_RST 8'd28

@@ -14,7 +14,6 @@ module arx_mon #(
     input  wire                        s_dec_valid,
     input  wire [    `ARX_COUNT_W-1:0] s_sat_count,
     input  wire [    `ARX_COUNT_W-1:0] s_disagree,
-    input  wire                        s_disagree_valid,
     input  wire [    `ARX_OUTER_W-1:0] s_outer,
     input  wire                        cfg_bit_swap,
     input  wire [                 1:0] cfg_prbs_sel,
@@ -52,6 +51,22 @@ module arx_mon #(
   localparam [LFSR_W-1:0] LFSR_TAPS = 16'hb400;
   localparam [LFSR_W-1:0] LFSR_SEED = 16'hace1;
   localparam [DRAW_W+LANE_W-1:0] LANES_CONST = LANES[DRAW_W+LANE_W-1:0];
+
+  // MON set one edge behind the commit
+  //
+  // The pseudo-error limit is a product registered from PE_THR, so the other fields of the set
+  // take the same edge to keep the set atomic.
+  reg [             1:0] prbs_sel_reg;
+  reg                    hist_freeze_reg;
+  reg [             4:0] snr_window_reg;
+  reg [`ARX_COUNT_W-1:0] sat_thr_reg;
+
+  always @(posedge clk) begin
+    prbs_sel_reg    <= cfg_prbs_sel;
+    hist_freeze_reg <= cfg_hist_freeze;
+    snr_window_reg  <= cfg_snr_window;
+    sat_thr_reg     <= cfg_sat_thr;
+  end
 
   // lane draw, an 8-bit draw scaled to the lane count
   reg  [       LFSR_W-1:0] lfsr_reg;
@@ -106,19 +121,22 @@ module arx_mon #(
   end
 
   // prbs checker
+  wire word_enable;
+
   arx_mon_prbs #(
       .LANES(LANES)
   ) u_prbs (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .s_data      (s_data),
-      .s_valid     (s_valid),
-      .cfg_bit_swap(cfg_bit_swap),
-      .cfg_prbs_sel(cfg_prbs_sel),
-      .clear       (clear_counters),
-      .m_lock      (m_prbs_lock),
-      .m_word_count(m_word_count),
-      .m_err_count (m_prbs_err_count)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_data       (s_data),
+      .s_valid      (s_valid),
+      .cfg_bit_swap (cfg_bit_swap),
+      .cfg_prbs_sel (prbs_sel_reg),
+      .clear        (clear_counters),
+      .m_lock       (m_prbs_lock),
+      .m_word_enable(word_enable),
+      .m_word_count (m_word_count),
+      .m_err_count  (m_prbs_err_count)
   );
 
   // histograms
@@ -137,7 +155,7 @@ module arx_mon #(
       .s_bin     (sample_bin_reg),
       .s_level   (sample_level_reg),
       .s_valid   (sample_valid_reg),
-      .cfg_freeze(cfg_hist_freeze),
+      .cfg_freeze(hist_freeze_reg),
       .clear     (clear_hist),
       .rd_req    (hist_rd_req),
       .rd_level  (hist_rd_level),
@@ -179,15 +197,14 @@ module arx_mon #(
       .rst_n           (rst_n),
       .s_sat_count     (s_sat_count),
       .s_disagree      (s_disagree),
-      .s_disagree_valid(s_disagree_valid),
       .s_err           (s_err),
-      .s_err_valid     (s_dec_valid),
+      .s_word_enable   (word_enable),
       .s_snr_err       (sample_err_reg),
       .s_snr_valid     (sample_valid_reg),
-      .cfg_snr_window  (cfg_snr_window),
+      .cfg_snr_window  (snr_window_reg),
       .s_outer         (s_outer),
       .cfg_pe_thr      (cfg_pe_thr),
-      .cfg_sat_thr     (cfg_sat_thr),
+      .cfg_sat_thr     (sat_thr_reg),
       .clear           (clear_counters),
       .m_sat_count     (m_sat_count),
       .m_sat_event     (m_sat_event),

@@ -11,6 +11,7 @@ module arx_mon_prbs #(
     input  wire [                 1:0] cfg_prbs_sel,
     input  wire                        clear,
     output wire                        m_lock,
+    output wire                        m_word_enable,
     output wire [                31:0] m_word_count,
     output wire [                31:0] m_err_count
 );
@@ -146,6 +147,7 @@ module arx_mon_prbs #(
       .count(m_err_count)
   );
 
-  assign m_lock = lock_reg;
+  assign m_lock        = lock_reg;
+  assign m_word_enable = word_valid_reg;
 
 endmodule

@@ -7,9 +7,8 @@ module arx_mon_stats #(
     input  wire                        rst_n,
     input  wire [    `ARX_COUNT_W-1:0] s_sat_count,
     input  wire [    `ARX_COUNT_W-1:0] s_disagree,
-    input  wire                        s_disagree_valid,
     input  wire [LANES*`ARX_ERR_W-1:0] s_err,
-    input  wire                        s_err_valid,
+    input  wire                        s_word_enable,
     input  wire [      `ARX_ERR_W-1:0] s_snr_err,
     input  wire                        s_snr_valid,
     input  wire [                 4:0] cfg_snr_window,
@@ -38,13 +37,21 @@ module arx_mon_stats #(
   localparam integer RELATIVE_FRAC = `ARX_RELATIVE_FRAC;
   localparam integer PE_PRODUCT_W = ERR_W + OUTER_W;
   localparam integer PE_SCALED_W = PE_PRODUCT_W - RELATIVE_FRAC;
+  localparam integer WORD_LAG = 2;
+  localparam integer PE_FLAG_STAGES = 1;
+  localparam integer SAT_DEPTH = `ARX_INGRESS_TO_DATA + WORD_LAG;
+  localparam integer DISAGREE_DEPTH = WORD_LAG;
+  localparam integer PE_DEPTH = `ARX_FINAL_TO_DATA + WORD_LAG - PE_FLAG_STAGES;
+
+  // Every count is delayed to the edge at which the word counter takes the word that it became on
+  // m_rx_data, so a snapshot of all five counters covers the same words.
 
   // saturation
-  reg [COUNT_W-1:0] sat_count_reg;
-  reg               sat_event_reg;
+  reg [SAT_DEPTH*COUNT_W-1:0] sat_line_reg;
+  reg                         sat_event_reg;
 
   always @(posedge clk) begin
-    sat_count_reg <= s_sat_count;
+    sat_line_reg <= {sat_line_reg[(SAT_DEPTH-1)*COUNT_W-1:0], s_sat_count};
   end
 
   always @(posedge clk) begin
@@ -61,20 +68,16 @@ module arx_mon_stats #(
       .clk  (clk),
       .rst_n(rst_n),
       .clear(clear),
-      .add  (1'b1),
-      .step (sat_count_reg),
+      .add  (s_word_enable),
+      .step (sat_line_reg[SAT_DEPTH*COUNT_W-1-:COUNT_W]),
       .count(m_sat_count)
   );
 
-  // disagreements, whose count trails the detector's valid flag by one cycle
-  reg disagree_valid_reg;
+  // disagreements
+  reg [DISAGREE_DEPTH*COUNT_W-1:0] disagree_line_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      disagree_valid_reg <= 1'b0;
-    end else begin
-      disagree_valid_reg <= s_disagree_valid;
-    end
+    disagree_line_reg <= {disagree_line_reg[(DISAGREE_DEPTH-1)*COUNT_W-1:0], s_disagree};
   end
 
   arx_mon_counter #(
@@ -83,8 +86,8 @@ module arx_mon_stats #(
       .clk  (clk),
       .rst_n(rst_n),
       .clear(clear),
-      .add  (disagree_valid_reg),
-      .step (s_disagree),
+      .add  (s_word_enable),
+      .step (disagree_line_reg[DISAGREE_DEPTH*COUNT_W-1-:COUNT_W]),
       .count(m_disagree_count)
   );
 
@@ -100,12 +103,10 @@ module arx_mon_stats #(
   end
 
   // pseudo-errors
-  reg  [  LANES-1:0] pe_flag_reg;
-  reg                pe_flag_valid_reg;
-  reg  [COUNT_W-1:0] pe_count_reg;
-  reg                pe_count_valid_reg;
-  wire [  LANES-1:0] pe_flag_next;
-  wire [COUNT_W-1:0] pe_count_next;
+  reg  [           LANES-1:0] pe_flag_reg;
+  reg  [PE_DEPTH*COUNT_W-1:0] pe_line_reg;
+  wire [           LANES-1:0] pe_flag_next;
+  wire [         COUNT_W-1:0] pe_count_next;
 
   genvar lane;
 
@@ -128,18 +129,8 @@ module arx_mon_stats #(
   );
 
   always @(posedge clk) begin
-    pe_flag_reg  <= pe_flag_next;
-    pe_count_reg <= pe_count_next;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pe_flag_valid_reg  <= 1'b0;
-      pe_count_valid_reg <= 1'b0;
-    end else begin
-      pe_flag_valid_reg  <= s_err_valid;
-      pe_count_valid_reg <= pe_flag_valid_reg;
-    end
+    pe_flag_reg <= pe_flag_next;
+    pe_line_reg <= {pe_line_reg[(PE_DEPTH-1)*COUNT_W-1:0], pe_count_next};
   end
 
   arx_mon_counter #(
@@ -148,8 +139,8 @@ module arx_mon_stats #(
       .clk  (clk),
       .rst_n(rst_n),
       .clear(clear),
-      .add  (pe_count_valid_reg),
-      .step (pe_count_reg),
+      .add  (s_word_enable),
+      .step (pe_line_reg[PE_DEPTH*COUNT_W-1-:COUNT_W]),
       .count(m_pe_count)
   );
 

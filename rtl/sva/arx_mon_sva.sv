@@ -7,9 +7,19 @@ module arx_mon_sva #(
     input logic                      rst_n,
     input logic                      s_valid,
     input logic [ LANES*`ARX_ERR_W-1:0] s_err,
-    input logic                      s_dec_valid,
+    input logic [    `ARX_COUNT_W-1:0] s_sat_count,
+    input logic [    `ARX_COUNT_W-1:0] s_disagree,
     input logic [    `ARX_OUTER_W-1:0] s_outer,
+    input logic [               1:0] cfg_prbs_sel,
+    input logic                      cfg_hist_freeze,
+    input logic [               4:0] cfg_snr_window,
     input logic [               7:0] cfg_pe_thr,
+    input logic [    `ARX_COUNT_W-1:0] cfg_sat_thr,
+    input logic [               1:0] applied_prbs_sel,
+    input logic                      applied_hist_freeze,
+    input logic [               4:0] applied_snr_window,
+    input logic [    `ARX_COUNT_W-1:0] applied_sat_thr,
+    input logic [     `ARX_ERR_W-1:0] applied_pe_limit,
     input logic                      clear_counters,
     input logic                      hist_rd_req,
     input logic                      hist_rd_valid,
@@ -40,7 +50,16 @@ module arx_mon_sva #(
   localparam int ANSWER_LIMIT = 8;
   localparam logic [31:0] COUNT_MAX = '1;
   localparam int ERR_W = `ARX_ERR_W;
-  localparam int PE_DELAY = 3;
+  // A word on m_rx_data in cycle c is taken by every counter at edge c + 3. Seen from the check at
+  // edge t, history index i holds cycle t - 2 - i, so that word sits at index 2, its ingress
+  // saturation count at index 2 + ARX_INGRESS_TO_DATA and its final-slicer pseudo-error count at
+  // index 2 + ARX_FINAL_TO_DATA.
+  localparam int WORD_INDEX = 2;
+  localparam int SAT_INDEX = WORD_INDEX + `ARX_INGRESS_TO_DATA;
+  localparam int DISAGREE_INDEX = WORD_INDEX;
+  localparam int PE_INDEX = WORD_INDEX + `ARX_FINAL_TO_DATA;
+  localparam int PE_DELAY = PE_INDEX + 1;
+  localparam int COUNT_LIMIT = (1 << `ARX_COUNT_W) - 1;
 
   // checks start at the first reset, because the state before it is arbitrary
   /* verilator lint_off PROCASSINIT */
@@ -55,25 +74,25 @@ module arx_mon_sva #(
 
   // history, bit i sampled i + 1 edges before the current one
   logic [HISTORY-1:0] rst_history_reg;
-  logic [        1:0] valid_history_reg;
+  logic [WORD_INDEX:0] valid_history_reg;
   logic               armed;
 
   always_ff @(posedge clk) begin
     rst_history_reg   <= {rst_history_reg[HISTORY-2:0], rst_n};
-    valid_history_reg <= {valid_history_reg[0], s_valid};
+    valid_history_reg <= {valid_history_reg[WORD_INDEX-1:0], s_valid};
   end
 
   assign armed = rst_n & reset_seen_reg & (&rst_history_reg);
 
-  // the pseudo-error check needs its own history of PE_DELAY + 1 edges out of reset
-  logic [PE_DELAY:0] pe_rst_history_reg;
-  logic              armed_pe;
+  // the counter step checks need a history as deep as the saturation line out of reset
+  logic [SAT_INDEX+1:0] count_rst_history_reg;
+  logic                 armed_counts;
 
   always_ff @(posedge clk) begin
-    pe_rst_history_reg <= {pe_rst_history_reg[PE_DELAY-1:0], rst_n};
+    count_rst_history_reg <= {count_rst_history_reg[SAT_INDEX:0], rst_n};
   end
 
-  assign armed_pe = armed & (&pe_rst_history_reg);
+  assign armed_counts = armed & (&count_rst_history_reg);
 
   // histogram ram, one access source per cycle
   a_one_access :
@@ -155,7 +174,7 @@ module arx_mon_sva #(
     logic [31:0] now[COUNTERS];
     int step_max[COUNTERS];
     now = '{m_word_count, m_prbs_err_count, m_sat_count, m_disagree_count, m_pe_count};
-    step_max = '{1, 2 * LANES, (1 << `ARX_COUNT_W) - 1, (1 << `ARX_COUNT_W) - 1, LANES};
+    step_max = '{1, 2 * LANES, COUNT_LIMIT, COUNT_LIMIT, LANES};
     counters_ok = 1'b1;
     for (int i = 0; i < COUNTERS; i++) begin
       if (clear_past_reg) begin
@@ -173,13 +192,16 @@ module arx_mon_sva #(
   assert property (@(posedge clk) disable iff (!armed) counters_ok);
 
   // Each word's pseudo-errors are the lanes whose error magnitude reaches (R * outer) >> 7, with R
-  // and outer as they were one edge before the word, and reach the count three edges later.
+  // and outer as they were one edge before the word reached the final slicer.
   logic [               7:0] pe_thr_past_reg;
   logic [`ARX_OUTER_W-1:0] outer_past_reg;
   int                        pe_expected_reg [PE_DELAY];
-  logic [      PE_DELAY-1:0] pe_valid_reg;
+  logic [`ARX_COUNT_W-1:0] sat_history_reg [SAT_INDEX+1];
+  logic [`ARX_COUNT_W-1:0] disagree_history_reg [DISAGREE_INDEX+1];
   int                        pe_expected;
-  logic                      pe_ok;
+  logic                      word_step;
+  logic                      words_ok;
+  logic                      steps_ok;
 
   always_comb begin
     int limit;
@@ -197,20 +219,64 @@ module arx_mon_sva #(
     pe_thr_past_reg <= cfg_pe_thr;
     outer_past_reg  <= s_outer;
     pe_expected_reg <= {pe_expected, pe_expected_reg[0:PE_DELAY-2]};
-    pe_valid_reg    <= {pe_valid_reg[PE_DELAY-2:0], s_dec_valid};
+    sat_history_reg <= {s_sat_count, sat_history_reg[0:SAT_INDEX-1]};
+    disagree_history_reg <= {s_disagree, disagree_history_reg[0:DISAGREE_INDEX-1]};
   end
 
+  // every counter takes a word at the edge at which CNT_WORDS counts it, and only then
   always_comb begin
-    longint step;
-    step = longint'(m_pe_count) - longint'(count_past_reg[4]);
-    pe_ok = 1'b1;
-    if (!clear_past_reg && count_past_reg[4] != COUNT_MAX && m_pe_count != COUNT_MAX) begin
-      pe_ok = step == (pe_valid_reg[PE_DELAY-1] ? longint'(pe_expected_reg[PE_DELAY-1]) : 0);
+    logic [31:0] now[COUNTERS];
+    longint expected[COUNTERS];
+    now = '{m_word_count, m_prbs_err_count, m_sat_count, m_disagree_count, m_pe_count};
+    word_step = m_word_count != count_past_reg[0];
+    expected[2] = longint'(sat_history_reg[SAT_INDEX]);
+    expected[3] = longint'(disagree_history_reg[DISAGREE_INDEX]);
+    expected[4] = longint'(pe_expected_reg[PE_INDEX]);
+    words_ok = 1'b1;
+    steps_ok = 1'b1;
+    if (!clear_past_reg && count_past_reg[0] != COUNT_MAX) begin
+      if (word_step != valid_history_reg[WORD_INDEX]) words_ok = 1'b0;
+      for (int i = 1; i < COUNTERS; i++) begin
+        if (now[i] != count_past_reg[i] && !word_step) steps_ok = 1'b0;
+        if (i >= 2 && count_past_reg[i] != COUNT_MAX && now[i] != COUNT_MAX &&
+            longint'(now[i]) - longint'(count_past_reg[i]) != (word_step ? expected[i] : 0))
+          steps_ok = 1'b0;
+      end
     end
   end
 
-  a_pseudo_errors :
-  assert property (@(posedge clk) disable iff (!armed_pe) pe_ok);
+  a_words_counted :
+  assert property (@(posedge clk) disable iff (!armed_counts) words_ok);
+
+  a_counters_with_words :
+  assert property (@(posedge clk) disable iff (!armed_counts) steps_ok);
+
+  // Every field of the MON set applies one edge after it is in force. PE_THR goes through the
+  // registered limit, the other fields through their own copies, so a commit reaches all at once.
+  logic [               1:0] prbs_sel_past_reg;
+  logic                      hist_freeze_past_reg;
+  logic [               4:0] snr_window_past_reg;
+  logic [`ARX_COUNT_W-1:0] sat_thr_past_reg;
+  logic [      ERR_W-1:0] pe_limit_expected;
+
+  always_ff @(posedge clk) begin
+    prbs_sel_past_reg    <= cfg_prbs_sel;
+    hist_freeze_past_reg <= cfg_hist_freeze;
+    snr_window_past_reg  <= cfg_snr_window;
+    sat_thr_past_reg     <= cfg_sat_thr;
+  end
+
+  always_comb begin
+    int limit;
+    limit = (int'(pe_thr_past_reg) * int'(outer_past_reg)) >>> `ARX_RELATIVE_FRAC;
+    pe_limit_expected = limit > (1 << ERR_W) - 1 ? '1 : ERR_W'(limit);
+  end
+
+  a_mon_set_edge :
+  assert property (@(posedge clk) disable iff (!armed)
+      applied_prbs_sel == prbs_sel_past_reg && applied_hist_freeze == hist_freeze_past_reg &&
+      applied_snr_window == snr_window_past_reg && applied_sat_thr == sat_thr_past_reg &&
+      applied_pe_limit == pe_limit_expected);
 
   a_counters_reset :
   assert property (@(posedge clk) !rst_n |=> m_word_count == '0 && m_prbs_err_count == '0 &&
@@ -240,12 +306,6 @@ module arx_mon_sva #(
   assert property (@(posedge clk) disable iff (!armed)
       !m_prbs_lock && lock_past_reg && lock_age_reg < RUN_LOCK - 1 |-> !valid_history_reg[1]);
 
-  // the flag count moves only with the word count, so a snapshot of both covers the same words
-  a_flags_with_words :
-  assert property (@(posedge clk) disable iff (!armed)
-      m_prbs_err_count != count_past_reg[1] && !clear_past_reg |->
-      m_word_count != count_past_reg[0] || count_past_reg[0] == COUNT_MAX);
-
   a_count_while_locked :
   assert property (@(posedge clk) disable iff (!armed)
       m_prbs_err_count != count_past_reg[1] && !clear_past_reg |-> $past(
@@ -261,9 +321,19 @@ bind arx_mon arx_mon_sva #(
     .rst_n           (rst_n),
     .s_valid         (s_valid),
     .s_err           (s_err),
-    .s_dec_valid     (s_dec_valid),
+    .s_sat_count     (s_sat_count),
+    .s_disagree      (s_disagree),
     .s_outer         (s_outer),
+    .cfg_prbs_sel    (cfg_prbs_sel),
+    .cfg_hist_freeze (cfg_hist_freeze),
+    .cfg_snr_window  (cfg_snr_window),
     .cfg_pe_thr      (cfg_pe_thr),
+    .cfg_sat_thr     (cfg_sat_thr),
+    .applied_prbs_sel(prbs_sel_reg),
+    .applied_hist_freeze(hist_freeze_reg),
+    .applied_snr_window(snr_window_reg),
+    .applied_sat_thr (sat_thr_reg),
+    .applied_pe_limit(u_stats.pe_limit_reg),
     .clear_counters  (clear_counters),
     .hist_rd_req     (hist_rd_req),
     .hist_rd_valid   (hist_rd_valid),

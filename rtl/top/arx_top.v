@@ -640,7 +640,6 @@ module arx_top #(
       .s_dec_valid     (final_valid),
       .s_sat_count     (ingress_sat_count),
       .s_disagree      (mlse_disagree),
-      .s_disagree_valid(mlse_valid),
       .s_outer         (scale_outer),
       .cfg_bit_swap    (cfg_bit_swap),
       .cfg_prbs_sel    (cfg_prbs_sel),
