@@ -43,8 +43,8 @@ module arx_mon_stats #(
   localparam integer DISAGREE_DEPTH = WORD_LAG;
   localparam integer PE_DEPTH = `ARX_FINAL_TO_DATA + WORD_LAG - PE_FLAG_STAGES;
 
-  // Every count is delayed to the edge at which the word counter takes the word that it became on
-  // m_rx_data, so a snapshot of all five counters covers the same words.
+  // Each count waits in a line until the word counter takes the delivered word it belongs to, so a
+  // snapshot of the five counters covers the same words.
 
   // saturation
   reg [SAT_DEPTH*COUNT_W-1:0] sat_line_reg;
