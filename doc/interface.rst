@@ -855,15 +855,15 @@ Register map
      - ``FLOCK_WIN``
      - 11:8
      - RW
-     - 5
-     - frequency-lock window, log2 cycles
+     - 7
+     - frequency-lock window, 2^(FLOCK_WIN + 4) qualified cycles
    * -
      -
      - ``FLOCK_THR``
      - 31:16
      - RW
      - 128
-     - frequency-lock threshold
+     - frequency-lock threshold on the drift of the code rate, units of 2^-21 code per cycle squared
    * - 0x068
      - ``CDR_TRANS``
      - ``MIN_TRANS``

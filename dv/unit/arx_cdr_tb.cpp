@@ -166,7 +166,7 @@ class Cdr {
     window_count_ = 0;
     done_ = false;
     quiet_valid_ = false;
-    prev_mean_ = 0;
+    prev_sum_ = 0;
     prev_quiet_ = false;
   }
 
@@ -234,8 +234,8 @@ class Cdr {
       return;
     }
     // a word without a detector update is no evidence for or against frequency lock
-    advance_lock(cfg, in.enable && qualified, cov);
     if (!in.enable) {
+      advance_lock(cfg, false, 0, cov);
       ++cov.held;
       return;
     }
@@ -259,6 +259,7 @@ class Cdr {
     const int64_t step = std::min<int64_t>(std::max<int64_t>(integer, -kSlew), kSlew);
     const int64_t phase_next = saturate(accumulated - step * (int64_t(1) << kFrac), 32);
     const int code_next = int((code + step) & 63);
+    advance_lock(cfg, qualified, step, cov);
 
     cov.clamped_steps += step != integer;
     cov.wraps += (code + step) != code_next;
@@ -301,9 +302,9 @@ class Cdr {
   }
 
  private:
-  // window end at k, mean at k + 1, flag at k + 2. Only the window sum waits for a counted word,
-  // because the flag must change exactly two edges after the window.
-  void advance_lock(const Config& cfg, bool counted, Coverage& cov) {
+  // window end at k, difference at k + 1, flag at k + 2. Only the window sum waits for a counted
+  // word, because the flag must change exactly two edges after the window.
+  void advance_lock(const Config& cfg, bool counted, int64_t advance, Coverage& cov) {
     if (quiet_valid_) {
       const bool was = lock;
       if (!quiet_) lock = false;
@@ -314,14 +315,13 @@ class Cdr {
     }
     quiet_valid_ = done_;
     if (done_) {
-      const int64_t mean = shift_right(done_sum_, cfg.flock_win + 4);
-      const int64_t difference = mean > prev_mean_ ? mean - prev_mean_ : prev_mean_ - mean;
-      quiet_ = difference < (int64_t(cfg.flock_thr) << 12);
-      prev_mean_ = mean;
+      const int64_t difference = done_sum_ > prev_sum_ ? done_sum_ - prev_sum_ : prev_sum_ - done_sum_;
+      quiet_ = (difference << 21) < (int64_t(cfg.flock_thr) << (2 * (cfg.flock_win + 4)));
+      prev_sum_ = done_sum_;
     }
     done_ = false;
     if (!counted) return;
-    window_sum_ += freq;
+    window_sum_ += advance;
     done_ = ++window_count_ == (1 << (cfg.flock_win + 4));
     if (done_) {
       done_sum_ = window_sum_;
@@ -355,7 +355,7 @@ class Cdr {
   int64_t done_sum_ = 0;
   bool quiet_valid_ = false;
   bool quiet_ = false;
-  int64_t prev_mean_ = 0;
+  int64_t prev_sum_ = 0;
   bool prev_quiet_ = false;
 };
 
@@ -365,6 +365,96 @@ int pick_shift(bench::Random& random) {
 }
 
 }  // namespace
+
+// Steady drift of F at a rate set by a constant detector sum, as in a loop that still slips while
+// the frequency detector pulls F slowly. The lock rule allows a drift of the code rate below
+// cfg_flock_thr x 2^-21 code per cycle squared, 8 x cfg_flock_thr in units of F per cycle. The rate
+// is measured on the model and must lie on the intended side of that limit before the flag is judged.
+struct Drift {
+  int error = 0;
+  int windows = 0;
+  bool faster = false;
+};
+
+void drift_check(Varx_cdr* dut, const bench::Report& report, const Drift& drift, long& time) {
+  Config cfg;
+  cfg.kp_acq = 12;
+  cfg.ki_acq = 22;
+  cfg.flock_win = 5;
+  cfg.flock_thr = 128;
+  Inputs in;
+  Coverage cov;
+  Cdr model;
+  // a repeating ramp of decisions gives every lane a slope of magnitude 2, so every word has the
+  // same detector sum
+  for (int n = 0; n < kLanes; ++n) in.dec[n] = uint8_t(n % 4);
+  for (int n = 0; n < kLanes; ++n) {
+    const int before = (n + 3) % 4;
+    const int after = (n + 1) % 4;
+    in.err[n] = before > after ? drift.error : -drift.error;
+  }
+  in.trans = kLanes;
+  in.err_sum = 1000;
+  in.recip = 64;
+  in.enable = true;
+
+  const int window = 1 << (cfg.flock_win + 4);
+  const int reset_cycles = 5;
+  const int cycles = reset_cycles + drift.windows * window + 4;
+  int64_t freq_start = 0;
+  long rise = -1;
+  for (int t = 0; t < cycles; ++t, ++time) {
+    const bool rst = t < reset_cycles;
+    dut->rst_n = !rst;
+    for (int n = 0; n < kLanes; ++n) {
+      bench::put(dut->s_dec, n, kSymW, in.dec[n]);
+      bench::put(dut->s_err, n, kErrW, in.err[n]);
+    }
+    dut->s_trans = uint16_t(in.trans);
+    dut->s_err_sum = uint16_t(in.err_sum);
+    dut->s_sat_count = 0;
+    dut->enable = in.enable;
+    dut->track = 0;
+    dut->settled = 0;
+    dut->restart = 0;
+    dut->s_recip = uint8_t(in.recip);
+    dut->cfg_kp_acq = uint8_t(cfg.kp_acq);
+    dut->cfg_ki_acq = uint8_t(cfg.ki_acq);
+    dut->cfg_kp_trk = uint8_t(cfg.kp_trk);
+    dut->cfg_ki_trk = uint8_t(cfg.ki_trk);
+    dut->cfg_kf_acq = uint8_t(cfg.kf_acq);
+    dut->cfg_min_trans = uint16_t(cfg.min_trans);
+    dut->cfg_flock_win = uint8_t(cfg.flock_win);
+    dut->cfg_flock_thr = uint16_t(cfg.flock_thr);
+    dut->cfg_hold_shift = uint8_t(cfg.hold_shift);
+    dut->clk = 1;
+    dut->eval();
+    model.step(in, cfg, rst, cov);
+
+    const long freq = bench::to_signed(dut->m_freq & ((1u << kFreqW) - 1), kFreqW);
+    if (freq != model.freq) report.fail(time, "drift m_freq", -1, long(model.freq), freq);
+    if (dut->m_pi_code != model.code) report.fail(time, "drift m_pi_code", -1, model.code, dut->m_pi_code);
+    if (dut->m_freq_lock != model.lock) report.fail(time, "drift m_freq_lock", -1, model.lock, dut->m_freq_lock);
+    if (t == reset_cycles + window) freq_start = model.freq;
+    if (rise < 0 && dut->m_freq_lock) rise = t;
+    dut->clk = 0;
+    dut->eval();
+  }
+
+  const double rate = double(model.freq - freq_start) / double((drift.windows - 1) * window);
+  const double limit = 8.0 * cfg.flock_thr;
+  if (drift.faster) {
+    report.require(rate > 1.5 * limit, "drift check: F drifting at over 1.5 times the lock limit");
+    if (rise >= 0) report.fail(time, "m_freq_lock under a drift of F", -1, 0, 1);
+  } else {
+    report.require(rate < 0.7 * limit, "drift check: F drifting at under 0.7 times the lock limit");
+    // the first window is judged against an advance of 0, so the flag may need a fourth window
+    if (rise < 0 || rise > reset_cycles + 4 * window + 2)
+      report.fail(time, "m_freq_lock under a slow drift", -1, 1, 0);
+  }
+  std::printf("drift error %d rate %.0f limit %.0f lock %s\n", drift.error, rate, limit,
+              rise >= 0 ? "rose" : "never");
+}
 
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
@@ -573,6 +663,11 @@ int main(int argc, char** argv) {
     dut->clk = 0;
     dut->eval();
   }
+
+  // directed drift phases after the random run
+  long time = cycles;
+  drift_check(dut.get(), report, Drift{4, 10, true}, time);
+  drift_check(dut.get(), report, Drift{1, 10, false}, time);
 
   report.require(cov.clamped_steps >= 20 && cov.wraps >= 5, "slew-clamped steps and code wraps");
   report.require(cov.phase_saturations >= 1 && cov.freq_saturations >= 1, "phase and frequency saturation");

@@ -54,9 +54,11 @@ module arx_cdr #(
   localparam signed [ACC_INT_W-1:0] STEP_DOWN = -4;
   localparam integer FLOCK_BASE = 4;
   localparam integer FLOCK_TIMER_W = 15 + FLOCK_BASE;
-  localparam integer FLOCK_UNIT = 12;
-  localparam integer FLOCK_SUM_W = FREQ_W + FLOCK_TIMER_W;
-  localparam integer DELTA_W = FREQ_W + 1;
+  localparam integer FLOCK_UNIT = 21;
+  localparam integer FLOCK_SUM_W = STEP_W + FLOCK_TIMER_W;
+  localparam integer DELTA_W = FLOCK_SUM_W + 1;
+  localparam integer LIMIT_W = TIMER_W + 2 * FLOCK_TIMER_W;
+  localparam integer SCALED_DELTA_W = DELTA_W + FLOCK_UNIT;
   localparam integer ERRSUM_W = `ARX_ERRSUM_W;
   localparam integer PRODUCT_W = TED_W + ERRSUM_W + 1;
   localparam integer FD_W = PRODUCT_W + 1;
@@ -88,8 +90,9 @@ module arx_cdr #(
   reg         [FLOCK_TIMER_W-1:0] flock_timer_reg;
   reg signed  [  FLOCK_SUM_W-1:0] flock_acc_reg;
   reg signed  [  FLOCK_SUM_W-1:0] flock_total_reg;
-  reg signed  [       FREQ_W-1:0] flock_previous_reg;
+  reg signed  [  FLOCK_SUM_W-1:0] flock_previous_reg;
   reg signed  [      DELTA_W-1:0] flock_delta_reg;
+  reg         [      LIMIT_W-1:0] flock_limit_reg;
   reg                             flock_total_ready_reg;
   reg                             flock_delta_ready_reg;
   reg                             flock_quiet_reg;
@@ -424,30 +427,31 @@ module arx_cdr #(
     end
   end
 
-  // frequency lock detector on window means, over words that update the loop
+  // frequency lock on the code advance of each window, over words that update the loop
   wire flock_count = enable && update;
   wire [5:0] flock_exponent = {2'b0, cfg_flock_win} + FLOCK_BASE[5:0];
+  wire [5:0] flock_square_exponent = {flock_exponent[4:0], 1'b0};
   wire [FLOCK_TIMER_W-1:0] flock_mask =
       ({{(FLOCK_TIMER_W - 1) {1'b0}}, 1'b1} << flock_exponent) -
       {{(FLOCK_TIMER_W - 1) {1'b0}}, 1'b1};
   wire flock_end = (flock_timer_reg & flock_mask) == flock_mask;
   wire signed [FLOCK_SUM_W-1:0] flock_sum =
-      flock_acc_reg + {{(FLOCK_SUM_W - FREQ_W) {freq_reg[FREQ_W-1]}}, freq_reg};
-  wire signed [FREQ_W-1:0] flock_mean = flock_total_reg[flock_exponent+:FREQ_W];
+      flock_acc_reg + {{(FLOCK_SUM_W - STEP_W) {step[STEP_W-1]}}, step};
   wire [DELTA_W-1:0] flock_magnitude =
       flock_delta_reg[DELTA_W-1] ? -flock_delta_reg : flock_delta_reg;
-  wire [DELTA_W-1:0] flock_limit = {
-    {(DELTA_W - TIMER_W - FLOCK_UNIT) {1'b0}}, cfg_flock_thr, {FLOCK_UNIT{1'b0}}
-  };
-  wire flock_quiet = flock_magnitude < flock_limit;
+  wire [SCALED_DELTA_W-1:0] flock_scaled = {flock_magnitude, {FLOCK_UNIT{1'b0}}};
+  wire flock_quiet = {{(LIMIT_W - SCALED_DELTA_W) {1'b0}}, flock_scaled} < flock_limit_reg;
 
+  // a drift r of the code rate moves the advance by r W^2 from one window to the next, so the
+  // threshold is scaled by the square of the window to stay a limit on r
   always @(posedge clk) begin
+    flock_limit_reg <= {{(2 * FLOCK_TIMER_W) {1'b0}}, cfg_flock_thr} << flock_square_exponent;
     if (flock_count && flock_end) begin
       flock_total_reg <= flock_sum;
     end
     if (flock_total_ready_reg) begin
-      flock_delta_reg <= $signed({flock_mean[FREQ_W-1], flock_mean}) -
-          $signed({flock_previous_reg[FREQ_W-1], flock_previous_reg});
+      flock_delta_reg <= $signed({flock_total_reg[FLOCK_SUM_W-1], flock_total_reg}) -
+          $signed({flock_previous_reg[FLOCK_SUM_W-1], flock_previous_reg});
     end
   end
 
@@ -455,7 +459,7 @@ module arx_cdr #(
     if (!rst_n || restart) begin
       flock_timer_reg       <= {FLOCK_TIMER_W{1'b0}};
       flock_acc_reg         <= {FLOCK_SUM_W{1'b0}};
-      flock_previous_reg    <= {FREQ_W{1'b0}};
+      flock_previous_reg    <= {FLOCK_SUM_W{1'b0}};
       flock_total_ready_reg <= 1'b0;
       flock_delta_ready_reg <= 1'b0;
       flock_quiet_reg       <= 1'b0;
@@ -468,7 +472,7 @@ module arx_cdr #(
         flock_acc_reg   <= flock_end ? {FLOCK_SUM_W{1'b0}} : flock_sum;
       end
       if (flock_total_ready_reg) begin
-        flock_previous_reg <= flock_mean;
+        flock_previous_reg <= flock_total_reg;
       end
       if (flock_delta_ready_reg) begin
         flock_quiet_reg <= flock_quiet;

@@ -12,6 +12,7 @@ module arx_cdr_sva #(
     input logic                             settled_seen,
     input logic                             update,
     input logic [                     18:0] flock_timer,
+    input logic [          `ARX_CODE_W-1:0] flock_advance,
     input logic [          `ARX_CODE_W-1:0] code,
     input logic [          `ARX_FREQ_W-1:0] freq,
     input logic                             freq_lock,
@@ -36,6 +37,7 @@ module arx_cdr_sva #(
   logic [          `ARX_CODE_W-1:0] prev_code_reg;
   logic [          `ARX_FREQ_W-1:0] prev_freq_reg;
   logic [                     18:0] prev_flock_timer_reg;
+  logic [          `ARX_CODE_W-1:0] prev_flock_advance_reg;
   logic [`ARX_CDR_HOLD_SHIFT_W-1:0] prev_cfg_hold_shift_reg;
   logic [`ARX_CDR_HOLD_SHIFT_W-1:0] prev_hold_shift_reg;
   logic [               HOLD_W-1:0] prev_hold_acc_reg;
@@ -52,6 +54,7 @@ module arx_cdr_sva #(
     prev_code_reg           <= code;
     prev_freq_reg           <= freq;
     prev_flock_timer_reg    <= flock_timer;
+    prev_flock_advance_reg  <= flock_advance;
     prev_cfg_hold_shift_reg <= cfg_hold_shift;
     prev_hold_shift_reg     <= hold_shift;
     prev_hold_acc_reg       <= hold_acc;
@@ -67,6 +70,7 @@ module arx_cdr_sva #(
   logic                   idle_tracking;
   logic                   mean_restart;
   logic                   flock_still;
+  logic                   flock_follows;
 
   assign step = code - prev_code_reg;
   assign step_ok = step <= 6'd4 || step >= 6'd60;
@@ -97,6 +101,10 @@ module arx_cdr_sva #(
   assign flock_still = (prev_enable_reg && prev_update_reg) || prev_restart_reg ||
       flock_timer == prev_flock_timer_reg;
 
+  // inside a window, a counted cycle adds to the advance the step the code took
+  assign flock_follows = !prev_enable_reg || !prev_update_reg || prev_restart_reg || flock_timer == '0 ||
+      flock_advance - prev_flock_advance_reg == step;
+
 `ifdef FORMAL
   // one-expression forms for the proof tools
   assert property (@(posedge clk) !checked || step_ok);
@@ -110,6 +118,7 @@ module arx_cdr_sva #(
       !started_reg || prev_rst_n_reg || (code == '0 && freq == '0 && !freq_lock && hold_acc == '0));
   assert property (@(posedge clk) !checked || !idle_tracking || freq == prev_freq_reg);
   assert property (@(posedge clk) !checked || flock_still);
+  assert property (@(posedge clk) !checked || flock_follows);
   assert property (@(posedge clk) !checked || !mean_restart || hold_loaded);
   assert property (@(posedge clk) !checked || !idle_tracking || hold_acc == prev_hold_acc_reg);
   assert property (@(posedge clk) !checked || hold_shift_still);
@@ -142,6 +151,9 @@ module arx_cdr_sva #(
   flock_counts_updates :
   assert property (@(posedge clk) checked |-> flock_still);
 
+  flock_advance_steps :
+  assert property (@(posedge clk) checked |-> flock_follows);
+
   // while acquiring and when adaptation settles, the mean starts again from F
   hold_load :
   assert property (@(posedge clk) checked && mean_restart |-> hold_loaded);
@@ -172,6 +184,7 @@ bind arx_cdr arx_cdr_sva u_arx_cdr_sva (
     .settled_seen  (settled_reg),
     .update        (update),
     .flock_timer   (flock_timer_reg),
+    .flock_advance (flock_acc_reg[`ARX_CODE_W-1:0]),
     .code          (code_reg),
     .freq          (freq_reg),
     .freq_lock     (flock_lock_reg),
