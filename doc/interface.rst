@@ -930,7 +930,7 @@ Register map
      - ``FACQ``
      - 31:16
      - RW
-     - 12000
+     - 16384
      - frequency-acquisition timeout
    * - 0x08C
      - ``SEQ_TIMEOUT1``
