@@ -81,6 +81,16 @@ Targets and tests
        about 144 LSB against the 8-bit limit of 127, about 12 percent of the samples), and the float
        model does not clip, so below 19 dB this channel's SER is about three times the float
        model's at the same SNR. No target names this channel's accuracy.
+   * - frequency lock at a steady wrong rate
+     - The frequency-lock rule only sees whether the code rate has stopped moving, so it also accepts
+       a loop that slips at a steady rate. On the strong-postcursor channel under the jitter tone the
+       bias of the TED can hold F away from the line rate. In the first frequency acquisition of
+       ``flock_tone_postcursor_minus_det_on`` (small build, ``arx_sim --loop-trace``, revision
+       eb1a416) F settled near 1.05 code per cycle against 0.69 for the line rate while the phase
+       slipped by about 0.004 UI per cycle. On revision 69f6fb7 the flag rises in that state after
+       12,306 cycles of frequency acquisition, the tracking gains of phase lock pull the loop to the
+       line rate, and the run reaches data valid at 28,036 cycles. A rule on the rotation of the
+       phase error would refuse such a lock, and none is built.
    * - ``arx_cdr`` timing at 144 lanes
      - ``make synth-unit UNIT=arx_cdr`` gives -0.8 ps at the slow corner (39,882 cells, revision
        03712ae) on the detector word-sum path from ``s_err`` into the registered sum, whose logic is
@@ -173,22 +183,6 @@ Targets and tests
        CNT_PSEUDO_ERR take it at their own pipeline stage, earlier, so in traffic a snapshot of these
        three covers a slightly different set of words. The monitor checker's rule on the PRBS pair
        (``a_flags_with_words``) only fires when flags fall at the end of a valid run.
-   * - cold start on the strong-postcursor channel with the jitter tone and the detector off
-     - ``random_long_04`` (small build, seed 3004, ``make test-random-long``) reaches no data valid
-       within 60,000 cycles of the cold start at 30.27 dB, -97.5 ppm, with the jitter tone and the
-       detector off, where the ADC clips 10 percent of the samples (revision 27e55b3). Frequency
-       acquisition times out four times. F reaches the line rate within about 2,000 cycles, but its
-       means over the 512-cycle windows of the frequency-lock detector differ by 1.9 million
-       (0.12 code per cycle) rms from one window to the next, against the quiet threshold of 0.52
-       million (``cfg_flock_thr`` of 128), so only 12 percent of the windows are quiet and two in a
-       row almost never occur. F wanders at periods of 1,000 to 9,000 cycles, not at the tone, and the
-       frequency detector adds about 0.4 million per word to it on this channel (``arx_sim
-       --loop-trace``, revision f6515ae). The same scenario reaches data valid without the tone
-       (18,293 cycles), with PRBS31 in place of PRBS7 (17,269) and at +97.5 ppm (24,949). The other
-       47 seeds of the list pass, among them ``random_long_26`` (a relock after
-       a cut adaptation stage with the taps frozen) and ``random_long_40`` (an rx_rst_n pulse under
-       the jitter tone), which failed before the loops were normalized and a stage timeout reloaded
-       the presets.
    * - word before a saturation burst
      - On the strong-postcursor channel the delivered word just before each rail burst can carry
        errors, which the directed cases do not excuse and the random scenario does. Seen by the

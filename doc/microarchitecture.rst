@@ -411,10 +411,10 @@ in the small build. Both are inside the range of F and the slew limit of 4 codes
      - least transition count of a word that updates the loop
      - 8
    * - ``cfg_flock_win``
-     - frequency-lock window, 2^(``cfg_flock_win`` + 4) cycles
-     - 5 (512 cycles)
+     - frequency-lock window, 2^(``cfg_flock_win`` + 4) counted cycles
+     - 7 (2,048 cycles)
    * - ``cfg_flock_thr``
-     - frequency-lock threshold, units of 2^-12 code per cycle
+     - frequency-lock threshold on the drift of the code rate, units of 2^-21 code per cycle squared
      - 128
    * - ``cfg_hold_shift``
      - time constant of the mean of F, 2^(``cfg_hold_shift``) qualified words, reached after as many
@@ -507,7 +507,8 @@ complement with a carry into the sum, so both sums stay exact, and the loop dela
 The frequency detector multiplies two quantities that each follow the amplitude (`Frequency
 detector`_), so D is scaled by G^2 in the same way, from the eight leading bits of r^2 (16 bits, LSB
 1/4096) and the same table, with a head of four bits. The frequency-lock threshold is compared with
-differences of F, which is a frequency and does not depend on the amplitude, so it is not scaled.
+differences of the code advance, which is a rate and does not depend on the amplitude, so it is not
+scaled.
 
 Frequency detector
 ~~~~~~~~~~~~~~~~~~
@@ -560,31 +561,160 @@ at +150 ppm, and the detector, whose mean there is about 1/7 of its flat-channel
 strong enough to win. The reset shift of 0 with ki = 18 in acquisition pulls in all three channels
 at ±150 ppm in both builds. The slowest case is the large build on the strong-postcursor channel
 at +150 ppm, which took about 6,750 cycles from the start of frequency acquisition to frequency lock
-at 18.5 dB, against the timeout of 12,000. The constant part of the TED telescopes in D, so the
+at 18.5 dB, against the timeout of 12,000 cycles then in force. That figure was measured with an
+earlier lock rule on 512-cycle windows of F and has not been measured with the present rule
+(`Frequency lock`_), which needs about two windows of 2,048 cycles more. The constant part of the TED telescopes in D, so the
 detector itself has no such bias.
 
 Frequency lock
 ~~~~~~~~~~~~~~
 
-The frequency-lock detector sums F over windows of 2^(``cfg_flock_win`` + 4) counted cycles and
-takes the window mean with a shift. A cycle is counted when ``enable`` is high and its word meets
-``cfg_min_trans`` (the qualifier g of the loop filter). Only the window sum waits for counted cycles.
-The mean, the compare and the flag of a window that has ended go on in any cycle. At the end of every
-window the mean is compared with the mean of the window before (0 for the first window after a
-restart or a reset). A window is quiet when the two means differ by less than ``cfg_flock_thr`` x 2^12 in units of
-F. ``m_freq_lock`` rises at the end of a quiet window that follows another quiet window, and falls at
-the end of a window that is not quiet. When cycle k is the last cycle of a window, ``m_freq_lock``
-changes at edge k + 2. The reset threshold of 128 is 1/32 code per cycle, about 3.4 ppm in the large build.
-The reset window is 512 cycles because F can drift slowly while the phase still slips, and windows of
-256 cycles then see two quiet windows in a row long before F is near the line rate.
+The frequency-lock detector measures the rate of the recovered clock itself. Over a window of
+2^(``cfg_flock_win`` + 4) counted cycles it sums the signed code step of every counted cycle, which
+gives the advance A of the code over the window. A cycle is counted when ``enable`` is high and its
+word meets ``cfg_min_trans`` (the qualifier g of the loop filter). At the end of every window A is
+compared with the advance of the window before (0 for the first window after a restart or a reset).
+With W the window length in counted cycles, a window is quiet when
 
-Means are compared rather than end values because sinusoidal jitter swings F. The jitter tone of the
-requirements goes through about four periods in a 512-cycle window of the large build, so the window mean cancels most of
-the swing that an end value would show. A word with too few transitions leaves F still, so it is
-evidence neither for nor against lock. A run of such words therefore freezes the window and leaves
-``m_freq_lock`` as it was, and a window completes only with 2^(``cfg_flock_win`` + 4) words that
-updated the loop. Note that a change of ``cfg_flock_win`` while ``enable`` is high gives one window
-with a meaningless mean.
+.. code-block:: text
+
+   |A[k] - A[k-1]| x 2^21 < cfg_flock_thr x W^2
+
+``m_freq_lock`` rises at the end of a quiet window that follows another quiet window, and falls at
+the end of a window that is not quiet. When cycle k is the last cycle of a window, ``m_freq_lock``
+changes at edge k + 2. Only the window sum waits for counted cycles. The difference, the compare
+and the flag of a window that has ended go on in any cycle.
+
+.. list-table:: Frequency-lock registers
+   :header-rows: 1
+
+   * - register
+     - format
+     - reset
+   * - window count
+     - 19-bit unsigned
+     - 0
+   * - advance of the open window
+     - 23-bit two's complement, codes
+     - 0
+   * - advance of the last window
+     - 23-bit two's complement, codes
+     - not reset
+   * - advance of the window before
+     - 23-bit two's complement, codes
+     - 0
+   * - difference of the two advances
+     - 24-bit two's complement, codes
+     - not reset
+   * - limit, ``cfg_flock_thr`` x W^2
+     - 54-bit unsigned, registered from the settings in every cycle
+     - not reset
+   * - quiet flag of the last window, ``m_freq_lock``
+     - 1 bit each
+     - 0
+
+The advance is the sum of F and of the proportional path, so it is the rate that must match the
+line rate, and the sum takes a 4-bit step instead of the 28-bit F. A loop that still slips while the
+frequency detector pulls F slowly has a code rate that drifts at some rate r (code per cycle
+squared), and two successive advances then differ by r W^2. The threshold is therefore scaled by
+W^2 and is a limit on r itself. A window is quiet only while r < ``cfg_flock_thr`` x 2^-21 code per
+cycle squared. The reset threshold of 128 allows 2^-14 code per cycle squared. Over 512-cycle
+windows that is a difference of 1/32 code per cycle between window means, and over the reset window
+of 2,048 cycles it is a difference of 256 codes between advances (1/8 code per cycle). The unit
+testbench shows the false lock that this rejects. It holds the detector sum constant in acquisition,
+so F and the code rate ramp steadily, and ``m_freq_lock`` must stay low at 2.25 times the limit and
+rise within four windows at 0.56 times it.
+
+The window is long because the clock wanders during acquisition. With the jitter tone of the
+requirements on the strong-postcursor channel, the sequence detector off and PRBS7 (the scenario of
+``random_long_04``, small build, ``arx_sim --loop-trace`` on revision d45b5f9), the phase moves by
+up to two UI over a few thousand cycles while F swings by about 0.15 code per cycle around the line
+rate at periods of 1,000 to 9,000 cycles. The differences of successive advances, over windows that
+start at least 4,096 counted cycles into frequency acquisition, are given below. Their spread grows
+far more slowly than W^2, so a longer window gains margin.
+
+.. list-table:: Differences of successive advances in the jitter-tone scenario
+   :header-rows: 1
+
+   * - window, cycles
+     - limit at the reset threshold, codes
+     - rms difference, codes
+     - largest difference, codes
+     - quiet windows
+   * - 512
+     - 16
+     - 55
+     - 102
+     - 22 percent
+   * - 1,024
+     - 64
+     - 58
+     - 183
+     - 82 percent
+   * - 2,048
+     - 256
+     - 74
+     - 158
+     - 100 percent
+
+The window must also stay short enough for the timeout. The flag rises at the end of the third
+window that starts with F settled, and at the end of the third window of the stage (6,144 counted
+cycles) at the earliest. On the strong-postcursor channel at +150 ppm under the tone F takes about
+6,000 to 8,000 cycles to settle, because the bias of the TED on that channel opposes the frequency
+detector (``flock_tone_postcursor_plus_det_off``, small build, ``arx_sim --loop-trace`` on
+revision eb1a416). The frequency-acquisition timeout (``cfg_timeout_facq``) is therefore 16,384
+cycles. It holds seven windows and their flags, so F may take up to 8,192 cycles to settle. Windows
+of 4,096 cycles would raise the flag only after about 20,000 cycles there.
+
+The jitter tone itself barely shows. A window holds 7.4 periods of the tone in the small build and
+14.7 in the large build, and the tone moves the phase by at most 0.1 UI (6.4 codes) at each window
+end, so it adds at most 26 codes to a difference.
+
+The cold starts of ``make test`` under the tone (the ``flock_tone_*`` cases, 0.2 UIpp at 1/20,000
+of the symbol rate, ±150 ppm, the sequence detector enabled and disabled) reached data valid with
+one frequency acquisition each on revision 69f6fb7. Frequency acquisition is counted from the entry
+of the stage to the entry of phase lock.
+
+.. list-table:: Cold starts under the jitter tone
+   :header-rows: 1
+
+   * - build
+     - channel
+     - frequency acquisition, cycles
+     - data valid, cycles
+   * - small
+     - flat
+     - 6,147
+     - 21,365 to 22,901
+   * - small
+     - optical
+     - 8,195
+     - 23,925 to 25,461
+   * - small
+     - strong postcursor
+     - 4,099 to 12,306
+     - 20,341 to 34,022
+   * - large
+     - flat
+     - 6,147
+     - 21,365
+   * - large
+     - optical
+     - 6,147 to 8,195
+     - 22,389 to 24,437
+   * - large
+     - strong postcursor
+     - 8,195 to 12,291
+     - 23,413 to 27,509
+
+The link of ``random_long_04`` (``flock_tone_postcursor_prbs7``) took 8,195 cycles of frequency
+acquisition in the small build and 6,147 in the large build. The small-build run at 34,022 cycles
+includes a timeout of ADC calibration, which happens before frequency acquisition.
+
+A word with too few transitions leaves F still, so it is evidence neither for nor against lock. A
+run of such words therefore freezes the window and leaves ``m_freq_lock`` as it was, and a window
+completes only with 2^(``cfg_flock_win`` + 4) words that updated the loop. Note that a change of
+``cfg_flock_win`` while ``enable`` is high gives one window with a meaningless advance.
 
 The qualifier is also driven on ``m_ted_update`` beside ``m_ted``, for the sequencer's phase-lock
 test. It is combinational from ``s_trans`` and ``cfg_min_trans``.
@@ -822,8 +952,8 @@ loss. Signal loss takes priority over every other event of the same cycle.
      - 0
 
 The reset values of the timeouts split the acquisition budget of 60,000 cycles: 6,000 for signal
-detect and calibration, 16,000 for frequency acquisition and phase lock together, 28,000 for FFE
-adaptation and 2,000 for the detector stage. The lock thresholds come from the mean abs(e) of a
+detect and calibration, 20,384 for frequency acquisition and phase lock together, 28,000 for FFE
+adaptation and 2,000 for the detector stage, 56,384 in all. The lock thresholds come from the mean abs(e) of a
 locked receiver, about 0.8 sigma of the noise. That is about 7 LSB at an SNR of 18.5 dB and about
 10 LSB at 15 dB with the level spacing of 64 LSB, while an unlocked receiver shows about 16 LSB or
 more.
@@ -851,7 +981,7 @@ more.
      - 6,000
    * - ``cfg_timeout_facq``
      - frequency acquisition timeout
-     - 12,000
+     - 16,384
    * - ``cfg_timeout_plock``
      - phase lock timeout
      - 4,000

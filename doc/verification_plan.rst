@@ -176,6 +176,14 @@ between. ``enable`` low stops only the accumulation of a lock window, so ``m_fre
 changes two edges after the last cycle of its window. Reset pulses last three to six cycles, which
 flushes the two detector stages.
 
+After the random run the clock-loop testbench adds two drift phases that test the frequency-lock
+rule against the specification rather than against its own model. Each holds one word with a
+constant detector sum in acquisition over ten windows of 512 cycles (``cfg_flock_thr`` 128), so F
+ramps steadily. The drift rate is measured on the model over the last nine windows and must lie
+above 1.5 times the limit of 8 x ``cfg_flock_thr`` units of F per cycle in the first phase and
+below 0.7 times it in the second. ``m_freq_lock`` must stay low through the first phase and rise
+within four windows in the second.
+
 The decoder testbench takes the precoder inverse, the Gray code and the bit swap from the model. The
 previous symbol of lane 0 is lane ``LANES`` - 1 of the word presented at the edge before, in reset
 too, and only lane 0 of the first word is excused when it is precoded. ``m_data`` and ``m_rel`` after
@@ -996,6 +1004,24 @@ no delivered error.
        write must set ``GAIN_REFUSED`` and leave ``ST_GAIN.COMMON``, the targets, the ingress gains
        and the tentative slicer's words as they were, within the steps of calibration and
        adaptation. The next accepted write must clear ``GAIN_REFUSED``.
+   * - flock_tone_flat_plus_det_on, flock_tone_flat_plus_det_off, flock_tone_flat_minus_det_on,
+       flock_tone_flat_minus_det_off, flock_tone_optical_plus_det_on,
+       flock_tone_optical_plus_det_off, flock_tone_optical_minus_det_on,
+       flock_tone_optical_minus_det_off, flock_tone_postcursor_plus_det_on,
+       flock_tone_postcursor_plus_det_off, flock_tone_postcursor_minus_det_on,
+       flock_tone_postcursor_minus_det_off
+     - 131 to 142
+     - Cold starts under the jitter tone (0.2 UIpp at 1/20,000 of the symbol rate) on each channel at
+       +150 ppm with PRBS31 and at -150 ppm with PRBS15, with the sequence detector enabled and
+       disabled, and offsets, gain spread and skews as in cold_flat_plus. Data valid within 60,000
+       cycles, then 72,000 symbols without error, gap or slip, and the PRBS counts equal. A run with
+       the detector enabled must pass the detector stage. Each run takes about 5 s in the small
+       build and 20 to 34 s in the large build, two at a time on the shared machine (revision
+       69f6fb7).
+   * - flock_tone_postcursor_prbs7
+     - 3004
+     - The link of ``random_long_04`` without its events (strong-postcursor channel at 30.27 dB,
+       -97.5 ppm, PRBS7, the jitter tone and the detector disabled), checked as the cases above.
 
 A build without the sequence detector stops the six cold starts at once with a "cannot run"
 message.
@@ -1282,8 +1308,10 @@ random test stays in its list and is named in the known-failing list like a dire
      - 48 (3001 to 3048)
      - 2,000,000
      - four at a time beside a CI run, 26 to 40 s each (revision 27e55b3): 47 passed and
-       ``random_long_04`` is known-failing. ``random_long_26`` and ``random_long_40``, known-failing
-       on revision 1a1c615, pass. It was not run in the large build.
+       ``random_long_04`` failed. ``random_long_26`` and ``random_long_40``, known-failing
+       on revision 1a1c615, pass. On revision 69f6fb7 ``random_long_01``, ``random_long_04``,
+       ``random_long_26`` and ``random_long_40`` pass (17 to 25 s each, two at a time), and the
+       other 44 were not run again. It was not run in the large build.
 
 Cover points
 ------------
