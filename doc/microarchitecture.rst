@@ -583,7 +583,9 @@ With W the window length in counted cycles, a window is quiet when
 ``m_freq_lock`` rises at the end of a quiet window that follows another quiet window, and falls at
 the end of a window that is not quiet. When cycle k is the last cycle of a window, ``m_freq_lock``
 changes at edge k + 2. Only the window sum waits for counted cycles. The difference, the compare
-and the flag of a window that has ended go on in any cycle.
+and the flag of a window that has ended go on in any cycle. The code step is registered before it
+is added, because it ends the phase path of the loop, so the step of cycle k joins the sum at edge
+k + 1, where the difference of a window ending in cycle k is formed from the sum and that step.
 
 .. list-table:: Frequency-lock registers
    :header-rows: 1
@@ -597,9 +599,12 @@ and the flag of a window that has ended go on in any cycle.
    * - advance of the open window
      - 23-bit two's complement, codes
      - 0
-   * - advance of the last window
-     - 23-bit two's complement, codes
+   * - code step of the cycle before
+     - 4-bit two's complement, codes
      - not reset
+   * - counted and window-end flags of the cycle before
+     - 1 bit each
+     - 0
    * - advance of the window before
      - 23-bit two's complement, codes
      - 0

@@ -89,11 +89,12 @@ module arx_cdr #(
 
   reg         [FLOCK_TIMER_W-1:0] flock_timer_reg;
   reg signed  [  FLOCK_SUM_W-1:0] flock_acc_reg;
-  reg signed  [  FLOCK_SUM_W-1:0] flock_total_reg;
+  reg signed  [       STEP_W-1:0] flock_step_reg;
   reg signed  [  FLOCK_SUM_W-1:0] flock_previous_reg;
   reg signed  [      DELTA_W-1:0] flock_delta_reg;
   reg         [      LIMIT_W-1:0] flock_limit_reg;
-  reg                             flock_total_ready_reg;
+  reg                             flock_counted_reg;
+  reg                             flock_closed_reg;
   reg                             flock_delta_ready_reg;
   reg                             flock_quiet_reg;
   reg                             flock_lock_reg;
@@ -435,8 +436,9 @@ module arx_cdr #(
       ({{(FLOCK_TIMER_W - 1) {1'b0}}, 1'b1} << flock_exponent) -
       {{(FLOCK_TIMER_W - 1) {1'b0}}, 1'b1};
   wire flock_end = (flock_timer_reg & flock_mask) == flock_mask;
+  // the step is registered first, because it ends the phase path of the loop
   wire signed [FLOCK_SUM_W-1:0] flock_sum =
-      flock_acc_reg + {{(FLOCK_SUM_W - STEP_W) {step[STEP_W-1]}}, step};
+      flock_acc_reg + {{(FLOCK_SUM_W - STEP_W) {flock_step_reg[STEP_W-1]}}, flock_step_reg};
   wire [DELTA_W-1:0] flock_magnitude =
       flock_delta_reg[DELTA_W-1] ? -flock_delta_reg : flock_delta_reg;
   wire [SCALED_DELTA_W-1:0] flock_scaled = {flock_magnitude, {FLOCK_UNIT{1'b0}}};
@@ -446,11 +448,9 @@ module arx_cdr #(
   // threshold is scaled by the square of the window to stay a limit on r
   always @(posedge clk) begin
     flock_limit_reg <= {{(2 * FLOCK_TIMER_W) {1'b0}}, cfg_flock_thr} << flock_square_exponent;
-    if (flock_count && flock_end) begin
-      flock_total_reg <= flock_sum;
-    end
-    if (flock_total_ready_reg) begin
-      flock_delta_reg <= $signed({flock_total_reg[FLOCK_SUM_W-1], flock_total_reg}) -
+    flock_step_reg  <= step;
+    if (flock_closed_reg) begin
+      flock_delta_reg <= $signed({flock_sum[FLOCK_SUM_W-1], flock_sum}) -
           $signed({flock_previous_reg[FLOCK_SUM_W-1], flock_previous_reg});
     end
   end
@@ -460,19 +460,23 @@ module arx_cdr #(
       flock_timer_reg       <= {FLOCK_TIMER_W{1'b0}};
       flock_acc_reg         <= {FLOCK_SUM_W{1'b0}};
       flock_previous_reg    <= {FLOCK_SUM_W{1'b0}};
-      flock_total_ready_reg <= 1'b0;
+      flock_counted_reg     <= 1'b0;
+      flock_closed_reg      <= 1'b0;
       flock_delta_ready_reg <= 1'b0;
       flock_quiet_reg       <= 1'b0;
       flock_lock_reg        <= 1'b0;
     end else begin
-      flock_total_ready_reg <= flock_count && flock_end;
-      flock_delta_ready_reg <= flock_total_ready_reg;
+      flock_counted_reg     <= flock_count;
+      flock_closed_reg      <= flock_count && flock_end;
+      flock_delta_ready_reg <= flock_closed_reg;
       if (flock_count) begin
         flock_timer_reg <= flock_end ? {FLOCK_TIMER_W{1'b0}} : flock_timer_reg + 1'b1;
-        flock_acc_reg   <= flock_end ? {FLOCK_SUM_W{1'b0}} : flock_sum;
       end
-      if (flock_total_ready_reg) begin
-        flock_previous_reg <= flock_total_reg;
+      if (flock_counted_reg) begin
+        flock_acc_reg <= flock_closed_reg ? {FLOCK_SUM_W{1'b0}} : flock_sum;
+      end
+      if (flock_closed_reg) begin
+        flock_previous_reg <= flock_sum;
       end
       if (flock_delta_ready_reg) begin
         flock_quiet_reg <= flock_quiet;

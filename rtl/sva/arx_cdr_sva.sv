@@ -12,7 +12,7 @@ module arx_cdr_sva #(
     input logic                             settled_seen,
     input logic                             update,
     input logic [                     18:0] flock_timer,
-    input logic [          `ARX_CODE_W-1:0] flock_advance,
+    input logic [                      3:0] flock_step,
     input logic [          `ARX_CODE_W-1:0] code,
     input logic [          `ARX_FREQ_W-1:0] freq,
     input logic                             freq_lock,
@@ -37,7 +37,6 @@ module arx_cdr_sva #(
   logic [          `ARX_CODE_W-1:0] prev_code_reg;
   logic [          `ARX_FREQ_W-1:0] prev_freq_reg;
   logic [                     18:0] prev_flock_timer_reg;
-  logic [          `ARX_CODE_W-1:0] prev_flock_advance_reg;
   logic [`ARX_CDR_HOLD_SHIFT_W-1:0] prev_cfg_hold_shift_reg;
   logic [`ARX_CDR_HOLD_SHIFT_W-1:0] prev_hold_shift_reg;
   logic [               HOLD_W-1:0] prev_hold_acc_reg;
@@ -54,7 +53,6 @@ module arx_cdr_sva #(
     prev_code_reg           <= code;
     prev_freq_reg           <= freq;
     prev_flock_timer_reg    <= flock_timer;
-    prev_flock_advance_reg  <= flock_advance;
     prev_cfg_hold_shift_reg <= cfg_hold_shift;
     prev_hold_shift_reg     <= hold_shift;
     prev_hold_acc_reg       <= hold_acc;
@@ -101,9 +99,9 @@ module arx_cdr_sva #(
   assign flock_still = (prev_enable_reg && prev_update_reg) || prev_restart_reg ||
       flock_timer == prev_flock_timer_reg;
 
-  // inside a window, a counted cycle adds to the advance the step the code took
-  assign flock_follows = !prev_enable_reg || !prev_update_reg || prev_restart_reg || flock_timer == '0 ||
-      flock_advance - prev_flock_advance_reg == step;
+  // the step held for the lock window is the step the code took
+  assign flock_follows = !prev_enable_reg || prev_restart_reg ||
+      step == {{(`ARX_CODE_W - 4) {flock_step[3]}}, flock_step};
 
 `ifdef FORMAL
   // one-expression forms for the proof tools
@@ -184,7 +182,7 @@ bind arx_cdr arx_cdr_sva u_arx_cdr_sva (
     .settled_seen  (settled_reg),
     .update        (update),
     .flock_timer   (flock_timer_reg),
-    .flock_advance (flock_acc_reg[`ARX_CODE_W-1:0]),
+    .flock_step    (flock_step_reg),
     .code          (code_reg),
     .freq          (freq_reg),
     .freq_lock     (flock_lock_reg),
