@@ -348,7 +348,7 @@ fails unless it has reached each of its coverage goals.
 ``make test-unit BUILD=small`` and ``make test-unit BUILD=large`` build the model test and every
 bench for the ``LANES`` of the build. The small build also builds the equalizer, slicer and detector
 benches for 18 lanes, where the equalizer is a single lane group and the detector has one decoder. Each bench runs on seeds 1, 2 and 3 for
-3,000 cycles, and the clock-loop bench for 10,000.
+3,000 cycles, and the clock-loop bench for 20,000.
 Builds and logs are kept in ``build/<build>/unit``.
 
 Detector invariant
@@ -1496,8 +1496,8 @@ M38 runs in ``make mutants``. M36 left the table when the detector's branch metr
 decoders and its line was gone. M07 and M11 left it when the lock monitor's thresholds became
 relative to the signal scale, M32 when the equalizer's tree became a column tree, and M21 when the
 clock loop's reset assignments were rewritten with its hold mean, for the same reason. The rows of
-the clock loop run its testbench for 10,000 cycles, as the unit suite does, because its coverage
-goals are not all reached in 3,000.
+the clock loop run its testbench for 10,000 cycles, because its coverage goals are not all reached
+in 3,000. The unit suite runs it for 20,000, which seeds 2 and 3 need at 144 lanes.
 
 .. list-table::
    :header-rows: 1

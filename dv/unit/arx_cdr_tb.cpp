@@ -379,7 +379,8 @@ struct Drift {
 void drift_check(Varx_cdr* dut, const bench::Report& report, const Drift& drift, long& time) {
   Config cfg;
   cfg.kp_acq = 12;
-  cfg.ki_acq = 22;
+  // the detector sum doubles at 144 lanes, and one more shift keeps the drift rates of both builds
+  cfg.ki_acq = kLanes > 72 ? 23 : 22;
   cfg.flock_win = 5;
   cfg.flock_thr = 128;
   Inputs in;

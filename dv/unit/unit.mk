@@ -7,9 +7,9 @@ UNIT_REDUCED := 18
 UNIT_REDUCED_BENCHES := $(if $(filter small,$(BUILD)),ffe slicer mlse)
 UNIT_SEEDS := 1 2 3
 UNIT_CYCLES := 3000
-# the clock-loop bench draws its control phases slowly, and 3,000 cycles leave some seeds short of
-# its coverage goals at 144 lanes
-UNIT_CYCLES_CDR := 10000
+# the clock-loop bench draws its control phases slowly, and 10,000 cycles leave seeds 2 and 3 short
+# of the hold-shift goals at 144 lanes
+UNIT_CYCLES_CDR := 20000
 # pclk cycles of the register-file bench, split over four clock ratios
 UNIT_CYCLES_CSR := 40000
 UNIT_RUNS := $(foreach b,$(UNIT_BENCHES),$(b)_$(LANES)) $(foreach b,$(UNIT_REDUCED_BENCHES),$(b)_$(UNIT_REDUCED))
