@@ -1017,7 +1017,8 @@ no delivered error.
        cycles, then 72,000 symbols without error, gap or slip, and the PRBS counts equal. A run with
        the detector enabled must pass the detector stage. Each run takes about 5 s in the small
        build and 20 to 34 s in the large build, two at a time on the shared machine (revision
-       69f6fb7).
+       69f6fb7). On revision 7d36c0b, with less load on the machine, the runs gave the same cycle
+       counts and took 3.8 to 7.2 s (small) and 7.7 to 10.1 s (large).
    * - flock_tone_postcursor_prbs7
      - 3004
      - The link of ``random_long_04`` without its events (strong-postcursor channel at 30.27 dB,
