@@ -172,6 +172,14 @@ between. ``enable`` low stops only the accumulation of a lock window, so ``m_fre
 changes two edges after the last cycle of its window. Reset pulses last three to six cycles, which
 flushes the two detector stages.
 
+After the random run the clock-loop testbench adds two drift phases that test the frequency-lock
+rule against the specification rather than against its own model. Each holds one word with a
+constant detector sum in acquisition over ten windows of 512 cycles (``cfg_flock_thr`` 128), so F
+ramps steadily. The drift rate is measured on the model over the last nine windows and must lie
+above 1.5 times the limit of 8 x ``cfg_flock_thr`` units of F per cycle in the first phase and
+below 0.7 times it in the second. ``m_freq_lock`` must stay low through the first phase and rise
+within four windows in the second.
+
 The decoder testbench takes the precoder inverse, the Gray code and the bit swap from the model. The
 previous symbol of lane 0 is lane ``LANES`` - 1 of the word presented at the edge before, in reset
 too, and only lane 0 of the first word is excused when it is precoded. ``m_data`` and ``m_rel`` after
@@ -336,7 +344,7 @@ fails unless it has reached each of its coverage goals.
 ``make test-unit BUILD=small`` and ``make test-unit BUILD=large`` build the model test and every
 bench for the ``LANES`` of the build. The small build also builds the equalizer, slicer and detector
 benches for 18 lanes, where the equalizer is a single lane group and the detector has one decoder. Each bench runs on seeds 1, 2 and 3 for
-3,000 cycles, and the clock-loop bench for 10,000.
+3,000 cycles, and the clock-loop bench for 20,000.
 Builds and logs are kept in ``build/<build>/unit``.
 
 Detector invariant
@@ -1050,6 +1058,25 @@ no delivered error.
        every snapshot and at the end of the run, ``CNT_SAT``, ``CNT_DISAGREE`` and
        ``CNT_PSEUDO_ERR`` must equal the model's figures over exactly the words that ``CNT_WORDS``
        counts, and ``CNT_PRBS_ERR`` the testbench's flags.
+   * - flock_tone_flat_plus_det_on, flock_tone_flat_plus_det_off, flock_tone_flat_minus_det_on,
+       flock_tone_flat_minus_det_off, flock_tone_optical_plus_det_on,
+       flock_tone_optical_plus_det_off, flock_tone_optical_minus_det_on,
+       flock_tone_optical_minus_det_off, flock_tone_postcursor_plus_det_on,
+       flock_tone_postcursor_plus_det_off, flock_tone_postcursor_minus_det_on,
+       flock_tone_postcursor_minus_det_off
+     - 131 to 142
+     - Cold starts under the jitter tone (0.2 UIpp at 1/20,000 of the symbol rate) on each channel at
+       +150 ppm with PRBS31 and at -150 ppm with PRBS15, with the sequence detector enabled and
+       disabled, and offsets, gain spread and skews as in cold_flat_plus. Data valid within 60,000
+       cycles, then 72,000 symbols without error, gap or slip, and the PRBS counts equal. A run with
+       the detector enabled must pass the detector stage. Each run takes about 5 s in the small
+       build and 20 to 34 s in the large build, two at a time on the shared machine (revision
+       69f6fb7). On revision 7d36c0b, with less load on the machine, the runs gave the same cycle
+       counts and took 3.8 to 7.2 s (small) and 7.7 to 10.1 s (large).
+   * - flock_tone_postcursor_prbs7
+     - 3004
+     - The link of ``random_long_04`` without its events (strong-postcursor channel at 30.27 dB,
+       -97.5 ppm, PRBS7, the jitter tone and the detector disabled), checked as the cases above.
 
 A build without the sequence detector stops the six cold starts at once with a "cannot run"
 message.
@@ -1367,8 +1394,10 @@ random test stays in its list and is named in the known-failing list like a dire
      - 48 (3001 to 3048)
      - 2,000,000
      - four at a time beside a CI run, 26 to 40 s each (revision 27e55b3): 47 passed and
-       ``random_long_04`` is known-failing. ``random_long_26`` and ``random_long_40``, known-failing
-       on revision 1a1c615, pass. It was not run in the large build.
+       ``random_long_04`` failed. ``random_long_26`` and ``random_long_40``, known-failing
+       on revision 1a1c615, pass. On revision 69f6fb7 ``random_long_01``, ``random_long_04``,
+       ``random_long_26`` and ``random_long_40`` pass (17 to 25 s each, two at a time), and the
+       other 44 were not run again. It was not run in the large build.
 
 Cover points
 ------------
@@ -1556,8 +1585,8 @@ M38 runs in ``make mutants``. M36 left the table when the detector's branch metr
 decoders and its line was gone. M07 and M11 left it when the lock monitor's thresholds became
 relative to the signal scale, M32 when the equalizer's tree became a column tree, and M21 when the
 clock loop's reset assignments were rewritten with its hold mean, for the same reason. The rows of
-the clock loop run its testbench for 10,000 cycles, as the unit suite does, because its coverage
-goals are not all reached in 3,000.
+the clock loop run its testbench for 10,000 cycles, because its coverage goals are not all reached
+in 3,000. The unit suite runs it for 20,000, which seeds 2 and 3 need at 144 lanes.
 
 .. list-table::
    :header-rows: 1
