@@ -39,6 +39,7 @@ module arx_csr_commit_formal (
   wire                         link_down_ack;
   wire                         rx_ready;
   wire [       SHADOWS*32-1:0] active;
+  wire [       SHADOWS*32-1:0] active_next;
   wire                         cmd_ack_toggle;
   wire                         cmd_ack_ok;
   wire                         cmd_clear_counters;
@@ -70,6 +71,7 @@ module arx_csr_commit_formal (
       .rx_ready          (rx_ready),
       .shadow            (shadow),
       .active            (active),
+      .active_next       (active_next),
       .cmd_req_toggle    (cmd_req_toggle),
       .cmd_payload       (cmd_payload),
       .cmd_ack_toggle    (cmd_ack_toggle),
@@ -110,6 +112,7 @@ module arx_csr_commit_formal (
   reg [PAYLOAD_W-1:0]  prev_payload_reg;
   reg [SHADOWS*32-1:0] prev_shadow_reg;
   reg [SHADOWS*32-1:0] prev_active_reg;
+  reg [SHADOWS*32-1:0] copy_reg;
   reg                  landed_reg;
   reg [           2:0] reset_cycles_reg = 3'd0;
   reg                  powered_reg = 1'b0;
@@ -156,6 +159,7 @@ module arx_csr_commit_formal (
     prev_payload_reg <= cmd_payload;
     prev_shadow_reg  <= shadow;
     prev_active_reg  <= active;
+    copy_reg         <= active_next;
     landed_reg       <= landed;
     reset_cycles_reg <= rst_n ? 3'd0 : reset_cycles_reg + {2'd0, reset_cycles_reg != 3'd4};
     powered_reg      <= powered_reg || (seen_reg && rst_n);
@@ -185,6 +189,8 @@ module arx_csr_commit_formal (
     commit_whole : assert (!checked || !moved || (prev_pending && &word_whole));
     commit_answered : assert (!checked || !answered || !cmd_ack_ok || &word_sent);
     commit_refused : assert (!checked || !answered || cmd_ack_ok || !landed);
+    // a copy made from active_next, as the units make theirs, takes a commit at its own edge
+    copy_whole : assert (!seen_reg || copy_reg == active);
   end
 
 `ifdef REACH

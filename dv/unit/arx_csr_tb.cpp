@@ -139,6 +139,21 @@ std::vector<CfgPort> cfg_ports() {
   return ports;
 }
 
+// fields whose value after the coming rx_clk edge leaves the register file for the copies and
+// products of other units
+std::vector<CfgPort> next_ports() {
+  return {
+      CFG(SEQ_LOCK, TED_THR, cfg_ted_thr_next),
+      CFG(SEQ_THR, LOCK_THR, cfg_lock_thr_next),
+      CFG(SEQ_THR, UNLOCK_THR, cfg_unlock_thr_next),
+      CFG(CAL_CTRL, WINDOW, cfg_cal_window_next),
+      CFG(CAL_LEVEL, LEVEL_MIN, cfg_cal_level_min_next),
+      CFG(CAL_GAIN, OFFSET_SHIFT, cfg_offset_shift_next),
+      CFG(CAL_GAIN, GAIN_SHIFT, cfg_gain_shift_next),
+      CFG(CAL_GAIN, SETTLE_STEP, cfg_settle_step_next),
+  };
+}
+
 #undef CFG
 #undef CFG_PART
 
@@ -233,7 +248,8 @@ class Bench {
         random_(options.seed),
         dut_(std::make_unique<Varx_csr>(context)),
         map_(csr::register_map(kLanes)),
-        ports_(cfg_ports()) {
+        ports_(cfg_ports()),
+        next_ports_(next_ports()) {
     for (int i = 0; i < int(map_.size()); ++i) {
       index_of_[map_[i].address] = i;
       if (map_[i].set >= 0) set_regs_[map_[i].set].push_back(i);
@@ -263,6 +279,7 @@ class Bench {
 
   // rx_clk side
   void observe_cfg(int64_t edge);
+  void observe_next(bool after_edge);
   void count_pulses(int64_t edge);
   void observe_hist_request(int64_t edge);
   void take(Request& q, int64_t time, const char* what);
@@ -333,6 +350,8 @@ class Bench {
   std::unique_ptr<Varx_csr> dut_;
   std::vector<csr::Register> map_;
   std::vector<CfgPort> ports_;
+  std::vector<CfgPort> next_ports_;
+  std::vector<uint32_t> next_seen_;
   std::map<uint32_t, int> index_of_;
   std::vector<int> set_regs_[ARX_SETS];
   std::vector<uint32_t> reset_;
@@ -573,6 +592,7 @@ void Bench::rx_before(int64_t t) {
   rx_reset_.push_back(reset_now);
   timeout_history_.push_back(uint16_t(dut_->st_timeout_count));
 
+  observe_next(j > 0);
   if (j > 0) {
     observe_cfg(j - 1);
     count_pulses(j - 1);
@@ -625,6 +645,30 @@ void Bench::rx_before(int64_t t) {
     rx_resets_.back().last_low = t;
   }
   prev_sig_det_ = dut_->sig_det;
+}
+
+// the next value seen before an edge must be the value in force after it, with or without a
+// commit or a reset at that edge
+void Bench::observe_next(bool after_edge) {
+  std::vector<uint32_t> now;
+  for (const CfgPort& p : next_ports_) now.push_back(p.read(*dut_));
+  if (after_edge && !next_seen_.empty()) {
+    std::string detail;
+    for (size_t n = 0; n < next_ports_.size(); ++n) {
+      const CfgPort& p = next_ports_[n];
+      uint32_t in_force = 0;
+      for (const CfgPort& q : ports_)
+        if (q.address == p.address && q.lsb == p.lsb) in_force = q.read(*dut_);
+      const uint32_t mask = p.width >= 32 ? 0xffffffffu : (1u << p.width) - 1u;
+      if ((in_force & mask) != (next_seen_[n] & mask) && detail.size() < 200)
+        detail += p.port + " was " + std::to_string(next_seen_[n] & mask) + " in force " +
+                  std::to_string(in_force & mask) + " ";
+      else if ((next_seen_[n] & mask) != (now[n] & mask))
+        count("next value moves");
+    }
+    if (!detail.empty()) fail("a next value is the setting in force after the edge", detail);
+  }
+  next_seen_ = now;
 }
 
 void Bench::observe_cfg(int64_t edge) {

@@ -49,6 +49,9 @@ module arx_csr #(
     output wire             [`ARX_ERRSUM_W-1:0] cfg_lock_thr,
     output wire             [`ARX_ERRSUM_W-1:0] cfg_unlock_thr,
     output wire             [`ARX_ERRSUM_W-1:0] cfg_ted_thr,
+    output wire             [`ARX_ERRSUM_W-1:0] cfg_lock_thr_next,
+    output wire             [`ARX_ERRSUM_W-1:0] cfg_unlock_thr_next,
+    output wire             [`ARX_ERRSUM_W-1:0] cfg_ted_thr_next,
     output wire                           [2:0] cfg_adapt_freeze,
     output wire                           [2:0] cfg_adapt_force,
     output wire               [`ARX_COEF_W-1:0] cfg_main,
@@ -81,6 +84,11 @@ module arx_csr #(
     output wire                           [7:0] cfg_settle_step,
     output wire              [`ARX_TIMER_W-1:0] cfg_skew_interval,
     output wire              [`ARX_SHIFT_W-1:0] cfg_skew_shift,
+    output wire                           [3:0] cfg_cal_window_next,
+    output wire              [`ARX_TIMER_W-1:0] cfg_cal_level_min_next,
+    output wire              [`ARX_SHIFT_W-1:0] cfg_offset_shift_next,
+    output wire              [`ARX_SHIFT_W-1:0] cfg_gain_shift_next,
+    output wire                           [7:0] cfg_settle_step_next,
     output wire                           [1:0] cfg_prbs_sel,
     output wire                                 cfg_hist_freeze,
     output wire                           [4:0] cfg_snr_window,
@@ -147,6 +155,12 @@ module arx_csr #(
   localparam integer CAL_SAT_MAX_MAX = (1 << `ARX_F_CAL_LEVEL_SAT_MAX_W) - 1;
   localparam integer CAL_SAT_MAX_RST =
       (CAL_SAT_MAX_SCALED > CAL_SAT_MAX_MAX) ? CAL_SAT_MAX_MAX : CAL_SAT_MAX_SCALED;
+
+  // the level minimum is a count of a slice's samples in one window, so it follows LANES too
+  localparam integer CAL_LEVEL_MIN_SCALED = (`ARX_TICAL_LEVEL_MIN_BASE * LANES + 36) / 72;
+  localparam integer CAL_LEVEL_MIN_MAX = (1 << `ARX_F_CAL_LEVEL_LEVEL_MIN_W) - 1;
+  localparam integer CAL_LEVEL_MIN_RST =
+      (CAL_LEVEL_MIN_SCALED > CAL_LEVEL_MIN_MAX) ? CAL_LEVEL_MIN_MAX : CAL_LEVEL_MIN_SCALED;
 
   // shadow register order, grouped by set
   localparam integer CTRL = 0;
@@ -421,7 +435,7 @@ module arx_csr #(
           CAL_LEVEL: begin
             address = `ARX_REG_CAL_LEVEL;
             set = `ARX_SET_CAL;
-            bits = field(`ARX_TICAL_LEVEL_MIN_RST, `ARX_F_CAL_LEVEL_LEVEL_MIN_LSB,
+            bits = field(CAL_LEVEL_MIN_RST, `ARX_F_CAL_LEVEL_LEVEL_MIN_LSB,
                          `ARX_F_CAL_LEVEL_LEVEL_MIN_W) |
                 field(CAL_SAT_MAX_RST, `ARX_F_CAL_LEVEL_SAT_MAX_LSB,
                       `ARX_F_CAL_LEVEL_SAT_MAX_W);
@@ -609,6 +623,7 @@ module arx_csr #(
   wire                       rx_ready;
   wire [     SHADOWS*32-1:0] shadow;
   wire [     SHADOWS*32-1:0] active;
+  wire [     SHADOWS*32-1:0] active_next;
   wire                       cmd_req_toggle;
   wire [      PAYLOAD_W-1:0] cmd_payload;
   wire                       cmd_ack_toggle;
@@ -681,6 +696,7 @@ module arx_csr #(
       .rx_ready          (rx_ready),
       .shadow            (shadow),
       .active            (active),
+      .active_next       (active_next),
       .cmd_req_toggle    (cmd_req_toggle),
       .cmd_payload       (cmd_payload),
       .cmd_ack_toggle    (cmd_ack_toggle),
@@ -713,13 +729,15 @@ module arx_csr #(
       .st_timeout_count  (st_timeout_count)
   );
 
-  // settings in force by field
+  // settings in force by field, and their values after the coming edge
   wire [31:0] setting[0:SHADOWS-1];
+  wire [31:0] setting_next[0:SHADOWS-1];
 
   genvar entry;
   generate
     for (entry = 0; entry < SHADOWS; entry = entry + 1) begin : settings
       assign setting[entry] = active[entry*32+:32];
+      assign setting_next[entry] = active_next[entry*32+:32];
     end
     for (entry = 0; entry < `ARX_TAPS; entry = entry + 1) begin : force_taps
       assign cfg_force_coef[entry*`ARX_COEF_W+:`ARX_COEF_W] =
@@ -784,6 +802,14 @@ module arx_csr #(
   assign cfg_unlock_thr =
       setting[SEQ_THR][`ARX_F_SEQ_THR_UNLOCK_THR_LSB+:`ARX_F_SEQ_THR_UNLOCK_THR_W];
 
+  // next values for the threshold products
+  assign cfg_ted_thr_next =
+      setting_next[SEQ_LOCK][`ARX_F_SEQ_LOCK_TED_THR_LSB+:`ARX_F_SEQ_LOCK_TED_THR_W];
+  assign cfg_lock_thr_next =
+      setting_next[SEQ_THR][`ARX_F_SEQ_THR_LOCK_THR_LSB+:`ARX_F_SEQ_THR_LOCK_THR_W];
+  assign cfg_unlock_thr_next =
+      setting_next[SEQ_THR][`ARX_F_SEQ_THR_UNLOCK_THR_LSB+:`ARX_F_SEQ_THR_UNLOCK_THR_W];
+
   assign cfg_adapt_freeze =
       setting[ADAPT_CTRL][`ARX_F_ADAPT_CTRL_FREEZE_LSB+:`ARX_F_ADAPT_CTRL_FREEZE_W];
   assign cfg_adapt_force =
@@ -837,6 +863,18 @@ module arx_csr #(
   assign cfg_skew_shift = setting[CAL_SKEW][`ARX_F_CAL_SKEW_SHIFT_LSB+:`ARX_F_CAL_SKEW_SHIFT_W];
   assign cfg_gain_scale =
       setting[CAL_SCALE][`ARX_F_CAL_SCALE_FACTOR_LSB+:`ARX_F_CAL_SCALE_FACTOR_W];
+
+  // next values for the group copies of the calibration
+  assign cfg_cal_window_next =
+      setting_next[CAL_CTRL][`ARX_F_CAL_CTRL_WINDOW_LSB+:`ARX_F_CAL_CTRL_WINDOW_W];
+  assign cfg_cal_level_min_next =
+      setting_next[CAL_LEVEL][`ARX_F_CAL_LEVEL_LEVEL_MIN_LSB+:`ARX_F_CAL_LEVEL_LEVEL_MIN_W];
+  assign cfg_offset_shift_next =
+      setting_next[CAL_GAIN][`ARX_F_CAL_GAIN_OFFSET_SHIFT_LSB+:`ARX_F_CAL_GAIN_OFFSET_SHIFT_W];
+  assign cfg_gain_shift_next =
+      setting_next[CAL_GAIN][`ARX_F_CAL_GAIN_GAIN_SHIFT_LSB+:`ARX_F_CAL_GAIN_GAIN_SHIFT_W];
+  assign cfg_settle_step_next =
+      setting_next[CAL_GAIN][`ARX_F_CAL_GAIN_SETTLE_STEP_LSB+:`ARX_F_CAL_GAIN_SETTLE_STEP_W];
 
   assign cfg_prbs_sel = setting[MON_CTRL][`ARX_F_MON_CTRL_PRBS_SEL_LSB+:`ARX_F_MON_CTRL_PRBS_SEL_W];
   assign cfg_hist_freeze = setting[MON_CTRL][`ARX_F_MON_CTRL_HIST_FREEZE_LSB];

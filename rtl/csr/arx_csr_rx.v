@@ -16,6 +16,7 @@ module arx_csr_rx #(
     output wire                                       rx_ready,
     input  wire [                     SHADOWS*32-1:0] shadow,
     output wire [                     SHADOWS*32-1:0] active,
+    output wire [                     SHADOWS*32-1:0] active_next,
     input  wire                                       cmd_req_toggle,
     input  wire [                      PAYLOAD_W-1:0] cmd_payload,
     output wire                                       cmd_ack_toggle,
@@ -112,6 +113,9 @@ module arx_csr_rx #(
   assign commit_sets = cmd_payload[`ARX_SETS-1:0];
 
   // settings in force
+  //
+  // active_next is the value that active takes at the coming edge. Copies and products of a setting
+  // elsewhere register it, so they change at the same edge as the setting itself.
   reg [31:0] active_reg[0:SHADOWS-1];
 
   genvar entry;
@@ -121,15 +125,24 @@ module arx_csr_rx #(
       localparam [31:0] RESET = SHADOW_RESET[entry*32+:32];
       localparam [2:0] SET = SHADOW_SET[entry*3+:3];
 
-      always @(posedge clk) begin
+      reg [31:0] setting_next;
+
+      always @(*) begin
         if (!rst_n) begin
-          active_reg[entry] <= RESET & MASK;
+          setting_next = RESET & MASK;
         end else if (cmd_take && commit_sets[SET]) begin
-          active_reg[entry] <= shadow[entry*32+:32] & MASK;
+          setting_next = shadow[entry*32+:32] & MASK;
+        end else begin
+          setting_next = active_reg[entry];
         end
       end
 
+      always @(posedge clk) begin
+        active_reg[entry] <= setting_next;
+      end
+
       assign active[entry*32+:32] = active_reg[entry];
+      assign active_next[entry*32+:32] = setting_next;
     end
   endgenerate
 

@@ -193,6 +193,9 @@ module arx_seq #(
       window_acc_reg + {{(WINDOW_SUM_W - ERRSUM_W) {1'b0}}, err_sum};
 
   // thresholds at the newest signal scale
+  //
+  // The threshold inputs carry the setting in force after the coming edge, so that a commit reaches
+  // these products at its own edge, with the rest of its set.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [PRODUCT_W-1:0] lock_product =
       {{OUTER_W{1'b0}}, cfg_lock_thr} * {{ERRSUM_W{1'b0}}, s_outer};

@@ -48,6 +48,7 @@ module arx_csr_sva #(
     input logic [                4:0] ev_data,
     input logic [STATUS_WORDS*32-1:0] snapshot,
     input logic [     SHADOWS*32-1:0] active,
+    input logic [     SHADOWS*32-1:0] active_next,
     input logic                       cmd_clear_counters,
     input logic                       cmd_clear_hist,
     input logic                       cmd_gain_write,
@@ -218,6 +219,7 @@ module arx_csr_sva #(
   logic [PAYLOAD_W-1:0]  prev_rx_payload_reg;
   logic [SHADOWS*32-1:0] prev_rx_shadow_reg;
   logic [SHADOWS*32-1:0] prev_active_reg;
+  logic [SHADOWS*32-1:0] prev_active_next_reg;
   logic                  prev_cmd_request_reg;
   logic                  prev_ind_request_reg;
   logic                  prev_ev_request_reg;
@@ -239,6 +241,7 @@ module arx_csr_sva #(
     prev_rx_payload_reg  <= cmd_payload;
     prev_rx_shadow_reg   <= shadow;
     prev_active_reg      <= active;
+    prev_active_next_reg <= active_next;
     prev_cmd_request_reg <= cmd_request;
     prev_ind_request_reg <= ind_request;
     prev_ev_request_reg  <= ev_request;
@@ -288,6 +291,15 @@ module arx_csr_sva #(
 
   commit_atomic :
   assert property (@(posedge rx_clk) rx_seen_reg |-> &settings_ok);
+
+  // copies and products in other units register active_next, so it must be the value that the
+  // settings take at the coming edge
+  commit_next_in_step :
+  assert property (@(posedge rx_clk) rx_seen_reg |-> (active & SHADOW_MASK) ==
+      (prev_active_next_reg & SHADOW_MASK));
+
+  commit_next_known :
+  assert property (@(posedge rx_clk) rx_seen_reg |-> !$isunknown(active_next));
 
   // the same rule seen from the handshake: a move of the settings is a whole commit of a pending
   // request, an answer with ok has every named set in force, and a refusal leaves none of it
@@ -420,6 +432,7 @@ bind arx_csr arx_csr_sva #(
     .ev_data           (ev_data),
     .snapshot          (snapshot),
     .active            (active),
+    .active_next       (active_next),
     .cmd_clear_counters(cmd_clear_counters),
     .cmd_clear_hist    (cmd_clear_hist),
     .cmd_gain_write    (cmd_gain_write),

@@ -25,7 +25,14 @@ module arx_seq_sva (
     input logic [`ARX_TIMER_W-1:0] cfg_timeout_adapt,
     input logic [`ARX_TIMER_W-1:0] cfg_timeout_det,
     input logic [`ARX_EVENT_W-1:0] timeout_count,
-    input logic [`ARX_EVENT_W-1:0] relock_count
+    input logic [`ARX_EVENT_W-1:0] relock_count,
+    input logic [`ARX_OUTER_W-1:0] s_outer,
+    input logic [`ARX_ERRSUM_W-1:0] cfg_lock_thr,
+    input logic [`ARX_ERRSUM_W-1:0] cfg_unlock_thr,
+    input logic [`ARX_ERRSUM_W-1:0] cfg_ted_thr,
+    input logic [`ARX_ERRSUM_W+`ARX_OUTER_W-`ARX_RELATIVE_FRAC-1:0] lock_thr,
+    input logic [`ARX_ERRSUM_W+`ARX_OUTER_W-`ARX_RELATIVE_FRAC-1:0] unlock_thr,
+    input logic [`ARX_ERRSUM_W+`ARX_OUTER_W-`ARX_RELATIVE_FRAC-1:0] ted_thr
 );
 
   localparam int TIMER_W = `ARX_TIMER_W;
@@ -246,6 +253,33 @@ module arx_seq_sva (
 
   state_known :
   assert property (@(posedge clk) reset_seen_reg |-> !$isunknown(state) && !$isunknown(link_up));
+
+  // The threshold inputs carry the setting in force after the edge, so each product changes at
+  // the edge that commits its field, formed with the signal scale of the cycle before.
+  localparam int PRODUCT_W = `ARX_ERRSUM_W + `ARX_OUTER_W;
+
+  /* verilator lint_off PROCASSINIT */
+  logic                         thr_seen_reg = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  // the fraction bits of the products are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [        PRODUCT_W-1:0] lock_product_reg;
+  logic [        PRODUCT_W-1:0] unlock_product_reg;
+  logic [        PRODUCT_W-1:0] ted_product_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    thr_seen_reg       <= started_reg;
+    lock_product_reg   <= PRODUCT_W'(cfg_lock_thr) * PRODUCT_W'(s_outer);
+    unlock_product_reg <= PRODUCT_W'(cfg_unlock_thr) * PRODUCT_W'(s_outer);
+    ted_product_reg    <= PRODUCT_W'(cfg_ted_thr) * PRODUCT_W'(s_outer);
+  end
+
+  thresholds_apply_with_set :
+  assert property (@(posedge clk) thr_seen_reg |->
+      lock_thr == lock_product_reg[PRODUCT_W-1:`ARX_RELATIVE_FRAC] &&
+      unlock_thr == unlock_product_reg[PRODUCT_W-1:`ARX_RELATIVE_FRAC] &&
+      ted_thr == ted_product_reg[PRODUCT_W-1:`ARX_RELATIVE_FRAC]);
 `endif
 
 endmodule
@@ -275,5 +309,12 @@ bind arx_seq arx_seq_sva u_arx_seq_sva (
     .cfg_timeout_adapt(cfg_timeout_adapt),
     .cfg_timeout_det  (cfg_timeout_det),
     .timeout_count    (timeout_count),
-    .relock_count     (relock_count)
+    .relock_count     (relock_count),
+    .s_outer          (s_outer),
+    .cfg_lock_thr     (cfg_lock_thr),
+    .cfg_unlock_thr   (cfg_unlock_thr),
+    .cfg_ted_thr      (cfg_ted_thr),
+    .lock_thr         (lock_thr_reg),
+    .unlock_thr       (unlock_thr_reg),
+    .ted_thr          (ted_thr_reg)
 );

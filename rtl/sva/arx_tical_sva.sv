@@ -1,6 +1,8 @@
 `include "arx_defs.vh"
 
-module arx_tical_sva (
+module arx_tical_sva #(
+    parameter int PER_LOG = 2
+) (
     input logic                                   clk,
     input logic                                   rst_n,
     input logic                                   restart,
@@ -20,7 +22,18 @@ module arx_tical_sva (
     input logic [    `ARX_SLICES*`ARX_GAIN_W-1:0] gain,
     input logic [`ARX_SLICES*(`ARX_GAIN_W-1)-1:0] match,
     input logic [                `ARX_GAIN_W-1:0] common,
-    input logic [    `ARX_SLICES*`ARX_TRIM_W-1:0] trim
+    input logic [    `ARX_SLICES*`ARX_TRIM_W-1:0] trim,
+    input logic [                            3:0] cfg_window,
+    input logic [                            3:0] cfg_window_next,
+    input logic [                            7:0] cfg_settle_step,
+    input logic [                            7:0] cfg_settle_step_next,
+    input logic [               `ARX_TIMER_W-1:0] cfg_level_min_next,
+    input logic [               `ARX_SHIFT_W-1:0] cfg_offset_shift_next,
+    input logic [               `ARX_SHIFT_W-1:0] cfg_gain_shift_next,
+    input logic [`ARX_TICAL_GROUPS*`ARX_TIMER_W-1:0] level_min_copy,
+    input logic [           `ARX_TICAL_GROUPS*7-1:0] offset_exponent_copy,
+    input logic [           `ARX_TICAL_GROUPS*7-1:0] gain_exponent_copy,
+    input logic [           `ARX_TICAL_GROUPS*8-1:0] settle_copy
 );
 
   localparam int SLICES = `ARX_SLICES;
@@ -33,6 +46,9 @@ module arx_tical_sva (
   localparam logic signed [MATCH_W:0] MATCH_STEP_MAX = `ARX_TICAL_STEP_MAX + 1;
   localparam logic signed [TRIM_W-1:0] TRIM_MAX = `ARX_TRIM_MAX;
   localparam logic signed [TRIM_W-1:0] TRIM_MIN = `ARX_TRIM_MIN;
+  localparam int GROUPS = `ARX_TICAL_GROUPS;
+  localparam int TIMER_W = `ARX_TIMER_W;
+  localparam int SHIFT_W = `ARX_SHIFT_W;
 
   // history kept by the checker so that the formal forms need no $past
   // the two flags start cleared at time zero because they describe the checker, not the design
@@ -57,6 +73,12 @@ module arx_tical_sva (
   logic [  `ARX_SLICES*`ARX_OFFSET_W-1:0] prev_offset_reg;
   logic [    `ARX_SLICES*`ARX_GAIN_W-1:0] prev_gain_reg;
   logic [    `ARX_SLICES*`ARX_TRIM_W-1:0] prev_trim_reg;
+  logic                                   prev_cal_done_reg;
+  logic [                            3:0] prev_window_next_reg;
+  logic [                            7:0] prev_settle_next_reg;
+  logic [                     TIMER_W-1:0] prev_level_min_next_reg;
+  logic [                     SHIFT_W-1:0] prev_offset_shift_next_reg;
+  logic [                     SHIFT_W-1:0] prev_gain_shift_next_reg;
 
   always_ff @(posedge clk) begin
     started_reg       <= 1'b1;
@@ -77,6 +99,12 @@ module arx_tical_sva (
     prev_offset_reg   <= offset;
     prev_gain_reg     <= gain;
     prev_trim_reg     <= trim;
+    prev_cal_done_reg <= cal_done;
+    prev_window_next_reg <= cfg_window_next;
+    prev_settle_next_reg <= cfg_settle_step_next;
+    prev_level_min_next_reg <= cfg_level_min_next;
+    prev_offset_shift_next_reg <= cfg_offset_shift_next;
+    prev_gain_shift_next_reg <= cfg_gain_shift_next;
     if (!rst_n) begin
       reset_seen_reg <= 1'b1;
     end
@@ -144,6 +172,35 @@ module arx_tical_sva (
 
   assign done_ok = !cal_done || prev_settled_reg || prev_freeze_reg;
 
+  // every group copy of a calibration setting, and the setting read in place, change at one edge
+  logic settings_in_step;
+  logic copies_in_step;
+
+  assign settings_in_step = cfg_window == prev_window_next_reg &&
+      cfg_settle_step == prev_settle_next_reg;
+
+  always_comb begin
+    automatic logic [SHIFT_W-1:0] track = prev_cal_done_reg ? `ARX_TICAL_TRACK_SHIFT : '0;
+    automatic logic [6:0] window_log = 7'(prev_window_next_reg) + 7'(`ARX_TICAL_WINDOW_BASE) +
+        7'(PER_LOG);
+    automatic logic [6:0] offset_exponent = window_log + 7'(prev_offset_shift_next_reg) +
+        7'(track) - 7'd3;
+    automatic logic [6:0] gain_exponent = window_log + 7'(prev_gain_shift_next_reg) + 7'(track) +
+        7'd2;
+    /* verilator lint_off UNUSEDSIGNAL */
+    automatic logic [17:0] settle_product = 18'(prev_settle_next_reg) * 18'(prev_common_reg) +
+        18'd256;
+    /* verilator lint_on UNUSEDSIGNAL */
+    automatic logic [7:0] settle_limit = settle_product[17] ? 8'hff : settle_product[16:9];
+    copies_in_step = 1'b1;
+    for (int g = 0; g < GROUPS; g++) begin
+      if (level_min_copy[g*TIMER_W+:TIMER_W] != prev_level_min_next_reg) copies_in_step = 1'b0;
+      if (offset_exponent_copy[g*7+:7] != offset_exponent) copies_in_step = 1'b0;
+      if (gain_exponent_copy[g*7+:7] != gain_exponent) copies_in_step = 1'b0;
+      if (settle_copy[g*8+:8] != settle_limit) copies_in_step = 1'b0;
+    end
+  end
+
 `ifdef FORMAL
   // one-expression forms for the proof tools
   assert property (@(posedge clk) !checked || corrections_held);
@@ -155,6 +212,8 @@ module arx_tical_sva (
   assert property (@(posedge clk) !checked || done_ok);
   assert property (@(posedge clk) !checked || gains_formed);
   assert property (@(posedge clk) !checked || common_held);
+  assert property (@(posedge clk) !reset_seen_reg || settings_in_step);
+  assert property (@(posedge clk) !reset_seen_reg || copies_in_step);
   assert property (@(posedge clk)
       !started_reg || prev_rst_n_reg || (trim == '0 && !cal_done && gain == {SLICES{`ARX_GAIN_RST}}));
 `else
@@ -181,6 +240,14 @@ module arx_tical_sva (
 
   common_gain_held :
   assert property (@(posedge clk) checked |-> common_held);
+
+  // a commit of the calibration set reaches the settings read in place and every group copy at
+  // the edge that takes it, and a copy of a relative limit uses the common gain of the cycle before
+  settings_apply_together :
+  assert property (@(posedge clk) reset_seen_reg |-> settings_in_step);
+
+  group_copies_apply_together :
+  assert property (@(posedge clk) reset_seen_reg |-> copies_in_step);
 
   step_or_recenter :
   assert property (@(posedge clk) checked |-> !(skew_step && skew_recenter));
@@ -220,7 +287,9 @@ module arx_tical_sva (
 
 endmodule
 
-bind arx_tical arx_tical_sva u_arx_tical_sva (
+bind arx_tical arx_tical_sva #(
+    .PER_LOG(PER_LOG)
+) u_arx_tical_sva (
     .clk               (clk),
     .rst_n             (rst_n),
     .restart           (restart),
@@ -240,5 +309,16 @@ bind arx_tical arx_tical_sva u_arx_tical_sva (
     .gain              (m_gain),
     .match             (match_bus),
     .common            (common_reg),
-    .trim              (m_skew_trim)
+    .trim              (m_skew_trim),
+    .cfg_window        (cfg_window),
+    .cfg_window_next   (cfg_window_next),
+    .cfg_settle_step   (cfg_settle_step),
+    .cfg_settle_step_next(cfg_settle_step_next),
+    .cfg_level_min_next(cfg_level_min_next),
+    .cfg_offset_shift_next(cfg_offset_shift_next),
+    .cfg_gain_shift_next(cfg_gain_shift_next),
+    .level_min_copy    (level_min_group_reg),
+    .offset_exponent_copy(offset_exponent_group_reg),
+    .gain_exponent_copy(gain_exponent_group_reg),
+    .settle_copy       (settle_group_reg)
 );

@@ -16,12 +16,14 @@ module arx_tical #(
     input  wire                                    gain_apply,
     input  wire [                 `ARX_GAIN_W-1:0] gain_common,
     input  wire [                             3:0] cfg_window,
-    input  wire [                `ARX_TIMER_W-1:0] cfg_level_min,
+    input  wire [                             3:0] cfg_window_next,
+    input  wire [                `ARX_TIMER_W-1:0] cfg_level_min_next,
     input  wire [                `ARX_TIMER_W-1:0] cfg_sat_max,
     input  wire [                             7:0] cfg_peak_target,
-    input  wire [                `ARX_SHIFT_W-1:0] cfg_offset_shift,
-    input  wire [                `ARX_SHIFT_W-1:0] cfg_gain_shift,
+    input  wire [                `ARX_SHIFT_W-1:0] cfg_offset_shift_next,
+    input  wire [                `ARX_SHIFT_W-1:0] cfg_gain_shift_next,
     input  wire [                             7:0] cfg_settle_step,
+    input  wire [                             7:0] cfg_settle_step_next,
     input  wire [                `ARX_TIMER_W-1:0] cfg_skew_interval,
     input  wire [                `ARX_SHIFT_W-1:0] cfg_skew_shift,
     input  wire [                             1:0] cfg_freeze,
@@ -86,11 +88,15 @@ module arx_tical #(
   wire first = first_reg;
 
   // gentler loop gains once offset and gain have settled
+  //
+  // The group copies below are built from the settings after the coming edge, so that a commit
+  // changes them at its own edge, together with the settings that this unit reads in place.
+  wire [5:0] window_log_next = {2'b0, cfg_window_next} + BASE[5:0] + PER_LOG[5:0];
   wire [`ARX_SHIFT_W-1:0] track_shift = cal_done_reg ? `ARX_TICAL_TRACK_SHIFT : {`ARX_SHIFT_W{1'b0}};
-  wire [`ARX_SHIFT_W:0] offset_shift = {1'b0, cfg_offset_shift} + {1'b0, track_shift};
-  wire [`ARX_SHIFT_W:0] gain_shift = {1'b0, cfg_gain_shift} + {1'b0, track_shift};
-  wire [6:0] offset_exponent = {1'b0, window_log} + {1'b0, offset_shift} - 7'd3;
-  wire [6:0] gain_exponent = {1'b0, window_log} + {1'b0, gain_shift} + 7'd2;
+  wire [`ARX_SHIFT_W:0] offset_shift = {1'b0, cfg_offset_shift_next} + {1'b0, track_shift};
+  wire [`ARX_SHIFT_W:0] gain_shift = {1'b0, cfg_gain_shift_next} + {1'b0, track_shift};
+  wire [6:0] offset_exponent = {1'b0, window_log_next} + {1'b0, offset_shift} - 7'd3;
+  wire [6:0] gain_exponent = {1'b0, window_log_next} + {1'b0, gain_shift} + 7'd2;
 
   // saturated samples still allowed in the window
   wire [TIMER_W-1:0] sat_count = {{(TIMER_W - COUNT_W) {1'b0}}, s_sat_count};
@@ -234,7 +240,7 @@ module arx_tical #(
   (* keep *) reg [GROUPS*GAIN_W-1:0] common_group_reg;
   (* keep *) reg [GROUPS*2-1:0] recentre_group_reg;
 
-  reg [7:0] settle_scaled_reg;
+  wire [7:0] settle_limit;
   reg [MAG_W-1:0] level_edge_reg;
   reg [TOTAL_W-1:0] total_reg;
   reg [TOTAL_W-1:0] total_acc_reg;
@@ -281,11 +287,11 @@ module arx_tical #(
   end
 
   always @(posedge clk) begin
-    level_min_group_reg       <= {GROUPS{cfg_level_min}};
+    level_min_group_reg       <= {GROUPS{cfg_level_min_next}};
     level_edge_group_reg      <= {GROUPS{level_edge_reg}};
     offset_exponent_group_reg <= {GROUPS{offset_exponent}};
     gain_exponent_group_reg   <= {GROUPS{gain_exponent}};
-    settle_group_reg          <= {GROUPS{settle_scaled_reg}};
+    settle_group_reg          <= {GROUPS{settle_limit}};
     if (end_pipe_reg[1]) begin
       total_group_reg <= {GROUPS{total_next}};
       total_reg       <= total_next;
@@ -340,13 +346,11 @@ module arx_tical #(
   // the ingress output, where the pattern noise of a window grows with the gain
   // the fraction bits of the product only carry into the rounded limit
   // verilator lint_off UNUSEDSIGNAL
-  wire [17:0] settle_product = cfg_settle_step * common_reg + 18'd256;
+  wire [17:0] settle_product = cfg_settle_step_next * common_reg + 18'd256;
   // verilator lint_on UNUSEDSIGNAL
   wire [ 8:0] settle_scaled = settle_product[17:9];
 
-  always @(posedge clk) begin
-    settle_scaled_reg <= settle_scaled[8] ? 8'hff : settle_scaled[7:0];
-  end
+  assign settle_limit = settle_scaled[8] ? 8'hff : settle_scaled[7:0];
 
   // common gain from the window peak against the peak target, in ADC calibration only
   reg signed [PRODUCT_W-1:0] common_product_reg;
