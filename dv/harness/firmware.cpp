@@ -123,14 +123,11 @@ void Link::apply_options(std::map<uint32_t, uint32_t>* values) const {
   set_field(ARX_CTRL_ADDR, ARX_CTRL_DET_ENABLE_MASK, options_.det_enable ? 1 : 0);
   const uint32_t pattern = options_.pattern == 7 ? 0 : options_.pattern == 15 ? 1 : 2;
   set_field(ARX_MON_CTRL_ADDR, ARX_MON_CTRL_PRBS_SEL_MASK, pattern);
-  // A build below the small one has fewer samples of a slice in each calibration window. At the
-  // reset level minimum nearly every window is discarded, and at the reset settle step the noisier
-  // estimates rarely settle, so the minimum keeps its share of the window and the step grows with
-  // the noise of a window's estimate.
+  // A build below the small one has fewer samples of a slice in each calibration window, and at
+  // the reset settle step the noisier estimates rarely settle, so the step grows with the noise of a
+  // window's estimate. The level minimum needs no setting, because its reset follows the lanes.
   if (kLanes < int(kSmallLanes)) {
     const double ratio = double(kSmallLanes) / kLanes;
-    set_field(ARX_CAL_LEVEL_ADDR, ARX_CAL_LEVEL_LEVEL_MIN_MASK,
-              ARX_CAL_LEVEL_LEVEL_MIN_RST * uint32_t(kLanes) / kSmallLanes);
     set_field(ARX_CAL_GAIN_ADDR, ARX_CAL_GAIN_SETTLE_STEP_MASK,
               uint32_t(std::lround(ARX_CAL_GAIN_SETTLE_STEP_RST * std::sqrt(ratio))));
   }
@@ -717,6 +714,68 @@ void Link::traffic_round() {
     if (response.error) fail("a commit in traffic completed with pslverr");
     traffic_round();
   });
+}
+
+// The value of a settings register with every field moved by one code, wrapping in its width.
+// PRECODE and BIT_SWAP change the delivered bits and FORCE replaces the adapted values, so these
+// three keep their values. PRBS_SEL moves between 2 and 3, which both select PRBS31, and the SNR
+// window shrinks, because a longer one would not finish in the run.
+uint32_t Link::changed_fields(uint32_t address, uint32_t value) {
+  const uint32_t kept = address == ARX_CTRL_ADDR ? ARX_CTRL_PRECODE_MASK | ARX_CTRL_BIT_SWAP_MASK
+                        : address == ARX_ADAPT_CTRL_ADDR ? ARX_ADAPT_CTRL_FORCE_MASK
+                                                         : 0u;
+  uint32_t result = value;
+  auto move = [&](uint32_t field_address, uint32_t lsb, uint32_t width, uint32_t mask) {
+    if (field_address != address || (mask & kept)) return;
+    const uint32_t ones = width >= 32 ? 0xffffffffu : (1u << width) - 1u;
+    uint32_t code = (value >> lsb) & ones;
+    if (mask == ARX_MON_CTRL_PRBS_SEL_MASK && address == ARX_MON_CTRL_ADDR)
+      code = code == 2 ? 3 : 2;
+    else if (mask == ARX_MON_CTRL_SNR_WINDOW_MASK && address == ARX_MON_CTRL_ADDR)
+      code = code > 12 ? code - 4 : code + 1;
+    else
+      code = (code + 1) & ones;
+    result = (result & ~mask) | ((code << lsb) & mask);
+  };
+#define ARX_MOVE(reg, field_address, set, access, snapshot, field, lsb, width, mask, large, small) \
+  if (int(set) >= 0 && (access) == ARX_ACCESS_RW) move(field_address, lsb, width, mask);
+  ARX_FIELD_LIST(ARX_MOVE)
+#undef ARX_MOVE
+  return result;
+}
+
+// one set at a time, every field changed and committed alone, then the next set, while traffic
+// runs; the second pass through the sets restores the bring-up values, which again changes every
+// field
+void Link::commit_fields_round() {
+  if (counters_.symbols >= options_.symbols || hung_ || late_) {
+    traffic_running_ = false;
+    return;
+  }
+  if (options_.pattern != 31) {
+    fail("--commit-fields moves PRBS_SEL between its two PRBS31 codes and needs --pattern prbs31");
+    return;
+  }
+  traffic_running_ = true;
+  if (field_base_.empty()) {
+    field_base_ = shadow_;
+    apply_options(&field_base_);
+  }
+  const int set = int(field_rounds_ % ARX_SETS);
+  const bool moved = (field_rounds_ / ARX_SETS) % 2 == 0;
+  ++field_rounds_;
+  for (const Register& entry : registers()) {
+    if (entry.set != set) continue;
+    const uint32_t base = field_base_[entry.address];
+    const uint32_t value = moved ? changed_fields(entry.address, base) : base;
+    write(entry.address, value, entry.name + (moved ? " with every field moved" : " restored"));
+  }
+  write(ARX_COMMIT_ADDR, 1u << set, "COMMIT of set " + std::to_string(set) + " alone in traffic",
+        [this, set](const Response& response) {
+          if (response.error) fail("a commit of one set in traffic completed with pslverr");
+          ++set_commits_[set];
+          commit_fields_round();
+        });
 }
 
 // interrupts are enabled once the link is up, because calibration saturates the ingress at times

@@ -349,6 +349,10 @@ void Link::resolve_events() {
   if (options_.traffic.set)
     schedule(options_.traffic.relative ? lock + options_.traffic.value : options_.traffic.value,
              [this]() { traffic_round(); });
+  if (options_.commit_fields.set)
+    schedule(options_.commit_fields.relative ? lock + options_.commit_fields.value
+                                             : options_.commit_fields.value,
+             [this]() { commit_fields_round(); });
   if (options_.reset_rx_commit.set)
     schedule(relative(options_.reset_rx_commit, options_.reset_rx_commit.value),
              [this]() { commit_into_reset(true); });
@@ -1555,6 +1559,12 @@ void Link::finish() {
   if (options_.traffic.set && traffic_rounds_ < 4)
     fail(std::to_string(traffic_rounds_) + " rounds of register writes in traffic, at least 4 "
          "required");
+  if (options_.commit_fields.set) {
+    for (int set = 0; set < int(ARX_SETS); ++set)
+      if (set_commits_[set] < 2)
+        fail("set " + std::to_string(set) + " committed alone " +
+             std::to_string(set_commits_[set]) + " times in traffic, at least twice required");
+  }
   for (const Event& event : events_)
     if ((event.bit & options_.irq_enable) && !event.raised && !event.optional)
       fail(std::string("no interrupt for ") + event.name);

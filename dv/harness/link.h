@@ -170,6 +170,7 @@ struct Options {
   uint32_t irq_enable = 0;
   int sat_threshold = -1;
   When traffic;
+  When commit_fields;
   long long extra_commits = 0;
   When reset_rx_commit;
   When reset_p_commit;
@@ -359,6 +360,7 @@ class Link {
   long long valid_first() const { return epoch_first_valid_; }
   long long commit_writes() const { return commit_writes_; }
   long long traffic_rounds() const { return traffic_rounds_; }
+  long long field_rounds() const { return field_rounds_; }
   long long interrupts() const { return interrupts_; }
 
  private:
@@ -449,6 +451,8 @@ class Link {
   void schedule(long long cycle, std::function<void()> action);
   void run_actions();
   void traffic_round();
+  void commit_fields_round();
+  static uint32_t changed_fields(uint32_t address, uint32_t value);
   void after_p_reset();
   void after_rx_reset();
   void commit_into_reset(bool rx);
@@ -634,6 +638,9 @@ class Link {
   bool recommitted_ = true;
   bool traffic_running_ = false;
   long long traffic_rounds_ = 0;
+  long long field_rounds_ = 0;
+  std::map<int, long long> set_commits_;
+  std::map<uint32_t, uint32_t> field_base_;
   long long commit_writes_ = 0;
   long long hist_clear_first_ = -1;
   long long hist_clear_last_ = -1;
