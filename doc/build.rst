@@ -58,7 +58,8 @@ Targets
      - Proves with SymbiYosys the add-compare-select step of the detector at two states
        (``formal-acs``), the sequencer's stage order and enables (unbounded) and its stage bounds
        (k-induction under stage limits of at most 30 cycles, ``formal-seq``), and that a commit at the
-       rx_clk end of the register file lands whole or not at all (unbounded, ``formal-csr``). A task
+       rx_clk end of the register file lands whole or not at all, and that a copy loaded from the
+       next value holds the settings in force at every edge (unbounded, ``formal-csr``). A task
        that does not end in PASS, or whose model lacks the bound checker, fails the target.
    * - ``formal-equiv``
      - Proves with eqy that mutant rows M38 and M44 are equivalent to the design, each on a copy with

@@ -200,7 +200,8 @@ threshold, which compares a difference of squared distances, applies as (R x o x
 The word's own bank is the bank named by the word's settings version, the bank whose expected values
 the detector uses for it, so a word's reliability grades follow the targets it was equalized with.
 The sequencer and the pseudo-error count use the newest bank, the one of the last commit, and apply a
-new setting or scale one rx_clk cycle after it reaches them. The detector applies ``REL_THR`` and
+new scale one rx_clk cycle after it reaches them. A committed setting applies at the edge given in
+`Commit edges`_. The detector applies ``REL_THR`` and
 ``SREL_THR`` to the same words as a plain setting would. An applied detector margin threshold of 256
 or more is never reached, because the margin saturates at 255. The branch metrics themselves stay
 absolute (microarchitecture document, Branch-metric scale).
@@ -347,9 +348,10 @@ Registers
 ---------
 
 The register file is an APB4 slave on pclk. Settings are written into pclk shadow registers, grouped
-into seven sets, and reach the rx_clk domain only when a write of ``COMMIT`` sends them. Every field
-of every set named in one ``COMMIT`` write takes effect at the same rx_clk edge, and the settings in
-force are held in the rx_clk domain until the next commit or an rx_clk reset. A read of a setting
+into seven sets, and reach the rx_clk domain only when a write of ``COMMIT`` sends them. Every set
+named in one ``COMMIT`` write is taken at the same rx_clk edge, and the settings in force are held in
+the rx_clk domain until the next commit or an rx_clk reset. The edge at which each field applies is
+given in `Commit edges`_. A read of a setting
 returns the shadow register, which is not necessarily the value in force. Status and counters are
 read from a snapshot that ``COMMAND.SNAPSHOT`` takes at one rx_clk edge, so the registers of one
 snapshot are coherent. Per-slice values and histogram bins are read through ``IND_ADDR`` and
@@ -402,6 +404,71 @@ Sets, commands and snapshots
 Bit s of ``COMMIT`` sends set s (``CTRL`` 0, ``CDR`` 1, ``SEQ`` 2, ``ADAPT`` 3, ``FORCE`` 4, ``CAL`` 5,
 ``MON`` 6). Because the write holds the bus until the rx_clk domain has taken the sets, no shadow
 register can change while its set is in flight. A set that is not named keeps the values in force.
+
+Commit edges
+~~~~~~~~~~~~
+
+Let N be the rx_clk edge at which the register file takes a commit. A field applies at edge E when
+every register that holds it for its users changes at E. Such a register is the setting in force
+itself, a copy of it kept by a unit, or a value formed from the field alone or from the field and a
+signal scale or gain. A copy loaded from the setting in force changes one edge after it, and a copy
+loaded from the value that the setting takes at the coming edge changes with it. Registers further
+down a pipeline that use the field are not counted.
+
+A relative field is multiplied by the signal scale of the newest bank (``LOCK_THR``, ``UNLOCK_THR``,
+``TED_THR``) or by the common gain C (``CAL_GAIN.SETTLE_STEP``). The product that changes at N is the
+new field times the scale or gain in force in the cycle before N, and a later change of the scale or
+gain reaches the product one edge after the scale or gain changes.
+
+.. list-table:: Edge at which a committed field applies, N being the edge that takes the commit
+   :header-rows: 1
+   :widths: 12 58 30
+
+   * - set
+     - fields
+     - edge
+   * - ``CTRL``
+     - ``PRECODE``, ``BIT_SWAP``
+     - N
+   * - ``CTRL``
+     - ``DET_ENABLE``, ``RETIME_ENABLE``, ``RETIME``, ``REL_THR``
+     - N + 1
+   * - ``CTRL``
+     - ``SREL_THR``
+     - N + 2
+   * - ``CDR``
+     - ``KF_ACQ``, ``FLOCK_WIN``, ``FLOCK_THR``, ``MIN_TRANS``, ``HOLD_SHIFT``
+     - N
+   * - ``CDR``
+     - ``KP_ACQ``, ``KI_ACQ``, ``KP_TRK``, ``KI_TRK``
+     - N + 1
+   * - ``SEQ``
+     - every field
+     - N
+   * - ``ADAPT``
+     - ``ADAPT_CTRL``, ``BLIND_SHIFT``, ``BLIND_WINDOWS``, ``ADAPT_WINDOW``, ``ADAPT_SAT``
+     - N
+   * - ``ADAPT``
+     - ``ADAPT_MAIN``, ``ADAPT_PRE``, ``ADAPT_POST``, ``ADAPT_RHO``, ``ADAPT_SHIFT0``, ``RHO_ACQ``,
+       ``RHO_TRK``
+     - N + 1
+   * - ``FORCE``
+     - every field
+     - N
+   * - ``CAL``
+     - every field
+     - N
+   * - ``MON``
+     - ``PRBS_SEL``, ``HIST_FREEZE``, ``SNR_WINDOW``, ``SAT_THR``
+     - N
+   * - ``MON``
+     - ``PE_THR``
+     - N + 1
+
+``CTRL``, ``CDR``, ``ADAPT`` and ``MON`` do not yet apply at one edge (known issues).
+
+Commands and snapshots
+~~~~~~~~~~~~~~~~~~~~~~
 
 ``COMMAND.SNAPSHOT`` copies every register from ``ST_LINK`` to ``SNR_SUM`` at one rx_clk edge.
 The snapshot registers are reset by ``presetn`` to 0 and keep the last snapshot through an rx_clk
@@ -567,6 +634,12 @@ Requests that meet
 
 Register map
 ~~~~~~~~~~~~
+
+A reset that differs between the large and the small build is a function of ``LANES``, so a build of
+another lane count has its own. ``RETIME.GAIN`` resets to 133 x 144 / ``LANES``, and
+``CAL_LEVEL.LEVEL_MIN`` and ``CAL_LEVEL.SAT_MAX`` reset to 96 x ``LANES`` / 72 and
+8,192 x ``LANES`` / 72, because both count samples of a slice in one calibration window. Each is
+rounded to the nearest code and held at the largest value of its field (48 and 4,096 at 36 lanes).
 
 .. register tables begin, generated by sw/gen_regs.py from sw/regmap.tsv
 
@@ -1190,7 +1263,7 @@ Register map
      - ``LEVEL_MIN``
      - 15:0
      - RW
-     - 96
+     - 192 (large), 96 (small)
      - fewest samples of each level in a kept window
    * -
      -

@@ -40,11 +40,13 @@ Features not yet built
        microarchitecture (Branch-metric scale). Above a signal scale of about 95 the clip cuts the
        metric of a branch one level spacing away, so margins grow less than the square of the scale
        and reliability grades there are lower than the square rule intends. Not measured.
-   * - calibration settings of the register file
-     - The calibration settings leave the register file's rx_clk end from one register each. The
-       calibration now registers a copy per group of six slices, so each of these registers drives
-       six copies and the unit's own logic, but the copies take the setting one cycle after the other
-       fields of its set. Copies made in the register file at the commit edge would avoid that.
+   * - sets that apply over more than one edge
+     - The calibration and sequencer sets apply at the commit edge. In the control, clock-loop,
+       adaptation and monitor sets, the units still register some fields from the settings in force,
+       so these fields apply one edge late (two for ``SREL_THR``), as the table of commit edges in
+       the interface specification gives. The register file forms the next value of every setting, but
+       brings out only those of the calibration copies and the sequencer thresholds, and
+       ``arx_mlse``, ``arx_retime``, ``arx_cdr``, ``arx_adapt`` and ``arx_mon`` take no next values yet.
 
 Targets and tests
 -----------------
@@ -156,9 +158,14 @@ Targets and tests
        window mean on a threshold, as it did before the change. Neither is a failed check.
    * - ``arx_sim`` at 36 lanes
      - It runs through ``make gate-sim-rtl`` when the harness firmware programs
-       ``CAL_LEVEL.LEVEL_MIN`` 48 and ``CAL_GAIN.SETTLE_STEP`` 23, settings found with the
-       calibration of revision 3def977 and not checked with the present one. ``make test`` does not
-       run at 36 lanes, and the reset of ``LEVEL_MIN`` does not scale with the lane count.
+       ``CAL_GAIN.SETTLE_STEP`` 23, a setting found with the calibration of revision 3def977 and not
+       checked with the present one. ``make test`` does not run at 36 lanes. ``CAL_LEVEL.LEVEL_MIN``
+       now resets to 48 at 36 lanes and the firmware leaves it at its reset, but no run at 36 lanes
+       has been made since.
+   * - commit of ``PRECODE``, ``BIT_SWAP`` and ``ADAPT_CTRL.FORCE`` in traffic
+     - ``commit_fields`` moves every other field of every set in traffic, but keeps these three,
+       because a change of them changes the delivered data or replaces the adapted values, and the
+       testbench cannot yet find the word at which the data changes.
    * - detector at its layout size
      - With ``LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1`` the word-version delay line is one stage
        deep and its shift selects ``version_reg[-1:0]``. slang rejects this unless run with
@@ -166,8 +173,7 @@ Targets and tests
    * - relative thresholds at the reference scale
      - The resets of the relative thresholds keep today's behaviour at a signal scale of 96 only to
        within one code: ``SREL_THR`` 29 and 37 apply as 21 and 27 (before 22 and 28), ``REL_THR`` 28
-       and 71 as 31 and 79 (before 32 and 80). A committed ``LOCK_THR``, ``UNLOCK_THR``, ``TED_THR``
-       or ``PE_THR`` takes effect one rx_clk cycle after the other fields of its set.
+       and 71 as 31 and 79 (before 32 and 80).
    * - monitor counters in a snapshot
      - CNT_WORDS and CNT_PRBS_ERR take a word at the same edge, but CNT_SAT, CNT_DISAGREE and
        CNT_PSEUDO_ERR take it at their own pipeline stage, earlier, so in traffic a snapshot of these

@@ -719,7 +719,9 @@ settings serves every channel and analog gain. The applied thresholds are regist
    U = (cfg_unlock_thr x s_outer) >> 7
    P = (cfg_ted_thr    x s_outer) >> 7
 
-A new scale or setting therefore applies from the next cycle on. At a scale of 96 the resets (256,
+At the top, the three threshold inputs carry the register file's next values, the settings in force
+after the coming edge, so a committed threshold reaches L, U or P at the commit edge with the rest of
+the sequencer set. A new scale applies from the next cycle on. At a scale of 96 the resets (256,
 320 and 43) apply as 192, 240 and 32. The window mean per lane, in units of 1/16 LSB, is compared
 with the applied thresholds without a divide:
 
@@ -1932,8 +1934,14 @@ window ends in cycle k, ``m_cal_done`` rises at edge k + 6. ``m_cal_done`` then 
 
 The settings, the strobes and the window total reach the slices through one registered copy per
 group of six slices, so no driver carries all 36. The copies carry the ``keep`` attribute, so
-synthesis does not merge them. A setting therefore takes effect one cycle after it changes. Because the apply strobe is registered, an update due in the first cycle after the unit
-stops is still applied.
+synthesis does not merge them. The copies of the settings (level minimum, offset and gain exponents,
+settling limit) load from the register file's next values (``cfg_*_next``), which are the settings in
+force after the coming edge. A commit therefore changes every copy at its own edge, together with the
+settings that the unit reads in place (``cfg_window``, ``cfg_sat_max``, ``cfg_peak_target``,
+``cfg_settle_step``, the skew settings and ``cfg_freeze``). The exponents take ``m_cal_done`` of the
+cycle before, and the settling limit takes C of the cycle before, so a change of either reaches the
+copies one edge later. Because the apply strobe is registered, an update due in the first cycle after
+the unit stops is still applied.
 
 Skew
 ~~~~
@@ -2026,22 +2034,22 @@ the same names. Window sums, estimates and snapshots are datapath registers with
    * - port
      - meaning
      - reset
-   * - ``cfg_window``
+   * - ``cfg_window``, ``cfg_window_next``
      - window of 2^(``cfg_window`` + 4) cycles, 4 bits
      - 5 (512 cycles)
-   * - ``cfg_level_min``
+   * - ``cfg_level_min_next``
      - least samples per bin and slice in a window, 16 bits
-     - 96
+     - 96 x ``LANES``/72 (192 in the large build)
    * - ``cfg_sat_max``
      - most saturated samples in a window, 16 bits
      - 8,192 x ``LANES``/72 (16,384 in the large build)
    * - ``cfg_peak_target``
      - peak target T, LSB, 8 bits, below 128
      - 124
-   * - ``cfg_offset_shift``, ``cfg_gain_shift``
+   * - ``cfg_offset_shift_next``, ``cfg_gain_shift_next``
      - loop gain shifts, 5 bits each
      - 1, 1
-   * - ``cfg_settle_step``
+   * - ``cfg_settle_step``, ``cfg_settle_step_next``
      - largest step of a settled window, codes, 8 bits
      - 16
    * - ``cfg_skew_interval``
@@ -2054,10 +2062,10 @@ the same names. Window sums, estimates and snapshots are datapath registers with
      - bit 0 holds offsets and gains, bit 1 holds trims
      - 0
 
-The reset bin minimum is 3/8 of the expected share of a bin in the small build (256 samples) and
-3/16 in the large build (512). The reset saturation limit is 22 percent of the samples of a window
-in both builds, because the register file scales it with ``LANES``. Calibration starts before the
-clock loop and at unit gain, so the limit must pass what a channel clips before the gain loop has
+The reset bin minimum is 3/8 of the expected share of a bin (256 samples in the small build, 512 in
+the large), because the register file scales it with ``LANES``. The reset saturation limit is 22
+percent of the samples of a window in both builds, scaled in the same way. Calibration starts before
+the clock loop and at unit gain, so the limit must pass what a channel clips before the gain loop has
 run. A raised-cosine signal at levels of 32 and 96 LSB sampled at a drifting phase clips in 2 to 5
 percent of its samples, and the strong-postcursor channel in about 11.4 percent (11.1 to 11.7 percent
 over 250-cycle spans with the ADC offsets and gain spread of the cold-start tests). A limit of 11
@@ -2097,6 +2105,13 @@ The register file is split at the clock boundary. ``arx_csr_apb`` on pclk holds 
 registers, muxes the per-slice values and asks the monitors for histogram bins. Every setting of the
 units comes from ``arx_csr_rx``, and its reset value is the one given in the unit's own section and
 in the register map.
+
+Beside the settings in force (``active``), ``arx_csr_rx`` drives ``active_next``, the value that each
+setting register takes at the coming edge: the reset value in reset, the shadow register in the
+cycle that takes a commit of its set, and the setting in force otherwise. ``arx_csr`` brings out the
+next values of the fields that the calibration copies and the sequencer thresholds are built from
+(``cfg_*_next``), so those registers change at the commit edge. The shadow register reaches them
+through the same cut crossing as the settings in force, and is stable for the same reason.
 
 Three toggle handshakes run from pclk to rx_clk (``arx_handshake_src`` and ``arx_handshake_dst``):
 commands, indirect reads and events. A request toggles the source's request register, the

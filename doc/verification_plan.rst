@@ -188,7 +188,37 @@ model built from the register table. It resets each domain alone after odd and e
 commits and during commits, commands and indirect reads, and starts an access in the first cycle
 after each reset. A setting must read its reset value from a ``presetn`` pulse until it is written,
 and every read-write register of the table is read in that state in every run, in both builds. A run
-fails unless it has reached each of its coverage goals.
+fails unless it has reached each of its coverage goals. The next values that leave the register file
+for the calibration copies and the sequencer thresholds (``cfg_*_next``) are read before every
+rx_clk edge, and each must equal its setting in force after that edge, with or without a commit or a
+reset at the edge.
+
+Commit edges
+~~~~~~~~~~~~
+
+The rule of the interface specification (Registers, Commit edges) is checked by bound assertions in
+every simulation that includes the unit, and by the ``formal-csr`` proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - assertion
+     - rule
+   * - ``commit_next_in_step`` (``arx_csr_sva``)
+     - the settings in force after an edge equal ``active_next`` before it, for every shadow entry
+   * - ``copy_whole`` (``formal-csr``)
+     - a register loaded from ``active_next`` equals the settings in force at every edge after the
+       first reset, proved unbounded with the commit, reset and link-down rules of the proof
+   * - ``settings_apply_together`` (``arx_tical_sva``)
+     - ``cfg_window`` and ``cfg_settle_step`` equal their next values of the cycle before
+   * - ``group_copies_apply_together`` (``arx_tical_sva``)
+     - every group copy of the level minimum, the offset and gain exponents and the settling limit
+       equals the value computed by the checker from the next values, ``m_cal_done`` and C of the
+       cycle before
+   * - ``thresholds_apply_with_set`` (``arx_seq_sva``)
+     - L, U and P equal (threshold input x ``s_outer``) >> 7 of the cycle before, the threshold inputs
+       being the next values at the top
 
 .. list-table:: Alignment, for outputs read after rising edge t
    :header-rows: 1
@@ -805,6 +835,15 @@ no delivered error.
        committed, round after round without a pause, with the values in force except
        ``MON_THR.PE_THR`` and ``MON_CTRL.SNR_WINDOW``, which alternate. At least four rounds, no gap
        or error, the model matches and the PRBS count agrees.
+   * - commit_fields
+     - 122
+     - From 200 cycles after data valid, one set at a time is written with every field moved by one
+       code and committed alone, and after all seven sets a second pass restores the bring-up
+       values, round after round. ``PRBS_SEL`` moves between 2 and 3, which both select PRBS31, and
+       ``SNR_WINDOW`` drops by 4. ``PRECODE``, ``BIT_SWAP`` and ``ADAPT_CTRL.FORCE`` keep their
+       values, because a change of them in traffic changes the delivered data or replaces the
+       adapted taps. Every set must be committed alone at least twice, with no gap or error and the
+       PRBS count in agreement.
    * - reset_rx_odd, reset_rx_even
      - 65, 66
      - reset_rx with ``BIT_SWAP`` committed at bring-up, after one and after two ``COMMIT`` writes
