@@ -36,12 +36,19 @@ Features not yet built
      - The detector's branch-metric clip (63) and shift (4) are absolute, for the reason given in the
        microarchitecture (Branch-metric scale). Above a signal scale of about 95 the clip cuts the
        metric of a branch one level spacing away, so margins grow less than the square of the scale
-       and reliability grades there are lower than the square rule intends. Not measured.
-   * - calibration settings of the register file
-     - The calibration settings leave the register file's rx_clk end from one register each. The
-       calibration now registers a copy per group of six slices, so each of these registers drives
-       six copies and the unit's own logic, but the copies take the setting one cycle after the other
-       fields of its set. Copies made in the register file at the commit edge would avoid that.
+       and reliability grades there are lower than the square rule intends. ``make grades``
+       (build document, Reliability grades) finds the grades in order on the flat channel at a
+       scale of 114 after a gain write of 1.25, with each grade's SER within 6 percent of its
+       figure at 91. The optical channel reaches only 93 after the same write, so the clip is not
+       measured on it.
+   * - sets that apply over more than one edge
+     - The calibration and sequencer sets apply at the commit edge, and the monitor set at one edge
+       after it. In the control, clock-loop and adaptation sets, the units still register some
+       fields from the settings in force, so these fields apply one edge late (two for
+       ``SREL_THR``), as the table of commit edges in the interface specification gives. The register
+       file forms the next value of every setting, but brings out only those of the calibration
+       copies and the sequencer thresholds, and ``arx_mlse``, ``arx_retime``, ``arx_cdr`` and
+       ``arx_adapt`` take no next values yet.
 
 Targets and tests
 -----------------
@@ -168,14 +175,18 @@ Targets and tests
        window mean on a threshold, as it did before the change. Neither is a failed check.
    * - ``arx_sim`` at 36 lanes
      - It runs through ``make gate-sim-rtl`` when the harness firmware programs
-       ``CAL_LEVEL.LEVEL_MIN`` 48 and ``CAL_GAIN.SETTLE_STEP`` 23, settings found with the
-       calibration of revision 3def977 and not checked with the present one. ``make test`` does not
-       run at 36 lanes, and the reset of ``LEVEL_MIN`` does not scale with the lane count.
+       ``CAL_GAIN.SETTLE_STEP`` 23, a setting found with the calibration of revision 3def977 and not
+       checked with the present one. ``make test`` does not run at 36 lanes. ``CAL_LEVEL.LEVEL_MIN``
+       now resets to 48 at 36 lanes and the firmware leaves it at its reset, but no run at 36 lanes
+       has been made since.
+   * - commit of ``PRECODE``, ``BIT_SWAP`` and ``ADAPT_CTRL.FORCE`` in traffic
+     - ``commit_fields`` moves every other field of every set in traffic, but keeps these three,
+       because a change of them changes the delivered data or replaces the adapted values, and the
+       testbench cannot yet find the word at which the data changes.
    * - relative thresholds at the reference scale
      - The resets of the relative thresholds keep today's behaviour at a signal scale of 96 only to
        within one code: ``SREL_THR`` 29 and 37 apply as 21 and 27 (before 22 and 28), ``REL_THR`` 28
-       and 71 as 31 and 79 (before 32 and 80). A committed ``LOCK_THR``, ``UNLOCK_THR`` or
-       ``TED_THR`` takes effect one rx_clk cycle after the other fields of its set.
+       and 71 as 31 and 79 (before 32 and 80).
    * - synthesis and layout of ``arx_mon``
      - The monitor's rows in the README and the build document are of revision 1e04409. The
        counters now wait for their word in delay lines of 576 flops and the ``MON`` set passes one
