@@ -1367,10 +1367,14 @@ Layout results
 The runs below were made with ``make pnr-<unit> PNR_THREADS=2`` (``arx_seq`` at revision dafdc3c
 with one thread) on the 8-core host, up to four flow runs side by side, beside a CI run and the
 whole-block synthesis, at a load average of 7 to 17. Each run had a memory cgroup of its own. The
-RTL of every unit in the table is unchanged up to the present revision, but for the timing detector
-of ``arx_cdr`` (revision a5f5aa6). ``arx_table`` and
-``arx_mon`` resumed from the global routing of an earlier stopped run of the same revision, and
-their run time counts the steps of both runs.
+RTL of ``arx_seq``, ``arx_decode``, ``arx_ingress``, ``arx_slicer``, ``arx_ffe_group`` and
+``arx_mlse`` is unchanged up to the present revision. ``arx_table`` (the table stage's early-ready
+flag), ``arx_mon`` (the counter alignment) and ``arx_cdr`` (the frequency lock and the timing
+detector's negative terms) have changed since their runs. ``arx_table`` and ``arx_mon`` resumed
+from the global routing of an earlier stopped run of the same revision, and their run time counts
+the steps of both runs. ``arx_ffe_group`` and ``arx_mlse`` ran side by side on revision d45b5f9
+beside simulation builds and a CI run, at a load average of 20 to 30, and their corner step read the
+script of revision 60fa3a2, so their BC figures include the wire parasitics.
 
 .. list-table:: Layout of the small build, ``make pnr-<unit>``, checked by ``make pnr-check``
    :header-rows: 1
@@ -1471,6 +1475,30 @@ their run time counts the steps of both runs.
      - 117 min
      - 7.8 GB
      - 0dc803e
+   * - ``arx_ffe_group``
+     - ``GROUP_LANES 3``
+     - 12,976
+     - 1,841.7
+     - +1,260.0
+     - +19.9
+     - +1,740.7
+     - +69.2
+     - 13,368, 0, 0
+     - 78 min
+     - 4.6 GB
+     - d45b5f9
+   * - ``arx_mlse``
+     - ``LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1``
+     - 35,267
+     - 4,562.2
+     - +790.5
+     - +51.4
+     - +1,568.7
+     - +20.3
+     - 35,604, 0, 0
+     - 121 min
+     - 10.0 GB
+     - d45b5f9
 
 ``arx_decode`` was laid out again on revision fb03068 with the same cells, area, nets and WC
 figures as its row, and its corner report was taken again on revision 60fa3a2, the first to read
@@ -1484,18 +1512,18 @@ inverted error (revision a5f5aa6), and has not been laid out since. Its slow-cor
 slack of +239 ps is the smallest of the units laid out, on the path from the input ``track``, which
 carries its input delay, into the frequency accumulator.
 
-The other units have no layout of their present RTL. ``arx_mlse`` (revision 0dc803e) was stopped in
-its first detailed-routing pass to leave memory for CI. ``arx_retime`` (revision dafdc3c,
-with the ingress flags) and the equalizer's lane group ``arx_ffe_group`` (revision 0dc803e) have
-been placed and clock-tree synthesized (``PNR_UNTIL=cts``) but not routed. ``arx_csr``,
-``arx_adapt`` and ``arx_tical`` changed with the gain write and were not started on its RTL.
+The other units have no layout of their present RTL. ``arx_retime`` (8 lanes) was started on
+revision d45b5f9 and stopped in detailed routing to leave memory for a CI run. ``arx_csr``,
+``arx_adapt`` and ``arx_tical`` changed with the gain write, the background gain step and the
+commit edges and were not started on their RTL.
 
 The detector's word-version delay line (``version_reg``) is at least two elements deep, so the
 detector elaborates at its layout size without slang's compatibility option. The flow passes that
 option to slang in every run all the same (``--compat=vcs`` in its synthesis preamble).
 
-The router's memory does not follow the cell count. ``arx_ingress`` took 5.1 GB at 4,772 cells and
-``arx_cdr`` 7.8 GB at 28,590, so two routers fit beside other work in the 24 GB host but not three.
+The router's memory does not follow the cell count. ``arx_ingress`` took 5.1 GB at 4,772 cells,
+``arx_cdr`` 7.8 GB at 28,590 and ``arx_mlse`` 10.0 GB at 35,267, so two routers fit beside other work
+in the 24 GB host but not three.
 
 Reliability grades
 ------------------

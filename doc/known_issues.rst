@@ -14,14 +14,12 @@ Features not yet built
    * - item
      - reason and effect
    * - ``make pnr`` passing
-     - Five units pass every check at both corners on their present RTL (README, layout table):
-       ``arx_seq``, ``arx_decode``, ``arx_ingress`` (4 lanes), ``arx_slicer`` (8 lanes) and
-       ``arx_mon``. ``arx_cdr`` passed on its RTL before the timing detector's
-       change of revision a5f5aa6 and has not been laid out since. ``arx_mlse`` was stopped in
-       detailed routing to leave memory for CI. ``arx_retime`` (8 lanes) and the equalizer's lane group
-       (``arx_ffe_group``, 3 lanes) are placed but not routed. ``arx_csr``, ``arx_adapt``,
-       ``arx_table`` and ``arx_tical`` (36 lanes) have no layout of their present RTL, which the gain
-       write and the background gain step changed.
+     - Six units pass every check at both corners on their present RTL (README, layout table):
+       ``arx_seq``, ``arx_decode``, ``arx_ingress`` (4 lanes), ``arx_slicer`` (8 lanes), the
+       equalizer's lane group ``arx_ffe_group`` (3 lanes) and ``arx_mlse`` at its reduced size.
+       ``arx_table``, ``arx_mon`` and ``arx_cdr`` passed on earlier RTL and have changed since.
+       ``arx_retime`` (8 lanes) was stopped in detailed routing to leave memory for a CI run.
+       ``arx_csr``, ``arx_adapt`` and ``arx_tical`` (36 lanes) have no layout of their present RTL.
        Routers of 5 to 9 GB each and the machine's 24 GB allow two layouts beside other work. The
        equalizer itself is not laid out: its smallest legal size (15 lanes,
        because it takes the previous word's last 15 samples from one input word, and its 16 taps are
@@ -30,8 +28,8 @@ Features not yet built
        (coefficient sets, Booth digits, correction copies and the sample history) are timed by
        ``make synth`` only.
    * - release
-     - No release is made. ``make pnr`` has not passed, and the known-failing cases below include
-       links that never reach data valid.
+     - No release is made. ``make pnr`` has not passed, the gate-level runs have no result on the
+       present RTL, and ``make synth`` has not been run on it.
    * - relative branch-metric scale
      - The detector's branch-metric clip (63) and shift (4) are absolute, for the reason given in the
        microarchitecture (Branch-metric scale). Above a signal scale of about 95 the clip cuts the
@@ -49,6 +47,11 @@ Features not yet built
        file forms the next value of every setting, but brings out only those of the calibration
        copies and the sequencer thresholds, and ``arx_mlse``, ``arx_retime``, ``arx_cdr`` and
        ``arx_adapt`` take no next values yet.
+   * - one leading-one search
+     - ``arx_cdr`` (the reciprocal of the signal scale and its square), ``arx_adapt`` (the outer
+       target) and ``arx_table`` each write their own leading-one search over a register. One shared
+       module would serve all three. The calibration's two reductions over the slices are already one
+       module (``arx_tical_reduce``).
 
 Targets and tests
 -----------------
@@ -111,8 +114,9 @@ Targets and tests
        about six minutes at one job each), which is outside CI.
    * - code that no test reaches
      - ``make coverage`` lists what no unit testbench or top-level case reaches (verification plan,
-       Code coverage): the saturation of the 32-bit counters, the histogram bins and the SNR sum, and
-       the sequencer's stage timer at its top value. No test checks these paths.
+       Code coverage): the saturation of the 32-bit counters, the histogram bins and the SNR sum, the
+       background gain step's window count at its top value and the calibration's mean magnitude at
+       255. No test checks these paths.
    * - detector area
      - Above the plan's 0.6 to 1.5 M cells. ``make synth`` on revision 0dc803e measured the detector
        at 1,584,087 cells at 144 lanes (build document, Detector area): eight decoders of 96,046 cells

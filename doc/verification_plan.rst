@@ -1574,32 +1574,32 @@ exclusion with its reason.
 The coverage data holds no cover point of the test plan, because the checkers have no ``cover
 property`` and no covergroup, so the cover points are checked from the logs as described above.
 
-.. list-table:: ``make coverage`` of revision 27e55b3, 33 unit testbench runs and the 74 passing top-level cases of 81
+.. list-table:: ``make coverage`` of revision 3fd2891, 33 unit testbench runs and the 111 top-level cases of the small build
    :header-rows: 1
    :widths: 20 40 40
 
    * - unit
      - lines
      - branches
+   * - ``adapt``
+     - 254 of 254
+     - 115 of 116
    * - ``mon``
-     - 163 of 163
-     - 77 of 80
-   * - ``seq``
-     - 98 of 99
-     - 35 of 36
+     - 158 of 158
+     - 73 of 76
    * - ``tical``
-     - 316 of 316
-     - 152 of 153
+     - 332 of 332
+     - 165 of 166
    * - every other unit
      - all
      - all
    * - whole design
-     - 1,573 of 1,574 (99.9 percent)
-     - 664 of 669 (99.3 percent)
+     - 1,725 of 1,725 (100.0 percent)
+     - 715 of 720 (99.3 percent)
 
-All 35 cover point rows are hit.
+All 36 cover point rows are hit.
 
-.. list-table:: Lines and branches that no test reaches
+.. list-table:: Branches that no test reaches
    :header-rows: 1
    :widths: 30 70
 
@@ -1608,9 +1608,10 @@ All 35 cover point rows are hit.
    * - ``arx_mon_counter.v`` line 25, ``arx_mon_hist.v`` line 62, ``arx_mon_stats.v`` line 164
      - Saturation of a 32-bit event counter, histogram bin and SNR sum. No case comes near the top
        of their range.
-   * - ``arx_seq.v`` lines 157 and 158
-     - The stage timer held at its top value. No case stays 65,535 cycles in one stage.
-   * - ``arx_tical.v`` line 382
+   * - ``arx_adapt_gain.v`` line 122
+     - The background gain step's window count since the last step, held at 65,535. No case runs
+       that many calibration windows after a step.
+   * - ``arx_tical.v`` line 453
      - The calibration's mean magnitude saturated at 255. No case has a mean ingress magnitude of
        256 or more, which the 8-bit samples cannot reach.
 

@@ -28,13 +28,13 @@ with a C++ Verilator testbench, a bit-exact C++ model and a NumPy/SciPy floating
 | one table stage of targets, rho, expected values and the signal scale with its reciprocal in two banks, so settings reach a word together (arx_table) | built |
 | slicer with adaptive targets and speculative one-tap feedback resolved by a parallel prefix (arx_slicer) | built |
 | sliding-block Viterbi detector, 4 states, 12/18/12 windows, modulo path metrics, reliability from the ACS margin (arx_mlse) | built |
-| Mueller-Muller clock recovery with per-slice sums, PI loop filter with gains normalized by the signal scale, slew limit, frequency detector and lock (arx_cdr) | built |
+| Mueller-Muller clock recovery with per-slice sums, PI loop filter with gains normalized by the signal scale, slew limit, frequency detector, and frequency lock on the change of the code advance between 2,048-cycle windows, which holds under the jitter tone (arx_cdr) | built |
 | feed-forward timing correction of each word by its own measured timing error, gain normalized by the signal scale of the word's bank, lanes whose main-tap sample was saturated at the ingress left uncorrected (arx_retime) | built |
 | sign-sign LMS of taps, targets and rho, pinned main tap, c(-1) and c(+1) windows, rho cap, decision-free start of rho, target step following the signal scale, starting targets from the calibrated magnitude, presets reloaded after a stage timeout, freeze windows (arx_adapt) | built |
 | precoder inverse, Gray decode, bit order (arx_decode) | built |
 | bring-up sequencer with timeouts, lock monitor with thresholds relative to the signal scale that holds through windows without a timing update, relock and signal-loss handling (arx_seq) | built |
-| PRBS7/15/31 checkers on the full word, four 256-bin histograms in one-port RAMs, SNR window, pseudo-error, disagreement and saturation counts (arx_mon) | built |
-| APB4 register file with shadow sets committed atomically through toggle handshakes, snapshots, indirect reads, interrupts, and resets of either domain alone (arx_csr) | built |
+| PRBS7/15/31 checkers on the full word, four 256-bin histograms in one-port RAMs, SNR window, pseudo-error, disagreement and saturation counts, every counter taking the delivered word at the edge of the word count (arx_mon) | built |
+| APB4 register file with shadow sets committed through toggle handshakes, the calibration, sequencer and monitor sets each applying at one edge, snapshots, indirect reads, interrupts, and resets of either domain alone (arx_csr) | built, except that some fields of the control, clock-loop and adaptation sets apply one edge after the others (known issues) |
 | C register header `sw/arx_rx_regs.h`, generated with the RTL constants and the register tables of `doc/interface.rst` from `sw/regmap.tsv` by `sw/gen_regs.py` | built |
 
 The known-issues list (`doc/known_issues.rst`) has every missing feature, failing test and missed
@@ -42,31 +42,31 @@ target.
 
 ## Measured results
 
-Each figure names the make target that measured it. The requirements give the targets. The rows
-of `make sweep`, the jitter runs, the cold-start lock cycles, the suite counts and coverage were
-measured on revision 4f7033a, with the simulators that `bash .ci/run` built in a clean clone. The
-invariant and the float model were measured on earlier revisions (5310a1e or before) and have not
-been repeated. SER is that of the delivered data (`m_rx_data`,
-decided by the sequence detector) against the transmitted symbols.
+Each figure names the make target that measured it and the revision it was measured on. The
+required column gives the target. The suite counts, the cold-start lock cycles and coverage were
+measured on revision 3fd2891 by `bash .ci/run` in a clean clone with an empty HOME. SER is that of
+the delivered data (`m_rx_data`, decided by the sequence detector) against the transmitted symbols.
 
 | target | required | measured | make target |
 |---|---|---|---|
-| SNR at SER 2e-4, flat channel, against theory 0.75 erfc(sqrt(SNR/10)) | within 0.2 dB | small build 18.372 dB, +0.147 dB; large build 18.314 dB, +0.088 dB | `make sweep BUILD=small` and `BUILD=large` |
-| SNR at SER 2e-4, optical channel, against the float model (18.710 dB with one lane in 72 sampled for the small build, 18.692 dB with one in 144 for the large) | within 0.3 dB | small build 18.898 dB, +0.188 dB; large build 18.865 dB, +0.173 dB (each between the points at 18.5 and 19.0 dB, 400 errors each) | `make sweep BUILD=small CHANNEL=optical` and `BUILD=large` |
-| SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm, against no jitter, 3 million symbols, at least 549 errors per point | at most 2 | small build: flat (18.3 dB) 1.09, optical (19.0 dB) 1.03, strong postcursor (19.0 dB) 1.24; large build: flat 1.09, optical 0.97, strong postcursor 1.07 | `make jitter BUILD=small` and `BUILD=large` for flat, the same runs with `--channel` and `--snr 19.0` for the others |
-| cold start to data valid with the detector on (random phase, ±150 ppm, offsets up to 6 LSB, gain spread, skews up to 0.05 UI) | 60,000 cycles | flat, optical and strong-postcursor channels at +150 and -150 ppm: small build 17,269 to 20,853 cycles, large build 17,269 to 18,805; with the jitter tone at +150 ppm: small 17,269 to 36,445, large 17,269 to 20,341; at half the harness's analog gain: small 18,293 to 20,341, large 18,805 to 23,927; at twice the gain no data valid (known issues) | `make test` (`cold_*`, `jitter_*` cases) |
+| SNR at SER 2e-4, flat channel, against theory 0.75 erfc(sqrt(SNR/10)) | within 0.2 dB | small build 18.372 dB, +0.147 dB; large build 18.314 dB, +0.088 dB (revision 4f7033a) | `make sweep BUILD=small` and `BUILD=large` |
+| SNR at SER 2e-4, optical channel, against the float model (18.710 dB with one lane in 72 sampled for the small build, 18.692 dB with one in 144 for the large, revision f07f5d7) | within 0.3 dB | small build 18.898 dB, +0.188 dB; large build 18.865 dB, +0.173 dB (each between the points at 18.5 and 19.0 dB, 400 errors each, revision 4f7033a) | `make sweep BUILD=small CHANNEL=optical` and `BUILD=large` |
+| SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm, against no jitter, 3 million symbols, at least 536 errors per point | at most 2 | small build: flat (18.3 dB) 1.09, optical (19.0 dB) 1.15, strong postcursor (19.0 dB) 0.80; large build: flat 1.15, optical 1.11, strong postcursor 0.99 (revision 3fd2891) | `make jitter BUILD=small` and `BUILD=large` for flat, the same runs with `--channel` and `--snr 19.0` for the others |
+| cold start to data valid with the detector on (random phase, ±150 ppm, offsets up to 6 LSB, gain spread, skews up to 0.05 UI) | 60,000 cycles | flat, optical and strong-postcursor channels at +150 and -150 ppm: small build 21,365 to 24,437 cycles, large build 21,365 to 24,437; under the jitter tone on every channel at +150 and -150 ppm, detector on and off: small 20,341 to 34,022, large 21,365 to 27,509; at half the harness's analog gain: small 22,901 to 26,485, large 22,901 to 29,559; at the top of the input range: small 19,829 to 24,437, large 21,365 to 24,437; at twice the gain, above the input range, no data valid and the calibration timeouts counted, then data valid 20,910 to 23,982 cycles after the gain returns to 1.0 in both builds | `make test` (`cold_*`, `flock_tone_*`, `jitter_*` cases) |
 | bits per cycle from data valid on, no gap, loss or duplicate across phase wraps, commits and calibration updates | 288 large, 144 small | met in every top-level case that reaches data valid, including a phase wrap forced onto a commit edge | `make test` (`prbs_wraps`, `commit_*`) |
-| directed and random top-level suites on fixed seeds, every delivered word PRBS-checked, events in traffic drawn from the seed (signal loss, saturation bursts, resets of either domain, register writes and commits, freeze, force, snapshots) | every case passes | small build 84 of 92 (76 directed, 16 random), large build 77 of 84 (76 directed, 8 random), on revision 4f7033a; the failing cases are listed with their reasons | `make test` |
+| directed and random top-level suites on fixed seeds, every delivered word PRBS-checked, events in traffic drawn from the seed (signal loss, saturation bursts, resets of either domain, register writes and commits, freeze, force, snapshots) | every case passes | small build 111 of 111 (95 directed, 16 random), large build 103 of 103 (95 directed, 8 random), none known-failing | `make test` |
 | equalizer, corrected word, detector output, reliability and decoded bits against the bit-exact model, with every commit and calibration update replayed | exact | exact | `make test` (`model_match`, `commit_traffic` and unit testbenches) |
-| sliding-block decisions against a full-length Viterbi on the model, 10 million symbols per case | under 1e-5 | 0 on flat, postcursor, optical and postcursor with rho at its cap | `make invariant` |
-| float model, SNR at SER 2e-4 with adaptation and the detector | reference | flat 18.228 dB, optical 18.692 dB, postcursor 18.410 dB | `make float-sweep CHANNEL=<channel>` |
+| sliding-block decisions against a full-length Viterbi on the model, 10 million symbols per case | under 1e-5 | 0 on flat, postcursor, optical and postcursor with rho at its cap (revision f07f5d7) | `make invariant` |
+| float model, SNR at SER 2e-4 with adaptation and the detector | reference | flat 18.228 dB, optical 18.692 dB, postcursor 18.410 dB (revision f07f5d7; the sweeps were stopped once the points on both sides of 2e-4 had 400 errors, at 18.5 dB for flat and postcursor and 19.0 dB for optical) | `make float-sweep CHANNEL=<channel>` |
 | 60,000-cycle single-level run on the flat channel at +150 ppm: phase drift and errors | clock loop holds, no error | small build 0.0156 UI, large build 0.0156 UI, no error or slip (revision 0e2a630, the case's own seed) | `make test-top-long` (`single_level_long`) |
-| register writes and commits of every set in traffic, resets of each domain alone after odd and even commits and during a commit | no gap, loss or duplicate | met in both builds | `make test` (`reg_traffic`, `reset_*`) |
+| register writes and commits of every set in traffic, each set alone with every field moved, resets of each domain alone after odd and even commits and during a commit | no gap, loss or duplicate | met in both builds | `make test` (`reg_traffic`, `commit_fields`, `reset_*`) |
 | the block's PRBS error count against the harness count by the same rule | equal | equal | `make test` (`prbs_noise`) |
-| fraction of samples at the 8-bit rails at the ingress output against the ADC, optical channel | no higher | none at the ingress against 3.4 percent at the ADC (small build) and 3.6 percent (large build), from data valid on; largest ingress magnitude 116 | `make test` (`rails_optical`) |
+| fraction of samples at the 8-bit rails at the ingress output against the ADC, optical channel | no higher | none at the ingress against 3.4 percent at the ADC (small build) and 3.5 percent (large build), from data valid on; largest ingress magnitude 116 | `make test` (`rails_optical`) |
 | fraction of samples at the 8-bit rails at the ingress output against the ADC at half the analog gain on the optical channel, after the SNR falls from 32 to 15 dB and after a 1.3x rise of the analog gain over 16,000 cycles, with the background gain step | no higher, from 10,240 cycles after the fall or the end of the rise | none at either point in both builds (revision 73107d9); from data valid on, the ingress has 3.0e-5 at the rails after the fall (large build, none in the small build, whose step came in frequency acquisition) and 1 and 2 samples in the rise (small, large); one step in every run; no error in the rise, model replay exact | `make test` (`rails_optical_half_low_snr`, `rails_optical_ramp`) |
-| a gain of 1.25 written in traffic (`CAL_SCALE.FACTOR` 320, `COMMAND.GAIN_WRITE`): common gain (C x F + 128) >> 8, targets scaled, the ingress and the slicer change at one word | exact, no error, gap or slip | small build C 484 to 605, targets -91 -31 30 91 to -114 -39 38 114; large build C 492 to 615, targets -92 -30 31 92 to -115 -39 39 115; no error, every word PRBS-checked; refused writes change nothing | `make test` (`cal_gain_write`, `cal_gain_refused`) |
-| line and branch coverage of the RTL, small build, unit testbenches and the passing top-level cases, and the test plan's cover points | 90 percent, every cover point | 99.9 percent of lines, 99.3 percent of branches, 35 of 35 cover points | `make coverage` |
+| a gain of 1.25 written in traffic (`CAL_SCALE.FACTOR` 320, `COMMAND.GAIN_WRITE`): common gain (C x F + 128) >> 8, targets scaled, the ingress and the slicer change at one word | exact, no error, gap or slip | small build mean slice gain 484.4 to 605.5 against C' - C = 121, targets -114 -37 39 114 after the write; large build 492.1 to 615.2 against 123, targets -115 -39 39 115; no error, every word PRBS-checked; refused writes change nothing | `make test` (`cal_gain_write`, `cal_gain_refused`) |
+| line and branch coverage of the RTL, small build, unit testbenches and the top-level cases, and the test plan's cover points | 90 percent, every cover point | 100.0 percent of lines, 99.3 percent of branches, 36 of 36 cover points | `make coverage` |
+| monitor counters in a snapshot against the testbench's own counts over the words that `CNT_WORDS` counts, with saturation bursts, disagreements and pseudo-errors in flight | exact | exact at every snapshot and at the end of the run in both builds, and in every case run with the model | `make test` (`snapshot_counts` and the cases with `--check-model`) |
+| SER per reliability grade (`m_rx_rel`), flat channel at 16.0 dB and optical at 16.5 dB, each at the nominal gain and after a gain write of 1.25, 20 million symbols per run | a higher grade never has a higher SER | met in both builds, every grade at least 187 errors; small build flat grades 0 to 3: 2.80e-1, 3.84e-2, 1.55e-3, 1.11e-5 at a signal scale of 91, and 2.87e-1, 3.83e-2, 1.53e-3, 1.18e-5 at 114 after the write; the optical channel reaches a scale of 93 with the write (revision 3767ab8, build document, Reliability grades) | `make grades BUILD=small` and `BUILD=large` |
 
 | unit of arx_top, large build, slow corner (ASAP7 WC, 2,711 ps) | cells | worst setup slack, ps | make target |
 |---|---|---|---|
@@ -88,21 +88,23 @@ decided by the sequence detector) against the transmitted symbols.
 | u_tical (arx_tical) | 220,006 | +1,081 | `make synth` |
 
 Every row comes from one run of `make synth` on revision 0dc803e, whose RTL is that of 1e04409. It
-took 87 minutes to the netlist and 45 minutes of timing, at a peak of 4.4 GB. The RTL has changed
-since in six units (the gain write in `arx_adapt`, `arx_tical` and `arx_csr`, the ingress flags into
-`arx_retime`, the lock monitor's window rule in `arx_seq` and the timing detector's negative terms
-in `arx_cdr`), and `make synth` has not been run on that RTL. `make synth` checks setup only, at the
-slow corner, and times every repeated block alone against its timing model at the top (build
-document, Hierarchical timing). The slack of a unit is the worse of its paths at the top and inside
-its repeated blocks.
+took 87 minutes to the netlist and 45 minutes of timing, at a peak of 4.4 GB. Every unit but
+`arx_decode`, `arx_ingress`, `arx_slicer`, `arx_ffe` and `arx_mlse` has changed since (among the
+changes the gain write and the background gain step, the frequency lock, the monitor's counter
+alignment, the commit edges and the timing detector's negative terms), as has the synthesis script
+that keeps register copies, and `make synth` has not been run on that RTL. `make synth` checks setup
+only, at the slow corner, and times every repeated block alone against its timing model at the top
+(build document, Hierarchical timing). The slack of a unit is the worse of its paths at the top and
+inside its repeated blocks.
 
 The per-unit table of the whole-block run and the detector figures are in `doc/build.rst`.
 
 Layout of the small build, unit by unit (`make pnr-<unit>`, checked by `make pnr-check`). The
 revision column gives the RTL and flow settings of each row, and the RTL of each unit listed is
-unchanged up to the present revision, but for the timing detector of `arx_cdr` (revision a5f5aa6). A
-unit is laid out whole (72 lanes) unless the size column says otherwise. Slack is in ps at the slow
-(WC) and fast (BC) corners, with 2,711 ps on `clk`.
+unchanged up to the present revision. A unit is laid out whole (72 lanes) unless the size column
+says otherwise. Slack is in ps at the slow (WC) and fast (BC) corners, with 2,711 ps on `clk`. The BC
+figures of `arx_mlse`, `arx_ffe_group` and `arx_decode` include the extracted wire parasitics. Those
+of `arx_seq`, `arx_ingress` and `arx_slicer` were taken without them (known issues).
 
 | unit | size | cells | area, um2 | setup WC | hold WC | setup BC | hold BC | routed, DRC | revision | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -110,13 +112,11 @@ unit is laid out whole (72 lanes) unless the size column says otherwise. Slack i
 | arx_decode | whole | 2,104 | 282.3 | +1,762.6 | +9.6 | +1,939.4 | +68.4 | every net, 0 | 60fa3a2 | `make pnr-arx_decode` |
 | arx_ingress | `LANES 4` | 4,772 | 541.1 | +762.4 | +42.9 | +1,543.5 | +49.6 | every net, 0 | 1e04409 | `make pnr-arx_ingress` |
 | arx_slicer | `LANES 8` | 8,588 | 995.7 | +1,073.5 | +38.1 | +1,711.9 | +43.8 | every net, 0 | 1e04409 | `make pnr-arx_slicer` |
-| arx_table | whole | 10,130 | 1,337.0 | +1,047.9 | +62.3 | +1,945.6 | +55.8 | every net, 0 | 1e04409 | `make pnr-arx_table` |
-| arx_mon | whole | 13,449 | 2,939.9 | +1,161.3 | +44.0 | +1,834.9 | +31.7 | every net, 0 | 1e04409 | `make pnr-arx_mon` |
-| arx_cdr | whole | 28,590 | 3,397.8 | +239.0 | +53.9 | +1,304.7 | +43.8 | every net, 0 | 0dc803e | `make pnr-arx_cdr` |
+| arx_ffe_group | `GROUP_LANES 3` | 12,976 | 1,841.7 | +1,260.0 | +19.9 | +1,740.7 | +69.2 | every net, 0 | d45b5f9, corner step of 60fa3a2 | `make pnr-arx_ffe_group` |
+| arx_mlse | `LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1` | 35,267 | 4,562.2 | +790.5 | +51.4 | +1,568.7 | +20.3 | every net, 0 | d45b5f9, corner step of 60fa3a2 | `make pnr-arx_mlse` |
 
-The other units (`arx_mlse`, `arx_retime`, `arx_adapt`, `arx_csr`, `arx_tical` and the equalizer's
-lane group `arx_ffe_group`, which stands in for `arx_ffe`) have no layout result of their present
-RTL, nor has `arx_cdr` since its timing detector changed, so `make pnr` has not passed (known
+The other units (`arx_table`, `arx_mon`, `arx_cdr`, `arx_retime`, `arx_adapt`, `arx_csr` and
+`arx_tical`) have no layout result of their present RTL, so `make pnr` has not passed (known
 issues). Their state is in the build document (Layout results).
 
 ## Running
