@@ -27,8 +27,10 @@ whether that test or run has been done on the design as it stands.
      - run: ``make jitter-study`` gives a ratio of 4.0 at nine cycles in the large build. At the
        detector output the RTL with timing correction and the loop gains normalized by the signal
        scale measures 1.09, 1.03 and 1.24 on the flat, optical and strong-postcursor channels in the
-       small build and 1.09, 0.97 and 1.07 in the large build (``make jitter`` and the same runs with
-       ``--channel``, revision 4f7033a)
+       small build and 1.15, 1.11 and 0.99 in the large build (``make jitter`` and the same runs with
+       ``--channel``, revision 3fd2891). Under the tone the frequency lock compares the code advance
+       of successive 2,048-cycle windows, and cold starts under it on every channel at +150 and
+       -150 ppm, with the detector on and off, reach data valid in both builds (``flock_tone_*``)
    * - R2
      - A four-way ACS step with its branch metric computed in the same stage does not fit two steps in
        2.71 ns.
@@ -209,7 +211,8 @@ whether that test or run has been done on the design as it stands.
        apply relative to the signal scale. ``low_snr_*`` hold valid at 15 dB on every channel and
        ``lock_loss_gain_half`` and ``lock_loss_gain_unit`` raise lock loss, and
        ``lock_loss_gain_double`` does so once its gain has returned to 1.0 (T1). The branch-metric
-       scale stays absolute (known issues)
+       scale stays absolute (known issues), and ``make grades`` finds the reliability grades in order
+       on the flat channel at a signal scale of 114 (revision 3767ab8)
    * - T3
      - Calibration that keeps adjusting through frozen adaptation moves the gains during a long
        outer-level run or a saturation burst.
@@ -227,7 +230,13 @@ whether that test or run has been done on the design as it stands.
        lock loss in the run. Since a lock-monitor window with a word that gave the clock loop no
        update cannot lose the lock, ``cal_hold_outer`` passes in both builds (revision 8763e49). A
        gain written through the registers is built (microarchitecture, Gain write), and its
-       top-level cases ``cal_gain_write`` and ``cal_gain_refused`` pass in both builds.
+       top-level cases ``cal_gain_write`` and ``cal_gain_refused`` pass in both builds. A held gain
+       clips at the ingress when the noise or the amplitude rises later, so a background step lowers
+       the common gain and the targets through the same path while the window peak stays at the rails
+       (microarchitecture, Background gain step). The saturation bursts of ``cal_hold_burst`` take
+       no step, and ``rails_optical_half_low_snr`` and ``rails_optical_ramp`` pass in both builds
+       (revision 3fd2891), each with one step and the ingress rail check counted from 10,240 cycles
+       after the event (known issues).
    * - T4
      - A clip-rate servo cannot keep calibration from clipping, because at a negligible clip rate it
        sees too few clips to converge.
@@ -249,6 +258,9 @@ whether that test or run has been done on the design as it stands.
        slower one. On revision 0dc803e the decoders' inputs see at most 134.9 ps, within the 320 ps
        limit. With the equalizer's correction word copied per lane group, the tap steps per
        integrator and the calibration settings per group of six slices, and their flip-flops kept,
-       36 pins and one driver remain over the limits, all on the calibration's window-start strobe, whose copies synthesis still merged
-       (known issues). ``make synth-compare`` at 36 lanes found the models never optimistic against
+       36 pins and one driver remain over the limits, all on the calibration's window-start strobe,
+       whose copies synthesis merged. The merge came from Yosys folding a register whose bits are
+       one signal, and since revision 85b92c1 the synthesis script splits kept registers into single
+       flip-flops, which keeps the six copies (``make synth-unit UNIT=arx_tical UNIT_LANES=36``).
+       ``make synth`` has not been run since (known issues). ``make synth-compare`` at 36 lanes found the models never optimistic against
        flat timing
