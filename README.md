@@ -49,8 +49,8 @@ the delivered data (`m_rx_data`, decided by the sequence detector) against the t
 
 | target | required | measured | make target |
 |---|---|---|---|
-| SNR at SER 2e-4, flat channel, against theory 0.75 erfc(sqrt(SNR/10)) | within 0.2 dB | small build 18.372 dB, +0.147 dB; large build 18.314 dB, +0.088 dB (revision 4f7033a) | `make sweep BUILD=small` and `BUILD=large` |
-| SNR at SER 2e-4, optical channel, against the float model (18.710 dB with one lane in 72 sampled for the small build, 18.692 dB with one in 144 for the large, revision f07f5d7) | within 0.3 dB | small build 18.898 dB, +0.188 dB; large build 18.865 dB, +0.173 dB (each between the points at 18.5 and 19.0 dB, 400 errors each, revision 4f7033a) | `make sweep BUILD=small CHANNEL=optical` and `BUILD=large` |
+| SNR at SER 2e-4, flat channel, against theory 0.75 erfc(sqrt(SNR/10)) = 18.225 dB | within 0.2 dB | small build 18.370 dB, +0.145 dB; large build 18.317 dB, +0.091 dB (revision 3fd2891, points from 17.5 to 19.5 dB, 400 errors each where used) | `build/<build>/arx_sim --sweep snr=17.5:19.5:0.5 --channel flat --seed 1`, the points of `make sweep` around 2e-4 |
+| SNR at SER 2e-4, optical channel, against the float model (18.710 dB with one lane in 72 sampled for the small build, 18.692 dB with one in 144 for the large, revision f07f5d7) | within 0.3 dB | small build 18.934 dB, +0.224 dB; large build 18.876 dB, +0.184 dB (revision 3fd2891, each between the points at 18.5 and 19.0 dB, 400 errors each) | `build/<build>/arx_sim --sweep snr=17.5:19.5:0.5 --channel optical --seed 1`, the points of `make sweep CHANNEL=optical` around 2e-4 |
 | SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm, against no jitter, 3 million symbols, at least 536 errors per point | at most 2 | small build: flat (18.3 dB) 1.09, optical (19.0 dB) 1.15, strong postcursor (19.0 dB) 0.80; large build: flat 1.15, optical 1.11, strong postcursor 0.99 (revision 3fd2891) | `make jitter BUILD=small` and `BUILD=large` for flat, the same runs with `--channel` and `--snr 19.0` for the others |
 | cold start to data valid with the detector on (random phase, ±150 ppm, offsets up to 6 LSB, gain spread, skews up to 0.05 UI) | 60,000 cycles | flat, optical and strong-postcursor channels at +150 and -150 ppm: small build 21,365 to 24,437 cycles, large build 21,365 to 24,437; under the jitter tone on every channel at +150 and -150 ppm, detector on and off: small 20,341 to 34,022, large 21,365 to 27,509; at half the harness's analog gain: small 22,901 to 26,485, large 22,901 to 29,559; at the top of the input range: small 19,829 to 24,437, large 21,365 to 24,437; at twice the gain, above the input range, no data valid and the calibration timeouts counted, then data valid 20,910 to 23,982 cycles after the gain returns to 1.0 in both builds | `make test` (`cold_*`, `flock_tone_*`, `jitter_*` cases) |
 | bits per cycle from data valid on, no gap, loss or duplicate across phase wraps, commits and calibration updates | 288 large, 144 small | met in every top-level case that reaches data valid, including a phase wrap forced onto a commit edge | `make test` (`prbs_wraps`, `commit_*`) |
