@@ -1432,11 +1432,9 @@ random test stays in its list and is named in the known-failing list like a dire
    * - ``make test-random-long BUILD=small``
      - 48 (3001 to 3048)
      - 2,000,000
-     - four at a time beside a CI run, 26 to 40 s each (revision 27e55b3): 47 passed and
-       ``random_long_04`` failed. ``random_long_26`` and ``random_long_40``, known-failing
-       on revision 1a1c615, pass. On revision 69f6fb7 ``random_long_01``, ``random_long_04``,
-       ``random_long_26`` and ``random_long_40`` pass (17 to 25 s each, two at a time), and the
-       other 44 were not run again. It was not run in the large build.
+     - all 48 pass on revision 3fd2891, ``random_long_04`` among them, six at a time beside a CI
+       run and a layout, 8 to 28 s each (``make test-random-long BUILD=small TOP_JOBS=6``). It was
+       not run in the large build.
 
 Cover points
 ------------
