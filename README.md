@@ -133,9 +133,8 @@ make -j"$jobs" lint && make -j"$jobs" test BUILD=small && make -j"$jobs" test BU
 
 `start_coverage_build` compiles the coverage simulators (`make coverage-build`) in the background
 beside elab, formal and model-checks, and the coverage step waits for them. A run of revision
-4f7033a in a clean clone with an empty HOME passed every step in 55 minutes on eight cores shared
-with a layout run and SER measurements (build document, Continuous integration). A run of an
-earlier revision on two cores took about 73 minutes.
+3fd2891 in a clean clone with an empty HOME passed every step in 30 minutes (1,822 s) on eight cores
+shared with a layout run and SER measurements (build document, Continuous integration).
 
 The simulator built by `make test` runs one link from cold start:
 
