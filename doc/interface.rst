@@ -500,10 +500,13 @@ signal scale or gain. A copy loaded from the setting in force changes one edge a
 loaded from the value that the setting takes at the coming edge changes with it. Registers further
 down a pipeline that use the field are not counted.
 
-A relative field is multiplied by the signal scale of the newest bank (``LOCK_THR``, ``UNLOCK_THR``,
-``TED_THR``) or by the common gain C (``CAL_GAIN.SETTLE_STEP``). The product that changes at N is the
-new field times the scale or gain in force in the cycle before N, and a later change of the scale or
-gain reaches the product one edge after the scale or gain changes.
+A relative field is combined with a signal scale or gain. ``LOCK_THR``, ``UNLOCK_THR`` and
+``TED_THR`` are multiplied by the scale of the newest bank, ``REL_THR`` and ``SREL_THR`` by the
+scale of each bank, and ``CAL_GAIN.SETTLE_STEP`` by the common gain C. ``RETIME.GAIN`` and the
+``CDR_GAIN`` fields are folded with the reciprocal of the scale, and ``LEVEL_ACQ`` and ``LEVEL_TRK``
+with its octave. The product that changes at N is the new field combined with the scale or gain as
+the unit holds it in the cycle before N, and a later change of the scale or gain reaches the product
+one edge after it reaches the unit.
 
 .. list-table:: Edge at which a committed field applies, N being the edge that takes the commit
    :header-rows: 1
@@ -513,30 +516,17 @@ gain reaches the product one edge after the scale or gain changes.
      - fields
      - edge
    * - ``CTRL``
-     - ``PRECODE``, ``BIT_SWAP``
-     - N
-   * - ``CTRL``
-     - ``DET_ENABLE``, ``RETIME_ENABLE``, ``RETIME``, ``REL_THR``
-     - N + 1
-   * - ``CTRL``
-     - ``SREL_THR``
-     - N + 2
-   * - ``CDR``
-     - ``KF_ACQ``, ``FLOCK_WIN``, ``FLOCK_THR``, ``MIN_TRANS``, ``HOLD_SHIFT``
+     - every field
      - N
    * - ``CDR``
-     - ``KP_ACQ``, ``KI_ACQ``, ``KP_TRK``, ``KI_TRK``
-     - N + 1
+     - every field
+     - N
    * - ``SEQ``
      - every field
      - N
    * - ``ADAPT``
-     - ``ADAPT_CTRL``, ``BLIND_SHIFT``, ``BLIND_WINDOWS``, ``ADAPT_WINDOW``, ``ADAPT_SAT``
+     - every field
      - N
-   * - ``ADAPT``
-     - ``ADAPT_MAIN``, ``ADAPT_PRE``, ``ADAPT_POST``, ``ADAPT_RHO``, ``ADAPT_SHIFT0``, ``RHO_ACQ``,
-       ``RHO_TRK``
-     - N + 1
    * - ``FORCE``
      - every field
      - N
@@ -549,7 +539,6 @@ gain reaches the product one edge after the scale or gain changes.
 
 The ``MON`` set passes one register after the setting in force, so that ``PE_THR``, which is applied
 through a registered product with the signal scale, and the other fields apply at the same edge.
-``CTRL``, ``CDR`` and ``ADAPT`` do not yet apply at one edge (known issues).
 
 Commands and snapshots
 ~~~~~~~~~~~~~~~~~~~~~~

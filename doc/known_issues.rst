@@ -41,14 +41,6 @@ Features not yet built
        scale of 114 after a gain write of 1.25, with each grade's SER within 6 percent of its
        figure at 91. The optical channel reaches only 93 after the same write, so the clip is not
        measured on it.
-   * - sets that apply over more than one edge
-     - The calibration and sequencer sets apply at the commit edge, and the monitor set at one edge
-       after it. In the control, clock-loop and adaptation sets, the units still register some
-       fields from the settings in force, so these fields apply one edge late (two for
-       ``SREL_THR``), as the table of commit edges in the interface specification gives. The register
-       file forms the next value of every setting, but brings out only those of the calibration
-       copies and the sequencer thresholds, and ``arx_mlse``, ``arx_retime``, ``arx_cdr`` and
-       ``arx_adapt`` take no next values yet.
 
 Targets and tests
 -----------------

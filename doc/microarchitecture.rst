@@ -1343,7 +1343,7 @@ select.
      - per lane, the 10-bit sample up to the first tap that reads the lane
    * - relative limits
      - every edge
-     - per bank, the scale and its square, three 9-bit margin limits and three 8-bit slicer limits
+     - per bank, the square of the scale, three 9-bit margin limits and three 8-bit slicer limits
    * - word settings
      - edges g to g + 24
      - version, enable, valid, the slicer thresholds and the margin limits of the word's bank, each as
@@ -1389,8 +1389,9 @@ new setting or scale needs no handshake. Per bank, o^2 is registered from ``oute
 margin limits are registered from it and from ``cfg_rel_thr`` as presented at the same edge, as
 9-bit values saturated at 511. At edge g + 1 the version of word w selects its bank's margin limits
 into the threshold line that runs with the word through the decoder stages. The slicer limits are
-registered at edge g + 1 from the ``cfg_slicer_rel_thr`` of edge g and the bank's scale at edge g,
-saturated at 255, and the version of word w selects them for the compare of its errors. A saturated
+registered at edge g from the ``cfg_slicer_rel_thr`` and the bank's scale presented at that edge,
+saturated at 255, and at edge g + 1 the version of word w selects its bank's slicer limits into a
+register for the compare of its errors. A saturated
 limit lies above the largest margin (255) or error magnitude (128), so the saturation changes no
 grade.
 
@@ -2319,9 +2320,13 @@ in the register map.
 Beside the settings in force (``active``), ``arx_csr_rx`` drives ``active_next``, the value that each
 setting register takes at the coming edge: the reset value in reset, the shadow register in the
 cycle that takes a commit of its set, and the setting in force otherwise. ``arx_csr`` brings out the
-next values of the fields that the calibration copies and the sequencer thresholds are built from
-(``cfg_*_next``), so those registers change at the commit edge. The shadow register reaches them
-through the same cut crossing as the settings in force, and is stable for the same reason.
+next values (``cfg_*_next``) of every field that a unit copies into a register of its own or builds
+a registered product from. They feed the calibration copies, the sequencer thresholds, the detector
+enable and limits, the timing-correction enable, gain and shift, the folded clock-loop gains, and
+the adaptation bounds and steps. The top connects these units to the next values, so every such
+register changes at the commit edge. The unit sections give their timing against the unit's own
+ports. The shadow register reaches them through the same cut crossing as the settings in force, and
+is stable for the same reason.
 
 Three toggle handshakes run from pclk to rx_clk (``arx_handshake_src`` and ``arx_handshake_dst``):
 commands, indirect reads and events. A request toggles the source's request register, the

@@ -192,16 +192,17 @@ model built from the register table. It resets each domain alone after odd and e
 commits and during commits, commands and indirect reads, and starts an access in the first cycle
 after each reset. A setting must read its reset value from a ``presetn`` pulse until it is written,
 and every read-write register of the table is read in that state in every run, in both builds. A run
-fails unless it has reached each of its coverage goals. The next values that leave the register file
-for the calibration copies and the sequencer thresholds (``cfg_*_next``) are read before every
-rx_clk edge, and each must equal its setting in force after that edge, with or without a commit or a
-reset at the edge.
+fails unless it has reached each of its coverage goals. Every next value that leaves the register
+file (``cfg_*_next``) is read before every rx_clk edge, and each must equal its setting in force
+after that edge, with or without a commit or a reset at the edge.
 
 Commit edges
 ~~~~~~~~~~~~
 
 The rule of the interface specification (Registers, Commit edges) is checked by bound assertions in
-every simulation that includes the unit, and by the ``formal-csr`` proof.
+every simulation that includes the unit, and by the ``formal-csr`` proof. The inputs of the unit
+checkers below carry the next values at the top, so a register that matches its inputs of the cycle
+before changes at the commit edge.
 
 .. list-table::
    :header-rows: 1
@@ -223,6 +224,19 @@ every simulation that includes the unit, and by the ``formal-csr`` proof.
    * - ``thresholds_apply_with_set`` (``arx_seq_sva``)
      - L, U and P equal (threshold input x ``s_outer``) >> 7 of the cycle before, the threshold inputs
        being the next values at the top
+   * - ``limits_apply_with_set`` (``arx_mlse_sva``)
+     - both banks' margin limits equal (``cfg_rel_thr`` x o^2) >> 13 and their slicer limits equal
+       (``cfg_slicer_rel_thr`` x o) >> 7, each saturated, and the first enable register equals
+       ``enable``, all of the cycle before except o of the margin limits, which is two cycles old
+   * - ``settings_apply_with_set`` (``arx_retime_sva``)
+     - both scaled gains equal (``cfg_gain`` x r) >> 6, and the shift and the first enable register
+       equal ``cfg_shift`` and ``enable``, all of the cycle before
+   * - ``gains_apply_with_set`` (``arx_cdr_sva``)
+     - the eight folded gain shifts equal the gain inputs plus the fold terms of ``s_recip``, all of
+       the cycle before
+   * - ``bounds_and_steps_apply_with_set`` (``arx_adapt_sva``)
+     - the main tap, the four tap bounds, the rho cap and the six step sizes equal the values the
+       checker forms from the inputs and ``s_outer`` of the cycle before
 
 .. list-table:: Alignment, for outputs read after rising edge t
    :header-rows: 1

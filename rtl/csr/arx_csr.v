@@ -27,10 +27,20 @@ module arx_csr #(
     output wire              [`ARX_SHIFT_W-1:0] cfg_retime_shift,
     output wire           [3*`ARX_MARGIN_W-1:0] cfg_rel_thr,
     output wire           [3*`ARX_MARGIN_W-1:0] cfg_slicer_rel_thr,
+    output wire                                 cfg_det_enable_next,
+    output wire                                 cfg_retime_enable_next,
+    output wire        [`ARX_RETIME_GAIN_W-1:0] cfg_retime_gain_next,
+    output wire              [`ARX_SHIFT_W-1:0] cfg_retime_shift_next,
+    output wire           [3*`ARX_MARGIN_W-1:0] cfg_rel_thr_next,
+    output wire           [3*`ARX_MARGIN_W-1:0] cfg_slicer_rel_thr_next,
     output wire              [`ARX_SHIFT_W-1:0] cfg_kp_acq,
     output wire              [`ARX_SHIFT_W-1:0] cfg_ki_acq,
     output wire              [`ARX_SHIFT_W-1:0] cfg_kp_trk,
     output wire              [`ARX_SHIFT_W-1:0] cfg_ki_trk,
+    output wire              [`ARX_SHIFT_W-1:0] cfg_kp_acq_next,
+    output wire              [`ARX_SHIFT_W-1:0] cfg_ki_acq_next,
+    output wire              [`ARX_SHIFT_W-1:0] cfg_kp_trk_next,
+    output wire              [`ARX_SHIFT_W-1:0] cfg_ki_trk_next,
     output wire              [`ARX_SHIFT_W-1:0] cfg_kf_acq,
     output wire                           [3:0] cfg_flock_win,
     output wire              [`ARX_TIMER_W-1:0] cfg_flock_thr,
@@ -66,6 +76,18 @@ module arx_csr #(
     output wire              [`ARX_SHIFT_W-1:0] cfg_level_shift_trk,
     output wire              [`ARX_SHIFT_W-1:0] cfg_rho_shift_acq,
     output wire              [`ARX_SHIFT_W-1:0] cfg_rho_shift_trk,
+    output wire               [`ARX_COEF_W-1:0] cfg_main_next,
+    output wire               [`ARX_COEF_W-1:0] cfg_pre_min_next,
+    output wire               [`ARX_COEF_W-1:0] cfg_pre_max_next,
+    output wire               [`ARX_COEF_W-1:0] cfg_post_min_next,
+    output wire               [`ARX_COEF_W-1:0] cfg_post_max_next,
+    output wire                [`ARX_RHO_W-1:0] cfg_rho_max_next,
+    output wire              [`ARX_SHIFT_W-1:0] cfg_tap_shift_acq_next,
+    output wire              [`ARX_SHIFT_W-1:0] cfg_tap_shift_trk_next,
+    output wire              [`ARX_SHIFT_W-1:0] cfg_level_shift_acq_next,
+    output wire              [`ARX_SHIFT_W-1:0] cfg_level_shift_trk_next,
+    output wire              [`ARX_SHIFT_W-1:0] cfg_rho_shift_acq_next,
+    output wire              [`ARX_SHIFT_W-1:0] cfg_rho_shift_trk_next,
     output wire              [`ARX_SHIFT_W-1:0] cfg_blind_shift,
     output wire              [`ARX_BLIND_W-1:0] cfg_blind_windows,
     output wire              [`ARX_TIMER_W-1:0] cfg_adapt_window,
@@ -783,6 +805,24 @@ module arx_csr #(
     setting[SREL_THR][`ARX_F_SREL_THR_THR0_LSB+:`ARX_F_SREL_THR_THR0_W]
   };
 
+  // next values for the detector and timing-correction copies
+  assign cfg_det_enable_next = setting_next[CTRL][`ARX_F_CTRL_DET_ENABLE_LSB];
+  assign cfg_retime_enable_next = setting_next[CTRL][`ARX_F_CTRL_RETIME_ENABLE_LSB];
+  assign cfg_retime_gain_next =
+      setting_next[RETIME][`ARX_F_RETIME_GAIN_LSB+:`ARX_F_RETIME_GAIN_W];
+  assign cfg_retime_shift_next =
+      setting_next[RETIME][`ARX_F_RETIME_SHIFT_LSB+:`ARX_F_RETIME_SHIFT_W];
+  assign cfg_rel_thr_next = {
+    setting_next[REL_THR][`ARX_F_REL_THR_THR2_LSB+:`ARX_F_REL_THR_THR2_W],
+    setting_next[REL_THR][`ARX_F_REL_THR_THR1_LSB+:`ARX_F_REL_THR_THR1_W],
+    setting_next[REL_THR][`ARX_F_REL_THR_THR0_LSB+:`ARX_F_REL_THR_THR0_W]
+  };
+  assign cfg_slicer_rel_thr_next = {
+    setting_next[SREL_THR][`ARX_F_SREL_THR_THR2_LSB+:`ARX_F_SREL_THR_THR2_W],
+    setting_next[SREL_THR][`ARX_F_SREL_THR_THR1_LSB+:`ARX_F_SREL_THR_THR1_W],
+    setting_next[SREL_THR][`ARX_F_SREL_THR_THR0_LSB+:`ARX_F_SREL_THR_THR0_W]
+  };
+
   assign cfg_kp_acq = setting[CDR_GAIN][`ARX_F_CDR_GAIN_KP_ACQ_LSB+:`ARX_F_CDR_GAIN_KP_ACQ_W];
   assign cfg_ki_acq = setting[CDR_GAIN][`ARX_F_CDR_GAIN_KI_ACQ_LSB+:`ARX_F_CDR_GAIN_KI_ACQ_W];
   assign cfg_kp_trk = setting[CDR_GAIN][`ARX_F_CDR_GAIN_KP_TRK_LSB+:`ARX_F_CDR_GAIN_KP_TRK_W];
@@ -796,6 +836,16 @@ module arx_csr #(
       setting[CDR_TRANS][`ARX_F_CDR_TRANS_MIN_TRANS_LSB+:`ARX_F_CDR_TRANS_MIN_TRANS_W];
   assign cfg_hold_shift =
       setting[CDR_TRANS][`ARX_F_CDR_TRANS_HOLD_SHIFT_LSB+:`ARX_F_CDR_TRANS_HOLD_SHIFT_W];
+
+  // next values for the folded loop gains
+  assign cfg_kp_acq_next =
+      setting_next[CDR_GAIN][`ARX_F_CDR_GAIN_KP_ACQ_LSB+:`ARX_F_CDR_GAIN_KP_ACQ_W];
+  assign cfg_ki_acq_next =
+      setting_next[CDR_GAIN][`ARX_F_CDR_GAIN_KI_ACQ_LSB+:`ARX_F_CDR_GAIN_KI_ACQ_W];
+  assign cfg_kp_trk_next =
+      setting_next[CDR_GAIN][`ARX_F_CDR_GAIN_KP_TRK_LSB+:`ARX_F_CDR_GAIN_KP_TRK_W];
+  assign cfg_ki_trk_next =
+      setting_next[CDR_GAIN][`ARX_F_CDR_GAIN_KI_TRK_LSB+:`ARX_F_CDR_GAIN_KI_TRK_W];
 
   assign cfg_sigdet_min =
       setting[SEQ_MIN0][`ARX_F_SEQ_MIN0_SIGDET_MIN_LSB+:`ARX_F_SEQ_MIN0_SIGDET_MIN_W];
@@ -860,6 +910,32 @@ module arx_csr #(
   assign cfg_adapt_sat_max =
       setting[ADAPT_SAT][`ARX_F_ADAPT_SAT_SAT_MAX_LSB+:`ARX_F_ADAPT_SAT_SAT_MAX_W];
   assign cfg_force_rho = setting[FORCE_RHO][`ARX_F_FORCE_RHO_VALUE_LSB+:`ARX_F_FORCE_RHO_VALUE_W];
+
+  // next values for the adaptation bounds and steps
+  assign cfg_main_next =
+      setting_next[ADAPT_MAIN][`ARX_F_ADAPT_MAIN_MAIN_LSB+:`ARX_F_ADAPT_MAIN_MAIN_W];
+  assign cfg_pre_min_next =
+      setting_next[ADAPT_PRE][`ARX_F_ADAPT_PRE_MIN_LSB+:`ARX_F_ADAPT_PRE_MIN_W];
+  assign cfg_pre_max_next =
+      setting_next[ADAPT_PRE][`ARX_F_ADAPT_PRE_MAX_LSB+:`ARX_F_ADAPT_PRE_MAX_W];
+  assign cfg_post_min_next =
+      setting_next[ADAPT_POST][`ARX_F_ADAPT_POST_MIN_LSB+:`ARX_F_ADAPT_POST_MIN_W];
+  assign cfg_post_max_next =
+      setting_next[ADAPT_POST][`ARX_F_ADAPT_POST_MAX_LSB+:`ARX_F_ADAPT_POST_MAX_W];
+  assign cfg_rho_max_next =
+      setting_next[ADAPT_RHO][`ARX_F_ADAPT_RHO_MAX_LSB+:`ARX_F_ADAPT_RHO_MAX_W];
+  assign cfg_tap_shift_acq_next =
+      setting_next[ADAPT_SHIFT0][`ARX_F_ADAPT_SHIFT0_TAP_ACQ_LSB+:`ARX_F_ADAPT_SHIFT0_TAP_ACQ_W];
+  assign cfg_tap_shift_trk_next =
+      setting_next[ADAPT_SHIFT0][`ARX_F_ADAPT_SHIFT0_TAP_TRK_LSB+:`ARX_F_ADAPT_SHIFT0_TAP_TRK_W];
+  assign cfg_level_shift_acq_next = setting_next[ADAPT_SHIFT0][
+      `ARX_F_ADAPT_SHIFT0_LEVEL_ACQ_LSB+:`ARX_F_ADAPT_SHIFT0_LEVEL_ACQ_W];
+  assign cfg_level_shift_trk_next = setting_next[ADAPT_SHIFT0][
+      `ARX_F_ADAPT_SHIFT0_LEVEL_TRK_LSB+:`ARX_F_ADAPT_SHIFT0_LEVEL_TRK_W];
+  assign cfg_rho_shift_acq_next =
+      setting_next[ADAPT_SHIFT1][`ARX_F_ADAPT_SHIFT1_RHO_ACQ_LSB+:`ARX_F_ADAPT_SHIFT1_RHO_ACQ_W];
+  assign cfg_rho_shift_trk_next =
+      setting_next[ADAPT_SHIFT1][`ARX_F_ADAPT_SHIFT1_RHO_TRK_LSB+:`ARX_F_ADAPT_SHIFT1_RHO_TRK_W];
 
   assign cfg_cal_freeze = setting[CAL_CTRL][`ARX_F_CAL_CTRL_FREEZE_LSB+:`ARX_F_CAL_CTRL_FREEZE_W];
   assign cfg_cal_window = setting[CAL_CTRL][`ARX_F_CAL_CTRL_WINDOW_LSB+:`ARX_F_CAL_CTRL_WINDOW_W];

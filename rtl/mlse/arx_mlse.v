@@ -137,21 +137,15 @@ module arx_mlse #(
   /* verilator coverage_on */
 
   localparam integer MAX_TAP = last_tap(LANES);
-  // two elements at least, because the final slicer reads element 1
+  // two elements at least, for the shift of the version line
   localparam integer VERSION_DEPTH = (MAX_TAP > 2) ? MAX_TAP : 2;
   localparam integer PAD = LATENCY - STAGES - 3;
 
   // relative thresholds of both banks, recomputed every cycle from the settings and the bank's
   // signal scale
-  reg [BANKS*OUTER_W-1:0] outer_reg;
   reg [BANKS*SQUARE_W-1:0] square_reg;
   reg [BANKS*LIMIT_SET_W-1:0] margin_limit_reg;
   reg [BANKS*THR_W-1:0] slicer_limit_reg;
-  reg [THR_W-1:0] slicer_thr_reg;
-
-  always @(posedge clk) begin
-    slicer_thr_reg <= cfg_slicer_rel_thr;
-  end
 
   genvar bank;
   genvar level;
@@ -163,7 +157,6 @@ module arx_mlse #(
       assign bank_outer = outer[bank*OUTER_W+:OUTER_W];
 
       always @(posedge clk) begin
-        outer_reg[bank*OUTER_W+:OUTER_W] <= bank_outer;
         square_reg[bank*SQUARE_W+:SQUARE_W] <=
             {{OUTER_W{1'b0}}, bank_outer} * {{OUTER_W{1'b0}}, bank_outer};
       end
@@ -178,8 +171,8 @@ module arx_mlse #(
 
         assign margin_product = {{SQUARE_W{1'b0}}, cfg_rel_thr[level*MARGIN_W+:MARGIN_W]} *
             {{MARGIN_W{1'b0}}, square_reg[bank*SQUARE_W+:SQUARE_W]};
-        assign slicer_product = {{OUTER_W{1'b0}}, slicer_thr_reg[level*MARGIN_W+:MARGIN_W]} *
-            {{MARGIN_W{1'b0}}, outer_reg[bank*OUTER_W+:OUTER_W]};
+        assign slicer_product = {{OUTER_W{1'b0}}, cfg_slicer_rel_thr[level*MARGIN_W+:MARGIN_W]} *
+            {{MARGIN_W{1'b0}}, bank_outer};
         assign margin_scaled = margin_product[MARGIN_PRODUCT_W-1:SQUARE_FRAC];
         assign slicer_scaled = slicer_product[SLICER_PRODUCT_W-1:RELATIVE_FRAC];
 
@@ -367,10 +360,15 @@ module arx_mlse #(
   wire [LANES*LANE_W-1:0] slicer_lane;
   wire [LANES*LANE_W-1:0] slicer_word;
   wire [THR_W-1:0] slicer_thr;
+  reg [THR_W-1:0] slicer_thr_reg;
 
-  // the final slicer's word arrives two edges after its samples
-  assign slicer_thr = version_reg[1] ? slicer_limit_reg[THR_W+:THR_W] :
-      slicer_limit_reg[0+:THR_W];
+  // The limits of a word are formed at the edge after its samples, one edge before the final
+  // slicer takes the word, so the bank is picked with the version of the word before.
+  always @(posedge clk) begin
+    slicer_thr_reg <= version_reg[0] ? slicer_limit_reg[THR_W+:THR_W] : slicer_limit_reg[0+:THR_W];
+  end
+
+  assign slicer_thr = slicer_thr_reg;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : slicer_reliability

@@ -23,7 +23,23 @@ module arx_adapt_sva (
     input logic                                m_blind,
     input logic [            `ARX_EVENT_W-1:0] m_discard_count,
     input logic                                window_end,
-    input logic                                qualified
+    input logic                                qualified,
+    input logic [            `ARX_SHIFT_W-1:0] cfg_tap_shift_acq,
+    input logic [            `ARX_SHIFT_W-1:0] cfg_tap_shift_trk,
+    input logic [            `ARX_SHIFT_W-1:0] cfg_level_shift_acq,
+    input logic [            `ARX_SHIFT_W-1:0] cfg_level_shift_trk,
+    input logic [            `ARX_SHIFT_W-1:0] cfg_rho_shift_acq,
+    input logic [            `ARX_SHIFT_W-1:0] cfg_rho_shift_trk,
+    input logic [            `ARX_OUTER_W-1:0] s_outer,
+    input logic [             `ARX_COEF_W-1:0] main_copy,
+    input logic [           4*`ARX_COEF_W-1:0] bounds_copy,
+    input logic [              `ARX_RHO_W-1:0] rho_cap_copy,
+    input logic [           `ARX_ADAPT_FRAC:0] tap_step_acq_copy,
+    input logic [           `ARX_ADAPT_FRAC:0] tap_step_trk_copy,
+    input logic [           `ARX_ADAPT_FRAC:0] level_step_acq_copy,
+    input logic [           `ARX_ADAPT_FRAC:0] level_step_trk_copy,
+    input logic [           `ARX_ADAPT_FRAC:0] rho_step_acq_copy,
+    input logic [           `ARX_ADAPT_FRAC:0] rho_step_trk_copy
 );
 
   localparam int COEF_W = `ARX_COEF_W;
@@ -237,30 +253,111 @@ module arx_adapt_sva (
   ));
 `endif
 
+  // The bound and step inputs carry the setting in force after the edge, so every copy changes at
+  // the edge that commits its field. A target step uses the signal scale of the cycle before.
+  localparam int FRAC = `ARX_ADAPT_FRAC;
+  localparam int SHIFT_W = `ARX_SHIFT_W;
+  localparam int OUTER_LEAD_REF = 6;
+
+  function automatic logic [FRAC:0] step_size(input logic [SHIFT_W-1:0] shift);
+    return {1'b1, {FRAC{1'b0}}} >> shift;
+  endfunction
+
+  function automatic logic [SHIFT_W-1:0] target_shift(input logic [SHIFT_W-1:0] shift,
+                                                      input logic [`ARX_OUTER_W-1:0] outer);
+    int lead;
+    int sum;
+    lead = 0;
+    for (int b = 0; b < `ARX_OUTER_W; b++) if (outer[b]) lead = b;
+    sum = int'(shift) + OUTER_LEAD_REF - lead;
+    if (sum < 0) return '0;
+    if (sum >= (1 << SHIFT_W)) return '1;
+    return SHIFT_W'(sum);
+  endfunction
+
+  /* verilator lint_off PROCASSINIT */
+  logic                  copies_seen_reg = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic [    COEF_W-1:0] main_expected_reg;
+  logic [  4*COEF_W-1:0] bounds_expected_reg;
+  logic [     RHO_W-1:0] rho_cap_expected_reg;
+  logic [6*(FRAC+1)-1:0] steps_expected_reg;
+
+  always_ff @(posedge clk) begin
+    copies_seen_reg <= reset_seen_reg;
+    main_expected_reg <= cfg_main;
+    bounds_expected_reg <= {
+      cfg_post_max,
+      $signed(cfg_post_min) > $signed(cfg_post_max) ? cfg_post_max : cfg_post_min,
+      cfg_pre_max,
+      $signed(cfg_pre_min) > $signed(cfg_pre_max) ? cfg_pre_max : cfg_pre_min
+    };
+    rho_cap_expected_reg <= cfg_rho_max[RHO_W-1] ? {1'b0, {(RHO_W - 1) {1'b1}}} : cfg_rho_max;
+    steps_expected_reg <= {
+      step_size(cfg_rho_shift_trk),
+      step_size(cfg_rho_shift_acq),
+      step_size(target_shift(cfg_level_shift_trk, s_outer)),
+      step_size(target_shift(cfg_level_shift_acq, s_outer)),
+      step_size(cfg_tap_shift_trk),
+      step_size(cfg_tap_shift_acq)
+    };
+  end
+
+  logic copies_in_step;
+
+  assign copies_in_step = main_copy == main_expected_reg && bounds_copy == bounds_expected_reg &&
+      rho_cap_copy == rho_cap_expected_reg && steps_expected_reg == {
+    rho_step_trk_copy,
+    rho_step_acq_copy,
+    level_step_trk_copy,
+    level_step_acq_copy,
+    tap_step_trk_copy,
+    tap_step_acq_copy
+  };
+
+  bounds_and_steps_apply_with_set :
+  assert property (@(posedge clk) copies_seen_reg |-> copies_in_step);
+
 endmodule
 
 bind arx_adapt arx_adapt_sva u_arx_adapt_sva (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .enable           (enable),
-    .commit_ready     (commit_ready),
-    .cfg_main         (cfg_main),
-    .cfg_pre_min      (cfg_pre_min),
-    .cfg_pre_max      (cfg_pre_max),
-    .cfg_post_min     (cfg_post_min),
-    .cfg_post_max     (cfg_post_max),
-    .cfg_rho_max      (cfg_rho_max),
-    .cfg_force        ({load_group[2], level_forced || gain_load, load_group[0]}),
-    .start_load       (start_load),
-    .start_level      (start_level),
-    .cfg_blind_windows(cfg_blind_windows),
-    .m_coef           (m_coef),
-    .m_level          (m_level),
-    .m_rho            (m_rho),
-    .m_commit         (m_commit),
-    .m_frozen         (m_frozen),
-    .m_blind          (m_blind),
-    .m_discard_count  (m_discard_count),
-    .window_end       (window_end),
-    .qualified        (qualified)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .enable             (enable),
+    .commit_ready       (commit_ready),
+    .cfg_main           (cfg_main),
+    .cfg_pre_min        (cfg_pre_min),
+    .cfg_pre_max        (cfg_pre_max),
+    .cfg_post_min       (cfg_post_min),
+    .cfg_post_max       (cfg_post_max),
+    .cfg_rho_max        (cfg_rho_max),
+    .cfg_force          ({load_group[2], level_forced || gain_load, load_group[0]}),
+    .start_load         (start_load),
+    .start_level        (start_level),
+    .cfg_blind_windows  (cfg_blind_windows),
+    .m_coef             (m_coef),
+    .m_level            (m_level),
+    .m_rho              (m_rho),
+    .m_commit           (m_commit),
+    .m_frozen           (m_frozen),
+    .m_blind            (m_blind),
+    .m_discard_count    (m_discard_count),
+    .window_end         (window_end),
+    .qualified          (qualified),
+    .cfg_tap_shift_acq  (cfg_tap_shift_acq),
+    .cfg_tap_shift_trk  (cfg_tap_shift_trk),
+    .cfg_level_shift_acq(cfg_level_shift_acq),
+    .cfg_level_shift_trk(cfg_level_shift_trk),
+    .cfg_rho_shift_acq  (cfg_rho_shift_acq),
+    .cfg_rho_shift_trk  (cfg_rho_shift_trk),
+    .s_outer            (s_outer),
+    .main_copy          (main_reg),
+    .bounds_copy        ({post_upper_reg, post_lower_reg, pre_upper_reg, pre_lower_reg}),
+    .rho_cap_copy       (rho_upper_reg),
+    .tap_step_acq_copy  (tap_step_acq_reg[0+:`ARX_ADAPT_FRAC+1]),
+    .tap_step_trk_copy  (tap_step_trk_reg[0+:`ARX_ADAPT_FRAC+1]),
+    .level_step_acq_copy(level_step_acq_reg),
+    .level_step_trk_copy(level_step_trk_reg),
+    .rho_step_acq_copy  (rho_step_acq_reg),
+    .rho_step_trk_copy  (rho_step_trk_reg)
 );

@@ -18,7 +18,14 @@ module arx_cdr_sva #(
     input logic                             freq_lock,
     input logic [`ARX_CDR_HOLD_SHIFT_W-1:0] cfg_hold_shift,
     input logic [`ARX_CDR_HOLD_SHIFT_W-1:0] hold_shift,
-    input logic [               HOLD_W-1:0] hold_acc
+    input logic [               HOLD_W-1:0] hold_acc,
+    input logic [         `ARX_SHIFT_W-1:0] cfg_kp_acq,
+    input logic [         `ARX_SHIFT_W-1:0] cfg_ki_acq,
+    input logic [         `ARX_SHIFT_W-1:0] cfg_kp_trk,
+    input logic [         `ARX_SHIFT_W-1:0] cfg_ki_trk,
+    input logic [                      5:0] recip_base,
+    input logic [                      5:0] recip_offset,
+    input logic [                  8*6-1:0] gain_shifts
 );
 
   // history kept by the checker so that the formal forms need no $past
@@ -170,6 +177,30 @@ module arx_cdr_sva #(
   assert property (@(posedge clk) reset_seen_reg |-> !$isunknown(code) && !$isunknown(freq_lock));
 `endif
 
+  // The gain inputs carry the setting in force after the edge, so every folded shift changes at
+  // the edge that commits its gain. The fold uses the reciprocal of the cycle before.
+  /* verilator lint_off PROCASSINIT */
+  logic           gains_seen_reg = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic [8*6-1:0] gain_shifts_expected_reg;
+
+  always_ff @(posedge clk) begin
+    gains_seen_reg <= reset_seen_reg;
+    gain_shifts_expected_reg <= {
+      6'(cfg_ki_trk) + recip_base + recip_offset,
+      6'(cfg_ki_trk) + recip_base,
+      6'(cfg_ki_acq) + recip_base + recip_offset,
+      6'(cfg_ki_acq) + recip_base,
+      6'(cfg_kp_trk) + recip_base + recip_offset,
+      6'(cfg_kp_trk) + recip_base,
+      6'(cfg_kp_acq) + recip_base + recip_offset,
+      6'(cfg_kp_acq) + recip_base
+    };
+  end
+
+  gains_apply_with_set :
+  assert property (@(posedge clk) gains_seen_reg |-> gain_shifts == gain_shifts_expected_reg);
+
 endmodule
 
 bind arx_cdr arx_cdr_sva u_arx_cdr_sva (
@@ -188,5 +219,21 @@ bind arx_cdr arx_cdr_sva u_arx_cdr_sva (
     .freq_lock     (flock_lock_reg),
     .cfg_hold_shift(cfg_hold_shift),
     .hold_shift    (hold_shift_reg),
-    .hold_acc      (hold_acc_reg)
+    .hold_acc      (hold_acc_reg),
+    .cfg_kp_acq    (cfg_kp_acq),
+    .cfg_ki_acq    (cfg_ki_acq),
+    .cfg_kp_trk    (cfg_kp_trk),
+    .cfg_ki_trk    (cfg_ki_trk),
+    .recip_base    (recip_base),
+    .recip_offset  (recip_offset),
+    .gain_shifts   ({
+      integral_trk_shift_reg[1],
+      integral_trk_shift_reg[0],
+      integral_acq_shift_reg[1],
+      integral_acq_shift_reg[0],
+      prop_trk_shift_reg[1],
+      prop_trk_shift_reg[0],
+      prop_acq_shift_reg[1],
+      prop_acq_shift_reg[0]
+    })
 );

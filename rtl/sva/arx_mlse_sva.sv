@@ -24,7 +24,11 @@ module arx_mlse_sva #(
     input logic [                                   `ARX_COUNT_W-1:0] m_disagree,
     input logic [     (MAX_TAP+1)*`ARX_LEVELS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] table_taps,
     input logic [                               LANES*`ARX_SYM_W-1:0] aligned_dec,
-    input logic [                               LANES*`ARX_REL_W-1:0] aligned_rel
+    input logic [                               LANES*`ARX_REL_W-1:0] aligned_rel,
+    input logic [                              3*`ARX_MARGIN_W-1:0] cfg_rel_thr,
+    input logic [               `ARX_BANKS*3*(`ARX_MARGIN_W+1)-1:0] margin_limit,
+    input logic [                   `ARX_BANKS*3*`ARX_MARGIN_W-1:0] slicer_limit,
+    input logic                                                       enable_copy
 );
 
   // checks start at the first reset, because the state before it is arbitrary
@@ -221,6 +225,53 @@ module arx_mlse_sva #(
   assert property (@(posedge clk) disable iff (!armed) disagree_ok);
 `endif
 
+  // The threshold and enable inputs carry the setting in force after the edge, so the limits of
+  // both banks and the enable copy change at the edge that commits them. The slicer limit uses the
+  // signal scale of the cycle before that edge, and the margin limit squares the one before it.
+  localparam int BANKS = `ARX_BANKS;
+  localparam int LIMIT_W = MARGIN_W + 1;
+  localparam int SQUARE_FRAC = 2 * RELATIVE_FRAC - 1;
+
+  /* verilator lint_off PROCASSINIT */
+  logic                        limits_seen_reg = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic [   BANKS*OUTER_W-1:0] outer_older_reg;
+  logic [ BANKS*3*LIMIT_W-1:0] margin_expected_reg;
+  logic [BANKS*3*MARGIN_W-1:0] slicer_expected_reg;
+  logic                        enable_expected_reg;
+  logic [ BANKS*3*LIMIT_W-1:0] margin_expected;
+  logic [BANKS*3*MARGIN_W-1:0] slicer_expected;
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int level = 0; level < 3; level++) begin
+        automatic longint older = longint'(outer_older_reg[bank*OUTER_W+:OUTER_W]);
+        automatic longint newer = longint'(outer[bank*OUTER_W+:OUTER_W]);
+        automatic longint margin = (longint'(cfg_rel_thr[level*MARGIN_W+:MARGIN_W]) * older *
+            older) >>> SQUARE_FRAC;
+        automatic longint slicer = (longint'(cfg_slicer_rel_thr[level*MARGIN_W+:MARGIN_W]) *
+            newer) >>> RELATIVE_FRAC;
+        margin_expected[(bank*3+level)*LIMIT_W+:LIMIT_W] =
+            margin >= (64'sd1 <<< LIMIT_W) ? '1 : LIMIT_W'(margin);
+        slicer_expected[(bank*3+level)*MARGIN_W+:MARGIN_W] =
+            slicer >= (64'sd1 <<< MARGIN_W) ? '1 : MARGIN_W'(slicer);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    limits_seen_reg <= reset_seen_reg;
+    outer_older_reg <= outer;
+    enable_expected_reg <= enable;
+    margin_expected_reg <= margin_expected;
+    slicer_expected_reg <= slicer_expected;
+  end
+
+  limits_apply_with_set :
+  assert property (@(posedge clk) limits_seen_reg |->
+      margin_limit == margin_expected_reg && slicer_limit == slicer_expected_reg &&
+      enable_copy == enable_expected_reg);
+
 endmodule
 
 bind arx_mlse arx_mlse_sva #(
@@ -247,5 +298,9 @@ bind arx_mlse arx_mlse_sva #(
     .m_disagree        (m_disagree),
     .table_taps        (table_taps),
     .aligned_dec       (aligned_dec),
-    .aligned_rel       (aligned_rel)
+    .aligned_rel       (aligned_rel),
+    .cfg_rel_thr       (cfg_rel_thr),
+    .margin_limit      (margin_limit_reg),
+    .slicer_limit      (slicer_limit_reg),
+    .enable_copy       (enable_reg[0])
 );

@@ -4,7 +4,8 @@ module arx_retime_sva #(
     parameter int LANES = 144,
     parameter int SAT_LATENCY = 2,
     parameter int ESTIMATE_W = 16,
-    parameter int CORR_W = 8
+    parameter int CORR_W = 8,
+    parameter int SCALED_GAIN_W = `ARX_RETIME_GAIN_W + `ARX_RECIP_W - `ARX_RECIP_FRAC
 ) (
     input logic                                           clk,
     input logic                                           rst_n,
@@ -23,7 +24,10 @@ module arx_retime_sva #(
     input logic                                           m_valid,
     input logic                                           m_version,
     input logic [                         ESTIMATE_W-1:0] estimate_reg,
-    input logic [     `ARX_LEVELS*`ARX_LEVELS*CORR_W-1:0] correction_reg
+    input logic [     `ARX_LEVELS*`ARX_LEVELS*CORR_W-1:0] correction_reg,
+    input logic [           `ARX_BANKS*SCALED_GAIN_W-1:0] scaled_gain_copy,
+    input logic [                       `ARX_SHIFT_W-1:0] shift_copy,
+    input logic                                           enable_copy
 );
 
   // checks start at the first reset, because the state before it is arbitrary
@@ -228,30 +232,60 @@ module arx_retime_sva #(
   assert property (@(posedge clk) disable iff (!armed) data_ok);
 `endif
 
+  // The gain, shift and enable inputs carry the setting in force after the edge, so each copy
+  // changes at the edge that commits it. A gain product uses the reciprocal of the cycle before.
+  localparam int RECIP_W = `ARX_RECIP_W;
+
+  /* verilator lint_off PROCASSINIT */
+  logic                           copies_seen_reg = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic [BANKS*SCALED_GAIN_W-1:0] scaled_gain_expected_reg;
+  logic [       `ARX_SHIFT_W-1:0] shift_expected_reg;
+  logic                           enable_expected_reg;
+
+  always_ff @(posedge clk) begin
+    copies_seen_reg <= reset_seen_reg;
+    shift_expected_reg <= cfg_shift;
+    enable_expected_reg <= enable;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      scaled_gain_expected_reg[bank*SCALED_GAIN_W+:SCALED_GAIN_W] <= SCALED_GAIN_W'(
+          (64'(cfg_gain) * 64'(recip[bank*RECIP_W+:RECIP_W])) >> `ARX_RECIP_FRAC);
+    end
+  end
+
+  settings_apply_with_set :
+  assert property (@(posedge clk) copies_seen_reg |->
+      scaled_gain_copy == scaled_gain_expected_reg && shift_copy == shift_expected_reg &&
+      enable_copy == enable_expected_reg);
+
 endmodule
 
 bind arx_retime arx_retime_sva #(
-    .LANES      (LANES),
-    .SAT_LATENCY(SAT_LATENCY),
-    .ESTIMATE_W (ESTIMATE_W),
-    .CORR_W     (CORR_W)
+    .LANES        (LANES),
+    .SAT_LATENCY  (SAT_LATENCY),
+    .ESTIMATE_W   (ESTIMATE_W),
+    .CORR_W       (CORR_W),
+    .SCALED_GAIN_W(SCALED_GAIN_W)
 ) u_arx_retime_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_data        (s_data),
-    .s_valid       (s_valid),
-    .s_version     (s_version),
-    .s_sat         (s_sat),
-    .s_dec         (s_dec),
-    .s_ted         (s_ted),
-    .level         (level),
-    .recip         (recip),
-    .enable        (enable),
-    .cfg_gain      (cfg_gain),
-    .cfg_shift     (cfg_shift),
-    .m_data        (m_data),
-    .m_valid       (m_valid),
-    .m_version     (m_version),
-    .estimate_reg  (estimate_reg),
-    .correction_reg(correction_reg)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s_data          (s_data),
+    .s_valid         (s_valid),
+    .s_version       (s_version),
+    .s_sat           (s_sat),
+    .s_dec           (s_dec),
+    .s_ted           (s_ted),
+    .level           (level),
+    .recip           (recip),
+    .enable          (enable),
+    .cfg_gain        (cfg_gain),
+    .cfg_shift       (cfg_shift),
+    .m_data          (m_data),
+    .m_valid         (m_valid),
+    .m_version       (m_version),
+    .estimate_reg    (estimate_reg),
+    .correction_reg  (correction_reg),
+    .scaled_gain_copy({scaled_gain_reg[1], scaled_gain_reg[0]}),
+    .shift_copy      (shift_reg),
+    .enable_copy     (enable_reg[0])
 );
