@@ -1367,8 +1367,9 @@ Layout results
 The runs below were made with ``make pnr-<unit> PNR_THREADS=2`` (``arx_seq`` at revision dafdc3c
 with one thread) on the 8-core host, up to four flow runs side by side, beside a CI run and the
 whole-block synthesis, at a load average of 7 to 17. Each run had a memory cgroup of its own. The
-RTL of ``arx_seq``, ``arx_decode``, ``arx_ingress``, ``arx_slicer``, ``arx_ffe_group`` and
-``arx_mlse`` is unchanged up to the present revision. ``arx_table`` (the table stage's early-ready
+RTL of ``arx_seq``, ``arx_decode``, ``arx_ingress``, ``arx_slicer`` and ``arx_ffe_group`` is
+unchanged up to the present revision. ``arx_mlse`` (the final-slicer limits formed from the next
+settings, revision 9897807), ``arx_table`` (the table stage's early-ready
 flag), ``arx_mon`` (the counter alignment) and ``arx_cdr`` (the frequency lock and the timing
 detector's negative terms) have changed since their runs. ``arx_table`` and ``arx_mon`` resumed
 from the global routing of an earlier stopped run of the same revision, and their run time counts

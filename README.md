@@ -34,7 +34,7 @@ with a C++ Verilator testbench, a bit-exact C++ model and a NumPy/SciPy floating
 | precoder inverse, Gray decode, bit order (arx_decode) | built |
 | bring-up sequencer with timeouts, lock monitor with thresholds relative to the signal scale that holds through windows without a timing update, relock and signal-loss handling (arx_seq) | built |
 | PRBS7/15/31 checkers on the full word, four 256-bin histograms in one-port RAMs, SNR window, pseudo-error, disagreement and saturation counts, every counter taking the delivered word at the edge of the word count (arx_mon) | built |
-| APB4 register file with shadow sets committed through toggle handshakes, the calibration, sequencer and monitor sets each applying at one edge, snapshots, indirect reads, interrupts, and resets of either domain alone (arx_csr) | built, except that some fields of the control, clock-loop and adaptation sets apply one edge after the others (known issues) |
+| APB4 register file with shadow sets committed through toggle handshakes, every field of a set applying at one rx_clk edge, snapshots, indirect reads, interrupts, and resets of either domain alone (arx_csr) | built |
 | C register header `sw/arx_rx_regs.h`, generated with the RTL constants and the register tables of `doc/interface.rst` from `sw/regmap.tsv` by `sw/gen_regs.py` | built |
 
 The known-issues list (`doc/known_issues.rst`) has every missing feature, failing test and missed
@@ -101,7 +101,8 @@ The per-unit table of the whole-block run and the detector figures are in `doc/b
 
 Layout of the small build, unit by unit (`make pnr-<unit>`, checked by `make pnr-check`). The
 revision column gives the RTL and flow settings of each row, and the RTL of each unit listed is
-unchanged up to the present revision. A unit is laid out whole (72 lanes) unless the size column
+unchanged up to the present revision but for `arx_mlse`, whose final-slicer limits have since been
+formed one register earlier so that a commit applies at one edge (build document, Layout results). A unit is laid out whole (72 lanes) unless the size column
 says otherwise. Slack is in ps at the slow (WC) and fast (BC) corners, with 2,711 ps on `clk`. The BC
 figures of `arx_mlse`, `arx_ffe_group` and `arx_decode` include the extracted wire parasitics. Those
 of `arx_seq`, `arx_ingress` and `arx_slicer` were taken without them (known issues).
