@@ -152,12 +152,14 @@ its seed and prints the option line that repeats it; `make test` runs the direct
 random seeds of `dv/tests/cases/random_<build>.txt` together. Other targets are
 `make sweep`, `make jitter`, `make test-top-long`, `make test-random-long`, `make invariant`,
 `make jitter-study`, `make float-sweep CHANNEL=<channel>`, `make formal-equiv`, `make coverage`,
-`make synth-unit UNIT=<unit> UNIT_LANES=<n>`, `make synth-arcs` (on the same unit), `make synth`, `make synth-compare` and the gate-level
-runs `make gate-synth`, `make gate-sim`, `make gate-sim-rtl`, `make gate-reset`, `make gate-reset-logic` and `make gate-reset-yosys` (build
-document, Gate-level runs; they run at 36 lanes on a netlist of an earlier revision, see known issues).
-`make pnr` lays out the small build unit by unit and is not part of CI (the layout table above). Tools: Verilator 5.052, slang, Yosys with read_slang,
-SymbiYosys with Yices, Python 3 with NumPy and SciPy, and OpenROAD-flow-scripts with the ASAP7
-platform for synthesis and layout.
+`make synth-unit UNIT=<unit> UNIT_LANES=<n>`, `make synth-arcs` (on the same unit), `make synth`,
+`make synth-compare`, `make grades` and the gate-level runs `make gate-synth`, `make gate-sim`,
+`make gate-sim-rtl`, `make gate-reset`, `make gate-reset-logic` and `make gate-reset-yosys` (build
+document, Gate-level runs). The gate-level runs use a 36-lane build and have no result on the present
+RTL (known issues). `make pnr` lays out the small build unit by unit and is not part of CI (the
+layout table above). Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices,
+Python 3 with NumPy and SciPy, and OpenROAD-flow-scripts with the ASAP7 platform for synthesis and
+layout.
 
 ## Layout
 
