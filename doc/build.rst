@@ -1367,8 +1367,9 @@ Layout results
 The runs below were made with ``make pnr-<unit> PNR_THREADS=2`` (``arx_seq`` at revision dafdc3c
 with one thread) on the 8-core host, up to four flow runs side by side, beside a CI run and the
 whole-block synthesis, at a load average of 7 to 17. Each run had a memory cgroup of its own. The
-RTL of ``arx_seq``, ``arx_decode``, ``arx_ingress``, ``arx_slicer`` and ``arx_ffe_group`` is
-unchanged up to the present revision. ``arx_mlse`` (the final-slicer limits formed from the next
+RTL of ``arx_seq``, ``arx_decode``, ``arx_ingress``, ``arx_slicer``, ``arx_ffe_group`` and of
+``arx_table`` in its row of revision 3fd2891 is unchanged up to the present revision. The earlier
+``arx_table`` row (revision 1e04409) is of the unit before its early-ready flag. ``arx_mlse`` (the final-slicer limits formed from the next
 settings, revision 9897807), ``arx_table`` (the table stage's early-ready
 flag), ``arx_mon`` (the counter alignment) and ``arx_cdr`` (the frequency lock and the timing
 detector's negative terms) have changed since their runs. ``arx_table`` and ``arx_mon`` resumed
@@ -1476,6 +1477,18 @@ script of revision 60fa3a2, so their BC figures include the wire parasitics.
      - 117 min
      - 7.8 GB
      - 0dc803e
+   * - ``arx_table``
+     - whole
+     - 9,985
+     - 1,319.6
+     - +1,077.3
+     - +61.0
+     - +1,922.2
+     - +55.8
+     - 9,993, 0, 0
+     - 24 min
+     - 5.8 GB
+     - 3fd2891
    * - ``arx_ffe_group``
      - ``GROUP_LANES 3``
      - 12,976

@@ -14,12 +14,11 @@ Features not yet built
    * - item
      - reason and effect
    * - ``make pnr`` passing
-     - Five units pass every check at both corners on their present RTL (README, layout table):
-       ``arx_seq``, ``arx_decode``, ``arx_ingress`` (4 lanes), ``arx_slicer`` (8 lanes) and the
-       equalizer's lane group ``arx_ffe_group`` (3 lanes). ``arx_mlse`` passed at its reduced size on
+     - Six units pass every check at both corners on their present RTL (README, layout table):
+       ``arx_seq``, ``arx_decode``, ``arx_ingress`` (4 lanes), ``arx_slicer`` (8 lanes),
+       ``arx_table`` and the equalizer's lane group ``arx_ffe_group`` (3 lanes). ``arx_mlse`` passed at its reduced size on
        revision d45b5f9, before its final-slicer limits were formed one register earlier for the
-       commit edges. ``arx_table``, ``arx_mon`` and ``arx_cdr`` passed on earlier RTL and have changed
-       since.
+       commit edges. ``arx_mon`` and ``arx_cdr`` passed on earlier RTL and have changed since.
        ``arx_retime`` (8 lanes) was stopped in detailed routing to leave memory for a CI run.
        ``arx_csr``, ``arx_adapt`` and ``arx_tical`` (36 lanes) have no layout of their present RTL.
        Routers of 5 to 9 GB each and the machine's 24 GB allow two layouts beside other work. The
