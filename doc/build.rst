@@ -1367,16 +1367,17 @@ Layout results
 The runs below were made with ``make pnr-<unit> PNR_THREADS=2`` (``arx_seq`` at revision dafdc3c
 with one thread) on the 8-core host, up to four flow runs side by side, beside a CI run and the
 whole-block synthesis, at a load average of 7 to 17. Each run had a memory cgroup of its own. The
-RTL of ``arx_seq``, ``arx_decode``, ``arx_ingress``, ``arx_slicer``, ``arx_ffe_group`` and of
-``arx_table`` in its row of revision 3fd2891 is unchanged up to the present revision. The earlier
-``arx_table`` row (revision 1e04409) is of the unit before its early-ready flag. ``arx_mlse`` (the final-slicer limits formed from the next
-settings, revision 9897807), ``arx_table`` (the table stage's early-ready
-flag), ``arx_mon`` (the counter alignment) and ``arx_cdr`` (the frequency lock and the timing
-detector's negative terms) have changed since their runs. ``arx_table`` and ``arx_mon`` resumed
-from the global routing of an earlier stopped run of the same revision, and their run time counts
-the steps of both runs. ``arx_ffe_group`` and ``arx_mlse`` ran side by side on revision d45b5f9
-beside simulation builds and a CI run, at a load average of 20 to 30, and their corner step read the
-script of revision 60fa3a2, so their BC figures include the wire parasitics.
+RTL of ``arx_seq``, ``arx_decode``, ``arx_ingress``, ``arx_slicer`` and ``arx_ffe_group``, and of
+``arx_table`` in its row of revision 3fd2891, is unchanged up to the present revision. ``arx_mlse``
+(the final-slicer limits formed from the next settings, revision 9897807), ``arx_mon`` (the counter
+alignment) and ``arx_cdr`` (the frequency lock and the timing detector's negative terms) have changed
+since their runs, and the ``arx_table`` row of revision 1e04409 is of the unit before its early-ready
+flag. That run and the ``arx_mon`` run of 1e04409 resumed from the global routing of an earlier
+stopped run of the same revision, and their run time counts the steps of both runs.
+``arx_ffe_group`` and ``arx_mlse`` ran side by side on revision d45b5f9 beside simulation builds and
+a CI run, at a load average of 20 to 30, and ``arx_table`` on revision 3fd2891 beside two CI runs.
+The corner step of these three read the script of revision 60fa3a2, so their BC figures include the
+wire parasitics.
 
 .. list-table:: Layout of the small build, ``make pnr-<unit>``, checked by ``make pnr-check``
    :header-rows: 1
