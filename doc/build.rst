@@ -1368,15 +1368,15 @@ The runs below were made with ``make pnr-<unit> PNR_THREADS=2`` (``arx_seq`` at 
 with one thread) on the 8-core host, up to four flow runs side by side, beside a CI run and the
 whole-block synthesis, at a load average of 7 to 17. Each run had a memory cgroup of its own. The
 RTL of ``arx_seq``, ``arx_decode``, ``arx_ingress``, ``arx_slicer`` and ``arx_ffe_group``, and of
-``arx_table`` in its row of revision 3fd2891, is unchanged up to the present revision. ``arx_mlse``
-(the final-slicer limits formed from the next settings, revision 9897807), ``arx_mon`` (the counter
-alignment) and ``arx_cdr`` (the frequency lock and the timing detector's negative terms) have changed
-since their runs, and the ``arx_table`` row of revision 1e04409 is of the unit before its early-ready
-flag. That run and the ``arx_mon`` run of 1e04409 resumed from the global routing of an earlier
+``arx_table`` and ``arx_mon`` in their rows of revision 3fd2891, is unchanged up to the present
+revision. ``arx_mlse`` (the final-slicer limits formed from the next settings, revision 9897807) and
+``arx_cdr`` (the frequency lock and the timing detector's negative terms) have changed since their
+runs. The ``arx_table`` and ``arx_mon`` rows of revision 1e04409 are of the units before the
+early-ready flag and the counter alignment. That run and the ``arx_mon`` run of 1e04409 resumed from the global routing of an earlier
 stopped run of the same revision, and their run time counts the steps of both runs.
 ``arx_ffe_group`` and ``arx_mlse`` ran side by side on revision d45b5f9 beside simulation builds and
-a CI run, at a load average of 20 to 30, and ``arx_table`` on revision 3fd2891 beside two CI runs.
-The corner step of these three read the script of revision 60fa3a2, so their BC figures include the
+a CI run, at a load average of 20 to 30, and ``arx_table`` and ``arx_mon`` on revision 3fd2891
+beside two CI runs. The corner step of these four read the script of revision 60fa3a2, so their BC figures include the
 wire parasitics.
 
 .. list-table:: Layout of the small build, ``make pnr-<unit>``, checked by ``make pnr-check``
@@ -1489,6 +1489,18 @@ wire parasitics.
      - 9,993, 0, 0
      - 24 min
      - 5.8 GB
+     - 3fd2891
+   * - ``arx_mon``
+     - whole
+     - 14,496
+     - 3,180.9
+     - +1,203.3
+     - +46.8
+     - +1,813.8
+     - +17.3
+     - 16,064, 0, 0
+     - 35 min
+     - 6.0 GB
      - 3fd2891
    * - ``arx_ffe_group``
      - ``GROUP_LANES 3``

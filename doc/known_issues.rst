@@ -14,11 +14,11 @@ Features not yet built
    * - item
      - reason and effect
    * - ``make pnr`` passing
-     - Six units pass every check at both corners on their present RTL (README, layout table):
+     - Seven units pass every check at both corners on their present RTL (README, layout table):
        ``arx_seq``, ``arx_decode``, ``arx_ingress`` (4 lanes), ``arx_slicer`` (8 lanes),
-       ``arx_table`` and the equalizer's lane group ``arx_ffe_group`` (3 lanes). ``arx_mlse`` passed at its reduced size on
+       ``arx_table``, ``arx_mon`` and the equalizer's lane group ``arx_ffe_group`` (3 lanes). ``arx_mlse`` passed at its reduced size on
        revision d45b5f9, before its final-slicer limits were formed one register earlier for the
-       commit edges. ``arx_mon`` and ``arx_cdr`` passed on earlier RTL and have changed since.
+       commit edges. ``arx_cdr`` passed on earlier RTL and has changed since.
        ``arx_retime`` (8 lanes) was stopped in detailed routing to leave memory for a CI run.
        ``arx_csr``, ``arx_adapt`` and ``arx_tical`` (36 lanes) have no layout of their present RTL.
        Routers of 5 to 9 GB each and the machine's 24 GB allow two layouts beside other work. The
@@ -184,11 +184,11 @@ Targets and tests
      - The resets of the relative thresholds keep today's behaviour at a signal scale of 96 only to
        within one code: ``SREL_THR`` 29 and 37 apply as 21 and 27 (before 22 and 28), ``REL_THR`` 28
        and 71 as 31 and 79 (before 32 and 80).
-   * - synthesis and layout of ``arx_mon``
-     - The monitor's rows in the README and the build document are of revision 1e04409. The
-       counters now wait for their word in delay lines of 576 flops and the ``MON`` set passes one
-       register of 17 flops (microarchitecture document, Monitors). Neither ``make synth`` nor
-       ``make pnr-arx_mon`` has been run on that RTL.
+   * - synthesis of ``arx_mon``
+     - The monitor's row of ``make synth`` is of revision 1e04409. The counters now wait for their
+       word in delay lines of 576 flops and the ``MON`` set passes one register of 17 flops
+       (microarchitecture document, Monitors). ``make pnr-arx_mon`` passes on that RTL (revision
+       3fd2891), but ``make synth`` has not been run on it.
    * - BC figures of the layouts
      - Before revision 60fa3a2 the corner report read the extracted parasitics for WC only, so the
        BC setup and hold of every layout in the README and the build document but ``arx_decode``
