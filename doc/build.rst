@@ -1883,6 +1883,14 @@ ccache with paths taken relative to the tree, in ``build/.ccache``, so a mutant 
 object that its change leaves alone from the clean build. Each step prints
 its own time, and the run fails at the first step that fails.
 
+A run of revision 38714b8, whose RTL is that of the present revision, in a clean clone with an empty
+``HOME``, pinned to six of the eight cores (``taskset``) beside two layout runs and the two-core run
+below, passed every step in 2,314 s: lint 353 s, with ``make test-build-all`` beside it ending 688 s
+after the start, test of the small build 208 s (111 of 111 cases), test of the large build 359 s
+(103 of 103), elab 125 s, formal 42 s, model-checks 14 s, coverage-build 256 s, coverage 200 s
+(100.0 percent of lines, 99.3 percent of branches, 36 of 36 cover points) and mutants 603 s (34 of
+35 rows killed, M22 waived as equivalent).
+
 A run of revision 3fd2891 in a clean clone with an empty ``HOME`` passed every step in 1,822 s on the
 8-core host, shared with a layout run and SER measurements: lint 324 s, with ``make test-build-all``
 beside it ending 468 s after the start, test of the small build 117 s (111 of 111 cases), test of the

@@ -43,8 +43,9 @@ target.
 ## Measured results
 
 Each figure names the make target that measured it and the revision it was measured on. The
-required column gives the target. The suite counts, the cold-start lock cycles and coverage were
-measured on revision 3fd2891 by `bash .ci/run` in a clean clone with an empty HOME. SER is that of
+required column gives the target. The cold-start lock cycles were measured on revision 3fd2891, and
+the suite counts and coverage on revisions 3fd2891 and 38714b8 alike, by `bash .ci/run` in a clean
+clone with an empty HOME. Revision 38714b8 has the RTL of the present revision. SER is that of
 the delivered data (`m_rx_data`, decided by the sequence detector) against the transmitted symbols.
 
 | target | required | measured | make target |
@@ -138,7 +139,9 @@ make -j"$jobs" lint && make -j"$jobs" test BUILD=small && make -j"$jobs" test BU
 `start_coverage_build` compiles the coverage simulators (`make coverage-build`) in the background
 beside elab, formal and model-checks, and the coverage step waits for them. A run of revision
 3fd2891 in a clean clone with an empty HOME passed every step in 30 minutes (1,822 s) on eight cores
-shared with a layout run and SER measurements (build document, Continuous integration).
+shared with a layout run and SER measurements, and a run of revision 38714b8, with the RTL of the
+present revision, in 39 minutes (2,314 s) on six cores beside two layouts (build document,
+Continuous integration).
 
 The simulator built by `make test` runs one link from cold start:
 
