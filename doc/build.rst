@@ -1891,6 +1891,12 @@ after the start, test of the small build 208 s (111 of 111 cases), test of the l
 (100.0 percent of lines, 99.3 percent of branches, 36 of 36 cover points) and mutants 603 s (34 of
 35 rows killed, M22 waived as equivalent).
 
+A run of revision 3fd2891 pinned to two cores (``taskset -c 0,1``, so ``nproc`` gives 2 and every step
+runs two jobs), with the other jobs of the host kept on the other six cores, passed every step in
+4,722 s (79 minutes): lint 286 s, with ``make test-build-all`` beside it ending 1,253 s after the
+start, test of the small build 429 s, test of the large build 745 s, elab 132 s, formal 38 s,
+model-checks 15 s, coverage-build 528 s, coverage 498 s and mutants 1,268 s.
+
 A run of revision 3fd2891 in a clean clone with an empty ``HOME`` passed every step in 1,822 s on the
 8-core host, shared with a layout run and SER measurements: lint 324 s, with ``make test-build-all``
 beside it ending 468 s after the start, test of the small build 117 s (111 of 111 cases), test of the
