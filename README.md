@@ -142,7 +142,7 @@ beside elab, formal and model-checks, and the coverage step waits for them. A ru
 shared with a layout run and SER measurements, and a run of revision 38714b8, with the RTL of the
 present revision, in 39 minutes (2,314 s) on six cores beside two layouts. On two cores
 (`taskset -c 0,1`, so `nproc` gives 2) revision 3fd2891 passed every step in 79 minutes (4,722 s),
-within the 90 minutes allowed for a two-core machine (build document, Continuous integration).
+under 90 minutes (build document, Continuous integration).
 
 The simulator built by `make test` runs one link from cold start:
 
