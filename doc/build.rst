@@ -1552,10 +1552,9 @@ slack of +239 ps is the smallest of the units laid out, on the path from the inp
 carries its input delay, into the frequency accumulator.
 
 The other units have no layout of their present RTL. ``arx_retime`` (8 lanes) was started on
-revision d45b5f9 and stopped in detailed routing to leave memory for a CI run. ``arx_csr``,
-``arx_tical`` changed with the gain write, the background gain step and the commit edges and was
-not started on its RTL. ``arx_csr`` was started on revision 38714b8 but had not finished at the
-time of this table.
+revision d45b5f9 and stopped in detailed routing to leave memory for a CI run. ``arx_tical`` changed
+with the gain write, the background gain step and the commit edges and was not started on its RTL.
+``arx_csr`` was started on revision 38714b8 but had not finished when this table was written.
 
 The detector's word-version delay line (``version_reg``) is at least two elements deep, so the
 detector elaborates at its layout size without slang's compatibility option. The flow passes that
