@@ -1368,8 +1368,8 @@ The runs below were made with ``make pnr-<unit> PNR_THREADS=2`` (``arx_seq`` at 
 with one thread) on the 8-core host, up to four flow runs side by side, beside a CI run and the
 whole-block synthesis, at a load average of 7 to 17. Each run had a memory cgroup of its own. The
 RTL of ``arx_seq``, ``arx_decode``, ``arx_ingress``, ``arx_slicer`` and ``arx_ffe_group``, and of
-``arx_table`` and ``arx_mon`` in their rows of revision 3fd2891 and ``arx_adapt`` (revision
-38714b8), is unchanged up to the present revision. ``arx_mlse`` (the final-slicer limits formed from the next settings, revision 9897807) and
+``arx_table`` and ``arx_mon`` in their rows of revision 3fd2891 and ``arx_adapt`` and ``arx_csr``
+(revision 38714b8), is unchanged up to the present revision. ``arx_mlse`` (the final-slicer limits formed from the next settings, revision 9897807) and
 ``arx_cdr`` (the frequency lock and the timing detector's negative terms) have changed since their
 runs. The ``arx_table`` and ``arx_mon`` rows of revision 1e04409 are of the units before the
 early-ready flag and the counter alignment. That run and the ``arx_mon`` run of 1e04409 resumed from the global routing of an earlier
@@ -1514,6 +1514,18 @@ wire parasitics.
      - 39 min
      - 6.8 GB
      - 38714b8
+   * - ``arx_csr``
+     - whole
+     - 18,381
+     - 2,508.8
+     - +785.3
+     - +32.4
+     - +1,172.3
+     - +34.1
+     - 19,781, 0, 0
+     - 42 min
+     - 6.0 GB
+     - 38714b8
    * - ``arx_ffe_group``
      - ``GROUP_LANES 3``
      - 12,976
@@ -1554,7 +1566,6 @@ carries its input delay, into the frequency accumulator.
 The other units have no layout of their present RTL. ``arx_retime`` (8 lanes) was started on
 revision d45b5f9 and stopped in detailed routing to leave memory for a CI run. ``arx_tical`` changed
 with the gain write, the background gain step and the commit edges and was not started on its RTL.
-``arx_csr`` was started on revision 38714b8 but had not finished when this table was written.
 
 The detector's word-version delay line (``version_reg``) is at least two elements deep, so the
 detector elaborates at its layout size without slang's compatibility option. The flow passes that

@@ -14,14 +14,14 @@ Features not yet built
    * - item
      - reason and effect
    * - ``make pnr`` passing
-     - Eight units pass every check at both corners on their present RTL (README, layout table):
+     - Nine units pass every check at both corners on their present RTL (README, layout table):
        ``arx_seq``, ``arx_decode``, ``arx_ingress`` (4 lanes), ``arx_slicer`` (8 lanes),
-       ``arx_table``, ``arx_mon``, ``arx_adapt`` and the equalizer's lane group ``arx_ffe_group``
-       (3 lanes). ``arx_mlse`` passed at its reduced size on
+       ``arx_table``, ``arx_mon``, ``arx_adapt``, ``arx_csr`` and the equalizer's lane group
+       ``arx_ffe_group`` (3 lanes). ``arx_mlse`` passed at its reduced size on
        revision d45b5f9, before its final-slicer limits were formed one register earlier for the
        commit edges. ``arx_cdr`` passed on earlier RTL and has changed since.
        ``arx_retime`` (8 lanes) was stopped in detailed routing to leave memory for a CI run.
-       ``arx_csr`` and ``arx_tical`` (36 lanes) have no layout of their present RTL.
+       ``arx_tical`` (36 lanes) has no layout of its present RTL.
        Routers of 5 to 9 GB each and the machine's 24 GB allow two layouts beside other work. The
        equalizer itself is not laid out: its smallest legal size (15 lanes,
        because it takes the previous word's last 15 samples from one input word, and its 16 taps are

@@ -105,8 +105,8 @@ revision column gives the RTL and flow settings of each row, and the RTL of each
 unchanged up to the present revision but for `arx_mlse`, whose final-slicer limits have since been
 formed one register earlier so that a commit applies at one edge (build document, Layout results). A unit is laid out whole (72 lanes) unless the size column
 says otherwise. Slack is in ps at the slow (WC) and fast (BC) corners, with 2,711 ps on `clk`. The BC
-figures of `arx_table`, `arx_mon`, `arx_adapt`, `arx_mlse`, `arx_ffe_group` and `arx_decode`
-include the extracted wire parasitics. Those
+figures of `arx_table`, `arx_mon`, `arx_adapt`, `arx_csr`, `arx_mlse`, `arx_ffe_group` and
+`arx_decode` include the extracted wire parasitics. Those
 of `arx_seq`, `arx_ingress` and `arx_slicer` were taken without them (known issues).
 
 | unit | size | cells | area, um2 | setup WC | hold WC | setup BC | hold BC | routed, DRC | revision | make target |
@@ -118,10 +118,11 @@ of `arx_seq`, `arx_ingress` and `arx_slicer` were taken without them (known issu
 | arx_table | whole | 9,985 | 1,319.6 | +1,077.3 | +61.0 | +1,922.2 | +55.8 | every net, 0 | 3fd2891 | `make pnr-arx_table` |
 | arx_mon | whole | 14,496 | 3,180.9 | +1,203.3 | +46.8 | +1,813.8 | +17.3 | every net, 0 | 3fd2891 | `make pnr-arx_mon` |
 | arx_adapt | whole | 23,351 | 2,887.6 | +644.3 | +44.1 | +1,187.7 | +28.8 | every net, 0 | 38714b8 | `make pnr-arx_adapt` |
+| arx_csr | whole | 18,381 | 2,508.8 | +785.3 | +32.4 | +1,172.3 | +34.1 | every net, 0 | 38714b8 | `make pnr-arx_csr` |
 | arx_ffe_group | `GROUP_LANES 3` | 12,976 | 1,841.7 | +1,260.0 | +19.9 | +1,740.7 | +69.2 | every net, 0 | d45b5f9, corner step of 60fa3a2 | `make pnr-arx_ffe_group` |
 | arx_mlse | `LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1` | 35,267 | 4,562.2 | +790.5 | +51.4 | +1,568.7 | +20.3 | every net, 0 | d45b5f9, corner step of 60fa3a2 | `make pnr-arx_mlse` |
 
-The other units (`arx_cdr`, `arx_retime`, `arx_csr` and `arx_tical`) have no layout result of their present RTL, so `make pnr` has not passed (known
+The other units (`arx_cdr`, `arx_retime` and `arx_tical`) have no layout result of their present RTL, so `make pnr` has not passed (known
 issues). Their state is in the build document (Layout results).
 
 ## Running
