@@ -370,6 +370,31 @@ int pick_shift(bench::Random& random) {
 // the frequency detector pulls F slowly. The lock rule allows a drift of the code rate below
 // cfg_flock_thr x 2^-21 code per cycle squared, 8 x cfg_flock_thr in units of F per cycle. The rate
 // is measured on the model and must lie on the intended side of that limit before the flag is judged.
+// one word of inputs and the settings on the ports
+void present(Varx_cdr* dut, const Inputs& in, const Config& cfg) {
+  for (int n = 0; n < kLanes; ++n) {
+    bench::put(dut->s_dec, n, kSymW, in.dec[n]);
+    bench::put(dut->s_err, n, kErrW, in.err[n]);
+  }
+  dut->s_trans = uint16_t(in.trans);
+  dut->s_err_sum = uint16_t(in.err_sum);
+  dut->s_sat_count = uint16_t(in.sat_count);
+  dut->enable = in.enable;
+  dut->track = in.track;
+  dut->settled = in.settled;
+  dut->restart = in.restart;
+  dut->s_recip = uint8_t(in.recip);
+  dut->cfg_kp_acq = uint8_t(cfg.kp_acq);
+  dut->cfg_ki_acq = uint8_t(cfg.ki_acq);
+  dut->cfg_kp_trk = uint8_t(cfg.kp_trk);
+  dut->cfg_ki_trk = uint8_t(cfg.ki_trk);
+  dut->cfg_kf_acq = uint8_t(cfg.kf_acq);
+  dut->cfg_min_trans = uint16_t(cfg.min_trans);
+  dut->cfg_flock_win = uint8_t(cfg.flock_win);
+  dut->cfg_flock_thr = uint16_t(cfg.flock_thr);
+  dut->cfg_hold_shift = uint8_t(cfg.hold_shift);
+}
+
 struct Drift {
   int error = 0;
   int windows = 0;
@@ -407,27 +432,7 @@ void drift_check(Varx_cdr* dut, const bench::Report& report, const Drift& drift,
   for (int t = 0; t < cycles; ++t, ++time) {
     const bool rst = t < reset_cycles;
     dut->rst_n = !rst;
-    for (int n = 0; n < kLanes; ++n) {
-      bench::put(dut->s_dec, n, kSymW, in.dec[n]);
-      bench::put(dut->s_err, n, kErrW, in.err[n]);
-    }
-    dut->s_trans = uint16_t(in.trans);
-    dut->s_err_sum = uint16_t(in.err_sum);
-    dut->s_sat_count = 0;
-    dut->enable = in.enable;
-    dut->track = 0;
-    dut->settled = 0;
-    dut->restart = 0;
-    dut->s_recip = uint8_t(in.recip);
-    dut->cfg_kp_acq = uint8_t(cfg.kp_acq);
-    dut->cfg_ki_acq = uint8_t(cfg.ki_acq);
-    dut->cfg_kp_trk = uint8_t(cfg.kp_trk);
-    dut->cfg_ki_trk = uint8_t(cfg.ki_trk);
-    dut->cfg_kf_acq = uint8_t(cfg.kf_acq);
-    dut->cfg_min_trans = uint16_t(cfg.min_trans);
-    dut->cfg_flock_win = uint8_t(cfg.flock_win);
-    dut->cfg_flock_thr = uint16_t(cfg.flock_thr);
-    dut->cfg_hold_shift = uint8_t(cfg.hold_shift);
+    present(dut, in, cfg);
     dut->clk = 1;
     dut->eval();
     model.step(in, cfg, rst, cov);
@@ -613,27 +618,7 @@ int main(int argc, char** argv) {
     }
 
     dut->rst_n = !rst;
-    for (int n = 0; n < kLanes; ++n) {
-      bench::put(dut->s_dec, n, kSymW, in.dec[n]);
-      bench::put(dut->s_err, n, kErrW, in.err[n]);
-    }
-    dut->s_trans = uint16_t(in.trans);
-    dut->s_err_sum = uint16_t(in.err_sum);
-    dut->s_sat_count = uint16_t(in.sat_count);
-    dut->enable = in.enable;
-    dut->track = in.track;
-    dut->settled = in.settled;
-    dut->restart = in.restart;
-    dut->s_recip = uint8_t(in.recip);
-    dut->cfg_kp_acq = uint8_t(cfg.kp_acq);
-    dut->cfg_ki_acq = uint8_t(cfg.ki_acq);
-    dut->cfg_kp_trk = uint8_t(cfg.kp_trk);
-    dut->cfg_ki_trk = uint8_t(cfg.ki_trk);
-    dut->cfg_kf_acq = uint8_t(cfg.kf_acq);
-    dut->cfg_min_trans = uint16_t(cfg.min_trans);
-    dut->cfg_flock_win = uint8_t(cfg.flock_win);
-    dut->cfg_flock_thr = uint16_t(cfg.flock_thr);
-    dut->cfg_hold_shift = uint8_t(cfg.hold_shift);
+    present(dut.get(), in, cfg);
     dut->clk = 1;
     dut->eval();
 
