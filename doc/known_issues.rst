@@ -41,11 +41,6 @@ Features not yet built
        scale of 114 after a gain write of 1.25, with each grade's SER within 6 percent of its
        figure at 91. The optical channel reaches only 93 after the same write, so the clip is not
        measured on it.
-   * - one leading-one search
-     - ``arx_cdr`` (the reciprocal of the signal scale and its square), ``arx_adapt`` (the outer
-       target) and ``arx_table`` each write their own leading-one search over a register. One shared
-       module would serve all three. The calibration's two reductions over the slices are already one
-       module (``arx_tical_reduce``).
 
 Targets and tests
 -----------------

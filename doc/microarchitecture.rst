@@ -1201,7 +1201,8 @@ and analog gain.
    recip  ~ 96 x 64 / outer, saturated at 255        (8 bits, LSB 1/64, m_recip)
 
 The reciprocal is formed without a divide. The position of the leading one of ``outer`` gives a
-shift, and the four bits below it address a 16-entry table that holds 98,304 / (16.5 + m), the
+shift (the shared leading-one cell ``arx_lead_one``, which the clock loop and the adaptation use for
+their signal-scale terms as well), and the four bits below it address a 16-entry table that holds 98,304 / (16.5 + m), the
 reciprocal at the middle of each mantissa step. The table entry is shifted right by the position of
 the leading one plus four, with rounding. The result lies within 3.1 percent of 6,144 / outer, and
 within half a code more where the reciprocal is small, which the table checker asserts for both

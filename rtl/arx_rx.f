@@ -4,6 +4,7 @@ rtl/common/arx_reset_sync.v
 rtl/common/arx_handshake_src.v
 rtl/common/arx_handshake_dst.v
 rtl/common/arx_count.v
+rtl/common/arx_lead_one.v
 rtl/common/arx_ram_sp.v
 rtl/ingress/arx_ingress.v
 rtl/ffe/arx_ffe_csa_tree.v

@@ -166,17 +166,15 @@ module arx_adapt #(
   endfunction
 
   // the target step follows the signal scale, one octave of the outer target per step of the shift
-  reg [3:0] outer_lead;
+  wire [3:0] outer_lead;
 
-  always @(*) begin : p_outer_lead
-    integer b;
-    outer_lead = 4'd0;
-    for (b = 0; b < OUTER_W; b = b + 1) begin
-      if (s_outer[b]) begin
-        outer_lead = b[3:0];
-      end
-    end
-  end
+  arx_lead_one #(
+      .WIDTH  (OUTER_W),
+      .INDEX_W(4)
+  ) u_outer_lead (
+      .s_value(s_outer),
+      .m_index(outer_lead)
+  );
 
   function [SHIFT_W-1:0] scaled_shift;
     input [SHIFT_W-1:0] shift;

@@ -177,31 +177,30 @@ module arx_cdr #(
   endfunction
 
   // leading one of the reciprocal and of its square
-  reg [3:0] recip_lead;
-  reg [4:0] square_lead;
-  reg [RECIP_W-1:0] recip_mantissa;
+  wire [3:0] recip_lead;
+  wire [4:0] square_lead;
+
+  arx_lead_one #(
+      .WIDTH  (RECIP_W),
+      .INDEX_W(4)
+  ) u_recip_lead (
+      .s_value(s_recip),
+      .m_index(recip_lead)
+  );
+
+  arx_lead_one #(
+      .WIDTH  (SQUARE_W),
+      .INDEX_W(5)
+  ) u_square_lead (
+      .s_value(recip_square_reg),
+      .m_index(square_lead)
+  );
+
+  wire [RECIP_W-1:0] recip_mantissa = s_recip << (4'd7 - recip_lead);
   // only the top byte of the normalized square selects its terms
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [SQUARE_W-1:0] square_normal;
+  wire [SQUARE_W-1:0] square_normal = recip_square_reg << (5'd15 - square_lead);
   /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(*) begin : p_lead
-    integer b;
-    recip_lead = 4'd0;
-    square_lead = 5'd0;
-    for (b = 0; b < RECIP_W; b = b + 1) begin
-      if (s_recip[b]) begin
-        recip_lead = b[3:0];
-      end
-    end
-    for (b = 0; b < SQUARE_W; b = b + 1) begin
-      if (recip_square_reg[b]) begin
-        square_lead = b[4:0];
-      end
-    end
-    recip_mantissa  = s_recip << (4'd7 - recip_lead);
-    square_normal   = recip_square_reg << (5'd15 - square_lead);
-  end
 
   wire [TERMS_W-1:0] recip_terms = scale_terms(recip_mantissa);
   wire [TERMS_W-1:0] square_terms = scale_terms(square_normal[SQUARE_W-1-:8]);

@@ -164,29 +164,22 @@ module arx_table (
       wire [OUTER_W-1:0] half_span = span[OUTER_W:1];
       wire [OUTER_W-1:0] outer_next =
           (span[LEVEL_W] || half_span < OUTER_MIN) ? OUTER_MIN : half_span;
-      reg [2:0] lead;
-      reg [3:0] mantissa;
+      wire [2:0] lead;
+      wire [3:0] mantissa = outer_next[{1'b0, lead}+:4];
       reg [SEED_W-1:0] seed;
       reg [SEED_W-1:0] quotient;
       reg [RECIP_W-1:0] recip_next;
 
+      // the mantissa is the four bits below the leading one, the low four while bits 8 to 5 are clear
+      arx_lead_one #(
+          .WIDTH  (5),
+          .INDEX_W(3)
+      ) u_lead (
+          .s_value(outer_next[8:4]),
+          .m_index(lead)
+      );
+
       always @(*) begin
-        if (outer_next[8]) begin
-          lead = 3'd4;
-          mantissa = outer_next[7:4];
-        end else if (outer_next[7]) begin
-          lead = 3'd3;
-          mantissa = outer_next[6:3];
-        end else if (outer_next[6]) begin
-          lead = 3'd2;
-          mantissa = outer_next[5:2];
-        end else if (outer_next[5]) begin
-          lead = 3'd1;
-          mantissa = outer_next[4:1];
-        end else begin
-          lead = 3'd0;
-          mantissa = outer_next[3:0];
-        end
         seed = recip_seed(mantissa);
         quotient = (seed + (13'd8 << lead)) >> ({1'b0, lead} + 4'd4);
         recip_next = |quotient[SEED_W-1:RECIP_W] ? {RECIP_W{1'b1}} : quotient[RECIP_W-1:0];
