@@ -8,6 +8,15 @@ yosys setattr -set keep 1 {w:*} {a:keep} %i %ci1 {t:$*dff*} %i
 # one-bit copies (first_group_reg of the calibration) would still end up as one flip-flop.
 yosys simplemap {t:$*dff*} {a:keep} %i
 
+# The single bits are mapped to the platform's flip-flop at once (keep_dff_map.v, the cell the flow
+# maps every other flip-flop to). Left as fine-grained cells with an enable or a synchronous reset,
+# they stop the hierarchical flow, whose size estimate (keep_hierarchy -min_cost) has no cost for
+# those types and throws. The flow turns enables and resets into logic before its own mapping in
+# any case. The kept bits are the only fine-grained flip-flops at this point.
+yosys dfflegalize -cell {$_DFF_P_} 01 {t:$_*DFF*}
+yosys techmap -map [file join [file dirname [info script]] keep_dff_map.v] {t:$_DFF_P_}
+yosys setattr -set keep 1 {t:DFFHQx4_ASAP7_75t_R}
+
 # The frontend gives every instance its own module, so the lane groups of the equalizer and the
 # two slicers would be synthesized once per instance. Modules with the same netlist are merged
 # here, and the kept module takes the definition name when it is the only body of its definition.
