@@ -26,11 +26,9 @@ whether that test or run has been done on the design as it stands.
      - ``make jitter-study``; ``arx_sim --sj 0.2,20000 --ppm 150`` against the jitter-free run
      - run: ``make jitter-study`` gives a ratio of 4.0 at nine cycles in the large build. At the
        detector output the RTL with timing correction and the loop gains normalized by the signal
-       scale measures 1.09, 1.03 and 1.24 on the flat, optical and strong-postcursor channels in the
+       scale measures 1.09, 1.15 and 0.80 on the flat, optical and strong-postcursor channels in the
        small build and 1.15, 1.11 and 0.99 in the large build (``make jitter`` and the same runs with
-       ``--channel``, revision 3fd2891). Under the tone the frequency lock compares the code advance
-       of successive 2,048-cycle windows, and cold starts under it on every channel at +150 and
-       -150 ppm, with the detector on and off, reach data valid in both builds (``flock_tone_*``)
+       ``--channel``, revision 3fd2891). Frequency lock under the tone is T8
    * - R2
      - A four-way ACS step with its branch metric computed in the same stage does not fit two steps in
        2.71 ns.
@@ -119,9 +117,10 @@ whether that test or run has been done on the design as it stands.
        hierarchically. On revision 0dc803e it gives 3,112,789 cells and +518 ps, with the detector
        at 1,584,087 cells after its branch metrics were shared and its runner-up selects cut
        (2,170,048 before), still above the plan (known issues). ``make pnr`` lays out the small
-       build unit by unit at the sizes of the build document, and six units pass it on their
-       present RTL. The equalizer's smallest legal size is 15 lanes, 81,737 cells, which has not
-       been laid out
+       build unit by unit at the sizes of the build document, and seven units pass it on their
+       present RTL (``arx_seq``, ``arx_decode``, ``arx_ingress``, ``arx_slicer``, ``arx_mon``,
+       ``arx_csr`` and the equalizer's lane group). The equalizer's smallest legal size is 15 lanes,
+       81,737 cells, which has not been laid out
    * - R10
      - An rx_clk reset alone returns the phase code to its reset value, a step of up to 32 codes.
      - medium
@@ -192,14 +191,15 @@ whether that test or run has been done on the design as it stands.
        reach data valid on all three channels in both builds. At twice the harness's gain the ADC
        itself puts 43 to 48 percent of its samples at the rails, which no digital receiver can
        undo, so that gain is outside the input range that the interface specification now states
-       (Input range). ``cold_gain_double_*`` therefore no longer expect data valid at that gain.
-       They check the specified behaviour above the range and then data valid within 60,000 cycles
-       of the gain's return to 1.0, and ``cold_top_*`` start at the top of the range. Just above
-       the top the data are no longer clean: an analog gain of 1.15 on the optical channel (noiseless
-       peak 162 LSB, 10.6 percent at the rails) gave an SER of 6.1e-5 at 32 dB, and 1.10 on the
-       strong-postcursor channel (peak 158 LSB, 15.5 percent) gave 1.7e-2 (``arx_sim`` with the
-       options of cold_top_*, small build, seeds 123 and 124, about 407,000 symbols each, harness of
-       revision d8838d5)
+       (Input range). ``cold_gain_double_*``, ``lock_loss_gain_double``,
+       ``lock_loss_double_optical`` and ``lock_loss_double_postcursor`` therefore keep their
+       conditions but no longer expect data valid at that gain. They check the specified behaviour
+       above the range and then data valid within 60,000 cycles of the gain's return to 1.0, and
+       ``cold_top_*`` start at the top of the range. Just above the top the data are no longer
+       clean: an analog gain of 1.15 on the optical channel (noiseless peak 162 LSB, 10.6 percent
+       at the rails) gave an SER of 6.1e-5 at 32 dB, and 1.10 on the strong-postcursor channel (peak
+       158 LSB, 15.5 percent) gave 1.7e-2 (``arx_sim`` with the options of cold_top_*, small build,
+       seeds 123 and 124, about 407,000 symbols each, harness of revision d8838d5)
    * - T2
      - Amplitude-bound thresholds kept in LSB let a low-SNR sweep point drop valid or hide a real
        lock loss once the calibration no longer sets the amplitude.
@@ -212,7 +212,8 @@ whether that test or run has been done on the design as it stands.
        ``lock_loss_gain_half`` and ``lock_loss_gain_unit`` raise lock loss, and
        ``lock_loss_gain_double`` does so once its gain has returned to 1.0 (T1). The branch-metric
        scale stays absolute (known issues), and ``make grades`` finds the reliability grades in order
-       on the flat channel at a signal scale of 114 (revision 3767ab8)
+       on the flat channel at a signal scale of 114 (revisions a9a97f5 and e9a35b4 of the small and
+       large builds)
    * - T3
      - Calibration that keeps adjusting through frozen adaptation moves the gains during a long
        outer-level run or a saturation burst.
@@ -231,12 +232,8 @@ whether that test or run has been done on the design as it stands.
        update cannot lose the lock, ``cal_hold_outer`` passes in both builds (revision 8763e49). A
        gain written through the registers is built (microarchitecture, Gain write), and its
        top-level cases ``cal_gain_write`` and ``cal_gain_refused`` pass in both builds. A held gain
-       clips at the ingress when the noise or the amplitude rises later, so a background step lowers
-       the common gain and the targets through the same path while the window peak stays at the rails
-       (microarchitecture, Background gain step). The saturation bursts of ``cal_hold_burst`` take
-       no step, and ``rails_optical_half_low_snr`` and ``rails_optical_ramp`` pass in both builds
-       (revision 3fd2891), each with one step and the ingress rail check counted from 10,240 cycles
-       after the event (known issues).
+       clips at the ingress when the noise or the amplitude rises later, which T9 takes up. The
+       saturation bursts of ``cal_hold_burst`` take no background step.
    * - T4
      - A clip-rate servo cannot keep calibration from clipping, because at a negligible clip rate it
        sees too few clips to converge.
@@ -264,3 +261,73 @@ whether that test or run has been done on the design as it stands.
        flip-flops, which keeps the six copies (``make synth-unit UNIT=arx_tical UNIT_LANES=36``).
        ``make synth`` has not been run since (known issues). ``make synth-compare`` at 36 lanes found the models never optimistic against
        flat timing
+   * - T6
+     - The calibration's copies of its settings per group of six slices, ``LOCK_THR``,
+       ``UNLOCK_THR``, ``TED_THR`` and ``PE_THR`` took effect one rx_clk cycle after the other
+       fields of their set, so a commit was not atomic.
+     - high
+     - The rx_clk end of the register file brings out the value that every setting takes at the
+       coming edge, and the copies and products register it. Every field of a set applies at one
+       edge, the commit edge for every set but ``MON``, which applies one edge later (interface
+       specification, Commit edges).
+     - ``commit_fields``, the commit-edge assertions of the bound checkers and ``copy_whole`` of
+       ``make formal`` (verification plan, Commit edges)
+     - run: in the CI run of revision 38714b8 ``commit_fields`` passes in both builds with every
+       checker on, and ``make formal`` passes. ``PRECODE``, ``BIT_SWAP`` and ``ADAPT_CTRL.FORCE``
+       are not moved in traffic (known issues)
+   * - T7
+     - ``CNT_SAT``, ``CNT_DISAGREE`` and ``CNT_PSEUDO_ERR`` took a word at their own pipeline
+       stages, so a snapshot in traffic covered other words for them than for ``CNT_WORDS`` and
+       ``CNT_PRBS_ERR``.
+     - high
+     - Every counter takes the delivered word at the edge at which ``CNT_WORDS`` counts it, the three
+       counters through delay lines (microarchitecture, Monitors).
+     - ``snapshot_counts`` and every case with the model, and the counter assertions of
+       ``arx_mon_sva``
+     - run: the counters equal the testbench's counts over the words of ``CNT_WORDS`` at every
+       checked snapshot and at the end of the run, in both builds, and ``snapshot_counts`` passes
+       in the CI run of revision 38714b8
+   * - T8
+     - Under the jitter tone the 512-cycle window means of F differed from one window to the next by
+       far more than the quiet threshold, so ``random_long_04`` (strong-postcursor channel,
+       -97.5 ppm, detector off) never declared frequency lock and never reached data valid.
+     - high
+     - Frequency lock compares the code advance of successive windows, 2,048 cycles at reset,
+       against a limit on the drift of the code rate. A loop whose rate still drifts is refused,
+       and the wander of the loop under the tone stays inside the limit (microarchitecture,
+       Frequency lock).
+     - ``flock_tone_*`` (cold starts under the tone on every channel at +150 and -150 ppm, detector
+       on and off, and the link of ``random_long_04``), ``random_long_04`` in ``make
+       test-random-long`` and the drift phases of the clock-loop testbench
+     - run (revision 3fd2891): the twelve cold starts reach data valid in 20,341 to 34,022 cycles in
+       the small build and 21,365 to 27,509 in the large build, and ``make test-random-long
+       BUILD=small`` passes all 48 seeds, ``random_long_04`` among them. The long list has not been
+       run in the large build. A lock at a steady wrong rate is still accepted (known issues)
+   * - T9
+     - ``rails_optical_half_low_snr`` failed. The common gain holds from the end of ADC calibration
+       (T3), so noise added later clipped at the ingress where the ADC clipped nothing.
+     - high
+     - A background step lowers the common gain and the level targets by 0.8125 at one word through
+       the gain-write path while the window peak stays at a limit near full scale, with hysteresis
+       and a rate limit, and not while the targets are frozen or forced. The gain is never stepped
+       up (microarchitecture, Background gain step).
+     - ``rails_optical_half_low_snr``, ``rails_optical_ramp`` (a rise of 1.3 in the analog gain in
+       traffic) and the step assertions of ``arx_gain_sva``
+     - run: from 10,240 cycles after the fall or the end of the rise the ingress has no sample at
+       the rails in both cases and both builds (revision 73107d9). Both cases pass in both builds on
+       revision 3fd2891, each with one step, and ``rails_optical_ramp`` delivers no error in the
+       rise. In the small build
+       the only step of ``rails_optical_half_low_snr`` comes in frequency acquisition, before the
+       fall, so only ``rails_optical_ramp`` shows the reaction in traffic (known issues)
+   * - T10
+     - The delivered word before a saturation burst can carry errors. The random scenario excused it
+       and the directed cases did not, so the checks followed two rules.
+     - high
+     - The interface specification (Input range) gives the delivered words that a burst may corrupt,
+       those formed from its samples. For a burst of ADC words b to e they are words b - 2 to e + 3
+       while the detector delivers and b - 1 to e + 2 while the final slicer does. Every check,
+       directed and random, leaves out exactly these, and an error in any other word fails.
+     - ``saturation_burst``, ``irq_saturation``, ``rho_cap_burst``, ``cal_sat_discard``,
+       ``cal_hold_burst``, ``snapshot_counts`` and the random bursts
+     - run: every case passes in both builds in the CI run of revision 38714b8, and the 48 long
+       random seeds pass in the small build on revision 3fd2891

@@ -202,7 +202,8 @@ Commit edges
 The rule of the interface specification (Registers, Commit edges) is checked by bound assertions in
 every simulation that includes the unit, and by the ``formal-csr`` proof. The inputs of the unit
 checkers below carry the next values at the top, so a register that matches its inputs of the cycle
-before changes at the commit edge.
+before changes at the commit edge. In traffic, commit_fields commits each set alone with every field
+moved (Top-level tests).
 
 .. list-table::
    :header-rows: 1
@@ -237,6 +238,9 @@ before changes at the commit edge.
    * - ``bounds_and_steps_apply_with_set`` (``arx_adapt_sva``)
      - the main tap, the four tap bounds, the rho cap and the six step sizes equal the values the
        checker forms from the inputs and ``s_outer`` of the cycle before
+   * - ``a_mon_set_edge`` (``arx_mon_sva``)
+     - every field of the ``MON`` set reaches the monitor's logic one edge after it is in force,
+       ``PE_THR`` through the registered limit
 
 .. list-table:: Alignment, for outputs read after rising edge t
    :header-rows: 1
@@ -620,11 +624,12 @@ Checks in every run
      - an assertion failure, a crash or a time-out fails the test
 
 The monitor's bound checker (``arx_mon_sva``) asserts that ``CNT_WORDS`` adds one at the third edge
-after a word is delivered with ``m_rx_valid`` high and at no other edge, that the other four
-counters move only at an edge at which ``CNT_WORDS`` moves, and that ``CNT_SAT``, ``CNT_DISAGREE``
-and ``CNT_PSEUDO_ERR`` then add the saturation count, disagreement count and pseudo-errors of that
-word taken at their own stages. It also asserts that every field of the ``MON`` set reaches the
-monitor's logic one edge after it is in force, ``PE_THR`` through the registered limit.
+after a word is delivered with ``m_rx_valid`` high and at no other edge (``a_words_counted``), that
+the other four counters move only at an edge at which ``CNT_WORDS`` moves, and that ``CNT_SAT``,
+``CNT_DISAGREE`` and ``CNT_PSEUDO_ERR`` then add the saturation count, disagreement count and
+pseudo-errors of that word taken at their own stages (``a_counters_with_words`` and
+``a_counters``). It also asserts that every field of the ``MON`` set reaches the monitor's logic one
+edge after it is in force, ``PE_THR`` through the registered limit (``a_mon_set_edge``).
 
 The slicer SER is counted at ``final_dec`` and the tentative SER at ``slicer_dec``, both against the
 transmitted line levels. The detector SER and the BER are counted at ``m_rx_data`` against the
@@ -975,7 +980,8 @@ no delivered error.
        at bring-up and held, so the equalized flat channel has a first postcursor of 0.75 that the
        detector matches. Three bursts of four words at the ADC rails, 500 cycles apart, run
        through the detector with its checkers on. The model must match every word, the PRBS count
-       must agree, and the data must be free of errors outside the bursts with no slip.
+       must agree, and every delivered word that the bursts cannot corrupt must be free of errors,
+       with no slip.
    * - skew_interval
      - 86
      - The link of trim_centre over 288,000 symbols with ``CAL_SKEW.INTERVAL`` set to 3 at
@@ -997,7 +1003,8 @@ no delivered error.
        and gains must change only at edges a whole number of windows apart, and never at the end
        of the window that holds the middle word of a burst. When that word lies within 8 cycles of
        a window boundary, either neighbouring window may be the discarded one, and at least one
-       burst must lie clear of a boundary. The data must be free of errors outside the bursts.
+       burst must lie clear of a boundary. Every delivered word that the bursts cannot corrupt
+       must be free of errors.
    * - cold_gain_half_flat, cold_gain_half_optical, cold_gain_half_postcursor
      - 91 to 93
      - Cold starts with the detector on, offsets, gain spread and skews as in cold_flat_plus, at an
@@ -1105,12 +1112,13 @@ no delivered error.
        adaptation. The next accepted write must clear ``GAIN_REFUSED``.
    * - snapshot_counts
      - 137
-     - At 17 dB, where most words carry pseudo-errors and disagreements between the detector and the
-       final slicer, three bursts of four to six words at the rails are sent, and five snapshots are
-       taken in traffic, two of them while a burst is between the ingress and ``m_rx_data``. At
-       every snapshot and at the end of the run, ``CNT_SAT``, ``CNT_DISAGREE`` and
-       ``CNT_PSEUDO_ERR`` must equal the model's figures over exactly the words that ``CNT_WORDS``
-       counts, and ``CNT_PRBS_ERR`` the testbench's flags.
+     - On the strong-postcursor channel at 18 dB, where pseudo-errors come in most words and
+       disagreements between the detector and the final slicer in many, three bursts of four to six
+       words at the rails are sent, and five snapshots are taken in traffic, three of them within 35
+       cycles of the start of a burst, while words of the burst are between the ingress and
+       ``m_rx_data``. At every snapshot that valid has held through and at the end of the run,
+       ``CNT_SAT``, ``CNT_DISAGREE`` and ``CNT_PSEUDO_ERR`` must equal the model's figures over
+       exactly the words that ``CNT_WORDS`` counts, and ``CNT_PRBS_ERR`` the testbench's flags.
    * - flock_tone_flat_plus_det_on, flock_tone_flat_plus_det_off, flock_tone_flat_minus_det_on,
        flock_tone_flat_minus_det_off, flock_tone_optical_plus_det_on,
        flock_tone_optical_plus_det_off, flock_tone_optical_minus_det_on,
@@ -1180,6 +1188,13 @@ The settling time allows four steps at the specification's rate with the reset s
 at most three windows of 512 cycles to the first step and five to each further one. The counts from
 data valid on are printed as well, and every run prints ``gain_steps``, the number of background
 steps taken.
+
+The gain checker (``arx_gain_sva``) asserts in every simulation that includes the unit when a
+background step may start (``step_when_allowed``), its rate limit (``step_rate_limited``), its
+factor (``step_factor``), its count (``step_counted`` and ``count_only_on_step``) and that a step
+leaves ``GAIN_REFUSED`` alone (``step_leaves_refused``). The table checker asserts the early-ready
+flag that the gain path takes in place of a drain count of its own (``a_ready_early`` in
+``arx_table_sva``).
 
 ``--gain-ramp +CYCLE,CYCLES,FACTOR`` raises the analog gain linearly, from CYCLE cycles after data
 valid, over CYCLES cycles, to FACTOR times its value before the ramp, with the noise following the
@@ -1322,8 +1337,8 @@ event.
        ``SIGNAL_LOSS`` interrupt when enabled
    * - ``sat,LEN``
      - 1 to 8 words at the ADC rails
-     - words with rail samples and the two after them are not compared, valid may fall and must
-       return, ``SATURATION`` interrupt when enabled
+     - the delivered words that the burst may corrupt (Checks in every run) left uncompared, valid
+       may fall and must return, ``SATURATION`` interrupt when enabled
    * - ``reset-rx``
      - an ``rx_rst_n`` pulse of 8 cycles
      - the checks of the ``rx_rst_n`` directed tests: code to 0, valid low, PSLVERR for every
