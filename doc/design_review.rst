@@ -280,8 +280,8 @@ whether that test or run has been done on the design as it stands.
        stages, so a snapshot in traffic covered other words for them than for ``CNT_WORDS`` and
        ``CNT_PRBS_ERR``.
      - high
-     - Every counter takes the delivered word at the edge at which ``CNT_WORDS`` counts it, the three
-       counters through delay lines (microarchitecture, Monitors).
+     - Every counter takes the delivered word at the edge at which ``CNT_WORDS`` counts it, the
+       three counters through delay lines (microarchitecture, Monitors).
      - ``snapshot_counts`` and every case with the model, and the counter assertions of
        ``arx_mon_sva``
      - run: the counters equal the testbench's counts over the words of ``CNT_WORDS`` at every

@@ -1139,8 +1139,8 @@ no delivered error.
      - The link of ``random_long_04`` without its events (strong-postcursor channel at 30.27 dB,
        -97.5 ppm, PRBS7, the jitter tone and the detector disabled), checked as the cases above.
 
-A build without the sequence detector stops the six cold starts at once with a "cannot run"
-message.
+A build without the sequence detector stops every case run with ``--expect-detector`` at once with a
+"cannot run" message.
 
 The analog gain scales the channel's signal at the ADC input, before noise, slice gain, offset and
 quantization, and the noise follows the scaled signal, so the SNR keeps its meaning. Every run
