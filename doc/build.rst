@@ -1113,6 +1113,51 @@ Both are settings and not faults of the RTL. Note that the register file scales 
 ``make gate-sim`` with the bit-exact model checked (``--check-model``), as the reference for the
 netlist.
 
+``make gate-sim-rtl GATE_LANES=36`` passed on revision 7f02eea with the calibration settings
+above. The same cold start was then run with four more seeds on the binary that the target builds
+(``build/gate/arx_top_36/arx_sim_rtl``), with the options of ``GATE_RUN``, ``--check-model``,
+``--seed N`` and ``+verilator+seed+N``. Every run reached data valid without a calibration timeout,
+a discarded calibration window or an error in the delivered data, and its words matched the model.
+
+.. list-table:: Cold start at 36 lanes, flat channel, +150 ppm, revision 7f02eea
+   :header-rows: 1
+
+   * - seed (harness, Verilator)
+     - data valid, cycles
+     - calibration timeouts
+     - bit errors
+     - words against the model
+   * - 31, 1 (``make gate-sim-rtl``)
+     - 23,413
+     - 0
+     - 0 of 695,232
+     - 9,656, none differ
+   * - 2, 2
+     - 21,877
+     - 0
+     - 0 of 695,160
+     - 9,655, none differ
+   * - 3, 3
+     - 21,877
+     - 0
+     - 0 of 695,232
+     - 9,656, none differ
+   * - 4, 4
+     - 21,877
+     - 0
+     - 0 of 695,304
+     - 9,657, none differ
+   * - 5, 5
+     - 21,877
+     - 0
+     - 0 of 695,160
+     - 9,655, none differ
+
+The data valid cycle is counted from the release of ``rx_rst_n``, and the timeouts are
+``ST_EVENTS.TIMEOUTS`` at the end of the run. With the compiler cache filled by other builds, the
+target took 2 min 44 s to build ``arx_sim`` at a peak of 0.88 GB, and each run took about 3 s at
+19 MB (``/usr/bin/time -v``).
+
 Cold start
 ~~~~~~~~~~
 

@@ -167,11 +167,11 @@ Targets and tests
        reaches the cover goal of a timeout in every timed stage, and seed 6 misses the goal of a
        window mean on a threshold, as it did before the change. Neither is a failed check.
    * - ``arx_sim`` at 36 lanes
-     - It runs through ``make gate-sim-rtl`` when the harness firmware programs
-       ``CAL_GAIN.SETTLE_STEP`` 23, a setting found with the calibration of revision 3def977 and not
-       checked with the present one. ``make test`` does not run at 36 lanes. ``CAL_LEVEL.LEVEL_MIN``
-       now resets to 48 at 36 lanes and the firmware leaves it at its reset, but no run at 36 lanes
-       has been made since.
+     - ``make test`` does not run at 36 lanes, and the only run there is the cold start of
+       ``make gate-sim-rtl`` (flat channel, +150 ppm). With ``CAL_LEVEL.LEVEL_MIN`` at its reset of
+       48 and ``CAL_GAIN.SETTLE_STEP`` 23 from the harness firmware, it passed on revision 7f02eea
+       with the model checked, and so did four more seeds. Data valid came at 21,877 to 23,413
+       cycles, with no calibration timeout and no error (build document, Harness at 36 lanes).
    * - commit of ``PRECODE``, ``BIT_SWAP`` and ``ADAPT_CTRL.FORCE`` in traffic
      - ``commit_fields`` moves every other field of every set in traffic, but keeps these three,
        because a change of them changes the delivered data or replaces the adapted values, and the
