@@ -1306,9 +1306,12 @@ logarithm of the lane count, so at 8 lanes it has three of the seven levels of t
    * - ``arx_slicer``
      - ``LANES 8``
      - about 85,000 cells at 72 lanes, from the 144-lane synthesis
-   * - ``arx_tical``
-     - ``LANES 36``
-     - the calibration has 36 slices, so 36 lanes is its smallest size
+   * - ``arx_tical_slice`` in place of ``arx_tical``
+     - ``PER_SLICE 2 PER_LOG 1``
+     - the calibration has 36 slices, so 36 lanes is its smallest size, and there it has 179,831
+       cells (``make synth-unit UNIT=arx_tical UNIT_LANES=36``, revision 85b92c1), past what one
+       router holds in this machine's memory. Its repeated slice is laid out at its size in the
+       small build (two samples a slice) in its place
    * - ``arx_ffe_group``
      - ``GROUP_LANES 3``
      - ``arx_ffe`` at its smallest legal size (15 lanes, because the previous word's tail is 15

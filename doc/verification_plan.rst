@@ -1037,7 +1037,8 @@ no delivered error.
        take the link out of data valid and raise ``LOCK_LOSS``, the link must relock, and the data
        outside the drop must be free of errors. At 2.0 the input is out of range, so the
        out-of-range checks apply first and the gain returns to 1.0 at cycle 20,000, and the drop
-       comes 2,000 cycles after the data valid that follows.
+       comes 2,000 cycles after the data valid that follows. The data of the three cases at 2.0
+       are PRBS31 with the block's PRBS count checked.
    * - lock_loss_half_optical, lock_loss_half_postcursor, lock_loss_double_optical,
        lock_loss_double_postcursor
      - 111 to 114
@@ -1119,6 +1120,9 @@ no delivered error.
        ``m_rx_data``. At every snapshot that valid has held through and at the end of the run,
        ``CNT_SAT``, ``CNT_DISAGREE`` and ``CNT_PSEUDO_ERR`` must equal the model's figures over
        exactly the words that ``CNT_WORDS`` counts, and ``CNT_PRBS_ERR`` the testbench's flags.
+       The case fails unless all five snapshots in traffic had their counters compared
+       (``--min-snapshots 5``), so a snapshot skipped for a valid gap or a reset cannot leave the
+       check to the end of the run alone.
    * - flock_tone_flat_plus_det_on, flock_tone_flat_plus_det_off, flock_tone_flat_minus_det_on,
        flock_tone_flat_minus_det_off, flock_tone_optical_plus_det_on,
        flock_tone_optical_plus_det_off, flock_tone_optical_minus_det_on,

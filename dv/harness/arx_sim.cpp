@@ -37,6 +37,7 @@ void usage() {
           "  --reset-rx AT                       --reset-p AT        --check-model\n"
           "  --watchdog N                        --expect-errors N   --min-wraps N\n"
           "  --adc-skew-pattern random|alternate --expect-detector   --min-commits N\n"
+          "  --min-snapshots N (snapshots in traffic with the monitor counters compared)\n"
           "  --wrap-at-commit AT                 --freeze-check SETTLE\n"
           "  --trim-converge CODES               --trim-centre       --max-ser SER\n"
           "  --count-from +CYCLES (errors and SER counted from then on)\n"
@@ -854,6 +855,8 @@ int main(int argc, char** argv) {
       options.skew_split = text == "split";
     } else if (key == "--expect-detector") {
       options.expect_detector = true;
+    } else if (key == "--min-snapshots") {
+      options.min_snapshots = std::atoll(value());
     } else if (key == "--min-commits") {
       options.min_commits = std::atoll(value());
     } else if (key == "--wrap-at-commit") {

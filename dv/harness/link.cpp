@@ -1631,6 +1631,11 @@ void Link::finish() {
     fail("the rx_rst_n pulse was not driven");
   if (relock_pending_) fail("no relock after " + relock_reason_);
 
+  if (options_.min_snapshots > 0 && mon_snapshots_traffic_ < options_.min_snapshots)
+    fail(std::to_string(mon_snapshots_traffic_) +
+         " snapshots in traffic had their monitor counters compared, " +
+         std::to_string(options_.min_snapshots) + " required");
+
   // adaptation and calibration
   if (options_.min_commits > 0 && commits_ < options_.min_commits)
     fail(std::to_string(commits_) + " commits while valid, at least " +

@@ -149,6 +149,7 @@ struct Options {
   double idle_drift = 0.25;
   bool expect_detector = false;
   long long min_commits = 0;
+  long long min_snapshots = 0;
   When wrap_commit;
   bool freeze = false;
   long long freeze_settle = 1024;
@@ -719,6 +720,7 @@ class Link {
   std::string mon_unknown_reason_;
   std::vector<MonCommit> mon_commits_;
   long long mon_snapshots_checked_ = 0;
+  long long mon_snapshots_traffic_ = 0;
   long long mon_snapshots_partial_ = 0;
   long long epoch_first_valid_ = -1;
   long long drop_at_ = -1;

@@ -335,7 +335,9 @@ void Link::random_snapshot(int space) {
       return;
     }
     ++snapshots_checked_;
+    const long long compared = mon_snapshots_checked_;
     check_status(status.get(), false);
+    if (mon_snapshots_checked_ > compared) ++mon_snapshots_traffic_;
   });
 
   // spaces 0 to 2 hold one word per slice, 4 to 7 the histogram bins, and 3 is refused
