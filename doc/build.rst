@@ -1052,7 +1052,7 @@ exclusive-nor gates and a majority gate. That is about 110 cells of partial prod
 tree per product before the adder, saturation and registers, which is what the cell library gives
 this structure with the flow's adder map off.
 
-The equalizer stays about 172,000 cells above the plan's 0.45 M at 144 lanes, and no further cut of
+The equalizer stays about 173,500 cells above the plan's 0.45 M at 144 lanes, and no further cut of
 that size is open in this structure. The full adders are three cells each because the flow maps
 them through ABC with the adder map turned off. The platform's adder map would place its full-adder
 cell with an inverter on each output. The broadcast digits and sample bits take about 350 buffers
@@ -1068,7 +1068,7 @@ Two runs check the synthesized netlist of ``arx_top``: a cold start in the top-l
 (``make gate-sim``) and a reset from unknown flip-flop state in Icarus (``make gate-reset``). Both
 are outside CI. Their rules are in ``dv/gate/gate.mk``, and ``GATE_LANES`` selects the lane count.
 It is 36 by default, the smallest build that the calibration takes (one lane per slice), because
-the netlist of the small build is beyond both simulators in 7 GB (Results).
+the netlist of the small build is beyond both simulators in 6 GB (Results).
 
 ``make gate-synth`` runs the synthesis step of ``synth-unit`` on the whole block, without the timing
 report, and the other targets start from its netlist. It is hierarchical by default
@@ -2026,5 +2026,5 @@ failed on its count of data files, which took no account of the random cases, an
 After the count was mended (revision 7c9ddbe), the check passed on the data of that run, and ``make
 mutants MUTANT_JOBS=2`` was run in the same clone on the same two cores: 1,253 s, 38 of 40 rows
 killed and two waived, with the unmutated copy built in 438 s and the compiler cache giving 2,006
-hits against 643 misses. The steps add up to about 73 minutes, within the aim of 120 minutes. The
+hits against 643 misses. The steps add up to about 73 minutes, within the limit of 90 minutes. The
 check itself and the two changes that mended it were not timed on two cores.

@@ -53,7 +53,8 @@ Targets and tests
      - reason and state
    * - inputs above the input range
      - At twice the harness's analog gain the outer level at the cursor is 192 LSB against the ADC's
-       127, and 43 to 48 percent of the ADC samples are at the rails. No digital receiver can undo
+       127, and 43 to 48 percent of the ADC samples are at the rails (harness of revision 0e8f2c8,
+       the cases below). No digital receiver can undo
        that clipping, so the interface specification now states an input range (Input range) and
        what the block does above it. ``cold_gain_double_flat``, ``cold_gain_double_optical``,
        ``cold_gain_double_postcursor``, ``lock_loss_gain_double``, ``lock_loss_double_optical`` and
@@ -85,7 +86,7 @@ Targets and tests
    * - strong-postcursor channel and the ADC range
      - At the harness's analog gain this channel sits at the top of the input range: its largest
        noiseless samples at the cursor phase are 144 LSB against the 8-bit limit of 127, and about
-       12 percent of the samples are at the rails. The float model does not clip, so below 19 dB
+       12 percent of the samples are at the rails (harness of revision 90c1810). The float model does not clip, so below 19 dB
        this channel's SER is about three times the float model's at the same SNR. No target names
        this channel's accuracy.
    * - frequency lock at a steady wrong rate
@@ -94,7 +95,8 @@ Targets and tests
        bias of the TED can hold F away from the line rate. In the first frequency acquisition of
        ``flock_tone_postcursor_minus_det_on`` (small build, ``arx_sim --loop-trace``, revision
        eb1a416) F settled near 1.05 code per cycle against 0.69 for the line rate while the phase
-       slipped by about 0.004 UI per cycle. On revision 69f6fb7 the flag rises in that state after
+       slipped by about 0.004 UI per cycle. On revision 69f6fb7 (the same run, before the registered
+       code step and the leading-one cell of the clock loop) the flag rises in that state after
        12,306 cycles of frequency acquisition, the tracking gains of phase lock pull the loop to the
        line rate, and the run reaches data valid at 28,036 cycles. A rule on the rotation of the
        phase error would refuse such a lock, and none is built.
@@ -117,7 +119,7 @@ Targets and tests
        its add-compare-select steps as modules in the hierarchical flow. A flow that keeps only the
        decoder would need its own timing run, which has not been made.
    * - equalizer area
-     - 623,508 cells at 144 lanes in ``make synth`` (revision 0dc803e), about 173,000 above the
+     - 623,508 cells at 144 lanes in ``make synth`` (revision 0dc803e), about 173,500 above the
        plan's 0.25 to 0.45 M.
        A full adder maps to three cells, because the flow's adder map is off, and a partial-product
        bit to about 2.4 cells with its buffers (build document, Equalizer area).
@@ -151,7 +153,7 @@ Targets and tests
        timing).
    * - pessimism of hierarchical timing
      - A block timed alone sees neither the constants that the top ties to its inputs nor the slew of
-       each instance, so ``make synth-compare`` at 36 lanes found four of 20 boundary pins up to
+       each instance, so ``make synth-compare`` at 36 lanes (revision 1f5fd85) found four of 20 boundary pins up to
        33.7 ps pessimistic against flat timing, and none optimistic.
    * - gate-level runs
      - The runs use the 36-lane build, because the small build's netlist is beyond both simulators in

@@ -1652,7 +1652,7 @@ Mutants of the new units
 The rows of the detector are judged by its 72-lane testbench with seed 1 and 3,000 cycles. The
 table stage, the adaptation, the interleave calibration and the monitors have no testbench of their own, so their
 rows are judged by a top-level case of the small build that runs the mutated logic. Every row but
-M38 runs in ``make mutants``. M36 left the table when the detector's branch metrics moved out of the
+M38 and M44 runs in ``make mutants``. M36 left the table when the detector's branch metrics moved out of the
 decoders and its line was gone. M07 and M11 left it when the lock monitor's thresholds became
 relative to the signal scale, M32 when the equalizer's tree became a column tree, and M21 when the
 clock loop's reset assignments were rewritten with its hold mean, for the same reason. The rows of
