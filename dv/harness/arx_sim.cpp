@@ -48,6 +48,7 @@ void usage() {
           "  --prbs-check                        --irq lock_loss,saturation,signal_loss\n"
           "  --sat-threshold N                   --reg-traffic AT    --extra-commits N\n"
           "  --commit-fields AT (each set alone, every field changed, in traffic)\n"
+          "  --commit-data AT (PRECODE and BIT_SWAP toggled in traffic, switch word checked)\n"
           "  --reset-rx-commit AT                --reset-p-commit AT --snr-drop AT,LEN,SNR\n"
           "  --force-rho CODE[,hold]             --expect-rho VALUE,TOLERANCE\n"
           "  --adapt-freeze MASK                 --cal-freeze MASK   --post-window MIN,MAX\n"
@@ -380,8 +381,9 @@ int run_link(arx::Options options) {
     printf("commits while valid: %lld, phase wraps on a commit edge: %lld\n", link.commits(),
            link.coincidences());
   printf("register writes: %lld COMMIT writes, %lld rounds in traffic, %lld sets committed alone, "
-         "%lld interrupts taken\n",
-         link.commit_writes(), link.traffic_rounds(), link.field_rounds(), link.interrupts());
+         "%lld data switches, %lld interrupts taken\n",
+         link.commit_writes(), link.traffic_rounds(), link.field_rounds(), link.data_switches(),
+         link.interrupts());
   if (status.read) {
     printf("final taps from ST_TAP n\n  c[-4..11] =");
     for (int tap = 0; tap < 16; ++tap)
@@ -652,6 +654,8 @@ int main(int argc, char** argv) {
       good = parse_when(value(), &options.traffic);
     } else if (key == "--commit-fields") {
       good = parse_when(value(), &options.commit_fields);
+    } else if (key == "--commit-data") {
+      good = parse_when(value(), &options.commit_data);
     } else if (key == "--extra-commits") {
       options.extra_commits = std::atoll(value());
       good = options.extra_commits >= 0;

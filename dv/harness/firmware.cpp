@@ -193,10 +193,11 @@ Link::InForce Link::in_force_reset() {
 }
 
 // the control set reaches the decoder, the detector and the timing correction, so the expected
-// data and the model follow it. No test changes it while the link is valid.
+// data and the model follow it. Only the data rounds change the bit order or the precoder while
+// the link is valid.
 void Link::take_in_force(const InForce& force) {
   const bool near_reset = !top_->rx_rst_n || (reset_rx_at_ >= 0 && cycle_ - reset_rx_at_ < 64);
-  if (valid_ && !near_reset &&
+  if (valid_ && !near_reset && !open_switch() &&
       (force.precode != in_force_.precode || force.bit_swap != in_force_.bit_swap))
     fail("the bit order or the precoder changed while valid, which no test intends");
   in_force_ = force;
@@ -1104,13 +1105,39 @@ void Link::check_eye(const Status& status) {
 
 // the block's PRBS checker, as the specification defines it, run over m_rx_data
 void Link::prbs_word() {
+  std::vector<uint8_t> lanes(static_cast<size_t>(kLanes));
+  for (int lane = 0; lane < kLanes; ++lane) lanes[size_t(lane)] = uint8_t(data_bits(lane));
+  DataSwitch* change = open_switch();
+  if (change && change->from_cycle >= 0 && cycle_ >= change->from_cycle) {
+    if (change->prbs_entry < 0) {
+      change->prbs_entry = (long long)prbs_words_.size();
+      change->prbs_history = prbs_history_;
+      change->prbs_locked = prbs_locked_;
+      change->prbs_clean = prbs_clean_;
+      change->prbs_dirty = prbs_dirty_;
+      change->prbs_count = prbs_count_;
+      change->prbs_flags = prbs_flags_;
+      change->prbs_flags_total = prbs_flags_total_;
+    }
+    change->prbs_lanes.push_back(lanes);
+    change->prbs_cycles.push_back(cycle_);
+  }
+  const bool locked_before = prbs_locked_;
+  // words of a switch are checked again once the switch word is known
+  prbs_step(lanes, in_force_.bit_swap);
+  ++prbs_count_;
+  PrbsWord entry{prbs_count_, prbs_flags_, prbs_locked_, locked_before, cycle_};
+  monitor_word(&entry);
+  prbs_words_.push_back(entry);
+}
+
+int Link::prbs_step(const std::vector<uint8_t>& lanes, bool bit_swap) {
   const int order = options_.pattern;
   const int tap = order == 7 ? 6 : order == 15 ? 14 : 28;
   int flags = 0;
-  for (int lane = 0; lane < kLanes; ++lane) {
-    const uint32_t bits = data_bits(lane);
-    const int first = in_force_.bit_swap ? int(bits & 1) : int(bits >> 1);
-    const int second = in_force_.bit_swap ? int(bits >> 1) : int(bits & 1);
+  for (const uint8_t bits : lanes) {
+    const int first = bit_swap ? int(bits & 1) : int(bits >> 1);
+    const int second = bit_swap ? int(bits >> 1) : int(bits & 1);
     for (int bit : {first, second}) {
       const int flag = bit ^ int((prbs_history_ >> (order - 1)) & 1) ^
                        int((prbs_history_ >> (tap - 1)) & 1);
@@ -1118,7 +1145,6 @@ void Link::prbs_word() {
       flags += flag;
     }
   }
-  const bool locked_before = prbs_locked_;
   if (prbs_locked_) prbs_flags_ += flags;
   prbs_flags_total_ += flags;
   if (flags) {
@@ -1130,10 +1156,7 @@ void Link::prbs_word() {
   }
   if (!prbs_locked_ && prbs_clean_ >= 16) prbs_locked_ = true;
   if (prbs_locked_ && prbs_dirty_ >= 16) prbs_locked_ = false;
-  ++prbs_count_;
-  PrbsWord entry{prbs_count_, prbs_flags_, prbs_locked_, locked_before, cycle_};
-  monitor_word(&entry);
-  prbs_words_.push_back(entry);
+  return flags;
 }
 
 // PE_THR in force at the edge before the final slicer's flags of the word of cycle final_cycle

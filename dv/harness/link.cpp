@@ -39,6 +39,8 @@ constexpr long long kStagePollGap = 8;
 // five calibration windows of 512 cycles after the one before), and covers at least the span after.
 constexpr long long kRailSettle = 10240;
 constexpr long long kRailSpan = 8192;
+// window commits come about every 512 cycles while adaptation runs
+constexpr long long kAdaptOnWait = 4096;
 
 template <typename T>
 uint32_t field(const T& value, int lsb, int width) {
@@ -364,6 +366,9 @@ void Link::resolve_events() {
     schedule(options_.commit_fields.relative ? lock + options_.commit_fields.value
                                              : options_.commit_fields.value,
              [this]() { commit_fields_round(); });
+  if (options_.commit_data.set)
+    schedule(relative(options_.commit_data, options_.commit_data.value),
+             [this]() { commit_data_round(); });
   if (options_.reset_rx_commit.set)
     schedule(relative(options_.reset_rx_commit, options_.reset_rx_commit.value),
              [this]() { commit_into_reset(true); });
@@ -411,9 +416,10 @@ void Link::generate_to(long long index) {
       const int second = prbs_.next();
       symbol.data = uint8_t((first << 1) | second);
       const int level = level_of_code(symbol.data);
-      line = options_.precode ? (level - previous_line_) & 3 : level;
+      line = precode_at(generated_) ? (level - previous_line_) & 3 : level;
     }
     previous_line_ = line;
+    symbol.planned = uint8_t(line);
     if (generated_ == inject_symbol_) line = line == 3 ? 2 : line + 1;
     symbol.line = uint8_t(line);
   }
@@ -800,7 +806,9 @@ void Link::observe() {
 
   // delivered data against the transmitted stream
   const WordInfo& data_word = word(cycle_ - kAdcToData);
-  if (!excused(data_word.index)) {
+  if (!excused(data_word.index) && switch_word(data_word.tag == count_tag_)) {
+    // counted when the switch is resolved
+  } else if (!excused(data_word.index)) {
     const bool counted = data_word.tag == count_tag_;
     int wrong_lanes = 0;
     for (int lane = 0; lane < kLanes; ++lane) {
@@ -1563,7 +1571,9 @@ bool Link::done() const {
          (snr_step_at_ < 0 || cycle_ > snr_step_at_) &&
          (gain_ramp_at_ < 0 || cycle_ > gain_ramp_at_ + options_.gain_ramp_cycles) &&
          (!options_.rails_check || settled_from_ < 0 || cycle_ >= settled_from_ + kRailSpan) &&
-         (!options_.force.set || (release_last_ >= 0 && cycle_ > release_last_ + 8 * kTableDrain));
+         (!options_.force.set ||
+          (release_last_ >= 0 &&
+           cycle_ > release_last_ + (options_.adapt_freeze == 7 ? 8 * kTableDrain : kAdaptOnWait)));
 }
 
 void Link::finish() {
@@ -1604,6 +1614,7 @@ void Link::finish() {
   if (options_.traffic.set && traffic_rounds_ < 4)
     fail(std::to_string(traffic_rounds_) + " rounds of register writes in traffic, at least 4 "
          "required");
+  check_switches();
   if (options_.commit_fields.set) {
     for (int set = 0; set < int(ARX_SETS); ++set)
       if (set_commits_[set] < 2)
@@ -1960,8 +1971,41 @@ void Link::force_write() {
           force_last_ = response.last_cycle;
           notes_.push_back("force written from cycle " + std::to_string(force_first_) + " to " +
                            std::to_string(force_last_));
+          schedule(force_last_ + 3 * (kTableDrain + 1), [this]() { force_readback(); });
           schedule(force_last_ + options_.force_hold, [this]() { release_armed_ = cycle_; });
         });
+}
+
+// ST_TAP, ST_LEVEL and ST_RHO give the values of the last commit, which carries the forced values
+// of every forced group while the force is held
+void Link::force_readback() {
+  auto seen = std::make_shared<Observed>();
+  write(ARX_COMMAND_ADDR, ARX_COMMAND_SNAPSHOT_MASK, "COMMAND snapshot while forced");
+  for (unsigned n = 0; n < ARX_ST_TAP_COUNT; ++n)
+    read(ARX_ST_TAP_ADDR(n), "ST_TAP while forced", [seen, n](const Response& response) {
+      seen->coef[n] = int16_t(signed_of(response.data, ARX_ST_TAP_VALUE_MASK));
+    });
+  for (unsigned n = 0; n < ARX_ST_LEVEL_COUNT; ++n)
+    read(ARX_ST_LEVEL_ADDR(n), "ST_LEVEL while forced", [seen, n](const Response& response) {
+      seen->level[n] = int16_t(signed_of(response.data, ARX_ST_LEVEL_VALUE_MASK));
+    });
+  read(ARX_ST_RHO_ADDR, "ST_RHO while forced", [this, seen](const Response& response) {
+    seen->rho = int16_t(field_of(response.data, ARX_ST_RHO_RHO_MASK));
+    const int groups = options_.force_groups;
+    std::string wrong;
+    if ((groups & 1) && !std::equal(seen->coef, seen->coef + 16, force_value_.coef))
+      wrong += " ST_TAP";
+    if ((groups & 2) && !std::equal(seen->level, seen->level + 4, force_value_.level))
+      wrong += " ST_LEVEL";
+    if ((groups & 4) && seen->rho != force_value_.rho) wrong += " ST_RHO";
+    ++force_readbacks_;
+    if (!wrong.empty())
+      fail("snapshot at cycle " + std::to_string(response.first_cycle) +
+           " while the force is held:" + wrong + " differ from the forced values");
+    else
+      notes_.push_back("snapshot at cycle " + std::to_string(response.first_cycle) +
+                       " while the force is held reads the forced values");
+  });
 }
 
 // the release goes out right behind a commit, so that it falls between two commit slots
@@ -2071,7 +2115,18 @@ void Link::check_force() {
          std::to_string(release_slot_) + " and " + std::to_string(release_slot_ + slot));
     return;
   }
-  if (!frozen) return;
+  if (force_readbacks_ == 0) fail("the forced values were not read back while the force was held");
+
+  // with adaptation running, window commits go on after the release
+  if (!frozen) {
+    long long later = 0;
+    for (const auto& entry : commit_history_) later += entry.first > release_slot_ + slot;
+    if (later == 0)
+      fail("no commit after the release and its pending commit, so the groups did not adapt on");
+    else
+      notes_.push_back(std::to_string(later) + " commits after the release and its pending commit");
+    return;
+  }
   std::vector<long long> after;
   for (const auto& entry : commit_history_)
     if (entry.first > release_slot_) after.push_back(entry.first);

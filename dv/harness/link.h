@@ -173,6 +173,8 @@ struct Options {
   int sat_threshold = -1;
   When traffic;
   When commit_fields;
+  // PRECODE and BIT_SWAP toggled in traffic, the switch word found in the delivered data
+  When commit_data;
   long long extra_commits = 0;
   When reset_rx_commit;
   When reset_p_commit;
@@ -378,6 +380,7 @@ class Link {
   long long commit_writes() const { return commit_writes_; }
   long long traffic_rounds() const { return traffic_rounds_; }
   long long field_rounds() const { return field_rounds_; }
+  long long data_switches() const { return long(switches_.size()); }
   long long interrupts() const { return interrupts_; }
 
  private:
@@ -420,6 +423,43 @@ class Link {
     long long last_cycle;
     int pe_thr;
   };
+
+  // a commit of PRECODE or BIT_SWAP in traffic, with the delivered words checked around it
+  struct Mapping {
+    bool precode = false;
+    bool bit_swap = false;
+  };
+  struct WordFit {
+    long long cycle = 0;
+    int wrong_old = 0;
+    int wrong_new = 0;
+    int off_stream = 0;
+    bool counted = false;
+  };
+  struct DataSwitch {
+    int kind = 0;
+    Mapping from;
+    Mapping to;
+    long long from_cycle = -1;
+    long long first = -1;
+    long long last = -1;
+    long long transmit_symbol = -1;
+    long long transmit_cycle = -1;
+    std::vector<WordFit> words;
+    long long word = -1;
+    bool resolved = false;
+    // the checker's state ahead of the first word of the switch, and every word from it on
+    long long prbs_entry = -1;
+    uint64_t prbs_history = 0;
+    bool prbs_locked = false;
+    int prbs_clean = 0;
+    int prbs_dirty = 0;
+    long long prbs_count = 0;
+    long long prbs_flags = 0;
+    long long prbs_flags_total = 0;
+    std::vector<std::vector<uint8_t>> prbs_lanes;
+    std::vector<long long> prbs_cycles;
+  };
   static constexpr uint32_t kForceRho = 4;
 
   void reset_shadow();
@@ -458,6 +498,7 @@ class Link {
   Observed write_force_values(const Observed& base);
   void force_write();
   void force_release();
+  void force_readback();
   void check_force();
   void check_skew_step(const Observed& seen, int stage, bool counting);
   void read_skew_discards(size_t step);
@@ -480,6 +521,8 @@ class Link {
   void run_actions();
   void traffic_round();
   void commit_fields_round();
+  void commit_data_round();
+  void commit_data_set();
   static uint32_t changed_fields(uint32_t address, uint32_t value);
   void after_p_reset();
   void after_rx_reset();
@@ -492,10 +535,21 @@ class Link {
   int pe_thr_at(long long cycle, bool* known) const;
   void check_eye(const Status& status);
   void prbs_word();
+  int prbs_step(const std::vector<uint8_t>& lanes, bool bit_swap);
+  void replay_prbs(DataSwitch* change);
   void prbs_invalid();
   void prbs_clear();
   uint32_t data_bits(int lane) const;
   int expected_data(int data) const;
+
+  DataSwitch* open_switch();
+  long long access_cycle_for(long long queued) const;
+  bool precode_at(long long symbol) const;
+  int decoded(long long index, const Mapping& mapping);
+  WordFit fit_word(const DataSwitch& change);
+  bool switch_word(bool counted);
+  void resolve_switch(DataSwitch* change);
+  void check_switches();
 
   struct WordInfo {
     long long index = -1;
@@ -517,7 +571,10 @@ class Link {
   struct Symbol {
     uint8_t line = 0;
     uint8_t data = 0;
+    // the line symbol before an injected error
+    uint8_t planned = 0;
   };
+
 
   void resolve_events();
   void add_windows();
@@ -682,6 +739,10 @@ class Link {
   long long field_rounds_ = 0;
   std::map<int, long long> set_commits_;
   std::map<uint32_t, uint32_t> field_base_;
+  long long data_rounds_ = 0;
+  long long switch_lead_ = 4;
+  std::vector<DataSwitch> switches_;
+  std::vector<std::pair<long long, bool>> transmit_precode_;
   long long commit_writes_ = 0;
   long long hist_clear_first_ = -1;
   long long hist_clear_last_ = -1;
@@ -873,6 +934,7 @@ class Link {
   long long bring_up_last_ = -1;
   long long force_first_ = -1;
   long long force_last_ = -1;
+  long long force_readbacks_ = 0;
   long long release_armed_ = -1;
   long long release_slot_ = -1;
   long long release_first_ = -1;
