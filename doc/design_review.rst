@@ -273,8 +273,10 @@ whether that test or run has been done on the design as it stands.
      - ``commit_fields``, the commit-edge assertions of the bound checkers and ``copy_whole`` of
        ``make formal`` (verification plan, Commit edges)
      - run: in the CI run of revision 38714b8 ``commit_fields`` passes in both builds with every
-       checker on, and ``make formal`` passes. ``PRECODE``, ``BIT_SWAP`` and ``ADAPT_CTRL.FORCE``
-       are not moved in traffic (known issues)
+       checker on, and ``make formal`` passes. On revision e7cac7a ``commit_data_fields`` changes
+       ``PRECODE`` and ``BIT_SWAP`` in traffic and the force cases force and release each group, and
+       all four pass in both builds. The switch word is checked only within the bound from the bus
+       (known issues)
    * - T7
      - ``CNT_SAT``, ``CNT_DISAGREE`` and ``CNT_PSEUDO_ERR`` took a word at their own pipeline
        stages, so a snapshot in traffic covered other words for them than for ``CNT_WORDS`` and

@@ -540,6 +540,14 @@ one edge after it reaches the unit.
 The ``MON`` set passes one register after the setting in force, so that ``PE_THR``, which is applied
 through a registered product with the signal scale, and the other fields apply at the same edge.
 
+A commit of ``CTRL.PRECODE`` or ``CTRL.BIT_SWAP`` changes ``m_rx_data`` between two words. The word
+delivered at edge N + 1 is the first with the new setting, and every word delivered at edge N or
+earlier has the old one. With ``PRECODE`` changed, lane 0 of that word is decoded with lane
+``LANES`` - 1 of the word before, so a transmitter that switches its precoder at the first symbol of
+that word gives error-free data across the commit. Seen from the bus, the first word with the new
+setting is delivered no earlier than the second rx_clk edge after the ``COMMIT`` write enters its
+access phase, and no later than the first rx_clk edge after the write completes.
+
 Commands and snapshots
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -588,7 +596,10 @@ with polynomial x^k + x^j + 1 (PRBS7 7 and 6, PRBS15 15 and 14, PRBS31 31 and 28
 stream is flagged when b[n] xor b[n-k] xor b[n-j] is 1, with the earlier bits taken from the
 previous valid word. A single wrong bit therefore raises three flags. The checker locks after 16
 valid words in a row without a flag and unlocks after 16 valid words in a row each with at least one
-flag, and it is unlocked while ``m_rx_valid`` is low.
+flag, and it is unlocked while ``m_rx_valid`` is low. It takes every word in the bit order in force
+after the edge that delivers it, which is one word ahead of the decoder. After a commit of
+``BIT_SWAP`` at edge N, the word delivered at edge N is therefore checked in the new order and raises
+flags, and so do the first k bits of the next word, whose checks reach back into it.
 
 Every ``CNT_`` counter takes a word at the edge at which ``CNT_WORDS`` counts it, so the five
 counters of a snapshot cover exactly the same words. The word of a count is a word delivered on
@@ -623,9 +634,8 @@ any ingress word with more than ``MON_THR.SAT_THR`` saturated samples.
 final-slicer error e, one pseudo-randomly chosen lane of every valid word. With level targets T0 to
 T3, the SNR at the decision point is (T0^2 + T1^2 + T2^2 + T3^2) / 4 divided by ``SNR_SUM`` /
 2^``SNR_WINDOW``. ``SNR_SUM`` stops at 2^32 - 1, is not cleared by ``CLEAR_COUNTERS``, and a change
-of ``SNR_WINDOW`` starts a new window. ``PRBS_SEL`` 3 selects PRBS31. A commit that changes
-``BIT_SWAP`` can raise flags in one word. An rx_clk reset clears the histograms, so they read 0 and
-count nothing for 256 cycles after it.
+of ``SNR_WINDOW`` starts a new window. ``PRBS_SEL`` 3 selects PRBS31. An rx_clk reset clears the
+histograms, so they read 0 and count nothing for 256 cycles after it.
 
 Interrupts
 ~~~~~~~~~~

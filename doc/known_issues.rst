@@ -172,10 +172,14 @@ Targets and tests
        48 and ``CAL_GAIN.SETTLE_STEP`` 23 from the harness firmware, it passed on revision 7f02eea
        with the model checked, and so did four more seeds. Data valid came at 21,877 to 23,413
        cycles, with no calibration timeout and no error (build document, Harness at 36 lanes).
-   * - commit of ``PRECODE``, ``BIT_SWAP`` and ``ADAPT_CTRL.FORCE`` in traffic
-     - ``commit_fields`` moves every other field of every set in traffic, but keeps these three,
-       because a change of them changes the delivered data or replaces the adapted values, and the
-       testbench cannot yet find the word at which the data changes.
+   * - switch word of a ``PRECODE`` or ``BIT_SWAP`` commit
+     - The interface specification puts the first word of the new setting at edge N + 1, but N
+       cannot be seen at the ports, so ``commit_data_fields`` checks the switch word only against
+       the bound from the bus, which spans 14 or 15 words at 100 MHz and 368.9 MHz. In every
+       switch of its runs on revision e7cac7a (its line of the directed list through
+       ``run_top.sh``, both builds) the word came 4 edges after the first access edge of the
+       ``COMMIT`` write. The case runs without the model, which would take the control set
+       before the switch word is known.
    * - relative thresholds at the reference scale
      - The resets of the relative thresholds keep today's behaviour at a signal scale of 96 only to
        within one code: ``SREL_THR`` 29 and 37 apply as 21 and 27 (before 22 and 28), ``REL_THR`` 28

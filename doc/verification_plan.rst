@@ -203,7 +203,7 @@ The rule of the interface specification (Registers, Commit edges) is checked by 
 every simulation that includes the unit, and by the ``formal-csr`` proof. The inputs of the unit
 checkers below carry the next values at the top, so a register that matches its inputs of the cycle
 before changes at the commit edge. In traffic, commit_fields commits each set alone with every field
-moved (Top-level tests).
+moved, and commit_data_fields changes ``PRECODE`` and ``BIT_SWAP`` (Top-level tests).
 
 .. list-table::
    :header-rows: 1
@@ -610,7 +610,8 @@ Checks in every run
        ``rx_rst_n`` pulse, or a saturation burst and the 2,000 cycles after it)
    * - delivered data
      - every symbol of every valid word equals the transmitted data symbol, counted as symbol and bit
-       errors; a test states how many errors it allows
+       errors; a test states how many errors it allows, and the words around a commit of
+       ``PRECODE`` or ``BIT_SWAP`` are checked as Data switches describes
    * - saturation burst
      - a delivered word is left uncompared only when the rule of the interface specification (Input
        range) allows the burst to corrupt it: for a burst of ADC words b to e, words b - 2 to e + 3
@@ -725,6 +726,35 @@ With ``--eye check`` the histogram counts of the four levels must add up to half
 valid final-slicer word (``ffe_valid`` ten cycles earlier) between the end of the bring-up clear
 (256 cycles after it) and the freeze, within the uncertainty of both commit edges and four counts.
 The peak bin of each level must lie within 8 LSB of its target in ``ST_LEVEL``.
+
+Data switches
+~~~~~~~~~~~~~
+
+With ``--commit-data`` the testbench writes ``CTRL`` with ``BIT_SWAP``, ``PRECODE`` or both inverted
+and commits the control set alone in traffic. From the first access edge of the ``COMMIT`` write, or
+from the transmitter's switch when that comes first, every delivered word is held and compared with
+the decoding of the transmitted line symbols under the old and the new setting. When the write has
+completed and two more words have come, the held words must split at exactly one word into words that
+match the old setting and words that match the new one. A word that matches neither, a second switch
+or a slip therefore fails the run. Because edge N cannot be seen at the ports, the switch word is
+checked against the bound that the interface specification (Registers, Commit edges) gives from the
+bus: no earlier than the second rx_clk edge after the first access edge and no later than the first
+edge after the completion. The held words then count as symbols and errors under the setting of
+their side.
+
+A change of ``PRECODE`` also switches the transmitter's precoder, at lane 0 of a word not yet
+generated. The testbench predicts the first access edge of the ``COMMIT`` write from the pclk phase,
+adds the distance from the access edge to the switch word of the last switch, and queues the write
+so that the receiver switches at that word. A symbol that the two ends code differently is compared
+with the decoding of the line symbols and is not an error. Such symbols may fill at most one word
+more than lie between the two switches, the extra word for a sampled symbol that moves before the
+switch is delivered, and every other symbol must equal the data sent. A change of ``BIT_SWAP`` alone
+leaves no such symbol.
+
+The PRBS checker then runs again over the held words, each in the bit order of the rule of the
+interface specification (Histograms and monitors), so that the word delivered one edge before the
+switch word is read in the new order. Its flags and those of the first bits of the next word are
+counted as the block counts them.
 
 Model replay
 ~~~~~~~~~~~~
@@ -888,8 +918,16 @@ no delivered error.
        values, round after round. ``PRBS_SEL`` moves between 2 and 3, which both select PRBS31, and
        ``SNR_WINDOW`` drops by 4. ``PRECODE``, ``BIT_SWAP`` and ``ADAPT_CTRL.FORCE`` keep their
        values, because a change of them in traffic changes the delivered data or replaces the
-       adapted taps. Every set must be committed alone at least twice, with no gap or error and the
-       PRBS count in agreement.
+       adapted taps, and commit_data_fields and the force cases change them instead. Every set must
+       be committed alone at least twice, with no gap or error and the PRBS count in agreement.
+   * - commit_data_fields
+     - 123
+     - From 200 cycles after data valid, ``BIT_SWAP`` alone, ``PRECODE`` alone and both are changed
+       in turn, each written to ``CTRL`` and committed alone, 400 cycles after the last switch was
+       resolved. Every switch is checked as Data switches describes, and at least two of each kind
+       must be resolved, with no gap or error and the PRBS count, the flags of the ``BIT_SWAP``
+       switches included, in agreement. The case runs without the model, because the switch word is
+       known only from the data, after the model has taken the word.
    * - reset_rx_odd, reset_rx_even
      - 65, 66
      - reset_rx with ``BIT_SWAP`` committed at bring-up, after one and after two ``COMMIT`` writes
@@ -962,7 +1000,9 @@ no delivered error.
        ``ST_LEVEL`` changed by -2, -1, +1 and +2, with the adaptation and force sets in one
        ``COMMIT``. The first commit must carry the forced targets with the taps and rho unchanged,
        within 65 cycles of the write. While the force is held, every commit must carry the forced
-       values exactly 65 edges after the one before. After 1,000 cycles the force is released
+       values exactly 65 edges after the one before, and a snapshot 195 cycles after the write must
+       read the forced values of every forced group in ``ST_TAP``, ``ST_LEVEL`` or ``ST_RHO``, here
+       and in every case with ``--force``. After 1,000 cycles the force is released
        right behind a commit, so that the release falls between two commit slots. Exactly one
        commit must follow, at the next slot, for the request of the last forced edge, and none
        after it to the end of the run.
@@ -974,6 +1014,13 @@ no delivered error.
        with any forced value must carry all of them, the held commits are checked as in
        force_release, and the force is released after 2,000 cycles. The model must match every
        word, the PRBS count must agree, and there must be no gap or error.
+   * - force_taps_traffic, force_levels_traffic, force_rho_traffic
+     - 124, 125, 126
+     - With adaptation running, one group alone is forced 2,000 cycles after data valid, to the
+       values of force_together, and the first commit with the forced values and the held commits
+       are checked as there. The force is released after 2,000 cycles, and at least one window
+       commit must follow the release and its pending commit within 4,096 cycles. The model must
+       match every word, the PRBS count must agree, and there must be no gap or error.
    * - rho_cap_burst
      - 82
      - c(+1) is held at 192 (0.75) through ``ADAPT_POST`` and rho is forced to 96 (0.75, its cap)
@@ -1537,6 +1584,18 @@ Each cover point is reported by a line of the ``arx_sim`` output and is reached 
    * - all seven sets written and committed in every round while valid
      - register writes line
      - reg_traffic
+   * - ``PRECODE``, ``BIT_SWAP`` and both changed in traffic, the switch word inside its bound
+     - switch notes
+     - commit_data_fields
+   * - taps forced alone in traffic, read back and released while adaptation runs
+     - force notes
+     - force_taps_traffic
+   * - targets forced alone in traffic, read back and released while adaptation runs
+     - force notes
+     - force_levels_traffic
+   * - rho forced alone in traffic, read back and released while adaptation runs
+     - force notes
+     - force_rho_traffic
    * - reset of each domain after an odd and an even number of commits, and during a commit
      - APB notes
      - reset_rx_odd, reset_rx_even, reset_p_odd, reset_p_even, reset_rx_commit, reset_p_commit

@@ -60,7 +60,7 @@ the delivered data (`m_rx_data`, decided by the sequence detector) against the t
 | sliding-block decisions against a full-length Viterbi on the model, 10 million symbols per case | under 1e-5 | 0 on flat, postcursor, optical and postcursor with rho at its cap (revision f07f5d7) | `make invariant` |
 | float model, SNR at SER 2e-4 with adaptation and the detector | reference | flat 18.228 dB, optical 18.692 dB, postcursor 18.410 dB (revision f07f5d7; the sweeps were stopped once the points on both sides of 2e-4 had 400 errors, at 18.5 dB for flat and postcursor and 19.0 dB for optical) | `make float-sweep CHANNEL=<channel>` |
 | 60,000-cycle single-level run on the flat channel at +150 ppm: phase drift and errors | clock loop holds, no error | small build 0.0156 UI, large build 0.0156 UI, no error or slip (revision 0e2a630, the case's own seed) | `make test-top-long` (`single_level_long`) |
-| register writes and commits of every set in traffic, each set alone with every field moved, resets of each domain alone after odd and even commits and during a commit | no gap, loss or duplicate | met in both builds | `make test` (`reg_traffic`, `commit_fields`, `reset_*`) |
+| register writes and commits of every set in traffic, each set alone with every field moved, `PRECODE` and `BIT_SWAP` changed at one word, each adaptation group forced and released, resets of each domain alone after odd and even commits and during a commit | no gap, loss or duplicate | met in both builds; the switch word of `PRECODE` and `BIT_SWAP` inside the bound from the bus, 4 edges after the first access edge in every switch (revision e7cac7a) | `make test` (`reg_traffic`, `commit_fields`, `commit_data_fields`, `force_*_traffic`, `reset_*`) |
 | the block's PRBS error count against the harness count by the same rule | equal | equal | `make test` (`prbs_noise`) |
 | fraction of samples at the 8-bit rails at the ingress output against the ADC, optical channel | no higher | none at the ingress against 3.4 percent at the ADC (small build) and 3.5 percent (large build), from data valid on; largest ingress magnitude 116 | `make test` (`rails_optical`) |
 | fraction of samples at the 8-bit rails at the ingress output against the ADC at half the analog gain on the optical channel, after the SNR falls from 32 to 15 dB and after a 1.3x rise of the analog gain over 16,000 cycles, with the background gain step | no higher, from 10,240 cycles after the fall or the end of the rise | none at either point in both builds (revision 73107d9); from data valid on, the ingress has 3.0e-5 at the rails after the fall (large build, none in the small build, whose step came in frequency acquisition) and 1 and 2 samples in the rise (small, large); one step in every run; no error in the rise, model replay exact | `make test` (`rails_optical_half_low_snr`, `rails_optical_ramp`) |
