@@ -55,7 +55,7 @@ the delivered data (`m_rx_data`, decided by the sequence detector) against the t
 | SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm, against no jitter, 3 million symbols, at least 536 errors per point | at most 2 | small build: flat (18.3 dB) 1.09, optical (19.0 dB) 1.15, strong postcursor (19.0 dB) 0.80; large build: flat 1.15, optical 1.11, strong postcursor 0.99 (revision 3fd2891) | `make jitter BUILD=small` and `BUILD=large` for flat, the same runs with `--channel` and `--snr 19.0` for the others |
 | cold start to data valid with the detector on (random phase, ±150 ppm, offsets up to 6 LSB, gain spread, skews up to 0.05 UI) | 60,000 cycles | flat, optical and strong-postcursor channels at +150 and -150 ppm: small build 21,365 to 24,437 cycles, large build 21,365 to 24,437; under the jitter tone on every channel at +150 and -150 ppm, detector on and off: small 20,341 to 34,022, large 21,365 to 27,509; at half the harness's analog gain: small 22,901 to 26,485, large 22,901 to 29,559; at the top of the input range: small 19,829 to 24,437, large 21,365 to 24,437; at twice the gain, above the input range, no data valid and the calibration timeouts counted, then data valid 20,910 to 23,982 cycles after the gain returns to 1.0 in both builds | `make test` (`cold_*`, `flock_tone_*`, `jitter_*` cases) |
 | bits per cycle from data valid on, no gap, loss or duplicate across phase wraps, commits and calibration updates | 288 large, 144 small | met in every top-level case that reaches data valid, including a phase wrap forced onto a commit edge | `make test` (`prbs_wraps`, `commit_*`) |
-| directed and random top-level suites on fixed seeds, every delivered word PRBS-checked, events in traffic drawn from the seed (signal loss, saturation bursts, resets of either domain, register writes and commits, freeze, force, snapshots) | every case passes | small build 111 of 111 (95 directed, 16 random), large build 103 of 103 (95 directed, 8 random), none known-failing | `make test` |
+| directed and random top-level suites on fixed seeds, every delivered word PRBS-checked, events in traffic drawn from the seed (signal loss, saturation bursts, resets of either domain, register writes and commits, freeze, force, snapshots) | every case passes | small build 115 of 115 (99 directed, 16 random), large build 107 of 107 (99 directed, 8 random), none known-failing (revision e7cac7a, `make test-top TOP_JOBS=3`) | `make test` |
 | equalizer, corrected word, detector output, reliability and decoded bits against the bit-exact model, with every commit and calibration update replayed | exact | exact | `make test` (`model_match`, `commit_traffic` and unit testbenches) |
 | sliding-block decisions against a full-length Viterbi on the model, 10 million symbols per case | under 1e-5 | 0 on flat, postcursor, optical and postcursor with rho at its cap (revision f07f5d7) | `make invariant` |
 | float model, SNR at SER 2e-4 with adaptation and the detector | reference | flat 18.228 dB, optical 18.692 dB, postcursor 18.410 dB (revision f07f5d7; the sweeps were stopped once the points on both sides of 2e-4 had 400 errors, at 18.5 dB for flat and postcursor and 19.0 dB for optical) | `make float-sweep CHANNEL=<channel>` |
