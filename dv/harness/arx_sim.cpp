@@ -66,6 +66,7 @@ void usage() {
           "  --cal-readback +CYCLE,+CYCLE (offsets and gains read twice inside an event)\n"
           "  --gain-write +CYCLE,GAIN (common gain through the registers, targets scaled with it)\n"
           "  --gain-refused +CYCLE (refused gain writes in ADC calibration and from CYCLE on)\n"
+          "  --gain-step on|off (CAL_SCALE.STEP_ENABLE, the background gain step)\n"
           "  --random (scenario drawn from --seed, printed as its option line)\n"
           "  --at +CYCLE,sigloss|sat,LEN  --at +CYCLE,commit,SETS  --at +CYCLE,freeze,GROUPS\n"
           "  --at +CYCLE,force,GROUPS,HOLD  --at +CYCLE,snapshot,SPACE  --at +CYCLE,reset-rx|reset-p\n"
@@ -632,6 +633,8 @@ int main(int argc, char** argv) {
       good = on_off(value(), &options.bit_swap);
     } else if (key == "--det-enable") {
       good = on_off(value(), &options.det_enable);
+    } else if (key == "--gain-step") {
+      good = on_off(value(), &options.gain_step);
     } else if (key == "--eye") {
       const std::string text = value();
       good = text == "on" || text == "off" || text == "check";

@@ -137,6 +137,7 @@ void Link::apply_options(std::map<uint32_t, uint32_t>* values) const {
     set_field(ARX_ADAPT_CTRL_ADDR, ARX_ADAPT_CTRL_FREEZE_MASK, uint32_t(options_.adapt_freeze));
   if (options_.cal_freeze >= 0)
     set_field(ARX_CAL_CTRL_ADDR, ARX_CAL_CTRL_FREEZE_MASK, uint32_t(options_.cal_freeze));
+  if (!options_.gain_step) set_field(ARX_CAL_SCALE_ADDR, ARX_CAL_SCALE_STEP_ENABLE_MASK, 0);
   if (options_.skew_interval >= 0)
     set_field(ARX_CAL_SKEW_ADDR, ARX_CAL_SKEW_INTERVAL_MASK, uint32_t(options_.skew_interval));
   if (options_.post_window) {

@@ -98,12 +98,14 @@ grade_write = $(if $(filter %_gain,$(1)),--gain-write +2000$(comma)1.25)
 
 # the write is made at 32 dB, because its own check allows no delivered error around the step,
 # and the noise is raised 6,000 cycles after data valid, 2,000 before the count starts
+# The background gain step is off in every run, because after the fall in SNR it would take back
+# the written gain and the run would no longer measure the grades at the higher signal scale.
 .PHONY: grades $(GRADE_LOGS)
 $(GRADE_LOGS): $(GRADE_DIR)/%.log: $(BUILD_DIR)/arx_sim
 	@mkdir -p $(@D)
 	timeout $(GRADE_TIMEOUT) $(BUILD_DIR)/arx_sim --channel $(call grade_channel,$*) --snr 32 \
 		--snr-step +6000,$(GRADE_SNR_$(call grade_channel,$*)) --ppm 150 --pattern prbs31 \
-		$(call grade_write,$*) --count-from +8000 --symbols $(GRADE_SYMBOLS) --grade-ser \
+		$(call grade_write,$*) --gain-step off --count-from +8000 --symbols $(GRADE_SYMBOLS) --grade-ser \
 		--watchdog 70000 --eye off --seed 31 > $@ 2>&1; echo "exit status $$?" >> $@
 
 grades: $(GRADE_LOGS)

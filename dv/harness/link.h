@@ -189,6 +189,7 @@ struct Options {
   double drop_snr = 4.0;
   int adapt_freeze = -1;
   int cal_freeze = -1;
+  bool gain_step = true;
   int post_min = 0;
   int post_max = 0;
   bool post_window = false;
