@@ -71,8 +71,8 @@ Targets and tests
        react to windows that have already clipped, and it waits up to five windows between steps.
        A sudden fall in SNR therefore still clips at the ingress for a few windows. In the large
        build ``rails_optical_half_low_snr`` takes its step 939 cycles after the SNR falls to 15 dB,
-       and 3.0e-5 of the ingress samples from data valid on are at the rails against none at the
-       ADC. The rail checks of ``rails_optical_half_low_snr`` and
+       and 2.7e-5 of the ingress samples from data valid on are at the rails against none at the
+       ADC (revision 94be129). The rail checks of ``rails_optical_half_low_snr`` and
        ``rails_optical_ramp`` count from 10,240 cycles after the SNR step or the end of the ramp,
        and both cases pass in both builds. The gain is not raised again before the next bring-up.
    * - ``rails_optical_half_low_snr`` shows no reaction to the fall in SNR
@@ -80,9 +80,9 @@ Targets and tests
        build at seed 120 the window peak is still at the rails while the sampling phase drifts in
        frequency acquisition, and the only step is taken there (cycle 5,904), long before the SNR
        falls to 15 dB. The ingress then clips nothing over the whole run (largest ingress magnitude
-       121 against 97 at the ADC), so the case does not show the reaction to the fall. The reaction
-       in traffic is shown by ``rails_optical_ramp``, whose step is taken 10,155 cycles into the
-       ramp. Holding the step until data valid would keep the calibrated gain through the bring-up.
+       120 against 97 at the ADC, revision 94be129), so the case does not show the reaction to the fall. The reaction
+       in traffic is shown by ``rails_optical_ramp``, whose step is taken 10,667 cycles (small
+       build) and 9,131 cycles (large build) into the ramp. Holding the step until data valid would keep the calibrated gain through the bring-up.
    * - strong-postcursor channel and the ADC range
      - At the harness's analog gain this channel sits at the top of the input range: its largest
        noiseless samples at the cursor phase are 144 LSB against the 8-bit limit of 127, and about

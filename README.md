@@ -50,10 +50,10 @@ the delivered data (`m_rx_data`, decided by the sequence detector) against the t
 
 | target | required | measured | make target |
 |---|---|---|---|
-| SNR at SER 2e-4, flat channel, against theory 0.75 erfc(sqrt(SNR/10)) = 18.225 dB | within 0.2 dB | small build 18.370 dB, +0.145 dB; large build 18.317 dB, +0.091 dB (revision 3fd2891, points from 17.5 to 19.5 dB, 400 errors each where used) | `build/<build>/arx_sim --sweep snr=17.5:19.5:0.5 --channel flat --seed 1`, the points of `make sweep` around 2e-4 |
-| SNR at SER 2e-4, optical channel, against the float model (18.710 dB with one lane in 72 sampled for the small build, 18.692 dB with one in 144 for the large, revision f07f5d7) | within 0.3 dB | small build 18.934 dB, +0.224 dB; large build 18.876 dB, +0.184 dB (revision 3fd2891, each between the points at 18.5 and 19.0 dB, 400 errors each) | `build/<build>/arx_sim --sweep snr=17.5:19.5:0.5 --channel optical --seed 1`, the points of `make sweep CHANNEL=optical` around 2e-4 |
-| SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm, against no jitter, 3 million symbols, at least 536 errors per point | at most 2 | small build: flat (18.3 dB) 1.09, optical (19.0 dB) 1.15, strong postcursor (19.0 dB) 0.80; large build: flat 1.15, optical 1.11, strong postcursor 0.99 (revision 3fd2891) | `make jitter BUILD=small` and `BUILD=large` for flat, the same runs with `--channel` and `--snr 19.0` for the others |
-| cold start to data valid with the detector on (random phase, ±150 ppm, offsets up to 6 LSB, gain spread, skews up to 0.05 UI) | 60,000 cycles | flat, optical and strong-postcursor channels at +150 and -150 ppm: small build 21,365 to 24,437 cycles, large build 21,365 to 24,437; under the jitter tone on every channel at +150 and -150 ppm, detector on and off: small 20,341 to 34,022, large 21,365 to 27,509; at half the harness's analog gain: small 22,901 to 26,485, large 22,901 to 29,559; at the top of the input range: small 19,829 to 24,437, large 21,365 to 24,437; at twice the gain, above the input range, no data valid and the calibration timeouts counted, then data valid 20,910 to 23,982 cycles after the gain returns to 1.0 in both builds | `make test` (`cold_*`, `flock_tone_*`, `jitter_*` cases) |
+| SNR at SER 2e-4, flat channel, against theory 0.75 erfc(sqrt(SNR/10)) = 18.225 dB | within 0.2 dB | small build 18.370 dB, +0.145 dB; large build 18.317 dB, +0.091 dB (revision 3fd2891, and the same points on revision 94be129, from 17.5 to 19.5 dB, 400 errors each where used) | `build/<build>/arx_sim --sweep snr=17.5:19.5:0.5 --channel flat --seed 1`, the points of `make sweep` around 2e-4 |
+| SNR at SER 2e-4, optical channel, against the float model (18.710 dB with one lane in 72 sampled for the small build, 18.692 dB with one in 144 for the large, revision f07f5d7) | within 0.3 dB | small build 18.934 dB, +0.224 dB; large build 18.876 dB, +0.184 dB (revision 3fd2891, and the same points on revision 94be129, each between the points at 18.5 and 19.0 dB, 400 errors each) | `build/<build>/arx_sim --sweep snr=17.5:19.5:0.5 --channel optical --seed 1`, the points of `make sweep CHANNEL=optical` around 2e-4 |
+| SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm, against no jitter, 3 million symbols, at least 536 errors per point | at most 2 | small build: flat (18.3 dB) 1.09, optical (19.0 dB) 1.15, strong postcursor (19.0 dB) 0.80; large build: flat 1.15, optical 1.11, strong postcursor 0.99 (revision 3fd2891, and the same error counts on revision 94be129) | `make jitter BUILD=small` and `BUILD=large` for flat, the same runs with `--channel` and `--snr 19.0` for the others |
+| cold start to data valid with the detector on (random phase, ±150 ppm, offsets up to 6 LSB, gain spread, skews up to 0.05 UI) | 60,000 cycles | flat, optical and strong-postcursor channels at +150 and -150 ppm: small build 21,365 to 24,437 cycles, large build 21,365 to 24,437; under the jitter tone on every channel at +150 and -150 ppm, detector on and off: small 20,341 to 34,022, large 21,365 to 27,509; at half the harness's analog gain: small 22,901 to 26,485, large 22,901 to 29,559; at the top of the input range: small 19,829 to 24,437, large 21,365 to 24,437; at twice the gain, above the input range, no data valid and the calibration timeouts counted, then data valid 20,910 to 23,982 cycles after the gain returns to 1.0 in both builds (revision 94be129) | `make test` (`cold_*`, `flock_tone_*`, `jitter_*` cases) |
 | bits per cycle from data valid on, no gap, loss or duplicate across phase wraps, commits and calibration updates | 288 large, 144 small | met in every top-level case that reaches data valid, including a phase wrap forced onto a commit edge | `make test` (`prbs_wraps`, `commit_*`) |
 | directed and random top-level suites on fixed seeds, every delivered word PRBS-checked, events in traffic drawn from the seed (signal loss, saturation bursts, resets of either domain, register writes and commits, freeze, force, snapshots) | every case passes | small build 115 of 115 (99 directed, 16 random), large build 107 of 107 (99 directed, 8 random), none known-failing (revision e7cac7a, `make test-top TOP_JOBS=3`) | `make test` |
 | equalizer, corrected word, detector output, reliability and decoded bits against the bit-exact model, with every commit and calibration update replayed | exact | exact | `make test` (`model_match`, `commit_traffic` and unit testbenches) |
@@ -62,11 +62,11 @@ the delivered data (`m_rx_data`, decided by the sequence detector) against the t
 | 60,000-cycle single-level run on the flat channel at +150 ppm: phase drift and errors | clock loop holds, no error | small build 0.0156 UI, large build 0.0156 UI, no error or slip (revision 0e2a630, the case's own seed) | `make test-top-long` (`single_level_long`) |
 | register writes and commits of every set in traffic, each set alone with every field moved, `PRECODE` and `BIT_SWAP` changed at one word, each adaptation group forced and released, resets of each domain alone after odd and even commits and during a commit | no gap, loss or duplicate | met in both builds; the switch word of `PRECODE` and `BIT_SWAP` inside the bound from the bus, 4 edges after the first access edge in every switch (revision e7cac7a) | `make test` (`reg_traffic`, `commit_fields`, `commit_data_fields`, `force_*_traffic`, `reset_*`) |
 | the block's PRBS error count against the harness count by the same rule | equal | equal | `make test` (`prbs_noise`) |
-| fraction of samples at the 8-bit rails at the ingress output against the ADC, optical channel | no higher | none at the ingress against 3.4 percent at the ADC (small build) and 3.5 percent (large build), from data valid on; largest ingress magnitude 116 | `make test` (`rails_optical`) |
-| fraction of samples at the 8-bit rails at the ingress output against the ADC at half the analog gain on the optical channel, after the SNR falls from 32 to 15 dB and after a 1.3x rise of the analog gain over 16,000 cycles, with the background gain step | no higher, from 10,240 cycles after the fall or the end of the rise | none at either point in both builds (revision 73107d9); from data valid on, the ingress has 3.0e-5 at the rails after the fall (large build, none in the small build, whose step came in frequency acquisition) and 1 and 2 samples in the rise (small, large); one step in every run; no error in the rise, model replay exact | `make test` (`rails_optical_half_low_snr`, `rails_optical_ramp`) |
-| a gain of 1.25 written in traffic (`CAL_SCALE.FACTOR` 320, `COMMAND.GAIN_WRITE`): common gain (C x F + 128) >> 8, targets scaled, the ingress and the slicer change at one word | exact, no error, gap or slip | small build mean slice gain 484.4 to 605.5 against C' - C = 121, targets -114 -37 39 114 after the write; large build 492.1 to 615.2 against 123, targets -115 -39 39 115; no error, every word PRBS-checked; refused writes change nothing | `make test` (`cal_gain_write`, `cal_gain_refused`) |
+| fraction of samples at the 8-bit rails at the ingress output against the ADC, optical channel | no higher | none at the ingress against 3.4 percent at the ADC (small build) and 3.5 percent (large build), from data valid on; largest ingress magnitude 116 (revision 94be129) | `make test` (`rails_optical`) |
+| fraction of samples at the 8-bit rails at the ingress output against the ADC at half the analog gain on the optical channel, after the SNR falls from 32 to 15 dB and after a 1.3x rise of the analog gain over 16,000 cycles, with the background gain step | no higher, from 10,240 cycles after the fall or the end of the rise | none at either point in both builds (revision 94be129); from data valid on, the ingress has 2.7e-5 at the rails after the fall (large build, none in the small build, whose step came in frequency acquisition) and 8 and 4 samples in the rise (small, large); one step in every run; no error in the rise, model replay exact | `make test` (`rails_optical_half_low_snr`, `rails_optical_ramp`) |
+| a gain of 1.25 written in traffic (`CAL_SCALE.FACTOR` 320, `COMMAND.GAIN_WRITE`): common gain (C x F + 128) >> 8, targets scaled, the ingress and the slicer change at one word | exact, no error, gap or slip | small build mean slice gain 484.4 to 605.5 against C' - C = 121, targets -114 -37 39 114 after the write; large build 492.1 to 615.2 against 123, targets -115 -39 39 115; no error, every word PRBS-checked; refused writes change nothing (revision 94be129) | `make test` (`cal_gain_write`, `cal_gain_refused`) |
 | line and branch coverage of the RTL, small build, unit testbenches and the top-level cases, and the test plan's cover points | 90 percent, every cover point | 100.0 percent of lines, 99.3 percent of branches, 36 of 36 cover points | `make coverage` |
-| monitor counters in a snapshot against the testbench's own counts over the words that `CNT_WORDS` counts, with saturation bursts, disagreements and pseudo-errors in flight | exact | exact at every snapshot and at the end of the run in both builds, and in every case run with the model | `make test` (`snapshot_counts` and the cases with `--check-model`) |
+| monitor counters in a snapshot against the testbench's own counts over the words that `CNT_WORDS` counts, with saturation bursts, disagreements and pseudo-errors in flight | exact | exact at every snapshot and at the end of the run in both builds, five snapshots in traffic compared in each (revision 94be129), and in every case run with the model | `make test` (`snapshot_counts` and the cases with `--check-model`) |
 | SER per reliability grade (`m_rx_rel`), flat channel at 16.0 dB and optical at 16.5 dB, each at the nominal gain and after a gain write of 1.25, 20 million symbols per run | a higher grade never has a higher SER | met in both builds, every grade at least 187 errors; small build flat grades 0 to 3: 2.80e-1, 3.84e-2, 1.55e-3, 1.11e-5 at a signal scale of 91, and 2.87e-1, 3.83e-2, 1.53e-3, 1.18e-5 at 114 after the write; the optical channel reaches a scale of 93 with the write (revisions a9a97f5 and e9a35b4 of the small and large builds, build document, Reliability grades) | `make grades BUILD=small` and `BUILD=large` |
 
 | unit of arx_top, large build, slow corner (ASAP7 WC, 2,711 ps) | cells | worst setup slack, ps | make target |
