@@ -1631,13 +1631,15 @@ flat and optical channels, once at the nominal analog gain and once after a gain
 runs and the order rule are given in the verification plan (Measurements). The four runs are
 independent, so ``-j2`` runs two at a time, and each log is kept in ``build/<build>/grades``.
 
-Both builds meet the order in every run, and every grade of every run holds at least 187 errors.
-On the shared 8-core host the target took 449 s with ``make grades BUILD=small -j2``, beside a
-large-build compile, and 271 s with ``make grades BUILD=large -j2``. The signal scale in the tables
-is that of the targets read at the end of each run. The simulator and the runs are the same at both
-revisions, which differ only in the script that prints the table.
+Both builds meet the order in every run, and every grade of every run holds at least 185 errors.
+The background gain step is off in every run (``--gain-step off``), because at 16 dB the noise
+takes the window peak to the rails and the step would take back the written gain. With the step on,
+the flat run after the write ended at a signal scale of 92 in the small build (revision 94be129), so
+it no longer measured the higher scale. The signal scale in the tables is that of the targets read
+at the end of each run, half the sum of the outer targets' magnitudes. The runs of both builds were
+made side by side with ``-j2`` on the shared host, and their run time was not recorded.
 
-.. list-table:: ``make grades BUILD=small``, revision a9a97f5
+.. list-table:: ``make grades BUILD=small``, revision 658b24e
    :header-rows: 1
 
    * - channel
@@ -1651,116 +1653,116 @@ revisions, which differ only in the script that prints the table.
      - nominal
      - 91
      - 0
-     - 183,633
-     - 51,455
+     - 183,771
+     - 51,485
      - 2.80e-1
    * - flat
      - nominal
      - 91
      - 1
-     - 571,816
-     - 21,953
+     - 571,880
+     - 21,950
      - 3.84e-2
    * - flat
      - nominal
      - 91
      - 2
-     - 2,552,537
-     - 3,954
-     - 1.55e-3
+     - 2,556,953
+     - 3,933
+     - 1.54e-3
    * - flat
      - nominal
      - 91
      - 3
-     - 16,811,118
-     - 187
-     - 1.11e-5
+     - 16,806,644
+     - 185
+     - 1.10e-5
    * - flat
      - 1.25
-     - 114
+     - 113
      - 0
-     - 175,815
-     - 50,446
-     - 2.87e-1
+     - 176,423
+     - 50,409
+     - 2.86e-1
    * - flat
      - 1.25
-     - 114
+     - 113
      - 1
-     - 595,117
-     - 22,785
-     - 3.83e-2
+     - 595,916
+     - 22,714
+     - 3.81e-2
    * - flat
      - 1.25
-     - 114
+     - 113
      - 2
-     - 2,445,092
-     - 3,733
+     - 2,430,729
+     - 3,711
      - 1.53e-3
    * - flat
      - 1.25
-     - 114
+     - 113
      - 3
-     - 16,903,080
-     - 199
-     - 1.18e-5
+     - 16,916,180
+     - 202
+     - 1.19e-5
    * - optical
      - nominal
      - 77
      - 0
-     - 150,578
-     - 48,300
-     - 3.21e-1
+     - 150,991
+     - 48,104
+     - 3.19e-1
    * - optical
      - nominal
      - 77
      - 1
-     - 462,113
-     - 28,223
-     - 6.11e-2
+     - 461,543
+     - 28,403
+     - 6.15e-2
    * - optical
      - nominal
      - 77
      - 2
-     - 1,685,278
-     - 10,747
-     - 6.38e-3
+     - 1,684,920
+     - 10,659
+     - 6.33e-3
    * - optical
      - nominal
      - 77
      - 3
-     - 17,821,135
-     - 7,117
-     - 3.99e-4
+     - 17,821,866
+     - 7,141
+     - 4.01e-4
    * - optical
      - 1.25
      - 93
      - 0
-     - 203,320
-     - 67,441
-     - 3.32e-1
+     - 203,695
+     - 67,733
+     - 3.33e-1
    * - optical
      - 1.25
      - 93
      - 1
-     - 566,984
-     - 43,677
-     - 7.70e-2
+     - 567,652
+     - 43,575
+     - 7.68e-2
    * - optical
      - 1.25
      - 93
      - 2
-     - 1,878,715
-     - 16,958
-     - 9.03e-3
+     - 1,876,789
+     - 17,052
+     - 9.09e-3
    * - optical
      - 1.25
      - 93
      - 3
-     - 17,470,085
-     - 8,390
-     - 4.80e-4
+     - 17,471,184
+     - 8,398
+     - 4.81e-4
 
-.. list-table:: ``make grades BUILD=large``, revision e9a35b4
+.. list-table:: ``make grades BUILD=large``, revision 658b24e
    :header-rows: 1
 
    * - channel
@@ -1772,129 +1774,131 @@ revisions, which differ only in the script that prints the table.
      - SER
    * - flat
      - nominal
-     - 91
+     - 92
      - 0
-     - 184,141
-     - 52,327
+     - 184,707
+     - 52,484
      - 2.84e-1
    * - flat
      - nominal
-     - 91
+     - 92
      - 1
-     - 608,676
-     - 22,180
+     - 604,496
+     - 22,006
      - 3.64e-2
    * - flat
      - nominal
-     - 91
+     - 92
      - 2
-     - 2,457,617
-     - 3,629
-     - 1.48e-3
+     - 2,462,857
+     - 3,735
+     - 1.52e-3
    * - flat
      - nominal
-     - 91
+     - 92
      - 3
-     - 16,988,046
-     - 200
-     - 1.18e-5
+     - 16,986,276
+     - 185
+     - 1.09e-5
    * - flat
      - 1.25
-     - 114
+     - 115
      - 0
-     - 172,436
-     - 50,546
-     - 2.93e-1
+     - 172,483
+     - 50,251
+     - 2.91e-1
    * - flat
      - 1.25
-     - 114
+     - 115
      - 1
-     - 605,096
-     - 23,298
-     - 3.85e-2
+     - 606,997
+     - 23,527
+     - 3.88e-2
    * - flat
      - 1.25
-     - 114
+     - 115
      - 2
-     - 2,516,142
-     - 3,689
-     - 1.47e-3
+     - 2,517,081
+     - 3,617
+     - 1.44e-3
    * - flat
      - 1.25
-     - 114
+     - 115
      - 3
-     - 16,944,806
-     - 188
-     - 1.11e-5
+     - 16,941,775
+     - 198
+     - 1.17e-5
    * - optical
      - nominal
-     - 77
+     - 78
      - 0
-     - 152,396
-     - 48,098
-     - 3.16e-1
+     - 152,422
+     - 47,760
+     - 3.13e-1
    * - optical
      - nominal
-     - 77
+     - 78
      - 1
-     - 464,124
-     - 27,944
-     - 6.02e-2
+     - 465,005
+     - 27,836
+     - 5.99e-2
    * - optical
      - nominal
-     - 77
+     - 78
      - 2
-     - 1,711,809
-     - 10,510
-     - 6.14e-3
+     - 1,716,180
+     - 10,618
+     - 6.19e-3
    * - optical
      - nominal
-     - 77
+     - 78
      - 3
-     - 17,909,863
-     - 6,628
-     - 3.70e-4
+     - 17,904,729
+     - 6,607
+     - 3.69e-4
    * - optical
      - 1.25
-     - 93
+     - 94
      - 0
-     - 215,821
-     - 71,545
-     - 3.32e-1
+     - 215,833
+     - 71,017
+     - 3.29e-1
    * - optical
      - 1.25
-     - 93
+     - 94
      - 1
-     - 577,191
-     - 44,795
-     - 7.76e-2
+     - 576,171
+     - 44,367
+     - 7.70e-2
    * - optical
      - 1.25
-     - 93
+     - 94
      - 2
-     - 1,925,001
-     - 17,481
-     - 9.08e-3
+     - 1,927,149
+     - 17,388
+     - 9.02e-3
    * - optical
      - 1.25
-     - 93
+     - 94
      - 3
-     - 17,520,179
-     - 8,436
-     - 4.82e-4
+     - 17,519,183
+     - 8,367
+     - 4.78e-4
 
-On the flat channel the write raises the signal scale from 91 to 114, above the scale of about 95 at
-which the branch-metric clip starts to cut (microarchitecture document, Branch-metric scale). In both
-builds the share of symbols in each grade moves by at most 0.6 of a percentage point and the SER of
-each grade by at most 6 percent, so at this scale the grades stay close to those at a scale of 91. After the write 7.9 percent (small build) and
-8.5 percent (large build) of the ingress output samples are at the rails, against none at the
-nominal gain.
+On the flat channel the write raises the signal scale from 91 to 113 in the small build and from
+92 to 115 in the large build, above the scale of about 95 at which the branch-metric clip starts to
+cut (microarchitecture document, Branch-metric scale). The share of symbols in each grade moves by
+at most 0.63 of a percentage point, and the SER of each grade by at most 8.5 percent in the small
+build and 7.3 percent in the large build, so at this scale the grades stay close to those at the
+nominal scale. After the write 7.9 percent (small build) and 8.5 percent (large build) of the
+ingress output samples are at the rails, against none at the nominal gain.
 
-On the optical channel the targets settle at a scale of 77, so the write brings it only to 93 and the
-region above 95 is not reached there. With the write 11.7 percent (small build) and 12.1 percent
-(large build) of the ingress output samples are at the rails, against none at the nominal gain, and
-the SER of every grade rises. The detector SER rises from 4.7e-3 to 6.8e-3 in the small build and
-from 4.6e-3 to 7.0e-3 in the large build. The order of the grades holds in every run.
+On the optical channel the targets settle at a scale of 77 (small build) and 78 (large build), so the
+write brings it only to 93 and 94 and the region above 95 is not reached there. With the write 11.7
+percent (small build) and 12.1 percent (large build) of the ingress output samples are at the rails,
+against none at the nominal gain, and the SER of every grade rises. The detector SER rises from
+4.7e-3 to 6.8e-3 in the small build and from 4.6e-3 to 7.0e-3 in the large build. The order of the
+grades holds in every run.
 
 In runs of ``arx_sim --grade-ser`` on the flat channel at 15, 16 and 17 dB the SER of the lowest
 grade stayed between 0.24 and 0.32, because that grade holds the symbols whose add-compare-select

@@ -212,8 +212,8 @@ whether that test or run has been done on the design as it stands.
        ``lock_loss_gain_half`` and ``lock_loss_gain_unit`` raise lock loss, and
        ``lock_loss_gain_double`` does so once its gain has returned to 1.0 (T1). The branch-metric
        scale stays absolute (known issues), and ``make grades`` finds the reliability grades in order
-       on the flat channel at a signal scale of 114 (revisions a9a97f5 and e9a35b4 of the small and
-       large builds)
+       on the flat channel at a signal scale of 113 and 115 in the small and large builds, with the
+       background gain step off (revision 658b24e)
    * - T3
      - Calibration that keeps adjusting through frozen adaptation moves the gains during a long
        outer-level run or a saturation burst.

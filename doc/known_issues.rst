@@ -38,8 +38,10 @@ Features not yet built
        metric of a branch one level spacing away, so margins grow less than the square of the scale
        and reliability grades there are lower than the square rule intends. ``make grades``
        (build document, Reliability grades) finds the grades in order on the flat channel at a
-       scale of 114 after a gain write of 1.25, with each grade's SER within 6 percent of its
-       figure at 91. The optical channel reaches only 93 after the same write, so the clip is not
+       scale of 113 (small build) and 115 (large build) after a gain write of 1.25 with the
+       background gain step off, with each grade's SER within 8.5 percent of its figure at the
+       nominal scale (revision 658b24e). The optical channel reaches only 93 and 94 after the same
+       write, so the clip is not
        measured on it.
 
 Targets and tests

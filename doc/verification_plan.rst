@@ -1794,7 +1794,8 @@ when it is missed or cannot be measured.
 channel at 16.0 dB and on the optical channel at 16.5 dB, each once at the nominal analog gain and
 once with a gain of 1.25 written 2,000 cycles after data valid (``CAL_SCALE.FACTOR`` 320 and
 ``COMMAND.GAIN_WRITE``, checked as in cal_gain_write). Every run starts cold at 32 dB with PRBS31 at
-+150 ppm on seed 31. The noise is raised to the run's SNR 6,000 cycles after data valid, after the
++150 ppm on seed 31, with the background gain step off (``CAL_SCALE.STEP_ENABLE`` 0), which would
+otherwise take back the written gain once the noise is raised. The noise is raised to the run's SNR 6,000 cycles after data valid, after the
 write and its late readout, because the write's own check allows no delivered error around the
 step. Symbols are counted from 8,000 cycles after data valid until at least 20,000,000 have been
 counted.

@@ -67,7 +67,7 @@ the delivered data (`m_rx_data`, decided by the sequence detector) against the t
 | a gain of 1.25 written in traffic (`CAL_SCALE.FACTOR` 320, `COMMAND.GAIN_WRITE`): common gain (C x F + 128) >> 8, targets scaled, the ingress and the slicer change at one word | exact, no error, gap or slip | small build mean slice gain 484.4 to 605.5 against C' - C = 121, targets -114 -37 39 114 after the write; large build 492.1 to 615.2 against 123, targets -115 -39 39 115; no error, every word PRBS-checked; refused writes change nothing (revision 94be129) | `make test` (`cal_gain_write`, `cal_gain_refused`) |
 | line and branch coverage of the RTL, small build, unit testbenches and the top-level cases, and the test plan's cover points | 90 percent, every cover point | 100.0 percent of lines, 99.3 percent of branches, 36 of 36 cover points | `make coverage` |
 | monitor counters in a snapshot against the testbench's own counts over the words that `CNT_WORDS` counts, with saturation bursts, disagreements and pseudo-errors in flight | exact | exact at every snapshot and at the end of the run in both builds, five snapshots in traffic compared in each (revision 94be129), and in every case run with the model | `make test` (`snapshot_counts` and the cases with `--check-model`) |
-| SER per reliability grade (`m_rx_rel`), flat channel at 16.0 dB and optical at 16.5 dB, each at the nominal gain and after a gain write of 1.25, 20 million symbols per run | a higher grade never has a higher SER | met in both builds, every grade at least 187 errors; small build flat grades 0 to 3: 2.80e-1, 3.84e-2, 1.55e-3, 1.11e-5 at a signal scale of 91, and 2.87e-1, 3.83e-2, 1.53e-3, 1.18e-5 at 114 after the write; the optical channel reaches a scale of 93 with the write (revisions a9a97f5 and e9a35b4 of the small and large builds, build document, Reliability grades) | `make grades BUILD=small` and `BUILD=large` |
+| SER per reliability grade (`m_rx_rel`), flat channel at 16.0 dB and optical at 16.5 dB, each at the nominal gain and after a gain write of 1.25, 20 million symbols per run | a higher grade never has a higher SER | met in both builds, every grade at least 185 errors, with the background gain step off; small build flat grades 0 to 3: 2.80e-1, 3.84e-2, 1.54e-3, 1.10e-5 at a signal scale of 91, and 2.86e-1, 3.81e-2, 1.53e-3, 1.19e-5 at 113 after the write; the optical channel reaches a scale of 93 with the write (revision 658b24e, build document, Reliability grades) | `make grades BUILD=small` and `BUILD=large` |
 
 | unit of arx_top, large build, slow corner (ASAP7 WC, 2,711 ps) | cells | worst setup slack, ps | make target |
 |---|---|---|---|
