@@ -1192,7 +1192,7 @@ runs the check on another netlist, such as a copy with a fault planted.
 
 ``make gate-reset-logic`` runs the same testbench in Icarus on the netlist with every cell written as
 its Liberty function (``dv/gate/cells_to_logic.py``), because the compile with the PDK's models
-needs about 12 GB at 36 lanes, which only fits while no other large job runs. A flip-flop is then a register written on the clock edge, which starts unknown
+needs about 9 to 11 GB at 36 lanes (Results), which only fits while no other large job runs. A flip-flop is then a register written on the clock edge, which starts unknown
 and takes an unknown ``D`` as the PDK's model does. ``GATE_RESET_LOGIC_NETLIST`` names another
 netlist. ``make gate-reset-yosys`` runs the reset in Yosys's simulator, and ``make gate-reset-rtl``
 runs the testbench on the RTL.
@@ -1200,14 +1200,16 @@ runs the testbench on the RTL.
 Results
 ~~~~~~~
 
-``make gate-synth GATE_LANES=36`` on revision 1e04409 wrote a hierarchical netlist of 319,293
-logic cells and 88,188 flip-flops (as counted by ``dv/gate/cells_to_logic.py``) in 40 min and
-1.57 GB, on the 8-core host at a load average near 12. ``make gate-reset-logic`` was started on it
-and stopped while Icarus compiled the netlist (4.8 GB at that point), and ``make gate-sim`` was not
-started, to leave the memory to the CI run and the whole-block synthesis beside them. So neither
-check has a result on this revision's netlist. The results below are those of the earlier netlist.
-
-Neither check has a result on a netlist of the present RTL (known issues).
+``make gate-synth GATE_LANES=36`` on revision 94be129 wrote a hierarchical netlist of 326,773
+logic cells and 90,162 flip-flops (as counted by ``dv/gate/cells_to_logic.py``) in 82 min and
+1.61 GB, on the 8-core host beside two layouts, the whole-block synthesis and a CI run. The six
+copies of the calibration's window-start strobe are kept as six flip-flops. ``make
+gate-reset-yosys GATE_LANES=36`` passed on that netlist in 4 min 20 s at a peak of 5.7 GB: after
+the reset every bit of ``m_rx_valid``, ``irq``, ``m_pi_code``, ``m_skew_trim``, ``s_apb_pready`` and
+``s_apb_pslverr`` was known, and all were 0. ``make gate-sim`` and ``make gate-reset`` were not
+run on it, because neither fitted in the memory left beside those jobs (known issues). On the
+netlist of revision 1e04409 ``make gate-reset-logic`` was started and stopped while Icarus compiled
+the netlist (4.8 GB at that point).
 
 In Icarus the PDK's models are the cost. Compiling ``arx_tical`` alone (176,238 cells) took 2.23 GB
 with them and 1.56 GB with the cells written as their Liberty functions, against 0.78 GB for reading
@@ -1412,20 +1414,19 @@ be timed at BC with slow-corner tables (Corner libraries).
 Layout results
 ~~~~~~~~~~~~~~
 
-The runs below were made with ``make pnr-<unit> PNR_THREADS=2`` (``arx_seq`` at revision dafdc3c
-with one thread) on the 8-core host, up to four flow runs side by side, beside a CI run and the
-whole-block synthesis, at a load average of 7 to 17. Each run had a memory cgroup of its own. The
-RTL of ``arx_seq``, ``arx_decode``, ``arx_ingress``, ``arx_slicer`` and ``arx_ffe_group``, and of
-``arx_table`` and ``arx_mon`` in their rows of revision 3fd2891 and ``arx_adapt`` and ``arx_csr``
-(revision 38714b8), is unchanged up to the present revision. ``arx_mlse`` (the final-slicer limits formed from the next settings, revision 9897807) and
-``arx_cdr`` (the frequency lock and the timing detector's negative terms) have changed since their
-runs. The ``arx_table`` and ``arx_mon`` rows of revision 1e04409 are of the units before the
-early-ready flag and the counter alignment. That run and the ``arx_mon`` run of 1e04409 resumed from the global routing of an earlier
-stopped run of the same revision, and their run time counts the steps of both runs.
-``arx_ffe_group`` and ``arx_mlse`` ran side by side on revision d45b5f9 beside simulation builds and
-a CI run, at a load average of 20 to 30, and ``arx_table`` and ``arx_mon`` on revision 3fd2891
-beside two CI runs. The corner step of these four read the script of revision 60fa3a2, so their BC figures include the
-wire parasitics.
+The rows below are the latest run of each unit of ``make pnr``, each made with ``make pnr-<unit>
+PNR_THREADS=2`` on the 8-core host, up to four flow runs side by side beside CI runs and the
+whole-block synthesis, and each checked by ``syn/pnr/check_layout.py`` as ``make pnr-check`` runs
+it. The revision column gives the RTL and flow settings of each row. The RTL of every unit in the
+table is that of the present revision. For ``arx_decode``, ``arx_ingress``, ``arx_slicer`` and
+``arx_ffe_group`` the shared include file has changed since their runs, in definitions that these
+units do not use. The units were not run in one ``make pnr`` call, because the host's memory holds
+two routers beside other work but not thirteen.
+
+Before revision 60fa3a2 the corner step read the extracted parasitics for WC only, so the BC figures
+of ``arx_ingress`` and ``arx_slicer`` (revision 1e04409) were taken without wire parasitics at BC
+(known issues). Every other row includes them. On ``arx_decode`` the parasitics lowered the BC hold
+slack from +74.3 to +68.4 ps and the BC setup slack from +1,958.9 to +1,939.4 ps.
 
 .. list-table:: Layout of the small build, ``make pnr-<unit>``, checked by ``make pnr-check``
    :header-rows: 1
@@ -1448,12 +1449,12 @@ wire parasitics.
      - 631.9
      - +1,022.1
      - +29.7
-     - +1,648.8
-     - +51.6
+     - +1,625.0
+     - +52.2
      - 5,423, 0, 0
-     - 34 min
-     - 1.8 GB
-     - dafdc3c
+     - 37 min
+     - 2.1 GB
+     - 94be129
    * - ``arx_decode``
      - whole
      - 2,104
@@ -1465,7 +1466,7 @@ wire parasitics.
      - 2,386, 0, 0
      - 13 min
      - 2.2 GB
-     - 60fa3a2
+     - fb03068, corner step of 60fa3a2
    * - ``arx_ingress``
      - ``LANES 4``
      - 4,772
@@ -1492,52 +1493,16 @@ wire parasitics.
      - 1e04409
    * - ``arx_table``
      - whole
-     - 10,130
-     - 1,337.0
-     - +1,047.9
-     - +62.3
-     - +1,945.6
-     - +55.8
-     - 10,141, 0, 0
-     - 53 min
+     - 9,854
+     - 1,306.8
+     - +1,056.7
+     - +60.4
+     - +1,908.3
+     - +55.7
+     - 9,865, 0, 0
+     - 81 min
      - 3.5 GB
-     - 1e04409
-   * - ``arx_mon``
-     - whole
-     - 13,449
-     - 2,939.9
-     - +1,161.3
-     - +44.0
-     - +1,834.9
-     - +31.7
-     - 15,039, 0, 0
-     - 79 min
-     - 4.5 GB
-     - 1e04409
-   * - ``arx_cdr``
-     - whole
-     - 28,590
-     - 3,397.8
-     - +239.0
-     - +53.9
-     - +1,304.7
-     - +43.8
-     - 29,348, 0, 0
-     - 117 min
-     - 7.8 GB
-     - 0dc803e
-   * - ``arx_table``
-     - whole
-     - 9,985
-     - 1,319.6
-     - +1,077.3
-     - +61.0
-     - +1,922.2
-     - +55.8
-     - 9,993, 0, 0
-     - 24 min
-     - 5.8 GB
-     - 3fd2891
+     - 94be129
    * - ``arx_mon``
      - whole
      - 14,496
@@ -1552,16 +1517,16 @@ wire parasitics.
      - 3fd2891
    * - ``arx_adapt``
      - whole
-     - 23,351
-     - 2,887.6
-     - +644.3
-     - +44.1
-     - +1,187.7
-     - +28.8
-     - 25,198, 0, 0
-     - 39 min
-     - 6.8 GB
-     - 38714b8
+     - 24,623
+     - 3,028.1
+     - +586.1
+     - +42.7
+     - +1,225.0
+     - +26.8
+     - 26,466, 0, 0
+     - 144 min
+     - 7.7 GB
+     - 94be129
    * - ``arx_csr``
      - whole
      - 18,381
@@ -1574,6 +1539,30 @@ wire parasitics.
      - 42 min
      - 6.0 GB
      - 38714b8
+   * - ``arx_retime``
+     - ``LANES 8``
+     - 21,853
+     - 2,788.7
+     - +794.2
+     - +30.6
+     - +1,530.5
+     - +24.1
+     - 22,030, 0, 0
+     - 37 min
+     - 6.3 GB
+     - 45d2275
+   * - ``arx_tical_slice``
+     - ``PER_SLICE 2 PER_LOG 1``
+     - 3,510
+     - 449.5
+     - +968.3
+     - +17.2
+     - +1,293.6
+     - +51.4
+     - 3,612, 0, 0
+     - 6 min
+     - 1.8 GB
+     - 8b4a86e
    * - ``arx_ffe_group``
      - ``GROUP_LANES 3``
      - 12,976
@@ -1585,43 +1574,40 @@ wire parasitics.
      - 13,368, 0, 0
      - 78 min
      - 4.6 GB
-     - d45b5f9
+     - d45b5f9, corner step of 60fa3a2
    * - ``arx_mlse``
      - ``LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1``
-     - 35,267
-     - 4,562.2
-     - +790.5
-     - +51.4
-     - +1,568.7
-     - +20.3
-     - 35,604, 0, 0
-     - 121 min
-     - 10.0 GB
-     - d45b5f9
+     - 34,254
+     - 4,438.6
+     - +713.0
+     - +54.4
+     - +1,516.6
+     - +23.2
+     - 34,596, 0, 0
+     - 64 min
+     - 9.7 GB
+     - 45d2275
 
-``arx_decode`` was laid out again on revision fb03068 with the same cells, area, nets and WC
-figures as its row, and its corner report was taken again on revision 60fa3a2, the first to read
-the extracted parasitics for BC as well. Without them its BC figures were +1,958.9 ps of setup and
-+74.3 ps of hold. Every other BC figure in the tables was taken without wire parasitics at BC
-(known issues). ``arx_seq`` passed at revision 1e04409 with 5,292 cells and passed again at
-dafdc3c, after the lock monitor's window rule, with 5,193.
+``arx_cdr`` passed on revision 0dc803e, before the frequency lock on the code advance, the timing
+detector's negative terms, the registered code step and the leading-one cell, and has no layout
+result of its present RTL.
 
-``arx_cdr`` ran on revision 0dc803e, before its timing detector took negative terms from the
-inverted error (revision a5f5aa6), and has not been laid out since. Its slow-corner setup
-slack of +239 ps is the smallest of the units laid out, on the path from the input ``track``, which
-carries its input delay, into the frequency accumulator.
-
-The other units have no layout of their present RTL. ``arx_retime`` (8 lanes) was started on
-revision d45b5f9 and stopped in detailed routing to leave memory for a CI run. ``arx_tical`` changed
-with the gain write, the background gain step and the commit edges and was not started on its RTL.
+``arx_tical_slice`` stands in for the calibration (Sizes). The rest of ``arx_tical`` is not laid
+out: its own logic and the skew estimator ``arx_tical_skew``, which were 10,492 and 65,168 cells in
+the 36-lane netlist of ``make gate-synth`` on revision 94be129. The skew estimator holds the
+window and interval sums of all 36 slices and has no size parameter, so it is past what one router
+holds, and both parts are timed by ``make synth`` only (known issues). The equalizer's word-level
+registers are in the same position (Sizes).
 
 The detector's word-version delay line (``version_reg``) is at least two elements deep, so the
 detector elaborates at its layout size without slang's compatibility option. The flow passes that
 option to slang in every run all the same (``--compat=vcs`` in its synthesis preamble).
 
 The router's memory does not follow the cell count. ``arx_ingress`` took 5.1 GB at 4,772 cells,
-``arx_cdr`` 7.8 GB at 28,590 and ``arx_mlse`` 10.0 GB at 35,267, so two routers fit beside other work
-in the 24 GB host but not three.
+``arx_adapt`` 7.7 GB at 24,623 and ``arx_mlse`` 9.7 GB at 34,254, so two routers fit beside other
+work in the 24 GB host but not three. The first detailed route of ``arx_cdr`` on revision 94be129 was
+stopped by the host's out-of-memory killer at 8.1 GB, with two other routers and the whole-block
+synthesis beside it, and the run was resumed from its global route.
 
 Reliability grades
 ------------------

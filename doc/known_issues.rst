@@ -14,24 +14,26 @@ Features not yet built
    * - item
      - reason and effect
    * - ``make pnr`` passing
-     - Nine units pass every check at both corners on their present RTL (README, layout table):
-       ``arx_seq``, ``arx_decode``, ``arx_ingress`` (4 lanes), ``arx_slicer`` (8 lanes),
-       ``arx_table``, ``arx_mon``, ``arx_adapt``, ``arx_csr`` and the equalizer's lane group
-       ``arx_ffe_group`` (3 lanes). ``arx_mlse`` passed at its reduced size on
-       revision d45b5f9, before its final-slicer limits were formed one register earlier for the
-       commit edges. ``arx_cdr`` passed on earlier RTL and has changed since.
-       ``arx_retime`` (8 lanes) was stopped in detailed routing to leave memory for a CI run.
-       ``arx_tical`` (36 lanes) has no layout of its present RTL.
-       Routers of 5 to 9 GB each and the machine's 24 GB allow two layouts beside other work. The
-       equalizer itself is not laid out: its smallest legal size (15 lanes,
-       because it takes the previous word's last 15 samples from one input word, and its 16 taps are
-       fixed) has 81,737 cells after synthesis, more than one router holds in this machine's memory,
-       so its repeated lane group stands in for it and the word-level registers around the groups
-       (coefficient sets, Booth digits, correction copies and the sample history) are timed by
-       ``make synth`` only.
+     - Every unit of ``make pnr`` but ``arx_cdr`` has passed its own target and the layout check on
+       its present RTL (README, layout table). ``arx_cdr`` passed on revision 0dc803e and has no
+       layout result of its present RTL. The units were run one or two at a time and not in one
+       ``make pnr`` call. The BC figures of ``arx_ingress`` and ``arx_slicer`` were taken without wire
+       parasitics (BC figures of the layouts). ``make pnr`` does not lay out the whole calibration or
+       the whole equalizer. The calibration's skew estimator ``arx_tical_skew`` (65,168 cells in the
+       36-lane netlist of revision 94be129) has no size parameter, and the unit's own logic (10,492
+       cells) sits around its 36 slices, so only the repeated slice is laid out. The equalizer's
+       smallest legal size (15 lanes, because it takes the previous word's last 15 samples from one
+       input word, and its 16 taps are fixed) has 81,737 cells after synthesis, more than one router
+       holds in this machine's memory, so its repeated lane group stands in for it. The parts that
+       are not laid out (the calibration's skew estimator and own logic, and the equalizer's
+       coefficient sets, Booth digits, correction copies and sample history) are timed by
+       ``make synth`` only. Routers of 5 to 10 GB each and the machine's 24 GB allow two layouts
+       beside other work.
    * - release
-     - No release is made. ``make pnr`` has not passed, the gate-level runs have no result on the
-       present RTL, and ``make synth`` has not been run on it.
+     - No release is made. The layouts are not one ``make pnr`` run, the calibration's skew estimator
+       and the equalizer's word-level logic are not laid out, and the gate-level cold start
+       (``make gate-sim``) and the reset check with the PDK's cell models (``make gate-reset``) have
+       no result on the present RTL (gate-level runs).
    * - relative branch-metric scale
      - The detector's branch-metric clip (63) and shift (4) are absolute, for the reason given in the
        microarchitecture (Branch-metric scale). Above a signal scale of about 95 the clip cuts the
@@ -159,12 +161,14 @@ Targets and tests
        33.7 ps pessimistic against flat timing, and none optimistic.
    * - gate-level runs
      - The runs use the 36-lane build, because the small build's netlist is beyond both simulators in
-       the memory of this machine. ``make gate-synth GATE_LANES=36`` synthesized revision 1e04409
-       (build document, Gate-level runs), but ``make gate-sim`` and ``make gate-reset`` have not run
-       on that netlist: the reset check was stopped while compiling to leave memory for CI. The RTL
-       has changed since, and no netlist of the present RTL has been made, so neither check has a
-       result on the present RTL. ``make gate-reset`` with the PDK's cell models needs about 12 GB
-       and fits only while no other large job runs.
+       the memory of this machine. ``make gate-synth GATE_LANES=36`` synthesized revision 94be129
+       (326,773 gates and 90,162 flip-flops in 82 min and 1.6 GB), and ``make gate-reset-yosys``
+       passed on that netlist in 4 min 20 s and 5.7 GB, with every control output known. ``make
+       gate-sim`` and ``make gate-reset`` were not run on it. The first needs about 7 GB to verilate
+       and a long compile, the second about 9 to 11 GB in Icarus with the PDK's cell models, and
+       neither fitted beside the layouts, the whole-block synthesis and the CI runs of this revision.
+       ``make gate-sim-rtl`` passed at 36 lanes on revision 7f02eea, whose RTL is that of the
+       present revision (``arx_sim`` at 36 lanes).
    * - sequencer testbench seeds outside CI
      - ``arx_seq_tb`` passes its CI seeds 1 to 3 at 72 and 144 lanes. With the lock monitor's rule
        that a window with a word without a timing update cannot lose the lock, seed 7 no longer
@@ -194,12 +198,12 @@ Targets and tests
        (microarchitecture document, Monitors). ``make pnr-arx_mon`` passes on that RTL (revision
        3fd2891), but ``make synth`` has not been run on it.
    * - BC figures of the layouts
-     - Before revision 60fa3a2 the corner report read the extracted parasitics for WC only, so the
-       BC setup and hold of every layout in the README and the build document but ``arx_decode``
-       were taken without wire parasitics at BC. On ``arx_decode`` the parasitics lower the BC hold
-       slack from +74.3 to +68.4 ps and the BC setup slack from +1,958.9 to +1,939.4 ps. The other
-       units need their layout run again, or only its corner step where the final database is
-       still there (``make pnr-<unit>`` on a finished layout runs only that step).
+     - Before revision 60fa3a2 the corner report read the extracted parasitics for WC only, so the BC
+       setup and hold of ``arx_ingress`` and ``arx_slicer`` (revision 1e04409) were taken without
+       wire parasitics at BC. On ``arx_decode`` the parasitics lowered the BC hold slack from +74.3
+       to +68.4 ps and the BC setup slack from +1,958.9 to +1,939.4 ps. The two units need their
+       layout run again, which was started for ``arx_slicer`` on revision 94be129 and stopped before
+       detailed routing to leave memory for the clock loop's layout.
    * - slicer layout at 8 lanes
      - At 8 lanes the slicer's prefix over the word has 3 of the 7 levels that it has at 72 lanes, so
        its layout timing will not show the critical path of the full word.

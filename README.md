@@ -100,30 +100,36 @@ inside its repeated blocks.
 
 The per-unit table of the whole-block run and the detector figures are in `doc/build.rst`.
 
-Layout of the small build, unit by unit (`make pnr-<unit>`, checked by `make pnr-check`). The
-revision column gives the RTL and flow settings of each row, and the RTL of each unit listed is
-unchanged up to the present revision but for `arx_mlse`, whose final-slicer limits have since been
-formed one register earlier so that a commit applies at one edge (build document, Layout results). A unit is laid out whole (72 lanes) unless the size column
-says otherwise. Slack is in ps at the slow (WC) and fast (BC) corners, with 2,711 ps on `clk`. The BC
-figures of `arx_table`, `arx_mon`, `arx_adapt`, `arx_csr`, `arx_mlse`, `arx_ffe_group` and
-`arx_decode` include the extracted wire parasitics. Those
-of `arx_seq`, `arx_ingress` and `arx_slicer` were taken without them (known issues).
+Layout of the small build, unit by unit (`make pnr-<unit>`, checked by `make pnr-check`). A unit is
+laid out whole (72 lanes) unless the size column says otherwise. The revision column gives the RTL
+and flow settings of each row, and the RTL of every unit in the table is that of the present
+revision (build document, Layout results). Slack is in ps at the slow (WC) and fast (BC) corners,
+with 2,711 ps on `clk`. The BC figures include the extracted wire parasitics, except those of
+`arx_ingress` and `arx_slicer`, which were taken without them (known issues).
 
 | unit | size | cells | area, um2 | setup WC | hold WC | setup BC | hold BC | routed, DRC | revision | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
-| arx_seq | whole | 5,193 | 631.9 | +1,022.1 | +29.7 | +1,648.8 | +51.6 | every net, 0 | dafdc3c | `make pnr-arx_seq` |
-| arx_decode | whole | 2,104 | 282.3 | +1,762.6 | +9.6 | +1,939.4 | +68.4 | every net, 0 | 60fa3a2 | `make pnr-arx_decode` |
+| arx_seq | whole | 5,193 | 631.9 | +1,022.1 | +29.7 | +1,625.0 | +52.2 | every net, 0 | 94be129 | `make pnr-arx_seq` |
+| arx_decode | whole | 2,104 | 282.3 | +1,762.6 | +9.6 | +1,939.4 | +68.4 | every net, 0 | fb03068, corner step of 60fa3a2 | `make pnr-arx_decode` |
 | arx_ingress | `LANES 4` | 4,772 | 541.1 | +762.4 | +42.9 | +1,543.5 | +49.6 | every net, 0 | 1e04409 | `make pnr-arx_ingress` |
 | arx_slicer | `LANES 8` | 8,588 | 995.7 | +1,073.5 | +38.1 | +1,711.9 | +43.8 | every net, 0 | 1e04409 | `make pnr-arx_slicer` |
-| arx_table | whole | 9,985 | 1,319.6 | +1,077.3 | +61.0 | +1,922.2 | +55.8 | every net, 0 | 3fd2891 | `make pnr-arx_table` |
+| arx_table | whole | 9,854 | 1,306.8 | +1,056.7 | +60.4 | +1,908.3 | +55.7 | every net, 0 | 94be129 | `make pnr-arx_table` |
 | arx_mon | whole | 14,496 | 3,180.9 | +1,203.3 | +46.8 | +1,813.8 | +17.3 | every net, 0 | 3fd2891 | `make pnr-arx_mon` |
-| arx_adapt | whole | 23,351 | 2,887.6 | +644.3 | +44.1 | +1,187.7 | +28.8 | every net, 0 | 38714b8 | `make pnr-arx_adapt` |
+| arx_adapt | whole | 24,623 | 3,028.1 | +586.1 | +42.7 | +1,225.0 | +26.8 | every net, 0 | 94be129 | `make pnr-arx_adapt` |
 | arx_csr | whole | 18,381 | 2,508.8 | +785.3 | +32.4 | +1,172.3 | +34.1 | every net, 0 | 38714b8 | `make pnr-arx_csr` |
+| arx_retime | `LANES 8` | 21,853 | 2,788.7 | +794.2 | +30.6 | +1,530.5 | +24.1 | every net, 0 | 45d2275 | `make pnr-arx_retime` |
+| arx_tical_slice | `PER_SLICE 2 PER_LOG 1` | 3,510 | 449.5 | +968.3 | +17.2 | +1,293.6 | +51.4 | every net, 0 | 8b4a86e | `make pnr-arx_tical_slice` |
 | arx_ffe_group | `GROUP_LANES 3` | 12,976 | 1,841.7 | +1,260.0 | +19.9 | +1,740.7 | +69.2 | every net, 0 | d45b5f9, corner step of 60fa3a2 | `make pnr-arx_ffe_group` |
-| arx_mlse | `LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1` | 35,267 | 4,562.2 | +790.5 | +51.4 | +1,568.7 | +20.3 | every net, 0 | d45b5f9, corner step of 60fa3a2 | `make pnr-arx_mlse` |
+| arx_mlse | `LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1` | 34,254 | 4,438.6 | +713.0 | +54.4 | +1,516.6 | +23.2 | every net, 0 | 45d2275 | `make pnr-arx_mlse` |
 
-The other units (`arx_cdr`, `arx_retime` and `arx_tical`) have no layout result of their present RTL, so `make pnr` has not passed (known
-issues). Their state is in the build document (Layout results).
+`arx_cdr` has no layout result of its present RTL (build document, Layout results), so `make pnr`
+has not passed (known issues).
+
+The calibration is laid out through its repeated slice and the equalizer through its lane group,
+because neither unit has a size that one router holds in this machine's memory. The rest of
+`arx_tical` (its skew estimator and its own logic, 75,660 cells at 36 lanes) and the equalizer's
+word-level registers are timed by `make synth` only, so `make pnr` does not cover them (known
+issues).
 
 ## Running
 
@@ -163,8 +169,8 @@ random seeds of `dv/tests/cases/random_<build>.txt` together. Other targets are
 `make synth-unit UNIT=<unit> UNIT_LANES=<n>`, `make synth-arcs` (on the same unit), `make synth`,
 `make synth-compare`, `make grades` and the gate-level runs `make gate-synth`, `make gate-sim`,
 `make gate-sim-rtl`, `make gate-reset`, `make gate-reset-logic` and `make gate-reset-yosys` (build
-document, Gate-level runs). The gate-level runs use a 36-lane build and have no result on the present
-RTL (known issues). `make pnr` lays out the small build unit by unit and is not part of CI (the
+document, Gate-level runs). The gate-level runs use a 36-lane build, and of them only `make gate-reset-yosys` has
+a result on the present RTL (known issues). `make pnr` lays out the small build unit by unit and is not part of CI (the
 layout table above). Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices,
 Python 3 with NumPy and SciPy, and OpenROAD-flow-scripts with the ASAP7 platform for synthesis and
 layout.
