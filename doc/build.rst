@@ -1952,6 +1952,17 @@ after the start, test of the small build 208 s (111 of 111 cases), test of the l
 (100.0 percent of lines, 99.3 percent of branches, 36 of 36 cover points) and mutants 603 s (34 of
 35 rows killed, M22 waived as equivalent).
 
+A run of revision 94be129 pinned to two cores (``taskset -c 0,1``) passed every step in 9,828 s (164
+minutes), over the limit of 90 minutes. Its steps took: lint 405 s, with ``make test-build-all``
+beside it ending 2,490 s after the start, test of the small build 1,020 s (111 of 111 cases), test of
+the large build 1,875 s (103 of 103), elab 301 s, formal 74 s, model-checks 32 s, coverage-build
+1,139 s, coverage 1,109 s (100.0 percent of lines, 99.3 percent of branches, 36 of 36 cover points)
+and mutants 2,178 s. The other six cores ran two layouts, the whole-block synthesis, the 36-lane
+netlist synthesis and SER measurements at a load average of 11 to 15, about twice their number, so
+every step took 1.4 to 2.5 times its time in the run of revision 3fd2891 below, with the same
+number of cases. A two-core run beside
+an otherwise idle host has not been made on this revision (known issues).
+
 A run of revision 3fd2891 pinned to two cores (``taskset -c 0,1``, so ``nproc`` gives 2 and every step
 runs two jobs), with the other jobs of the host kept on the other six cores, passed every step in
 4,722 s (79 minutes): lint 286 s, with ``make test-build-all`` beside it ending 1,253 s after the

@@ -155,6 +155,13 @@ Targets and tests
        the calibration slices' and the tap integrators' reset) are waived from both limits while the
        reset is unbuffered, and are counted apart in ``top.rpt`` (build document, Hierarchical
        timing).
+   * - ``.ci/run`` on two cores
+     - The limit is 90 minutes. Pinned to two cores, revision 94be129 passed every step in 164
+       minutes (9,828 s) while the other six cores ran layouts, synthesis and measurements at about
+       twice their number of jobs, and revision 3fd2891 passed in 79 minutes beside a lighter load
+       (build document, Continuous integration). Every step of the later run took 1.4 to 2.5 times
+       as long with the same cases, so the figure is taken as a result of the load, but no run on
+       two cores of an otherwise idle host has been made to show it.
    * - pessimism of hierarchical timing
      - A block timed alone sees neither the constants that the top ties to its inputs nor the slew of
        each instance, so ``make synth-compare`` at 36 lanes (revision 1f5fd85) found four of 20 boundary pins up to
