@@ -1206,8 +1206,10 @@ logic cells and 90,162 flip-flops (as counted by ``dv/gate/cells_to_logic.py``) 
 copies of the calibration's window-start strobe are kept as six flip-flops. ``make
 gate-reset-yosys GATE_LANES=36`` passed on that netlist in 4 min 20 s at a peak of 5.7 GB: after
 the reset every bit of ``m_rx_valid``, ``irq``, ``m_pi_code``, ``m_skew_trim``, ``s_apb_pready`` and
-``s_apb_pslverr`` was known, and all were 0. ``make gate-sim`` and ``make gate-reset`` were not
-run on it, because neither fitted in the memory left beside those jobs (known issues). On the
+``s_apb_pslverr`` was known, and all were 0. ``make gate-sim`` was not run on it, because it did not fit in the memory
+left beside those jobs. ``make gate-reset`` was started on it and stopped by the host's
+out-of-memory killer at 10.2 GB while Icarus was still compiling the netlist with the PDK's cell
+models, beside the clock loop's layout (10 GB) and a CI run (known issues). On the
 netlist of revision 1e04409 ``make gate-reset-logic`` was started and stopped while Icarus compiled
 the netlist (4.8 GB at that point).
 

@@ -171,9 +171,11 @@ Targets and tests
        the memory of this machine. ``make gate-synth GATE_LANES=36`` synthesized revision 94be129
        (326,773 gates and 90,162 flip-flops in 82 min and 1.6 GB), and ``make gate-reset-yosys``
        passed on that netlist in 4 min 20 s and 5.7 GB, with every control output known. ``make
-       gate-sim`` and ``make gate-reset`` were not run on it. The first needs about 7 GB to verilate
-       and a long compile, the second about 9 to 11 GB in Icarus with the PDK's cell models, and
-       neither fitted beside the layouts, the whole-block synthesis and the CI runs of this revision.
+       gate-sim`` was not run on it, because it needs about 7 GB to verilate and a long compile,
+       which did not fit beside the layouts, the whole-block synthesis and the CI runs of this
+       revision. ``make gate-reset`` was started on it and stopped by the host's out-of-memory
+       killer at 10.2 GB while Icarus compiled the netlist with the PDK's cell models, beside the
+       clock loop's layout (10 GB) and a CI run, so it has no result.
        ``make gate-sim-rtl`` passed at 36 lanes on revision 7f02eea, whose RTL is that of the
        present revision (``arx_sim`` at 36 lanes).
    * - sequencer testbench seeds outside CI
