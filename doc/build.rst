@@ -1192,7 +1192,7 @@ runs the check on another netlist, such as a copy with a fault planted.
 
 ``make gate-reset-logic`` runs the same testbench in Icarus on the netlist with every cell written as
 its Liberty function (``dv/gate/cells_to_logic.py``), because the compile with the PDK's models
-needs about 9 to 11 GB at 36 lanes (Results), which only fits while no other large job runs. A flip-flop is then a register written on the clock edge, which starts unknown
+needs more than 10 GB at 36 lanes (Results), which only fits while no other large job runs. A flip-flop is then a register written on the clock edge, which starts unknown
 and takes an unknown ``D`` as the PDK's model does. ``GATE_RESET_LOGIC_NETLIST`` names another
 netlist. ``make gate-reset-yosys`` runs the reset in Yosys's simulator, and ``make gate-reset-rtl``
 runs the testbench on the RTL.
@@ -1221,7 +1221,8 @@ cost: with them removed from a copy of the models the compile still took 2.23 GB
 module instance with its own scope, ports and primitives, where the Liberty function is one
 assignment. The same arithmetic gives 9.2 GB for the whole netlist with the PDK's models, and it
 underestimated the logic version (5.4 GB against the 6.5 GB measured), so the PDK run at 36 lanes
-needs about 9 to 11 GB.
+was expected to need 9 to 11 GB. On revision 94be129 the compile alone had reached 10.2 GB when it
+was stopped, so it needs more.
 
 The small build was not run at gate level. Its netlist (2,031,895 cells, revision 5310a1e) has about
 twice the cells of the 36-lane one, whose verilation already took 6.7 GB, and at 72 lanes Verilator,
