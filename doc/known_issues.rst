@@ -33,7 +33,7 @@ Features not yet built
      - No release is made. The layouts are not one ``make pnr`` run, the calibration's skew estimator
        and the equalizer's word-level logic are not laid out, and the gate-level cold start
        (``make gate-sim``) and the reset check with the PDK's cell models (``make gate-reset``) have
-       no result on the present RTL (gate-level runs).
+       no result on the present RTL (gate-level runs), and neither has the timing of ``make synth``.
    * - relative branch-metric scale
      - The detector's branch-metric clip (63) and shift (4) are absolute, for the reason given in the
        microarchitecture (Branch-metric scale). Above a signal scale of about 95 the clip cuts the
@@ -201,11 +201,12 @@ Targets and tests
      - The resets of the relative thresholds keep today's behaviour at a signal scale of 96 only to
        within one code: ``SREL_THR`` 29 and 37 apply as 21 and 27 (before 22 and 28), ``REL_THR`` 28
        and 71 as 31 and 79 (before 32 and 80).
-   * - synthesis of ``arx_mon``
-     - The monitor's row of ``make synth`` is of revision 1e04409. The counters now wait for their
-       word in delay lines of 576 flops and the ``MON`` set passes one register of 17 flops
-       (microarchitecture document, Monitors). ``make pnr-arx_mon`` passes on that RTL (revision
-       3fd2891), but ``make synth`` has not been run on it.
+   * - ``make synth`` of the present RTL
+     - The timing rows of ``make synth`` in the README are of revision 0dc803e, whose RTL is that of
+       1e04409. ``make synth`` on revision 94be129, whose RTL is that of the present revision, wrote
+       its netlist (3,134,446 cells, 130 minutes on the shared host), but its hierarchical timing
+       had not finished when the results were written, so no setup slack of the present RTL and no
+       slew or capacitance check of it is recorded.
    * - BC figures of the layouts
      - Before revision 60fa3a2 the corner report read the extracted parasitics for WC only, so the BC
        setup and hold of ``arx_ingress`` and ``arx_slicer`` (revision 1e04409) were taken without

@@ -90,10 +90,14 @@ the delivered data (`m_rx_data`, decided by the sequence detector) against the t
 
 Every row comes from one run of `make synth` on revision 0dc803e, whose RTL is that of 1e04409. It
 took 87 minutes to the netlist and 45 minutes of timing, at a peak of 4.4 GB. Every unit but
-`arx_decode`, `arx_ingress`, `arx_slicer`, `arx_ffe` and `arx_mlse` has changed since (among the
-changes the gain write and the background gain step, the frequency lock, the monitor's counter
-alignment, the commit edges and the timing detector's negative terms), as has the synthesis script
-that keeps register copies, and `make synth` has not been run on that RTL. `make synth` checks setup
+`arx_decode`, `arx_ingress`, `arx_slicer` and `arx_ffe` has changed since (among the changes the
+gain write and the background gain step, the frequency lock, the monitor's counter alignment, the
+commit edges, the detector's final-slicer limits, the timing detector's negative terms and the
+leading-one cell), as has the synthesis script that keeps register copies. `make synth` was run
+again on revision 94be129, whose RTL is that of the present revision. Its netlist holds 3,134,446
+cells and took 130 minutes at a peak of 3.4 GB on the shared host, but its hierarchical timing had
+not finished when these results were written, so the rows above are still those of 0dc803e (known
+issues). `make synth` checks setup
 only, at the slow corner, and times every repeated block alone against its timing model at the top
 (build document, Hierarchical timing). The slack of a unit is the worse of its paths at the top and
 inside its repeated blocks.
