@@ -476,10 +476,13 @@ Results
 ``make synth`` signs off the large build with a worst setup slack of +518 ps at the slow corner. The
 netlist of 3,112,789 cells was synthesized and timed on revision 0dc803e, whose RTL is that of
 1e04409, with its register copies per lane group, per tap integrator and per group of calibration
-slices, the detector cut and the clock loop's hold mean. The RTL has changed since in six units (the
-gain write in ``arx_adapt``, ``arx_tical`` and ``arx_csr``, the ingress flags into ``arx_retime``,
-the lock monitor's window rule in ``arx_seq`` and the timing detector's negative terms in
-``arx_cdr``), and ``make synth`` has not been run on that RTL. The run took 87 minutes to the
+slices, the detector cut and the clock loop's hold mean. The RTL has changed since in every unit but
+``arx_decode``, ``arx_ingress``, ``arx_slicer`` and ``arx_ffe`` (among the changes the gain write,
+the background gain step, the frequency lock, the counter alignment, the commit edges and the
+leading-one cell). ``make synth`` on revision 94be129, whose RTL is that of the present revision,
+wrote its netlist in 130 minutes at a peak of 3.4 GB beside two layouts and a CI run (3,134,446
+cells, with the detector at 1,602,769, the equalizer at 622,893 and the calibration at 214,029),
+but its hierarchical timing had not finished when these results were written. The run took 87 minutes to the
 netlist and 45 minutes of timing, in a memory cgroup capped at 9 GB on the 8-core host beside two
 layout runs and other jobs, at a load average of 7 to 10.
 
