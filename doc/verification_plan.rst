@@ -1664,7 +1664,7 @@ exclusion with its reason.
 The coverage data holds no cover point of the test plan, because the checkers have no ``cover
 property`` and no covergroup, so the cover points are checked from the logs as described above.
 
-.. list-table:: ``make coverage`` of revision 3fd2891, 33 unit testbench runs and the 111 top-level cases of the small build
+.. list-table:: ``make coverage`` of revision f8df556, 33 unit testbench runs and the 115 top-level cases of the small build
    :header-rows: 1
    :widths: 20 40 40
 
@@ -1672,8 +1672,8 @@ property`` and no covergroup, so the cover points are checked from the logs as d
      - lines
      - branches
    * - ``adapt``
-     - 254 of 254
-     - 115 of 116
+     - 248 of 248
+     - 111 of 112
    * - ``mon``
      - 158 of 158
      - 73 of 76
@@ -1684,10 +1684,10 @@ property`` and no covergroup, so the cover points are checked from the logs as d
      - all
      - all
    * - whole design
-     - 1,725 of 1,725 (100.0 percent)
-     - 715 of 720 (99.3 percent)
+     - 1,695 of 1,695 (100.0 percent)
+     - 706 of 711 (99.3 percent)
 
-All 36 cover point rows are hit.
+All 40 cover point rows are hit.
 
 .. list-table:: Branches that no test reaches
    :header-rows: 1

@@ -43,9 +43,10 @@ target.
 ## Measured results
 
 Each figure names the make target that measured it and the revision it was measured on. The
-required column gives the target. The cold-start lock cycles were measured on revision 3fd2891, and
-the suite counts and coverage on revisions 3fd2891 and 38714b8 alike, by `bash .ci/run` in a clean
-clone with an empty HOME. Revision 38714b8 has the RTL of the present revision. SER is that of
+required column gives the target. The figures of `make test` were taken by `bash .ci/run` in a clean clone
+with an empty HOME, the cold-start cycles and the rail, gain-write and snapshot figures on revision
+94be129 and the suite counts and coverage on revision f8df556. The RTL of both revisions is that of
+the present revision. SER is that of
 the delivered data (`m_rx_data`, decided by the sequence detector) against the transmitted symbols.
 
 | target | required | measured | make target |
@@ -55,7 +56,7 @@ the delivered data (`m_rx_data`, decided by the sequence detector) against the t
 | SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm, against no jitter, 3 million symbols, at least 536 errors per point | at most 2 | small build: flat (18.3 dB) 1.09, optical (19.0 dB) 1.15, strong postcursor (19.0 dB) 0.80; large build: flat 1.15, optical 1.11, strong postcursor 0.99 (revision 3fd2891, and the same error counts on revision 94be129) | `make jitter BUILD=small` and `BUILD=large` for flat, the same runs with `--channel` and `--snr 19.0` for the others |
 | cold start to data valid with the detector on (random phase, ±150 ppm, offsets up to 6 LSB, gain spread, skews up to 0.05 UI) | 60,000 cycles | flat, optical and strong-postcursor channels at +150 and -150 ppm: small build 21,365 to 24,437 cycles, large build 21,365 to 24,437; under the jitter tone on every channel at +150 and -150 ppm, detector on and off: small 20,341 to 34,022, large 21,365 to 27,509; at half the harness's analog gain: small 22,901 to 26,485, large 22,901 to 29,559; at the top of the input range: small 19,829 to 24,437, large 21,365 to 24,437; at twice the gain, above the input range, no data valid and the calibration timeouts counted, then data valid 20,910 to 23,982 cycles after the gain returns to 1.0 in both builds (revision 94be129) | `make test` (`cold_*`, `flock_tone_*`, `jitter_*` cases) |
 | bits per cycle from data valid on, no gap, loss or duplicate across phase wraps, commits and calibration updates | 288 large, 144 small | met in every top-level case that reaches data valid, including a phase wrap forced onto a commit edge | `make test` (`prbs_wraps`, `commit_*`) |
-| directed and random top-level suites on fixed seeds, every delivered word PRBS-checked, events in traffic drawn from the seed (signal loss, saturation bursts, resets of either domain, register writes and commits, freeze, force, snapshots) | every case passes | small build 115 of 115 (99 directed, 16 random), large build 107 of 107 (99 directed, 8 random), none known-failing (revision e7cac7a, `make test-top TOP_JOBS=3`) | `make test` |
+| directed and random top-level suites on fixed seeds, every delivered word PRBS-checked, events in traffic drawn from the seed (signal loss, saturation bursts, resets of either domain, register writes and commits, freeze, force, snapshots) | every case passes | small build 115 of 115 (99 directed, 16 random), large build 107 of 107 (99 directed, 8 random), none known-failing (revision f8df556) | `make test` |
 | equalizer, corrected word, detector output, reliability and decoded bits against the bit-exact model, with every commit and calibration update replayed | exact | exact | `make test` (`model_match`, `commit_traffic` and unit testbenches) |
 | sliding-block decisions against a full-length Viterbi on the model, 10 million symbols per case | under 1e-5 | 0 on flat, postcursor, optical and postcursor with rho at its cap (revision f07f5d7) | `make invariant` |
 | float model, SNR at SER 2e-4 with adaptation and the detector | reference | flat 18.228 dB, optical 18.692 dB, postcursor 18.410 dB (revision f07f5d7; the sweeps were stopped once the points on both sides of 2e-4 had 400 errors, at 18.5 dB for flat and postcursor and 19.0 dB for optical) | `make float-sweep CHANNEL=<channel>` |
@@ -65,7 +66,7 @@ the delivered data (`m_rx_data`, decided by the sequence detector) against the t
 | fraction of samples at the 8-bit rails at the ingress output against the ADC, optical channel | no higher | none at the ingress against 3.4 percent at the ADC (small build) and 3.5 percent (large build), from data valid on; largest ingress magnitude 116 (revision 94be129) | `make test` (`rails_optical`) |
 | fraction of samples at the 8-bit rails at the ingress output against the ADC at half the analog gain on the optical channel, after the SNR falls from 32 to 15 dB and after a 1.3x rise of the analog gain over 16,000 cycles, with the background gain step | no higher, from 10,240 cycles after the fall or the end of the rise | none at either point in both builds (revision 94be129); from data valid on, the ingress has 2.7e-5 at the rails after the fall (large build, none in the small build, whose step came in frequency acquisition) and 8 and 4 samples in the rise (small, large); one step in every run; no error in the rise, model replay exact | `make test` (`rails_optical_half_low_snr`, `rails_optical_ramp`) |
 | a gain of 1.25 written in traffic (`CAL_SCALE.FACTOR` 320, `COMMAND.GAIN_WRITE`): common gain (C x F + 128) >> 8, targets scaled, the ingress and the slicer change at one word | exact, no error, gap or slip | small build mean slice gain 484.4 to 605.5 against C' - C = 121, targets -114 -37 39 114 after the write; large build 492.1 to 615.2 against 123, targets -115 -39 39 115; no error, every word PRBS-checked; refused writes change nothing (revision 94be129) | `make test` (`cal_gain_write`, `cal_gain_refused`) |
-| line and branch coverage of the RTL, small build, unit testbenches and the top-level cases, and the test plan's cover points | 90 percent, every cover point | 100.0 percent of lines, 99.3 percent of branches, 36 of 36 cover points | `make coverage` |
+| line and branch coverage of the RTL, small build, unit testbenches and the top-level cases, and the test plan's cover points | 90 percent, every cover point | 100.0 percent of lines, 99.3 percent of branches, 40 of 40 cover points (revision f8df556) | `make coverage` |
 | monitor counters in a snapshot against the testbench's own counts over the words that `CNT_WORDS` counts, with saturation bursts, disagreements and pseudo-errors in flight | exact | exact at every snapshot and at the end of the run in both builds, five snapshots in traffic compared in each (revision 94be129), and in every case run with the model | `make test` (`snapshot_counts` and the cases with `--check-model`) |
 | SER per reliability grade (`m_rx_rel`), flat channel at 16.0 dB and optical at 16.5 dB, each at the nominal gain and after a gain write of 1.25, 20 million symbols per run | a higher grade never has a higher SER | met in both builds, every grade at least 185 errors, with the background gain step off; small build flat grades 0 to 3: 2.80e-1, 3.84e-2, 1.54e-3, 1.10e-5 at a signal scale of 91, and 2.86e-1, 3.81e-2, 1.53e-3, 1.19e-5 at 113 after the write; the optical channel reaches a scale of 93 with the write (revision 658b24e, build document, Reliability grades) | `make grades BUILD=small` and `BUILD=large` |
 
