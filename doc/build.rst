@@ -1958,6 +1958,14 @@ after the start, test of the small build 208 s (111 of 111 cases), test of the l
 (100.0 percent of lines, 99.3 percent of branches, 36 of 36 cover points) and mutants 603 s (34 of
 35 rows killed, M22 waived as equivalent).
 
+A run of revision f8df556 in a clean clone with an empty ``HOME``, pinned to six cores of the
+8-core host beside a layout, the whole-block synthesis and a gate-level run, passed every step in
+4,667 s (78 minutes): lint 330 s, with ``make test-build-all`` beside it ending 999 s after the
+start, test of the small build 459 s (115 of 115 cases), test of the large build 793 s (107 of 107),
+elab 279 s, formal 73 s, model-checks 27 s, coverage-build 557 s, coverage 565 s (100.0 percent of
+lines, 99.3 percent of branches, 40 of 40 cover points) and mutants 1,290 s (34 of 35 rows killed,
+M22 waived as equivalent).
+
 A run of revision 94be129 pinned to two cores (``taskset -c 0,1``) passed every step in 9,828 s (164
 minutes), over the limit of 90 minutes. Its steps took: lint 405 s, with ``make test-build-all``
 beside it ending 2,490 s after the start, test of the small build 1,020 s (111 of 111 cases), test of

@@ -151,10 +151,12 @@ make -j"$jobs" lint && make -j"$jobs" test BUILD=small && make -j"$jobs" test BU
 `start_coverage_build` compiles the coverage simulators (`make coverage-build`) in the background
 beside elab, formal and model-checks, and the coverage step waits for them. A run of revision
 3fd2891 in a clean clone with an empty HOME passed every step in 30 minutes (1,822 s) on eight cores
-shared with a layout run and SER measurements, and a run of revision 38714b8, with the RTL of the
-present revision, in 39 minutes (2,314 s) on six cores beside two layouts. On two cores
-(`taskset -c 0,1`, so `nproc` gives 2) revision 3fd2891 passed every step in 79 minutes (4,722 s),
-under 90 minutes (build document, Continuous integration).
+shared with a layout run and SER measurements, and a run of revision f8df556, with the code of the
+present revision, in 78 minutes (4,667 s) on six cores shared with a layout, the whole-block
+synthesis and a gate-level run. On two cores (`taskset -c 0,1`, so `nproc` gives 2) revision
+3fd2891 passed every step in 79 minutes (4,722 s), under the limit of 90 minutes, and revision
+94be129 in 164 minutes (9,828 s) beside a host loaded at about twice its cores, over the limit
+(known issues; build document, Continuous integration).
 
 The simulator built by `make test` runs one link from cold start:
 
