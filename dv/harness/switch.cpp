@@ -28,11 +28,6 @@ uint32_t lane_bits(const VlWide<N>& value, int lane) {
   return (value[lsb / 32] >> (lsb % 32)) & 3u;
 }
 
-int gray(int level) {
-  static const int code[4] = {0, 1, 3, 2};
-  return code[level & 3];
-}
-
 }  // namespace
 
 Link::DataSwitch* Link::open_switch() {
@@ -51,7 +46,7 @@ bool Link::precode_at(long long symbol) const {
 int Link::decoded(long long index, const Mapping& mapping) {
   const int line = symbol(index).planned;
   const int level = mapping.precode ? (line + symbol(index - 1).planned) & 3 : line;
-  const int code = gray(level);
+  const int code = Decoder::gray(level);
   return mapping.bit_swap ? ((code & 1) << 1) | (code >> 1) : code;
 }
 
