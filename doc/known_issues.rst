@@ -14,10 +14,9 @@ Features not yet built
    * - item
      - reason and effect
    * - ``make pnr`` passing
-     - Every unit of ``make pnr`` but ``arx_cdr`` has passed its own target and the layout check on
-       its present RTL (README, layout table). ``arx_cdr`` passed on revision 0dc803e and has no
-       layout result of its present RTL. The units were run one or two at a time and not in one
-       ``make pnr`` call. The BC figures of ``arx_ingress`` and ``arx_slicer`` were taken without wire
+     - Every unit of ``make pnr`` has passed its own target and the layout check on its present RTL
+       (README, layout table), ``arx_cdr`` last, on revision 15ddeaa. The units were run one or two
+       at a time and not in one ``make pnr`` call. The BC figures of ``arx_ingress`` and ``arx_slicer`` were taken without wire
        parasitics (BC figures of the layouts). ``make pnr`` does not lay out the whole calibration or
        the whole equalizer. The calibration's skew estimator ``arx_tical_skew`` (65,168 cells in the
        36-lane netlist of revision 94be129) has no size parameter, and the unit's own logic (10,492
@@ -31,9 +30,10 @@ Features not yet built
        beside other work.
    * - release
      - No release is made. The layouts are not one ``make pnr`` run, the calibration's skew estimator
-       and the equalizer's word-level logic are not laid out, and the gate-level cold start
-       (``make gate-sim``) and the reset check with the PDK's cell models (``make gate-reset``) have
-       no result on the present RTL (gate-level runs), and neither has the timing of ``make synth``.
+       and the equalizer's word-level logic are not laid out, the gate-level cold start
+       (``make gate-sim``) has no result on the present RTL (gate-level runs), ``make synth`` finds
+       one net over the slew limit (slew and capacitance limits at block inputs), and ``.ci/run``
+       has not been timed on two cores of an otherwise idle host.
    * - relative branch-metric scale
      - The detector's branch-metric clip (63) and shift (4) are absolute, for the reason given in the
        microarchitecture (Branch-metric scale). Above a signal scale of about 95 the clip cuts the
@@ -145,12 +145,13 @@ Targets and tests
      - The proof covers the step at two states, as the requirements ask. The four-state step was
        undecided after ten minutes and is not in the target.
    * - slew and capacitance limits at block inputs
-     - ``make synth`` on revision 0dc803e finds 36 model pins over the libraries' 320 ps slew limit
-       (589.9 ps) and one driver over its capacitance limit, all on one net. Synthesis had merged the
-       six copies of the calibration's window-start strobe (``first_group_reg``) into one flip-flop
-       driving the 36 slices. Yosys ``wreduce`` folds a register of one-bit copies into one bit
-       whatever its ``keep`` attribute, and the flow now splits kept registers into single bits
-       before synthesis (build document, Synthesis), but ``make synth`` has not been run since.
+     - ``make synth`` on revision 15ddeaa, whose RTL is that of the present revision, finds 15 model
+       pins over the libraries' 320 ps slew limit (437.7 ps), all on one net, ``u_adapt/load_group[0]``,
+       which drives the 15 free tap integrators of ``arx_adapt``, and no driver over its capacitance
+       limit. That net is not yet replicated. The calibration's window-start strobe, whose six copies
+       synthesis had merged before revision 0dc803e (36 pins at 589.9 ps), is no longer over the
+       limit, because the flow now splits kept registers into single bits before synthesis (build
+       document, Synthesis).
        The reset nets (``rx_rst_sync_n`` at the slicers,
        the calibration slices' and the tap integrators' reset) are waived from both limits while the
        reset is unbuffered, and are counted apart in ``top.rpt`` (build document, Hierarchical
@@ -170,12 +171,15 @@ Targets and tests
      - The runs use the 36-lane build, because the small build's netlist is beyond both simulators in
        the memory of this machine. ``make gate-synth GATE_LANES=36`` synthesized revision 94be129
        (326,773 gates and 90,162 flip-flops in 82 min and 1.6 GB), and ``make gate-reset-yosys``
-       passed on that netlist in 4 min 20 s and 5.7 GB, with every control output known. ``make
-       gate-sim`` was not run on it, because it needs about 7 GB to verilate and a long compile,
-       which did not fit beside the layouts, the whole-block synthesis and the CI runs of this
-       revision. ``make gate-reset`` was started on it and stopped by the host's out-of-memory
-       killer at 10.2 GB while Icarus compiled the netlist with the PDK's cell models, beside the
-       clock loop's layout (10 GB) and a CI run, so it has no result.
+       passed on that netlist in 4 min 20 s and 5.7 GB, with every control output known. On revision
+       15ddeaa, whose RTL is the same, ``make gate-reset`` passed on an otherwise idle host: Icarus
+       compiled the netlist with the PDK's cell models in about 2 minutes and the run took about
+       2 minutes, with every bit of ``m_rx_valid``, ``irq``, ``m_pi_code``, ``m_skew_trim``,
+       ``s_apb_pready`` and ``s_apb_pslverr`` known after reset. ``make gate-sim`` fails on the same
+       netlist while it compiles the harness: ``link.cpp`` and ``gain.cpp`` read internal signals of
+       the RTL (``gain_steps``, ``slicer_err``, the clock loop's trace signals) that neither the
+       netlist nor its observation points (``dv/gate/observe.py``) provide, and no switch leaves
+       them out, so the gate-level cold start has no result.
        ``make gate-sim-rtl`` passed at 36 lanes on revision 7f02eea, whose RTL is that of the
        present revision (``arx_sim`` at 36 lanes).
    * - sequencer testbench seeds outside CI
@@ -201,12 +205,6 @@ Targets and tests
      - The resets of the relative thresholds keep today's behaviour at a signal scale of 96 only to
        within one code: ``SREL_THR`` 29 and 37 apply as 21 and 27 (before 22 and 28), ``REL_THR`` 28
        and 71 as 31 and 79 (before 32 and 80).
-   * - ``make synth`` of the present RTL
-     - The timing rows of ``make synth`` in the README are of revision 0dc803e, whose RTL is that of
-       1e04409. ``make synth`` on revision 94be129, whose RTL is that of the present revision, wrote
-       its netlist (3,134,446 cells, 130 minutes on the shared host), but its hierarchical timing
-       had not finished when the results were written, so no setup slack of the present RTL and no
-       slew or capacitance check of it is recorded.
    * - BC figures of the layouts
      - Before revision 60fa3a2 the corner report read the extracted parasitics for WC only, so the BC
        setup and hold of ``arx_ingress`` and ``arx_slicer`` (revision 1e04409) were taken without

@@ -72,33 +72,28 @@ the delivered data (`m_rx_data`, decided by the sequence detector) against the t
 
 | unit of arx_top, large build, slow corner (ASAP7 WC, 2,711 ps) | cells | worst setup slack, ps | make target |
 |---|---|---|---|
-| arx_top, whole block, hierarchical timing | 3,112,789 | +518 | `make synth` |
-| u_adapt (arx_adapt) | 36,858 | +953 | `make synth` |
-| u_cdr (arx_cdr) | 39,969 | +518 | `make synth` |
-| u_csr.u_apb (arx_csr_apb) | 12,544 | +7,444 | `make synth` |
-| u_csr.u_rx (arx_csr_rx) | 9,659 | +2,107 | `make synth` |
-| u_decode (arx_decode) | 2,886 | +2,239 | `make synth` |
-| u_ffe (arx_ffe) | 623,508 | +1,708 | `make synth` |
-| u_ingress (arx_ingress) | 140,850 | +1,095 | `make synth` |
-| u_mlse (arx_mlse) | 1,584,087 | +909 | `make synth` |
-| u_mon (arx_mon) | 20,385 | +1,447 | `make synth` |
-| u_retime (arx_retime) | 64,190 | +1,272 | `make synth` |
-| u_seq (arx_seq) | 5,259 | +1,484 | `make synth` |
-| u_slicer (arx_slicer) | 171,198 | +865 | `make synth` |
-| u_slicer_final (arx_slicer) | 171,198 | +865 | `make synth` |
-| u_table (arx_table) | 9,925 | +1,316 | `make synth` |
-| u_tical (arx_tical) | 220,006 | +1,081 | `make synth` |
+| arx_top, whole block, hierarchical timing | 3,134,446 | +446 | `make synth` |
+| u_adapt (arx_adapt) | 38,915 | +996 | `make synth` |
+| u_cdr (arx_cdr) | 45,819 | +446 | `make synth` |
+| u_csr.u_apb (arx_csr_apb) | 12,757 | +7,476 | `make synth` |
+| u_csr.u_rx (arx_csr_rx) | 11,864 | +2,123 | `make synth` |
+| u_decode (arx_decode) | 3,171 | +2,229 | `make synth` |
+| u_ffe (arx_ffe) | 622,893 | +1,367 | `make synth` |
+| u_ingress (arx_ingress) | 138,578 | +1,084 | `make synth` |
+| u_mlse (arx_mlse) | 1,602,769 | +956 | `make synth` |
+| u_mon (arx_mon) | 20,850 | +1,452 | `make synth` |
+| u_retime (arx_retime) | 66,240 | +1,221 | `make synth` |
+| u_seq (arx_seq) | 5,110 | +1,106 | `make synth` |
+| u_slicer (arx_slicer) | 170,966 | +827 | `make synth` |
+| u_slicer_final (arx_slicer) | 170,966 | +827 | `make synth` |
+| u_table (arx_table) | 9,252 | +1,322 | `make synth` |
+| u_tical (arx_tical) | 214,029 | +1,235 | `make synth` |
 
-Every row comes from one run of `make synth` on revision 0dc803e, whose RTL is that of 1e04409. It
-took 87 minutes to the netlist and 45 minutes of timing, at a peak of 4.4 GB. Every unit but
-`arx_decode`, `arx_ingress`, `arx_slicer` and `arx_ffe` has changed since (among the changes the
-gain write and the background gain step, the frequency lock, the monitor's counter alignment, the
-commit edges, the detector's final-slicer limits, the timing detector's negative terms and the
-leading-one cell), as has the synthesis script that keeps register copies. `make synth` was run
-again on revision 94be129, whose RTL is that of the present revision. Its netlist holds 3,134,446
-cells and took 130 minutes at a peak of 3.4 GB on the shared host, but its hierarchical timing had
-not finished when these results were written, so the rows above are still those of 0dc803e (known
-issues). `make synth` checks setup
+Every row comes from one run of `make synth` on revision 15ddeaa, whose RTL is that of the present
+revision. It took 42 minutes to the netlist and 15 minutes of hierarchical timing, at a peak of
+4.0 GB, on an otherwise idle host. Its slew check finds 15 model pins over the libraries' 320 ps
+limit (437.7 ps), all on one net that fans out to the 15 free tap integrators of `arx_adapt`
+(known issues). `make synth` checks setup
 only, at the slow corner, and times every repeated block alone against its timing model at the top
 (build document, Hierarchical timing). The slack of a unit is the worse of its paths at the top and
 inside its repeated blocks.
@@ -122,13 +117,14 @@ with 2,711 ps on `clk`. The BC figures include the extracted wire parasitics, ex
 | arx_mon | whole | 14,496 | 3,180.9 | +1,203.3 | +46.8 | +1,813.8 | +17.3 | every net, 0 | 3fd2891 | `make pnr-arx_mon` |
 | arx_adapt | whole | 24,623 | 3,028.1 | +586.1 | +42.7 | +1,225.0 | +26.8 | every net, 0 | 94be129 | `make pnr-arx_adapt` |
 | arx_csr | whole | 18,381 | 2,508.8 | +785.3 | +32.4 | +1,172.3 | +34.1 | every net, 0 | 38714b8 | `make pnr-arx_csr` |
+| arx_cdr | whole | 28,895 | 3,429.4 | +185.6 | +44.3 | +1,239.1 | +44.3 | every net, 0 | 15ddeaa | `make pnr-arx_cdr` |
 | arx_retime | `LANES 8` | 21,853 | 2,788.7 | +794.2 | +30.6 | +1,530.5 | +24.1 | every net, 0 | 45d2275 | `make pnr-arx_retime` |
 | arx_tical_slice | `PER_SLICE 2 PER_LOG 1` | 3,510 | 449.5 | +968.3 | +17.2 | +1,293.6 | +51.4 | every net, 0 | 8b4a86e | `make pnr-arx_tical_slice` |
 | arx_ffe_group | `GROUP_LANES 3` | 12,976 | 1,841.7 | +1,260.0 | +19.9 | +1,740.7 | +69.2 | every net, 0 | d45b5f9, corner step of 60fa3a2 | `make pnr-arx_ffe_group` |
 | arx_mlse | `LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1` | 34,254 | 4,438.6 | +713.0 | +54.4 | +1,516.6 | +23.2 | every net, 0 | 45d2275 | `make pnr-arx_mlse` |
 
-`arx_cdr` has no layout result of its present RTL (build document, Layout results), so `make pnr`
-has not passed (known issues).
+Every unit of `make pnr` has passed its own target and the layout check on its present RTL. The
+units were run one or two at a time, not in one `make pnr` call (known issues).
 
 The calibration is laid out through its repeated slice and the equalizer through its lane group,
 because neither unit has a size that one router holds in this machine's memory. The rest of
@@ -176,8 +172,8 @@ random seeds of `dv/tests/cases/random_<build>.txt` together. Other targets are
 `make synth-unit UNIT=<unit> UNIT_LANES=<n>`, `make synth-arcs` (on the same unit), `make synth`,
 `make synth-compare`, `make grades` and the gate-level runs `make gate-synth`, `make gate-sim`,
 `make gate-sim-rtl`, `make gate-reset`, `make gate-reset-logic` and `make gate-reset-yosys` (build
-document, Gate-level runs). The gate-level runs use a 36-lane build, and of them only `make gate-reset-yosys` has
-a result on the present RTL (known issues). `make pnr` lays out the small build unit by unit and is not part of CI (the
+document, Gate-level runs). The gate-level runs use a 36-lane build. On the present RTL `make gate-reset` and
+`make gate-reset-yosys` have passed, with every control output known after reset (known issues). `make pnr` lays out the small build unit by unit and is not part of CI (the
 layout table above). Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices,
 Python 3 with NumPy and SciPy, and OpenROAD-flow-scripts with the ASAP7 platform for synthesis and
 layout.
