@@ -482,7 +482,10 @@ the background gain step, the frequency lock, the counter alignment, the commit 
 leading-one cell). ``make synth`` on revision 94be129, whose RTL is that of the present revision,
 wrote its netlist in 130 minutes at a peak of 3.4 GB beside two layouts and a CI run (3,134,446
 cells, with the detector at 1,602,769, the equalizer at 622,893 and the calibration at 214,029),
-but its hierarchical timing had not finished when these results were written. The run took 87 minutes to the
+but its hierarchical timing had not finished when these results were written. ``make synth`` on
+revision 15ddeaa, whose RTL is the same, took 42 minutes to the netlist and 15 minutes of timing
+(worst setup slack +446 ps, README), beside the clock loop's layout and the 36-lane gate-level
+synthesis. The table below is of revision 0dc803e. That run took 87 minutes to the
 netlist and 45 minutes of timing, in a memory cgroup capped at 9 GB on the 8-core host beside two
 layout runs and other jobs, at a load average of 7 to 10.
 
@@ -1212,7 +1215,9 @@ the reset every bit of ``m_rx_valid``, ``irq``, ``m_pi_code``, ``m_skew_trim``, 
 ``s_apb_pslverr`` was known, and all were 0. ``make gate-sim`` was not run on it, because it did not fit in the memory
 left beside those jobs. ``make gate-reset`` was started on it and stopped by the host's
 out-of-memory killer at 10.2 GB while Icarus was still compiling the netlist with the PDK's cell
-models, beside the clock loop's layout (10 GB) and a CI run (known issues). On the
+models, beside the clock loop's layout (10 GB) and a CI run. On revision 15ddeaa, whose RTL is the
+same, ``make gate-reset`` passed with every control output known, beside only the verilation of
+``make gate-sim``, whose harness then failed to compile against the netlist (known issues). On the
 netlist of revision 1e04409 ``make gate-reset-logic`` was started and stopped while Icarus compiled
 the netlist (4.8 GB at that point).
 
@@ -1613,7 +1618,9 @@ The router's memory does not follow the cell count. ``arx_ingress`` took 5.1 GB 
 ``arx_adapt`` 7.7 GB at 24,623 and ``arx_mlse`` 9.7 GB at 34,254, so two routers fit beside other
 work in the 24 GB host but not three. The first detailed route of ``arx_cdr`` on revision 94be129 was
 stopped by the host's out-of-memory killer at 8.1 GB, with two other routers and the whole-block
-synthesis beside it, and the run was resumed from its global route.
+synthesis beside it, and the run was resumed from its global route. On revision 15ddeaa the whole
+run of ``make pnr-arx_cdr PNR_THREADS=4`` passed the layout check at a peak of 8.5 GB (README,
+layout table).
 
 Reliability grades
 ------------------

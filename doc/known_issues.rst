@@ -149,7 +149,7 @@ Targets and tests
        pins over the libraries' 320 ps slew limit (437.7 ps), all on one net, ``u_adapt/load_group[0]``,
        which drives the 15 free tap integrators of ``arx_adapt``, and no driver over its capacitance
        limit. That net is not yet replicated. The calibration's window-start strobe, whose six copies
-       synthesis had merged before revision 0dc803e (36 pins at 589.9 ps), is no longer over the
+       synthesis merged in the run of revision 0dc803e (36 pins at 589.9 ps), is no longer over the
        limit, because the flow now splits kept registers into single bits before synthesis (build
        document, Synthesis).
        The reset nets (``rx_rst_sync_n`` at the slicers,
@@ -172,7 +172,7 @@ Targets and tests
        the memory of this machine. ``make gate-synth GATE_LANES=36`` synthesized revision 94be129
        (326,773 gates and 90,162 flip-flops in 82 min and 1.6 GB), and ``make gate-reset-yosys``
        passed on that netlist in 4 min 20 s and 5.7 GB, with every control output known. On revision
-       15ddeaa, whose RTL is the same, ``make gate-reset`` passed on an otherwise idle host: Icarus
+       15ddeaa, whose RTL is the same, ``make gate-reset`` passed beside only the verilation of ``make gate-sim``: Icarus
        compiled the netlist with the PDK's cell models in about 2 minutes and the run took about
        2 minutes, with every bit of ``m_rx_valid``, ``irq``, ``m_pi_code``, ``m_skew_trim``,
        ``s_apb_pready`` and ``s_apb_pslverr`` known after reset. ``make gate-sim`` fails on the same

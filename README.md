@@ -91,7 +91,8 @@ the delivered data (`m_rx_data`, decided by the sequence detector) against the t
 
 Every row comes from one run of `make synth` on revision 15ddeaa, whose RTL is that of the present
 revision. It took 42 minutes to the netlist and 15 minutes of hierarchical timing, at a peak of
-4.0 GB, on an otherwise idle host. Its slew check finds 15 model pins over the libraries' 320 ps
+4.0 GB, beside the clock loop's layout and the 36-lane
+synthesis of the gate-level runs. Its slew check finds 15 model pins over the libraries' 320 ps
 limit (437.7 ps), all on one net that fans out to the 15 free tap integrators of `arx_adapt`
 (known issues). `make synth` checks setup
 only, at the slow corner, and times every repeated block alone against its timing model at the top
