@@ -473,21 +473,28 @@ limits, for example), so it times paths that the flat run drops.
 Results
 -------
 
-``make synth`` signs off the large build with a worst setup slack of +518 ps at the slow corner. The
-netlist of 3,112,789 cells was synthesized and timed on revision 0dc803e, whose RTL is that of
-1e04409, with its register copies per lane group, per tap integrator and per group of calibration
-slices, the detector cut and the clock loop's hold mean. The RTL has changed since in every unit but
-``arx_decode``, ``arx_ingress``, ``arx_slicer`` and ``arx_ffe`` (among the changes the gain write,
-the background gain step, the frequency lock, the counter alignment, the commit edges and the
-leading-one cell). ``make synth`` on revision 94be129, whose RTL is that of the present revision,
-wrote its netlist in 130 minutes at a peak of 3.4 GB beside two layouts and a CI run (3,134,446
-cells, with the detector at 1,602,769, the equalizer at 622,893 and the calibration at 214,029),
-but its hierarchical timing had not finished when these results were written. ``make synth`` on
-revision 15ddeaa, whose RTL is the same, took 42 minutes to the netlist and 15 minutes of timing
-(worst setup slack +446 ps, README), beside the clock loop's layout and the 36-lane gate-level
-synthesis. The table below is of revision 0dc803e. That run took 87 minutes to the
-netlist and 45 minutes of timing, in a memory cgroup capped at 9 GB on the 8-core host beside two
-layout runs and other jobs, at a load average of 7 to 10.
+``make synth`` on revision 15ddeaa, whose RTL is that of the present revision, signs off the large
+build with a worst setup slack of +446 ps at the slow corner. Its per-unit figures are in the README
+(Synthesis). The run took 42 minutes to the netlist and 15 minutes of timing at a peak of 4.0 GB,
+beside the clock loop's layout and the 36-lane gate-level synthesis. Its slew check finds 15 model
+pins over the libraries' 320 ps limit (437.7 ps), all on one net, ``u_adapt/load_group[0]``, which
+fans out to the 15 free tap integrators of ``arx_adapt``, and no driver over its capacitance limit.
+That net is not yet replicated. The calibration's window-start strobe is no longer over the limit,
+because the flow now splits kept registers into single bits before synthesis (Synthesis).
+
+``make synth`` on revision 94be129, whose RTL is the same, wrote its netlist in 130 minutes at a
+peak of 3.4 GB beside two layouts and a CI run (3,134,446 cells, with the detector at 1,602,769, the
+equalizer at 622,893 and the calibration at 214,029), but its hierarchical timing had not finished
+when these results were written.
+
+The per-unit table below is of revision 0dc803e, whose RTL is that of 1e04409, with its register
+copies per lane group, per tap integrator and per group of calibration slices, the detector cut and
+the clock loop's hold mean. Its netlist of 3,112,789 cells was signed off with a worst setup slack
+of +518 ps. The RTL has changed since in every unit but ``arx_decode``, ``arx_ingress``,
+``arx_slicer`` and ``arx_ffe`` (among the changes the gain write, the background gain step, the
+frequency lock, the counter alignment, the commit edges and the leading-one cell). That run took 87
+minutes to the netlist and 45 minutes of timing, in a memory cgroup capped at 9 GB on the 8-core
+host beside two layout runs and other jobs, at a load average of 7 to 10.
 
 .. list-table:: ``make synth``, large build, slow corner, per unit of ``arx_top``, revision 0dc803e
    :header-rows: 1
@@ -1206,20 +1213,28 @@ runs the testbench on the RTL.
 Results
 ~~~~~~~
 
-``make gate-synth GATE_LANES=36`` on revision 94be129 wrote a hierarchical netlist of 326,773
-logic cells and 90,162 flip-flops (as counted by ``dv/gate/cells_to_logic.py``) in 82 min and
-1.61 GB, on the 8-core host beside two layouts, the whole-block synthesis and a CI run. The six
-copies of the calibration's window-start strobe are kept as six flip-flops. ``make
-gate-reset-yosys GATE_LANES=36`` passed on that netlist in 4 min 20 s at a peak of 5.7 GB: after
-the reset every bit of ``m_rx_valid``, ``irq``, ``m_pi_code``, ``m_skew_trim``, ``s_apb_pready`` and
-``s_apb_pslverr`` was known, and all were 0. ``make gate-sim`` was not run on it, because it did not fit in the memory
+``make gate-synth GATE_LANES=36`` on revision 94be129 wrote a hierarchical netlist of 326,773 logic
+cells and 90,162 flip-flops (as counted by ``dv/gate/cells_to_logic.py``) in 82 min and 1.61 GB, on
+the 8-core host beside two layouts, the whole-block synthesis and a CI run. The six copies of the
+calibration's window-start strobe are kept as six flip-flops. ``make gate-reset-yosys
+GATE_LANES=36`` passed on that netlist in 4 min 20 s at a peak of 5.7 GB: after the reset every bit
+of ``m_rx_valid``, ``irq``, ``m_pi_code``, ``m_skew_trim``, ``s_apb_pready`` and ``s_apb_pslverr``
+was known, and all were 0. ``make gate-sim`` was not run on it, because it did not fit in the memory
 left beside those jobs. ``make gate-reset`` was started on it and stopped by the host's
 out-of-memory killer at 10.2 GB while Icarus was still compiling the netlist with the PDK's cell
 models, beside the clock loop's layout (10 GB) and a CI run. On revision 15ddeaa, whose RTL is the
-same, ``make gate-reset`` passed with every control output known, beside only the verilation of
-``make gate-sim``, whose harness then failed to compile against the netlist (known issues). On the
-netlist of revision 1e04409 ``make gate-reset-logic`` was started and stopped while Icarus compiled
-the netlist (4.8 GB at that point).
+same, ``make gate-reset`` passed beside only the verilation of ``make gate-sim``. Icarus compiled
+the netlist with the PDK's cell models in about 2 minutes and the run took about 2 minutes, with
+every bit of ``m_rx_valid``, ``irq``, ``m_pi_code``, ``m_skew_trim``, ``s_apb_pready`` and
+``s_apb_pslverr`` known after reset. On the netlist of revision 1e04409 ``make gate-reset-logic``
+was started and stopped while Icarus compiled the netlist (4.8 GB at that point).
+
+``make gate-sim`` fails on the same netlist while it compiles the harness. ``link.cpp`` and
+``gain.cpp`` read internal signals of the RTL (``gain_steps``, ``slicer_err``, the clock loop's
+trace signals) that neither the netlist nor its observation points (``dv/gate/observe.py``) provide,
+and no switch leaves them out, so the gate-level cold start has no result (known issues). ``make
+gate-sim-rtl`` passed at 36 lanes on revision 7f02eea, whose RTL is that of the present revision
+(Harness at 36 lanes).
 
 In Icarus the PDK's models are the cost. Compiling ``arx_tical`` alone (176,238 cells) took 2.23 GB
 with them and 1.56 GB with the cells written as their Liberty functions, against 0.78 GB for reading
@@ -1426,18 +1441,20 @@ Layout results
 ~~~~~~~~~~~~~~
 
 The rows below are the latest run of each unit of ``make pnr``, each made with ``make pnr-<unit>
-PNR_THREADS=2`` on the 8-core host, up to four flow runs side by side beside CI runs and the
-whole-block synthesis, and each checked by ``syn/pnr/check_layout.py`` as ``make pnr-check`` runs
-it. The revision column gives the RTL and flow settings of each row. The RTL of every unit in the
-table is that of the present revision. For ``arx_decode``, ``arx_ingress``, ``arx_slicer`` and
-``arx_ffe_group`` the shared include file has changed since their runs, in definitions that these
-units do not use. The units were not run in one ``make pnr`` call, because the host's memory holds
-two routers beside other work but not thirteen.
+PNR_THREADS=2`` (``PNR_THREADS=4`` for ``arx_cdr``) on the 8-core host, up to four flow runs side by
+side beside CI runs and the whole-block synthesis, and each checked by ``syn/pnr/check_layout.py``
+as ``make pnr-check`` runs it. The revision column gives the RTL and flow settings of each row. The
+RTL of every unit in the table is that of the present revision. For ``arx_decode``, ``arx_ingress``,
+``arx_slicer`` and ``arx_ffe_group`` the shared include file has changed since their runs, in
+definitions that these units do not use. The units were not run in one ``make pnr`` call, because
+the host's memory holds two routers beside other work but not thirteen.
 
 Before revision 60fa3a2 the corner step read the extracted parasitics for WC only, so the BC figures
 of ``arx_ingress`` and ``arx_slicer`` (revision 1e04409) were taken without wire parasitics at BC
 (known issues). Every other row includes them. On ``arx_decode`` the parasitics lowered the BC hold
-slack from +74.3 to +68.4 ps and the BC setup slack from +1,958.9 to +1,939.4 ps.
+slack from +74.3 to +68.4 ps and the BC setup slack from +1,958.9 to +1,939.4 ps. The two units
+need their layout run again. The run of ``arx_slicer`` on revision 94be129 was stopped before
+detailed routing to leave memory for the clock loop's layout.
 
 .. list-table:: Layout of the small build, ``make pnr-<unit>``, checked by ``make pnr-check``
    :header-rows: 1
@@ -1550,6 +1567,18 @@ slack from +74.3 to +68.4 ps and the BC setup slack from +1,958.9 to +1,939.4 ps
      - 42 min
      - 6.0 GB
      - 38714b8
+   * - ``arx_cdr``
+     - whole
+     - 28,895
+     - 3,429.4
+     - +185.6
+     - +44.3
+     - +1,239.1
+     - +44.3
+     - every net, 0, 0
+     -
+     - 8.5 GB
+     - 15ddeaa
    * - ``arx_retime``
      - ``LANES 8``
      - 21,853
@@ -1599,16 +1628,13 @@ slack from +74.3 to +68.4 ps and the BC setup slack from +1,958.9 to +1,939.4 ps
      - 9.7 GB
      - 45d2275
 
-``arx_cdr`` passed on revision 0dc803e, before the frequency lock on the code advance, the timing
-detector's negative terms, the registered code step and the leading-one cell, and has no layout
-result of its present RTL.
-
 ``arx_tical_slice`` stands in for the calibration (Sizes). The rest of ``arx_tical`` is not laid
 out: its own logic and the skew estimator ``arx_tical_skew``, which were 10,492 and 65,168 cells in
 the 36-lane netlist of ``make gate-synth`` on revision 94be129. The skew estimator holds the
 window and interval sums of all 36 slices and has no size parameter, so it is past what one router
 holds, and both parts are timed by ``make synth`` only (known issues). The equalizer's word-level
-registers are in the same position (Sizes).
+logic (its coefficient sets, Booth digits, correction copies and sample history) is in the same
+position (Sizes).
 
 The detector's word-version delay line (``version_reg``) is at least two elements deep, so the
 detector elaborates at its layout size without slang's compatibility option. The flow passes that
@@ -1619,16 +1645,276 @@ The router's memory does not follow the cell count. ``arx_ingress`` took 5.1 GB 
 work in the 24 GB host but not three. The first detailed route of ``arx_cdr`` on revision 94be129 was
 stopped by the host's out-of-memory killer at 8.1 GB, with two other routers and the whole-block
 synthesis beside it, and the run was resumed from its global route. On revision 15ddeaa the whole
-run of ``make pnr-arx_cdr PNR_THREADS=4`` passed the layout check at a peak of 8.5 GB (README,
-layout table).
+run of ``make pnr-arx_cdr PNR_THREADS=4`` passed the layout check at a peak of 8.5 GB.
+
+Top-level measurements
+----------------------
+
+The figures of ``make test`` below were taken by ``bash .ci/run`` in a clean clone with an empty
+``HOME`` (Continuous integration), the cold-start cycles and the rail, gain-write and snapshot
+figures on revision 94be129 and the suite counts on revision f8df556. The RTL of both revisions is
+that of the present revision. ``make test`` runs the directed cases and the random seeds of
+``dv/tests/cases/random_<build>.txt`` together, and every delivered word is PRBS-checked. A random
+case draws its link and its events in traffic from the seed (signal loss, saturation bursts, resets
+of either domain, register writes and commits, freeze, force and snapshots).
+
+.. list-table:: ``make test``, revision f8df556
+   :header-rows: 1
+
+   * - build
+     - directed cases
+     - random cases
+     - passed
+     - known-failing
+   * - small
+     - 99
+     - 16
+     - 115 of 115
+     - none
+   * - large
+     - 99
+     - 8
+     - 107 of 107
+     - none
+
+SER
+~~~
+
+The SNR at SER 2e-4 is read from the points of ``make sweep`` around 2e-4, that is from
+``build/<build>/arx_sim --sweep snr=17.5:19.5:0.5 --channel flat --seed 1``, and on the optical
+channel from the same sweep with ``--channel optical`` (``make sweep CHANNEL=optical``). Every point
+used holds 400 errors, and every optical figure lies between the points at 18.5 and 19.0 dB. The
+flat channel is compared with theory, 0.75 erfc(sqrt(SNR/10)) = 18.225 dB. The optical channel is
+compared with the float model with one lane in 72 sampled for the small build and one in 144 for
+the large build (revision f07f5d7). The sweeps were run on revision 3fd2891 and gave the same points
+on revision 94be129.
+
+.. list-table:: SNR at SER 2e-4, ``make sweep``, revision 3fd2891
+   :header-rows: 1
+
+   * - channel
+     - build
+     - reference, dB
+     - measured, dB
+     - difference, dB
+   * - flat
+     - small
+     - 18.225
+     - 18.370
+     - +0.145
+   * - flat
+     - large
+     - 18.225
+     - 18.317
+     - +0.091
+   * - optical
+     - small
+     - 18.710
+     - 18.934
+     - +0.224
+   * - optical
+     - large
+     - 18.692
+     - 18.876
+     - +0.184
+
+``make float-sweep CHANNEL=<channel>`` gives the float model's SNR at SER 2e-4 with adaptation and
+the detector. The sweeps were stopped once the points on both sides of 2e-4 had 400 errors, at
+18.5 dB for the flat and postcursor channels and at 19.0 dB for the optical channel.
+
+.. list-table:: Float model, SNR at SER 2e-4, revision f07f5d7
+   :header-rows: 1
+
+   * - channel
+     - SNR, dB
+   * - flat
+     - 18.228
+   * - optical
+     - 18.692
+   * - postcursor
+     - 18.410
+
+``make jitter`` compares the SER with 0.2 UIpp of sinusoidal jitter at 1/20,000 of the symbol rate
+and 150 ppm against the SER without jitter, over 3 million symbols with at least 536 errors per
+point. ``make jitter BUILD=small`` and ``BUILD=large`` run the flat channel, and the same runs with
+``--channel`` and ``--snr 19.0`` give the other two channels. The runs were made on revision 3fd2891
+and gave the same error counts on revision 94be129.
+
+.. list-table:: SER with jitter against SER without, ``make jitter``, revision 3fd2891
+   :header-rows: 1
+
+   * - channel
+     - SNR, dB
+     - small build
+     - large build
+   * - flat
+     - 18.3
+     - 1.09
+     - 1.15
+   * - optical
+     - 19.0
+     - 1.15
+     - 1.11
+   * - strong postcursor
+     - 19.0
+     - 0.80
+     - 0.99
+
+``make invariant`` (revision f07f5d7) found no disagreement between the sliding-block decisions and
+a full-length Viterbi on the model in 10 million symbols on each of its cases: flat, postcursor,
+optical, and postcursor with rho at its cap.
+
+Cold start to data valid
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every cold start begins at a random phase, with offsets up to 6 LSB, a gain spread and
+skews up to 0.05 UI. The table gives the range
+over the ``cold_*``, ``flock_tone_*`` and ``jitter_*`` cases of each condition, with the detector on
+unless stated.
+
+.. list-table:: Cycles to data valid, ``make test``, revision 94be129
+   :header-rows: 1
+
+   * - condition
+     - small build
+     - large build
+   * - flat, optical and strong-postcursor channels at +150 and -150 ppm
+     - 21,365 to 24,437
+     - 21,365 to 24,437
+   * - jitter tone on every channel at +150 and -150 ppm, detector on and off
+     - 20,341 to 34,022
+     - 21,365 to 27,509
+   * - half the harness's analog gain
+     - 22,901 to 26,485
+     - 22,901 to 29,559
+   * - top of the input range
+     - 19,829 to 24,437
+     - 21,365 to 24,437
+   * - after the gain returns to 1.0 from twice the gain
+     - 20,910 to 23,982
+     - 20,910 to 23,982
+
+At twice the harness's analog gain the outer level at the cursor is 192 LSB against the ADC's 127,
+and 43 to 48 percent of the ADC samples are at the rails (harness of revision 0e8f2c8). This is
+above the input range of the interface specification (Input range). ``cold_gain_double_flat``,
+``cold_gain_double_optical``, ``cold_gain_double_postcursor``, ``lock_loss_gain_double``,
+``lock_loss_double_optical`` and ``lock_loss_double_postcursor`` keep that gain and check the
+specified behaviour: the timeouts are counted, ``TIMEOUT`` is raised, and neither data valid nor
+lock is reached. They then expect data valid within 60,000 cycles of the gain's return to 1.0, with
+every word PRBS-checked.
+
+The frequency-lock rule also accepts a loop that slips at a steady rate. On the strong-postcursor
+channel under the jitter tone the bias of the TED can hold F away from the line rate. In the first
+frequency acquisition of ``flock_tone_postcursor_minus_det_on`` (small build, ``arx_sim
+--loop-trace``, revision eb1a416) F settled near 1.05 code per cycle against 0.69 for the line rate,
+while the phase slipped by about 0.004 UI per cycle. On revision 69f6fb7, before the registered code
+step and the leading-one cell of the clock loop, the flag rose in that state after 12,306 cycles of
+frequency acquisition, the tracking gains of phase lock pulled the loop to the line rate, and the
+run reached data valid at 28,036 cycles.
+
+Input range and gain
+~~~~~~~~~~~~~~~~~~~~
+
+On the optical channel at the nominal gain no ingress output sample is at the 8-bit rails from data
+valid on, against 3.4 percent of the ADC samples in the small build and 3.5 percent in the large
+build, and the largest ingress magnitude is 116 (``rails_optical``, revision 94be129). At the
+harness's analog gain the strong-postcursor channel sits at the top of the input range. Its largest
+noiseless samples at the cursor phase are 144 LSB against the 8-bit limit of 127, and about
+12 percent of its samples are at the rails (harness of revision 90c1810).
+
+The common gain is set from the window peak during ADC calibration and held afterwards, so a later
+rise of the noise or of the amplitude clips at the ingress although the ADC clips nothing. The
+background gain step (microarchitecture specification, Background gain step) lowers the gain in
+steps of 0.8125 while the window peak stays at the rails, and a step can be taken in every stage
+after ADC calibration, as a gain write can. ``rails_optical_half_low_snr`` runs at half the analog
+gain and lets the SNR fall from 32 to 15 dB, and ``rails_optical_ramp`` raises the analog gain by
+1.3x over 16,000 cycles. Both count the rails from 10,240 cycles after the fall or the end of the
+rise, and found none at the ingress there in both builds. Every run took one step, the rise caused
+no error, and the model replay was exact.
+
+.. list-table:: Gain steps and ingress samples at the rails from data valid on, revision 94be129
+   :header-rows: 1
+
+   * - case
+     - build
+     - gain step
+     - ingress at the rails
+   * - ``rails_optical_half_low_snr``
+     - small
+     - cycle 5,904, in frequency acquisition
+     - none
+   * - ``rails_optical_half_low_snr``
+     - large
+     - 939 cycles after the fall
+     - 2.7e-5 of the samples after the fall
+   * - ``rails_optical_ramp``
+     - small
+     - 10,667 cycles into the ramp
+     - 8 samples in the rise
+   * - ``rails_optical_ramp``
+     - large
+     - 9,131 cycles into the ramp
+     - 4 samples in the rise
+
+In the small build at seed 120 the window peak of ``rails_optical_half_low_snr`` is still at the
+rails while the sampling phase drifts in frequency acquisition, and the only step is taken there,
+long before the SNR falls. The ingress then clips nothing over the whole run (largest ingress
+magnitude 120 against 97 at the ADC), so the case does not show the reaction to the fall.
+
+``cal_gain_write`` writes a gain of 1.25 in traffic (``CAL_SCALE.FACTOR`` 320,
+``COMMAND.GAIN_WRITE``). The common gain C becomes C' = (C x F + 128) >> 8, the targets are scaled,
+and the ingress and the slicer change at one word. No error came in either build, and every word
+was PRBS-checked. ``cal_gain_refused`` checks that refused writes change nothing.
+
+.. list-table:: Gain write of 1.25, ``cal_gain_write``, revision 94be129
+   :header-rows: 1
+
+   * - build
+     - mean slice gain, before and after
+     - C' - C
+     - targets after the write
+   * - small
+     - 484.4 to 605.5
+     - 121
+     - -114 -37 39 114
+   * - large
+     - 492.1 to 615.2
+     - 123
+     - -115 -39 39 115
+
+Traffic and counters
+~~~~~~~~~~~~~~~~~~~~
+
+From data valid on, every case that reaches it delivers the whole word (288 bits in the large build,
+144 in the small build) with no gap, loss or duplicate across phase wraps, commits and calibration
+updates, including a phase wrap forced onto a commit edge (``prbs_wraps``, ``commit_*``).
+
+The register cases write and commit every set in traffic, move every field of each set alone,
+change ``PRECODE`` and ``BIT_SWAP`` at one word, force and release each adaptation group, and reset
+each domain alone after odd and even commits and during a commit. They passed in both builds on
+revision e7cac7a. ``commit_data_fields`` checks the switch word of ``PRECODE`` and ``BIT_SWAP``
+against the bound from the bus, which spans 14 or 15 words at 100 MHz and 368.9 MHz. In every switch
+of its runs on that revision (its line of the directed list through ``run_top.sh``, both builds) the
+word came 4 edges after the first access edge of the ``COMMIT`` write.
+
+``snapshot_counts`` compares the monitor counters in a snapshot with the testbench's own counts over
+the words that ``CNT_WORDS`` counts, with saturation bursts, disagreements and pseudo-errors in
+flight. Five snapshots in traffic were compared in each build, and every one and the counts at the
+end of the run were exact (revision 94be129). The counts are also exact in every case run with the
+model.
+
+``single_level_long`` (``make test-top-long``, revision 0e2a630) runs 60,000 cycles of a single
+level on the flat channel at +150 ppm with the case's own seed. The phase drifted by 0.0156 UI in
+both builds, with no error or slip.
 
 Reliability grades
 ------------------
 
 ``make grades`` counts the delivered symbols and symbol errors in each grade of ``m_rx_rel`` on the
-flat and optical channels, once at the nominal analog gain and once after a gain write of 1.25. The
-runs and the order rule are given in the verification plan (Measurements). The four runs are
-independent, so ``-j2`` runs two at a time, and each log is kept in ``build/<build>/grades``.
+flat and optical channels, once at the nominal analog gain and once after a gain write of 1.25, with
+20 million symbols in each run. The runs and the order rule are given in the verification plan
+(Measurements). The four runs are independent, so ``-j2`` runs two at a time, and each log is kept
+in ``build/<build>/grades``.
 
 Both builds meet the order in every run, and every grade of every run holds at least 185 errors.
 The background gain step is off in every run (``--gain-step off``), because at 16 dB the noise
