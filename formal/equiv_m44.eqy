@@ -10,13 +10,15 @@ prep -top arx_csr
 flatten -noscopeinfo
 
 [gate]
+# the mutated table header is searched for ahead of the product's
+verilog_defaults -add -I gate/rtl/include
 verilog_defaults -add -I gold/rtl/include
 read_verilog gold/rtl/common/arx_sync.v
 read_verilog gold/rtl/common/arx_handshake_src.v
 read_verilog gold/rtl/common/arx_handshake_dst.v
 read_verilog gold/rtl/csr/arx_csr_apb.v
 read_verilog gold/rtl/csr/arx_csr_rx.v
-read_verilog gate/rtl/csr/arx_csr.v
+read_verilog gold/rtl/csr/arx_csr.v
 prep -top arx_csr
 flatten -noscopeinfo
 
