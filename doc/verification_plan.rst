@@ -1646,7 +1646,10 @@ exclusion with its reason.
      - ``tree_levels``
      - same
    * - ``arx_csr.v``
-     - ``field``, ``shadow_entry``, ``shadow_column``, ``status_word``, ``status_present``
+     - ``status_word``, ``status_present``
+     - same
+   * - ``arx_csr_shadow.vh``
+     - ``field``, ``shadow_entry``, ``shadow_column``
      - same
    * - ``arx_ffe.v``
      - ``correction_base``, ``correction_of``, ``reset_set``, ``group_size``

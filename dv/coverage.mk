@@ -71,7 +71,7 @@ coverage-check:
 	@echo "coverage of the small build (LANES=72) over $(COVERAGE_UNIT_COUNT) unit testbench runs" \
 	  "and the $(COVERAGE_CASE_COUNT) top-level cases of $(COVERAGE_CASES) and the random list"
 	@awk 'FNR == 1 { reason = "" } /coverage_off/ { print "excluded: " FILENAME ":" FNR ", " reason } \
-	  { sub(/^ *\/\/ */, ""); reason = $$0 }' $(UNIT_RTL)
+	  { sub(/^ *\/\/ */, ""); reason = $$0 }' $(UNIT_RTL) $(wildcard rtl/include/*.vh)
 	@status=0; \
 	awk -v min=$(COVERAGE_MIN) -v units='$(COVERAGE_UNITS)' -v uncovered=$(COVERAGE_OUT)/uncovered.txt \
 	  -f dv/coverage/arx_coverage_summary.awk $(COVERAGE_OUT)/coverage.info || status=$$?; \

@@ -31,7 +31,7 @@ TOP_TIMEOUT ?= 900
 TOP_LONG_TIMEOUT ?= 7200
 
 $(BUILD_DIR)/arx_sim: $(HARNESS_SRCS) $(HARNESS_HDRS) $(HARNESS_MODEL) dv/model/arx_model.h \
-		$(HARNESS_VLT) $(RTL_F) $(SVA_F) $(HARNESS_RTL)
+		$(HARNESS_VLT) $(RTL_F) $(SVA_F) $(HARNESS_RTL) $(wildcard rtl/include/*.vh)
 	@mkdir -p $(HARNESS_OBJ)
 	$(VERILATOR) $(VFLAGS_COMMON) --cc --exe --threads 1 \
 		--top-module arx_top -GLANES=$(LANES) --Mdir $(HARNESS_OBJ) -o arx_sim \

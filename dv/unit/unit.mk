@@ -57,7 +57,7 @@ $(UNIT_DIR)/arx_model_test: dv/model/arx_model_test.cpp $(UNIT_MODEL)
 
 define UNIT_BENCH_RULE
 $(UNIT_DIR)/$(1)_%/arx_$(1)_tb: dv/unit/arx_$(1)_tb.cpp dv/unit/arx_unit_bench.h $(wildcard dv/unit/arx_$(1)_model.h) \
-		$(if $(filter csr,$(1)),sw/arx_rx_regs.h) $(UNIT_MODEL) $(UNIT_RTL) $(UNIT_SVA_RTL) $(RTL_F)
+		$(if $(filter csr,$(1)),sw/arx_rx_regs.h) $(UNIT_MODEL) $(UNIT_RTL) $(UNIT_SVA_RTL) $(RTL_F) $(wildcard rtl/include/*.vh)
 	@mkdir -p $$(@D)
 	$(VERILATOR) $(UNIT_VFLAGS) --top-module arx_$(1) -GLANES=$$* -CFLAGS -DARX_LANES=$$* \
 		$(abspath dv/unit/arx_$(1)_tb.cpp) --Mdir $$(@D) -o arx_$(1)_tb > $$(@D).build.log 2>&1 \
