@@ -211,7 +211,7 @@ synth-unit:
 # 36 slices are past what one router holds in memory, so their repeated blocks are laid out in their
 # place, each at its size in the small build.
 PNR_UNITS = arx_seq arx_decode arx_table arx_csr arx_mon arx_adapt arx_cdr arx_retime \
-  arx_ingress arx_slicer arx_tical_slice arx_ffe_group arx_mlse
+  arx_ingress arx_slicer arx_tical_slice arx_ffe_group arx_ffe_word arx_mlse
 PNR_SIZE_arx_seq = LANES 72
 PNR_SIZE_arx_decode = LANES 72
 PNR_SIZE_arx_table =
@@ -224,6 +224,7 @@ PNR_SIZE_arx_ingress = LANES 4
 PNR_SIZE_arx_slicer = LANES 8
 PNR_SIZE_arx_tical_slice = PER_SLICE 2 PER_LOG 1
 PNR_SIZE_arx_ffe_group = GROUP_LANES 3
+PNR_SIZE_arx_ffe_word = LANES 72 GROUP_LANES 9
 PNR_SIZE_arx_mlse = LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1
 PNR_THREADS ?= 2
 PNR_UNTIL ?= finish

@@ -171,6 +171,13 @@ beside the data.
 The lanes are built in identical groups, each the largest number of lanes up to nine that divides
 ``LANES``, so that synthesis can build one group and repeat it.
 
+The lane groups (``arx_ffe_group``) hold the products, the tree and the output data of their lanes.
+The registers that serve the whole word are kept in one module beside them (``arx_ffe_word``): the
+active coefficients with their Booth digits and correction copies, the recoding and negate-flag tree
+of the shadow set, the history, the two valid flags and the version with its two delay bits. The
+word module depends on ``LANES`` only through the number of correction copies (eight at 72 lanes),
+so it is small enough to be laid out on its own at the size of a build.
+
 Slicer
 ------
 

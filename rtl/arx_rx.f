@@ -9,6 +9,7 @@ rtl/common/arx_ram_sp.v
 rtl/ingress/arx_ingress.v
 rtl/ffe/arx_ffe_csa_tree.v
 rtl/ffe/arx_ffe_group.v
+rtl/ffe/arx_ffe_word.v
 rtl/ffe/arx_ffe.v
 rtl/table/arx_table.v
 rtl/slicer/arx_slicer.v

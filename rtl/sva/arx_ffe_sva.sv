@@ -193,9 +193,12 @@ module arx_ffe_sva #(
 
 endmodule
 
-bind arx_ffe arx_ffe_sva #(
-    .LANES (LANES),
-    .COPIES(GROUPS)
+bind arx_ffe_word arx_ffe_sva #(
+    .LANES  (LANES),
+    .DIGITS (DIGITS),
+    .DIGIT_W(DIGIT_W),
+    .ACC_W  (ACC_W),
+    .COPIES (GROUPS)
 ) u_ffe_sva (
     .clk        (clk),
     .rst_n      (rst_n),
