@@ -1652,7 +1652,10 @@ exclusion with its reason.
      - ``field``, ``shadow_entry``, ``shadow_column``
      - same
    * - ``arx_ffe.v``
-     - ``correction_base``, ``correction_of``, ``reset_set``, ``group_size``
+     - ``group_size``
+     - same
+   * - ``arx_ffe_word.v``
+     - ``correction_base``, ``correction_of``, ``reset_set``, ``negate_heights``
      - same
    * - ``arx_ffe_csa_tree.v``
      - ``level_rows``, ``tree_levels``, ``carry_mask``
