@@ -1135,12 +1135,25 @@ no delivered error.
        slicer must match it in every word from the command to 64 words after the step. The
        targets, the slice gains and the discards are bounded as described below the table. The
        PRBS count must agree, and the data must be free of errors, gaps and slips.
-   * - rails_optical_half, rails_optical_half_low_snr
-     - 119, 120
-     - The rail check of rails_optical at an analog gain of 0.5. In the second case the SNR steps
-       to 15 dB 1,000 cycles after data valid and stays there for at least 720,000 symbols, with the
-       PRBS count checked. The background gain step must bring the ingress back inside the ADC's rails,
-       so the rail check counts from the settling point described below the table.
+   * - rails_optical_half
+     - 119
+     - The rail check of rails_optical at an analog gain of 0.5.
+   * - rails_optical_half_low_snr
+     - 127
+     - The rail check of rails_optical_half at +150 ppm, with the SNR stepping from 32 to 15 dB
+       1,000 cycles after data valid and staying there for at least 720,000 symbols, with the PRBS
+       count checked. The background gain step must bring the ingress back inside the ADC's rails,
+       so the rail check counts from the settling point described below the table. With
+       ``--expect-step-after-event``, ``ST_GAIN.STEPS`` is read from a snapshot that completes
+       before the SNR step and from one at the settling point, and the second count must be the
+       higher. At 15 dB the noise at the ADC rises from 0.9 to 6.2 LSB rms against a noiseless
+       peak of 70.6 LSB at the main-cursor phase, so the window peak grows by far more than the
+       2.4 percent between ``CAL_GAIN.PEAK_TARGET`` (124), from which ADC calibration set the
+       common gain, and ``CAL_SCALE.STEP_LIMIT`` (127). Every window after the fall is then at the
+       limit, and the step rule of the specification gives a step within three windows. Before
+       the fall the window peak stays within 3 LSB of the limit, so a step in frequency
+       acquisition is legal, and after it the fall need not reach the limit. The seed takes no
+       step before the fall in either build.
    * - rails_optical_ramp
      - 122
      - The rail check of rails_optical_half while the analog gain rises linearly from 0.5 to 0.65
@@ -1239,6 +1252,13 @@ The settling time allows four steps at the specification's rate with the reset s
 at most three windows of 512 cycles to the first step and five to each further one. The counts from
 data valid on are printed as well, and every run prints ``gain_steps``, the number of background
 steps taken.
+
+``--expect-step-after-event`` counts the steps as firmware would, from ``ST_GAIN.STEPS`` in two
+snapshots, the first started 400 cycles before the SNR step or the start of the ramp and the
+second at the settling point. It reads no internal signal, so it also runs on a netlist build. The
+check fails when the option is given without an SNR step or a ramp, when a read is refused or never
+made, when the first snapshot completes at or after the event, and when ``rx_rst_n`` is pulsed
+between the reads, because the count clears with it.
 
 The gain checker (``arx_gain_sva``) asserts in every simulation that includes the unit when a
 background step may start (``step_when_allowed``), its rate limit (``step_rate_limited``), its

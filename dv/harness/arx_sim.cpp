@@ -63,6 +63,8 @@ void usage() {
           "      largest noiseless magnitude at the main-cursor phase in LSB)\n"
           "  --snr-step +CYCLE,SNR               --stage-trace       --rails-check\n"
           "  --gain-ramp +CYCLE,CYCLES,FACTOR (analog gain raised linearly, noise follows it)\n"
+          "  --expect-step-after-event (ST_GAIN.STEPS higher 10,240 cycles after the SNR step or\n"
+          "      the end of the gain ramp than just before the step or the ramp)\n"
           "  --cal-readback +CYCLE,+CYCLE (offsets and gains read twice inside an event)\n"
           "  --gain-write +CYCLE,GAIN (common gain through the registers, targets scaled with it)\n"
           "  --gain-refused +CYCLE (refused gain writes in ADC calibration and from CYCLE on)\n"
@@ -759,6 +761,8 @@ int main(int argc, char** argv) {
       options.stage_trace = true;
     } else if (key == "--rails-check") {
       options.rails_check = true;
+    } else if (key == "--expect-step-after-event") {
+      options.step_after_event = true;
     } else if (key == "--cal-readback") {
       const auto parts = split(value(), ',');
       good = parts.size() == 2 && parse_when(parts[0].c_str(), &options.readback[0]) &&

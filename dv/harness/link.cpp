@@ -333,6 +333,7 @@ void Link::resolve_events() {
   if (gain_ramp_at_ >= 0)
     settled_from_ =
         std::max(settled_from_, gain_ramp_at_ + options_.gain_ramp_cycles + kRailSettle);
+  plan_step_count();
   sigloss_at_ = relative(options_.sigloss, sigloss_at_);
   sat_at_ = relative(options_.sat_burst, sat_at_);
   reset_rx_at_ = relative(options_.reset_rx, reset_rx_at_);

@@ -223,6 +223,8 @@ struct Options {
   bool stage_trace = false;
   // rail fraction at the ingress output no higher than at the ADC output
   bool rails_check = false;
+  // ST_GAIN.STEPS higher at the start of the rail check than before the SNR step or the gain ramp
+  bool step_after_event = false;
   // offsets and gains read through IND_DATA twice inside a single-level run or a burst train
   When readback[2];
   // a common gain written through the registers after data valid
@@ -623,6 +625,9 @@ class Link {
   void watch_range();
   void check_range_end();
   long long lock_origin() const;
+  void plan_step_count();
+  void read_step_count(int which);
+  void check_step_count();
   bool burst_reaches(long long index) const;
 
   // gain writes through CAL_SCALE and COMMAND.GAIN_WRITE
@@ -1029,6 +1034,18 @@ class Link {
   long long gain_return_at_ = -1;
   bool range_checked_ = false;
   bool range_reported_ = false;
+
+  // background gain steps read before the SNR step or the gain ramp and at the rail check
+  struct StepCount {
+    bool done = false;
+    bool bad = false;
+    long long steps = 0;
+    long long first = -1;
+    long long last = -1;
+    long long rx_resets = 0;
+  };
+  long long step_event_at_ = -1;
+  StepCount step_count_[2];
 
   Counters counters_;
   std::vector<std::string> failures_;

@@ -16,6 +16,8 @@ constexpr long long kCalTimeout = ARX_SEQ_TIMEOUT0_CAL_RST;
 constexpr int kStageCalibration = 1;
 // seq_state is seen one edge after the stage changes
 constexpr long long kStageSlack = 2;
+// the snapshot of the first step count must complete before the SNR step or the gain ramp
+constexpr long long kStepReadLead = 400;
 
 struct RangeSnapshot {
   long long first = -1;
@@ -140,6 +142,7 @@ void Link::check_range_end() {
   if (gain_return_at_ >= 0 && !range_checked_)
     fail("the out-of-range checks never ran, the analog gain returns at cycle " +
          std::to_string(gain_return_at_));
+  check_step_count();
   if (options_.clip_low < 0.0) return;
   const double percent =
       run_samples_ ? 100.0 * double(run_adc_rails_) / double(run_samples_) : 0.0;
@@ -155,6 +158,73 @@ void Link::check_range_end() {
            options_.peak_max);
   notes_.push_back(text);
   if (options_.peak_max >= 0.0 && peak > options_.peak_max) fail(text);
+}
+
+// ST_GAIN.STEPS is read through the registers, as firmware would, so the check needs no internal
+// signal and runs on a netlist build too.
+void Link::plan_step_count() {
+  if (!options_.step_after_event) return;
+  const bool both = snr_step_at_ >= 0 && gain_ramp_at_ >= 0;
+  step_event_at_ =
+      both ? std::min(snr_step_at_, gain_ramp_at_) : std::max(snr_step_at_, gain_ramp_at_);
+  if (step_event_at_ < 0 || settled_from_ < 0) {
+    fail("--expect-step-after-event needs an SNR step or a gain ramp after data valid");
+    return;
+  }
+  if (step_event_at_ - kStepReadLead <= cycle_) {
+    fail("ST_GAIN.STEPS cannot be read before the event at cycle " +
+         std::to_string(step_event_at_) + ", which is less than " +
+         std::to_string(kStepReadLead) + " cycles after data valid");
+    return;
+  }
+  schedule(step_event_at_ - kStepReadLead, [this]() { read_step_count(0); });
+  schedule(settled_from_, [this]() { read_step_count(1); });
+}
+
+void Link::read_step_count(int which) {
+  StepCount& count = step_count_[which];
+  count.rx_resets = rx_resets_driven_;
+  const char* when = which == 0 ? " before the event" : " at the rail check";
+  write(ARX_COMMAND_ADDR, ARX_COMMAND_SNAPSHOT_MASK, std::string("COMMAND snapshot") + when,
+        [&count](const Response& response) {
+          if (response.error || response.abandoned) count.bad = true;
+          count.first = response.first_cycle;
+          count.last = response.last_cycle;
+        });
+  read(ARX_ST_GAIN_ADDR, std::string("ST_GAIN") + when, [&count](const Response& response) {
+    if (response.error || response.abandoned) count.bad = true;
+    count.steps = field_of(response.data, ARX_ST_GAIN_STEPS_MASK);
+    count.done = true;
+  });
+}
+
+void Link::check_step_count() {
+  if (!options_.step_after_event) return;
+  const StepCount& before = step_count_[0];
+  const StepCount& after = step_count_[1];
+  if (!before.done || !after.done || before.bad || after.bad) {
+    fail("ST_GAIN.STEPS was not read both before the event and at the rail check");
+    return;
+  }
+  if (before.last >= step_event_at_) {
+    fail("the snapshot of ST_GAIN.STEPS before the event ended at cycle " +
+         std::to_string(before.last) + ", not before the event at cycle " +
+         std::to_string(step_event_at_));
+    return;
+  }
+  if (after.rx_resets != before.rx_resets) {
+    fail("rx_rst_n was pulsed between the reads of ST_GAIN.STEPS, which clears the count");
+    return;
+  }
+  char text[260];
+  snprintf(text, sizeof text,
+           "ST_GAIN.STEPS %lld from the snapshot in cycles %lld to %lld, before the event at cycle "
+           "%lld, and %lld from the snapshot in cycles %lld to %lld, at least one step after the "
+           "event required",
+           before.steps, before.first, before.last, step_event_at_, after.steps, after.first,
+           after.last);
+  notes_.push_back(text);
+  if (after.steps <= before.steps) fail(text);
 }
 
 }  // namespace arx
