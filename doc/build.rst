@@ -1449,12 +1449,12 @@ RTL of every unit in the table is that of the present revision. For ``arx_decode
 definitions that these units do not use. The units were not run in one ``make pnr`` call, because
 the host's memory holds two routers beside other work but not thirteen.
 
-Before revision 60fa3a2 the corner step read the extracted parasitics for WC only, so the BC figures
-of ``arx_ingress`` and ``arx_slicer`` (revision 1e04409) were taken without wire parasitics at BC
-(known issues). Every other row includes them. On ``arx_decode`` the parasitics lowered the BC hold
-slack from +74.3 to +68.4 ps and the BC setup slack from +1,958.9 to +1,939.4 ps. The two units
-need their layout run again. The run of ``arx_slicer`` on revision 94be129 was stopped before
-detailed routing to leave memory for the clock loop's layout.
+Before revision 60fa3a2 the corner step read the extracted parasitics for WC only. On
+``arx_decode`` the parasitics lowered the BC hold slack from +74.3 to +68.4 ps and the BC setup
+slack from +1,958.9 to +1,939.4 ps. ``arx_ingress`` and ``arx_slicer`` were run again on revision
+dd572d0, whose RTL of both units is that of revision 1e04409, and their BC setup slack fell from
++1,543.5 to +1,503.7 ps and from +1,711.9 to +1,617.1 ps with the parasitics. Every row now
+includes them.
 
 .. list-table:: Layout of the small build, ``make pnr-<unit>``, checked by ``make pnr-check``
    :header-rows: 1
@@ -1501,24 +1501,24 @@ detailed routing to leave memory for the clock loop's layout.
      - 541.1
      - +762.4
      - +42.9
-     - +1,543.5
-     - +49.6
+     - +1,503.7
+     - +49.9
      - 4,880, 0, 0
-     - 37 min
+     - 11 min
      - 5.1 GB
-     - 1e04409
+     - dd572d0
    * - ``arx_slicer``
      - ``LANES 8``
      - 8,588
      - 995.7
      - +1,073.5
      - +38.1
-     - +1,711.9
-     - +43.8
+     - +1,617.1
+     - +43.9
      - 9,241, 0, 0
-     - 69 min
-     - 3.4 GB
-     - 1e04409
+     - 22 min
+     - 3.5 GB
+     - dd572d0
    * - ``arx_table``
      - whole
      - 9,854

@@ -47,10 +47,12 @@ Targets and tests
        five windows between steps, so a sudden fall in SNR clips at the ingress for a few windows
        (build document, Input range and gain). The gain is not raised again before the next
        bring-up.
-   * - ``rails_optical_half_low_snr`` shows no reaction to the fall in SNR
-     - In the small build the case's only gain step is taken in frequency acquisition, long before
-       the fall, which only ``rails_optical_ramp`` shows in traffic. Holding the step until data
-       valid would keep the calibrated gain through the bring-up.
+   * - background gain step in frequency acquisition
+     - ``PEAK_TARGET`` (124) is within 2.4 percent of ``STEP_LIMIT`` (127), so a step in frequency
+       acquisition is legal and happens by chance (one of nine small-build seeds tried, none of eight
+       large-build seeds). ``rails_optical_half_low_snr`` therefore runs at a seed without such a
+       step and requires a step after the fall (``--expect-step-after-event``). Holding steps until
+       data valid would remove the chance but is not built.
    * - strong-postcursor channel and the ADC range
      - At the harness's analog gain this channel sits at the top of the input range and clips at the
        ADC, which the float model does not, so below 19 dB its SER is about three times the float
@@ -123,10 +125,6 @@ Targets and tests
      - The resets of the relative thresholds keep today's behaviour at a signal scale of 96 only to
        within one code: ``SREL_THR`` 29 and 37 apply as 21 and 27 (before 22 and 28), ``REL_THR`` 28
        and 71 as 31 and 79 (before 32 and 80).
-   * - BC figures of the layouts
-     - The BC figures of ``arx_ingress`` and ``arx_slicer`` (revision 1e04409) were taken without
-       wire parasitics, which the corner step read for WC only before revision 60fa3a2. Both units
-       need their layout run again (build document, Layout results).
    * - slicer layout at 8 lanes
      - At 8 lanes the slicer's prefix over the word has 3 of the 7 levels that it has at 72 lanes,
        so its layout timing will not show the critical path of the full word.

@@ -108,15 +108,14 @@ figures of earlier runs.
 The table gives the layout of the small build, unit by unit. A unit is laid out whole (72 lanes)
 unless the size column says otherwise. Slack is in ps at the slow (WC) and fast (BC) corners, with
 2,711 ps on `clk`. The revision column gives the RTL and flow settings of each row, and the RTL of
-every unit in the table is that of the present revision. The BC figures of `arx_ingress` and
-`arx_slicer` were taken without wire parasitics (known issues).
+every unit in the table is that of the present revision.
 
 | unit | size | cells | area, um2 | setup WC | hold WC | setup BC | hold BC | routed, DRC | revision | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
 | arx_seq | whole | 5,193 | 631.9 | +1,022.1 | +29.7 | +1,625.0 | +52.2 | every net, 0 | 94be129 | `make pnr-arx_seq` |
 | arx_decode | whole | 2,104 | 282.3 | +1,762.6 | +9.6 | +1,939.4 | +68.4 | every net, 0 | fb03068, corner step of 60fa3a2 | `make pnr-arx_decode` |
-| arx_ingress | `LANES 4` | 4,772 | 541.1 | +762.4 | +42.9 | +1,543.5 | +49.6 | every net, 0 | 1e04409 | `make pnr-arx_ingress` |
-| arx_slicer | `LANES 8` | 8,588 | 995.7 | +1,073.5 | +38.1 | +1,711.9 | +43.8 | every net, 0 | 1e04409 | `make pnr-arx_slicer` |
+| arx_ingress | `LANES 4` | 4,772 | 541.1 | +762.4 | +42.9 | +1,503.7 | +49.9 | every net, 0 | dd572d0 | `make pnr-arx_ingress` |
+| arx_slicer | `LANES 8` | 8,588 | 995.7 | +1,073.5 | +38.1 | +1,617.1 | +43.9 | every net, 0 | dd572d0 | `make pnr-arx_slicer` |
 | arx_table | whole | 9,854 | 1,306.8 | +1,056.7 | +60.4 | +1,908.3 | +55.7 | every net, 0 | 94be129 | `make pnr-arx_table` |
 | arx_mon | whole | 14,496 | 3,180.9 | +1,203.3 | +46.8 | +1,813.8 | +17.3 | every net, 0 | 3fd2891 | `make pnr-arx_mon` |
 | arx_adapt | whole | 24,623 | 3,028.1 | +586.1 | +42.7 | +1,225.0 | +26.8 | every net, 0 | 94be129 | `make pnr-arx_adapt` |
