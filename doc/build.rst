@@ -1340,11 +1340,13 @@ logarithm of the lane count, so at 8 lanes it has three of the seven levels of t
        cells (``make synth-unit UNIT=arx_tical UNIT_LANES=36``, revision 85b92c1), past what one
        router holds in this machine's memory. Its repeated slice is laid out at its size in the
        small build (two samples a slice) in its place
-   * - ``arx_ffe_group``
-     - ``GROUP_LANES 3``
+   * - ``arx_ffe_group`` and ``arx_ffe_word`` in place of ``arx_ffe``
+     - ``GROUP_LANES 3``, and ``LANES 72 GROUP_LANES 9``
      - ``arx_ffe`` at its smallest legal size (15 lanes, because the previous word's tail is 15
-       samples long) has 81,737 cells, past what one router holds in memory, so its repeated lane
-       group is laid out in its place (below)
+       samples long) has 81,737 cells, past what one router holds in memory. The unit is the lane
+       groups and the word module (coefficient sets, Booth digits, correction copies, sample
+       history), and nothing else, so its repeated lane group and its word module at the small
+       build's size are laid out in its place
    * - ``arx_mlse``
      - ``LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1``
      - every lane must be read by a decoder, and with one decoder no window shorter than seven
@@ -1615,6 +1617,18 @@ includes them.
      - 78 min
      - 4.6 GB
      - d45b5f9, corner step of 60fa3a2
+   * - ``arx_ffe_word``
+     - ``LANES 72 GROUP_LANES 9``
+     - 3,749
+     - 513.4
+     - +1,375.2
+     - +19.4
+     - +1,799.1
+     - +37.4
+     - 4,004, 0, 0
+     - 7 min
+     - 1.8 GB
+     - c3b962a
    * - ``arx_mlse``
      - ``LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1``
      - 34,254
