@@ -1189,6 +1189,20 @@ no delivered error.
      - 3004
      - The link of ``random_long_04`` without its events (strong-postcursor channel at 30.27 dB,
        -97.5 ppm, PRBS7, the jitter tone and the detector disabled), checked as the cases above.
+   * - flock_wrong_rate_postcursor
+     - 218
+     - A cold start that declares frequency lock at a wrong rate, in the scenario of
+       flock_tone_postcursor_minus_det_on and checked as the cases above. In the small build the
+       flag rises at cycle 17,185 with F at 1.240 code per cycle (20,809,324) against 0.691 for
+       the line rate (11,596,412), while the phase slips by 0.010 UI per cycle. The first window of
+       phase lock still ends steady, the phase slips on by about 21 UI in all, and the loop is
+       pulled in about 1,750 cycles into FFE adaptation (``arx_sim --loop-trace``, revision
+       dd572d0). The seed was the worst of 30 in the small build. In the large build the same seed
+       locks at 1.522 code per cycle against 1.382, the largest error of 15 seeds, and phase lock
+       pulls it in. The sequencer must also leave phase lock within 4,000 cycles of every entry
+       and the stages from phase lock to the detector stage within 34,000 cycles
+       (``--max-stage-cycles``), the bounds of the reset timeouts given below. A run takes about
+       5 s in the small build and 10 s in the large build.
 
 A build without the sequence detector stops every case run with ``--expect-detector`` at once with a
 "cannot run" message.
@@ -1226,6 +1240,25 @@ stage, the two snapshots between which ``ST_LINK.STATE`` first showed it, and th
 ``seq_state`` first entered it with the number of entries. It then prints the cycles that
 ``seq_state`` spent in the FFE adaptation stage over all its entries. The stage trace slows the
 bring-up writes, which carry the reset values in these cases.
+
+``--max-stage-cycles FIRST-LAST,CYCLES`` bounds every stay of ``seq_state`` in the stages FIRST to
+LAST, or in stage FIRST alone when no LAST is given. A stay runs from the cycle in which
+``seq_state`` first shows one of these stages to the cycle in which it first shows another, so a
+stage that times out in its t-th cycle counts exactly t cycles. The run fails as soon as a stay
+passes CYCLES, and also when the stages are never entered or the only stay is still open at the end
+of a run that stopped short of data valid. The option can be given more than once, and each bound
+prints its number of stays and the longest.
+
+With the reset values of the sequencer set, the stage timeouts bound the time that a frequency lock
+can hold the sequence. The flag moves the link to phase lock, which ends within
+``SEQ_TIMEOUT1.PLOCK`` (4,000 cycles), either on a steady window or by a timeout that returns the
+link to ADC calibration. The stages from phase lock to the detector stage end within 34,000 cycles
+(the sum of ``PLOCK``, ``SEQ_TIMEOUT1.ADAPT`` and ``SEQ_TIMEOUT2.DET``, 4,000, 28,000 and 2,000),
+on the entry into data valid or a timeout. A lock at a wrong rate that phase lock cannot pull in
+therefore ends at most 4,000 cycles after the flag. One that passes phase lock while the phase
+still slips, as in flock_wrong_rate_postcursor, can hold until the adaptation timeout, 32,000
+cycles after the flag. With the restart from ADC calibration that follows, the specification's
+timeouts alone no longer keep data valid within 60,000 cycles.
 
 ``--rails-check`` needs ``ingress_offset`` and ``ingress_gain`` among the observation points, and a
 build without them stops with a "cannot run" message, because the ingress output would otherwise be

@@ -62,6 +62,7 @@ void usage() {
           "  --clip-range LOW,HIGH[,PEAK] (percent of the ADC samples at the rails over the run,\n"
           "      largest noiseless magnitude at the main-cursor phase in LSB)\n"
           "  --snr-step +CYCLE,SNR               --stage-trace       --rails-check\n"
+          "  --max-stage-cycles FIRST[-LAST],CYCLES (every stay in the stages, entry to exit)\n"
           "  --gain-ramp +CYCLE,CYCLES,FACTOR (analog gain raised linearly, noise follows it)\n"
           "  --cal-readback +CYCLE,+CYCLE (offsets and gains read twice inside an event)\n"
           "  --gain-write +CYCLE,GAIN (common gain through the registers, targets scaled with it)\n"
@@ -757,6 +758,19 @@ int main(int argc, char** argv) {
       }
     } else if (key == "--stage-trace") {
       options.stage_trace = true;
+    } else if (key == "--max-stage-cycles") {
+      const auto parts = split(value(), ',');
+      const auto stages = split(parts[0], '-');
+      arx::StageBound bound;
+      good = parts.size() == 2 && stages.size() <= 2;
+      if (good) {
+        bound.first = std::atoi(stages.front().c_str());
+        bound.last = std::atoi(stages.back().c_str());
+        bound.cycles = std::atoll(parts[1].c_str());
+        good = bound.first >= 0 && bound.first <= bound.last && bound.last <= arx::kStageValid &&
+               bound.cycles > 0;
+      }
+      if (good) options.stage_bounds.push_back(bound);
     } else if (key == "--rails-check") {
       options.rails_check = true;
     } else if (key == "--cal-readback") {

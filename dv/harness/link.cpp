@@ -686,6 +686,7 @@ void Link::observe() {
 
   final_valid_.push_back(uint8_t(top_->rootp->arx_top__DOT__ffe_valid & 1));
   watch_stage();
+  watch_stage_bounds();
   watch_range();
   if (word(cycle_).index == cycle_ && !excused(cycle_)) {
     for (int8_t sample : word(cycle_).adc) run_adc_rails_ += sample == 127 || sample == -128;
@@ -1578,6 +1579,7 @@ bool Link::done() const {
 
 void Link::finish() {
   check_range_end();
+  check_stage_bounds();
   if (moves_ > kReportLimit)
     notes_.push_back("alignment moved " + std::to_string(moves_) + " times in all");
   if (lock_cycle_ < 0) {

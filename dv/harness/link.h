@@ -98,6 +98,13 @@ struct When {
 
 enum class EyeMode { kOff, kPrint, kCheck };
 
+// longest stay of the sequencer in a run of stages, from its entry until it leaves them
+struct StageBound {
+  int first = 0;
+  int last = 0;
+  long long cycles = 0;
+};
+
 // an event of a random scenario, at a cycle counted from the first valid cycle
 struct Stimulus {
   std::string kind;
@@ -234,6 +241,7 @@ struct Options {
 
   // events of a random scenario, any number of each and in any order
   std::vector<Stimulus> stimuli;
+  std::vector<StageBound> stage_bounds;
 
   bool verbose = false;
   // clock loop state printed in every cycle from the first to the last cycle given
@@ -622,6 +630,8 @@ class Link {
   void return_gain();
   void watch_range();
   void check_range_end();
+  void watch_stage_bounds();
+  void check_stage_bounds();
   long long lock_origin() const;
   bool burst_reaches(long long index) const;
 
@@ -1029,6 +1039,15 @@ class Link {
   long long gain_return_at_ = -1;
   bool range_checked_ = false;
   bool range_reported_ = false;
+
+  // stays in the bounded runs of stages
+  struct BoundStay {
+    long long entered = -1;
+    long long longest = -1;
+    int stays = 0;
+    bool over = false;
+  };
+  std::vector<BoundStay> bound_stays_;
 
   Counters counters_;
   std::vector<std::string> failures_;
