@@ -98,6 +98,13 @@ struct When {
 
 enum class EyeMode { kOff, kPrint, kCheck };
 
+// longest stay of the sequencer in a run of stages, from its entry until it leaves them
+struct StageBound {
+  int first = 0;
+  int last = 0;
+  long long cycles = 0;
+};
+
 // an event of a random scenario, at a cycle counted from the first valid cycle
 struct Stimulus {
   std::string kind;
@@ -236,6 +243,7 @@ struct Options {
 
   // events of a random scenario, any number of each and in any order
   std::vector<Stimulus> stimuli;
+  std::vector<StageBound> stage_bounds;
 
   bool verbose = false;
   // clock loop state printed in every cycle from the first to the last cycle given
@@ -624,6 +632,8 @@ class Link {
   void return_gain();
   void watch_range();
   void check_range_end();
+  void watch_stage_bounds();
+  void check_stage_bounds();
   long long lock_origin() const;
   void plan_step_count();
   void read_step_count(int which);
@@ -1046,6 +1056,15 @@ class Link {
   };
   long long step_event_at_ = -1;
   StepCount step_count_[2];
+
+  // stays in the bounded runs of stages
+  struct BoundStay {
+    long long entered = -1;
+    long long longest = -1;
+    int stays = 0;
+    bool over = false;
+  };
+  std::vector<BoundStay> bound_stays_;
 
   Counters counters_;
   std::vector<std::string> failures_;
