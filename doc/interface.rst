@@ -1023,7 +1023,7 @@ rounded to the nearest code and held at the largest value of its field (48 and 4
      - 4:0
      - RW
      - 0
-     - frequency-detector gain shift, 0 disables it
+     - frequency-detector gain shift, 0 is full strength
    * -
      -
      - ``FLOCK_WIN``
