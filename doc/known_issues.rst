@@ -59,8 +59,13 @@ Targets and tests
        model's. No target names its accuracy.
    * - frequency lock at a steady wrong rate
      - The frequency-lock rule only sees whether the code rate has stopped moving, so it also
-       accepts a loop that slips at a steady rate (build document, Cold start to data valid). A rule
-       on the rotation of the phase error would refuse such a lock, and none is built.
+       accepts a loop that slips at a steady rate, and the first phase-lock window can still end
+       steady. ``flock_wrong_rate_postcursor`` locks at 1.240 code per cycle against 0.691 (small
+       build) and is pulled in during FFE adaptation, with data valid at 30,090 cycles. The
+       sequencer cannot hang there, but such a lock can hold until the adaptation timeout, 32,000
+       cycles after the flag, so the 60,000-cycle bound then rests on adaptation pulling the loop
+       in (build document, Cold start to data valid). A refusal on the rotation of the phase error
+       is not built.
    * - equivalent mutants outside CI
      - M38 and M44 survive their testbenches and are proved equivalent by ``make formal-equiv``
        (about six minutes at one job each), which is outside CI.
