@@ -1857,9 +1857,12 @@ group has its own copies of the sample's valid flag and of its update flag (vali
 error), and forms its own update, keep and restore strobes from them. Each integrator has its own
 copies of the registered tap steps of both gears. The copies carry the ``keep`` attribute, so
 synthesis does not merge them. They are reset with the valid flag and hold the same values as the
-shared registers, so the integrators behave exactly as one. The load strobe of the taps is formed
-from the inputs in the same cycle and still drives all fifteen integrators, because a registered
-copy would load them one cycle late.
+shared registers, so the integrators behave exactly as one. The load strobe of the taps has one
+registered copy per group as well. Each copy is loaded with the strobe formed from the values that
+``cfg_force``, ``cfg_freeze`` and ``restart`` take at the coming edge (``cfg_force_next``,
+``cfg_freeze_next`` and ``restart_next``, which include the resets of the register file and the
+sequencer). A copy therefore equals the strobe in every cycle, reset included, and a force or a
+restart loads the taps at the same edge as the targets and rho.
 
 After reset both sets hold the reset values (taps 0 except the pinned main tap, targets -96, -32, 32
 and 96, rho 0), no request is pending and ``m_commit`` is low.

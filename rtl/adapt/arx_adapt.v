@@ -17,6 +17,7 @@ module arx_adapt #(
     input  wire                                commit_ready,
     input  wire                                commit_ready_early,
     input  wire                                restart,
+    input  wire                                restart_next,
     input  wire                                start,
     input  wire [              `ARX_MAG_W-1:0] s_mag,
     input  wire [            `ARX_OUTER_W-1:0] s_outer,
@@ -50,6 +51,8 @@ module arx_adapt #(
     input  wire [            `ARX_TIMER_W-1:0] cfg_sat_max,
     input  wire [                         2:0] cfg_freeze,
     input  wire [                         2:0] cfg_force,
+    input  wire [                         2:0] cfg_freeze_next,
+    input  wire [                         2:0] cfg_force_next,
     input  wire [   `ARX_TAPS*`ARX_COEF_W-1:0] cfg_force_coef,
     input  wire [`ARX_LEVELS*`ARX_LEVEL_W-1:0] cfg_force_level,
     input  wire [              `ARX_RHO_W-1:0] cfg_force_rho,
@@ -333,6 +336,16 @@ module arx_adapt #(
   // because a restart must not keep taps that a cut adaptation stage left behind
   wire [2:0] load_group = cfg_force | ({3{restart}} & ~cfg_freeze);
 
+  // The tap load drives every free tap, so each group of taps has a registered copy. The copies
+  // register the next values of the force, the freeze and the restart, which include the resets of
+  // the register file and the sequencer, so every copy equals load_group[0] in every cycle.
+  (* keep *) reg [TAP_GROUPS-1:0] load_copy_reg;
+
+  always @(posedge clk) begin
+    load_copy_reg <= {TAP_GROUPS{cfg_force_next[GROUP_TAPS] ||
+        (restart_next && !cfg_freeze_next[GROUP_TAPS])}};
+  end
+
   // starting targets at -1.5, -0.5, 0.5 and 1.5 times the calibrated mean magnitude, loaded when
   // calibration hands over to frequency acquisition, unless no magnitude was measured or the
   // targets are frozen
@@ -423,7 +436,7 @@ module arx_adapt #(
             .step      (tap_step),
             .keep      (group_keep[GROUP]),
             .restore   (group_restore[GROUP]),
-            .load      (load_group[GROUP_TAPS]),
+            .load      (load_copy_reg[GROUP]),
             .load_value(cfg_force_coef[element*COEF_W+:COEF_W]),
             .lower     (lower),
             .upper     (upper),
@@ -433,10 +446,17 @@ module arx_adapt #(
     end
   endgenerate
 
-  // the main tap is pinned, so its sign and forced value go unused
+  // the main tap is pinned, so its sign and forced value go unused, and only the taps have load
+  // copies
   wire unused_ok;
 
-  assign unused_ok = &{1'b0, sample_sign[TAPS-1-MAIN], cfg_force_coef[MAIN*COEF_W+:COEF_W]};
+  assign unused_ok = &{
+    1'b0,
+    sample_sign[TAPS-1-MAIN],
+    cfg_force_coef[MAIN*COEF_W+:COEF_W],
+    cfg_force_next[GROUP_RHO:GROUP_LEVELS],
+    cfg_freeze_next[GROUP_RHO:GROUP_LEVELS]
+  };
 
   // level targets
   genvar level;

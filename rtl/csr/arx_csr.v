@@ -64,6 +64,8 @@ module arx_csr #(
     output wire             [`ARX_ERRSUM_W-1:0] cfg_ted_thr_next,
     output wire                           [2:0] cfg_adapt_freeze,
     output wire                           [2:0] cfg_adapt_force,
+    output wire                           [2:0] cfg_adapt_freeze_next,
+    output wire                           [2:0] cfg_adapt_force_next,
     output wire               [`ARX_COEF_W-1:0] cfg_main,
     output wire               [`ARX_COEF_W-1:0] cfg_pre_min,
     output wire               [`ARX_COEF_W-1:0] cfg_pre_max,
@@ -881,6 +883,11 @@ module arx_csr #(
       setting[ADAPT_CTRL][`ARX_F_ADAPT_CTRL_FREEZE_LSB+:`ARX_F_ADAPT_CTRL_FREEZE_W];
   assign cfg_adapt_force =
       setting[ADAPT_CTRL][`ARX_F_ADAPT_CTRL_FORCE_LSB+:`ARX_F_ADAPT_CTRL_FORCE_W];
+  // next values for the load copies of the adaptation
+  assign cfg_adapt_freeze_next =
+      setting_next[ADAPT_CTRL][`ARX_F_ADAPT_CTRL_FREEZE_LSB+:`ARX_F_ADAPT_CTRL_FREEZE_W];
+  assign cfg_adapt_force_next =
+      setting_next[ADAPT_CTRL][`ARX_F_ADAPT_CTRL_FORCE_LSB+:`ARX_F_ADAPT_CTRL_FORCE_W];
   assign cfg_main = setting[ADAPT_MAIN][`ARX_F_ADAPT_MAIN_MAIN_LSB+:`ARX_F_ADAPT_MAIN_MAIN_W];
   assign cfg_pre_min = setting[ADAPT_PRE][`ARX_F_ADAPT_PRE_MIN_LSB+:`ARX_F_ADAPT_PRE_MIN_W];
   assign cfg_pre_max = setting[ADAPT_PRE][`ARX_F_ADAPT_PRE_MAX_LSB+:`ARX_F_ADAPT_PRE_MAX_W];

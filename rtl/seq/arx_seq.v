@@ -35,6 +35,7 @@ module arx_seq #(
     output wire                     en_det,
     output wire                     hold,
     output wire                     restart,
+    output wire                     restart_next,
     output wire                     link_up,
     output wire                     lock_loss,
     output wire [ `ARX_EVENT_W-1:0] timeout_count,
@@ -293,6 +294,7 @@ module arx_seq #(
   assign en_det = state_reg >= `ARX_ST_DET;
   assign hold = hold_reg;
   assign restart = restart_reg;
+  assign restart_next = rst_n && timeout_event;
   assign link_up = state_reg == `ARX_ST_VALID;
   assign lock_loss = lock_loss_reg;
   assign timeout_count = timeout_count_reg;

@@ -1,6 +1,8 @@
 `include "arx_defs.vh"
 
-module arx_adapt_sva (
+module arx_adapt_sva #(
+    parameter int LOAD_COPIES = 5
+) (
     input logic                                clk,
     input logic                                rst_n,
     input logic                                enable,
@@ -39,7 +41,9 @@ module arx_adapt_sva (
     input logic [           `ARX_ADAPT_FRAC:0] level_step_acq_copy,
     input logic [           `ARX_ADAPT_FRAC:0] level_step_trk_copy,
     input logic [           `ARX_ADAPT_FRAC:0] rho_step_acq_copy,
-    input logic [           `ARX_ADAPT_FRAC:0] rho_step_trk_copy
+    input logic [           `ARX_ADAPT_FRAC:0] rho_step_trk_copy,
+    input logic                                load_taps,
+    input logic [               LOAD_COPIES-1:0] load_copy
 );
 
   localparam int COEF_W = `ARX_COEF_W;
@@ -318,9 +322,15 @@ module arx_adapt_sva (
   bounds_and_steps_apply_with_set :
   assert property (@(posedge clk) copies_seen_reg |-> copies_in_step);
 
+  // the registered tap loads match the load they stand in for from the first reset on
+  tap_load_copies_equal :
+  assert property (@(posedge clk) reset_seen_reg |-> load_copy == {LOAD_COPIES{load_taps}});
+
 endmodule
 
-bind arx_adapt arx_adapt_sva u_arx_adapt_sva (
+bind arx_adapt arx_adapt_sva #(
+    .LOAD_COPIES(TAP_GROUPS)
+) u_arx_adapt_sva (
     .clk                (clk),
     .rst_n              (rst_n),
     .enable             (enable),
@@ -359,5 +369,7 @@ bind arx_adapt arx_adapt_sva u_arx_adapt_sva (
     .level_step_acq_copy(level_step_acq_reg),
     .level_step_trk_copy(level_step_trk_reg),
     .rho_step_acq_copy  (rho_step_acq_reg),
-    .rho_step_trk_copy  (rho_step_trk_reg)
+    .rho_step_trk_copy  (rho_step_trk_reg),
+    .load_taps          (load_group[0]),
+    .load_copy          (load_copy_reg)
 );

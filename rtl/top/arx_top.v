@@ -103,6 +103,8 @@ module arx_top #(
   wire [`ARX_ERRSUM_W-1:0] cfg_ted_thr_next;
   wire [2:0] cfg_adapt_freeze;
   wire [2:0] cfg_adapt_force;
+  wire [2:0] cfg_adapt_freeze_next;
+  wire [2:0] cfg_adapt_force_next;
   wire [`ARX_COEF_W-1:0] cfg_main;
   wire [`ARX_COEF_W-1:0] cfg_pre_min;
   wire [`ARX_COEF_W-1:0] cfg_pre_max;
@@ -184,6 +186,7 @@ module arx_top #(
   wire seq_en_det;
   wire seq_hold;
   wire seq_restart;
+  wire seq_restart_next;
   wire seq_link_up;
   wire seq_lock_loss;
   wire [`ARX_EVENT_W-1:0] seq_timeout_count;
@@ -235,6 +238,7 @@ module arx_top #(
       .en_det           (seq_en_det),
       .hold             (seq_hold),
       .restart          (seq_restart),
+      .restart_next     (seq_restart_next),
       .link_up          (seq_link_up),
       .lock_loss        (seq_lock_loss),
       .timeout_count    (seq_timeout_count),
@@ -425,6 +429,7 @@ module arx_top #(
       .commit_ready       (table_ready),
       .commit_ready_early (table_ready_early),
       .restart            (seq_restart),
+      .restart_next       (seq_restart_next),
       .start              (cal_end),
       .s_mag              (tical_mag),
       .s_outer            (scale_outer),
@@ -458,6 +463,8 @@ module arx_top #(
       .cfg_sat_max        (cfg_adapt_sat_max),
       .cfg_freeze         (cfg_adapt_freeze),
       .cfg_force          (cfg_adapt_force),
+      .cfg_freeze_next    (cfg_adapt_freeze_next),
+      .cfg_force_next     (cfg_adapt_force_next),
       .cfg_force_coef     (cfg_force_coef),
       .cfg_force_level    (cfg_force_level),
       .cfg_force_rho      (cfg_force_rho),
@@ -782,6 +789,8 @@ module arx_top #(
       .cfg_ted_thr_next        (cfg_ted_thr_next),
       .cfg_adapt_freeze        (cfg_adapt_freeze),
       .cfg_adapt_force         (cfg_adapt_force),
+      .cfg_adapt_freeze_next   (cfg_adapt_freeze_next),
+      .cfg_adapt_force_next    (cfg_adapt_force_next),
       .cfg_main                (cfg_main),
       .cfg_pre_min             (cfg_pre_min),
       .cfg_pre_max             (cfg_pre_max),
