@@ -43,7 +43,7 @@ GATE_POINTS = ffe_y:$$(($(GATE_LANES) * 10)) ffe_valid:1 slicer_dec:$$(($(GATE_L
   retime_y:$$(($(GATE_LANES) * 10)) final_dec:$$(($(GATE_LANES) * 2)) seq_state:3 cdr_freq:28
 GATE_DEFINES = -DARX_LANES=$(GATE_LANES) \
   $(filter -DARX_DETECTOR=% -DARX_ADAPT=% -DARX_TICAL=%,$(HARNESS_DEFINES)) \
-  -DARX_OBSERVE_ADAPT=0 -DARX_OBSERVE_INGRESS=0 -DARX_OBSERVE_VERSION=0
+  -DARX_NETLIST=1
 GATE_SEED ?= 1
 GATE_RUN = --channel flat --snr 32 --ppm 150 --adc-offset 6 --adc-gain 0.05 --adc-skew 0.05 \
   --pattern prbs31 --symbols 288000 --expect-detector --expect-errors 0 --prbs-check \

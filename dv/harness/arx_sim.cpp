@@ -167,6 +167,11 @@ void print_notes(const arx::Link& link) {
 }
 
 int print_result(const arx::Link& link) {
+  // checks of every RTL run that read signals the netlist lacks
+  if (arx::kNetlist)
+    for (const char* name : {"commit_spacing", "table_version", "status_commit"})
+      printf("CHECK %s not run: netlist build\n", name);
+
   if (link.failures().empty()) {
     printf("RESULT PASS\n");
     return 0;

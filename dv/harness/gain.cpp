@@ -302,6 +302,9 @@ void Link::watch_gain(const Observed& seen, int stage) {
 // after the command's access phase began, and the words run to 64 after the step, or to the end of
 // the watch of a write without a step.
 void Link::check_gain_slicer() {
+#if ARX_NETLIST
+  fail("the tentative slicer check of a gain write reads slicer_err, which the netlist lacks");
+#else
   const long long index = cycle_ - kAdcToSlicer;
   const WordInfo& info = word(index);
   if (info.index != index || info.model.dec.empty() || info.model.err.empty()) return;
@@ -332,6 +335,7 @@ void Link::check_gain_slicer() {
       break;
     }
   }
+#endif
 }
 
 // Largest move of a published target over span cycles, in tracking from the detector stage on and

@@ -7,20 +7,15 @@ HARNESS_MODEL := dv/model/arx_model.cpp
 HARNESS_OBJ := $(BUILD_DIR)/arx_sim_obj
 HARNESS_RTL := $(filter-out +%,$(shell cat $(RTL_F) $(SVA_F) 2>/dev/null))
 HARNESS_VLT := $(HARNESS_DIR)/arx_top.vlt $(WAIVERS)
-HARNESS_OBSERVED := $(shell sed -n 's/.*-var "\([a-z_0-9]*\)".*/\1/p' $(HARNESS_DIR)/arx_top.vlt)
 
-# units in the design file list and observation points in arx_top.vlt, so that the harness takes the
-# detector latency and replays commits and calibration updates once they exist
-harness_has = $(if $(filter-out $(2),$(1)),0,1)
-HARNESS_ADAPT_POINTS := adapt_commit adapt_coef adapt_level adapt_rho
-HARNESS_INGRESS_POINTS := ingress_offset ingress_gain
+# units in the design file list, so that the harness takes the detector latency and replays
+# commits and calibration updates once they exist, and ARX_NETLIST=0 for a build that may read
+# signals inside arx_top
 HARNESS_DEFINES = -DARX_LANES=$(LANES) \
 	-DARX_DETECTOR=$(if $(filter %/arx_mlse.v,$(HARNESS_RTL)),1,0) \
 	-DARX_ADAPT=$(if $(filter %/arx_adapt.v,$(HARNESS_RTL)),1,0) \
 	-DARX_TICAL=$(if $(filter %/arx_tical.v,$(HARNESS_RTL)),1,0) \
-	-DARX_OBSERVE_ADAPT=$(call harness_has,$(HARNESS_ADAPT_POINTS),$(HARNESS_OBSERVED)) \
-	-DARX_OBSERVE_INGRESS=$(call harness_has,$(HARNESS_INGRESS_POINTS),$(HARNESS_OBSERVED)) \
-	-DARX_OBSERVE_VERSION=$(call harness_has,table_version,$(HARNESS_OBSERVED))
+	-DARX_NETLIST=0
 TOP_CASES := dv/tests/cases/top_tests.txt
 TOP_LONG_CASES := dv/tests/cases/top_long.txt
 RANDOM_CASES = dv/tests/cases/random_$(BUILD).txt

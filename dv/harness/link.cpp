@@ -137,9 +137,11 @@ bool Link::setup(std::string* error) {
   const char* missing = nullptr;
   if (options_.expect_detector && !kDetector)
     missing = "the design has no sequence detector, so data valid cannot come with it on";
-  else if ((options_.min_commits > 0 || options_.wrap_commit.set || options_.freeze) &&
+  else if ((options_.min_commits > 0 || options_.wrap_commit.set || options_.freeze ||
+            options_.blind_rho >= 0.0) &&
            !kObserveAdapt)
-    missing = "adapt_commit, adapt_coef, adapt_level and adapt_rho are not observation points";
+    missing = "adapt_commit, adapt_blind, adapt_coef, adapt_level and adapt_rho are not "
+              "observation points";
   else if ((options_.freeze || options_.cal_sat_words >= 0.0) &&
            (!kTical || !kObserveIngress))
     missing = "the design has no interleave calibration whose corrections can be observed";
@@ -173,6 +175,9 @@ bool Link::setup(std::string* error) {
               "and a gap of at least one calibration window";
   else if (options_.force.set && !kObserveAdapt)
     missing = "a force cannot be followed without the adaptation observation points";
+  else if (scenario() && !kObserveAdapt)
+    missing = "the freezes and forces of a scenario are checked at the adaptation observation "
+              "points";
   else if (options_.snr_check.set && !options_.check_model)
     missing = "the SNR window is checked against the final-slicer errors of the model, so it needs "
               "--check-model";
@@ -607,6 +612,7 @@ void Link::rx_edge() {
 void Link::observe() {
   const int code = top_->m_pi_code;
 
+#if !ARX_NETLIST
   const int steps = int(top_->rootp->arx_top__DOT__gain_steps);
   if (steps != gain_steps_seen_) {
     if (steps > gain_steps_seen_ && steps <= kReportLimit)
@@ -617,6 +623,7 @@ void Link::observe() {
                                       : ", before data valid"));
     gain_steps_seen_ = steps;
   }
+#endif
 
   // the pulse starts after edge reset_rx_at_, so the code may step to 0 at the second or third
   // edge after that and must hold 0 until the release can be seen
@@ -668,6 +675,13 @@ void Link::observe() {
     printf("trace: cycle %lld code %d integral %lld phase %.4f valid %d seq %d freq %d\n", cycle_,
            code, pi_integral_, word(cycle_).phase, int(top_->m_rx_valid),
            int(top_->rootp->arx_top__DOT__seq_state), int(top_->rootp->arx_top__DOT__cdr_freq));
+#if ARX_NETLIST
+  // the loop internals are gone from the netlist, so only its observation points are traced
+  if (cycle_ >= options_.loop_trace_first && cycle_ <= options_.loop_trace_last)
+    printf("loop: cycle %lld seq %d code %d phase %.4f freq %d\n", cycle_,
+           int(top_->rootp->arx_top__DOT__seq_state), code, word(cycle_).phase,
+           signed_field(top_->rootp->arx_top__DOT__cdr_freq, 28));
+#else
   if (cycle_ >= options_.loop_trace_first && cycle_ <= options_.loop_trace_last) {
     const auto* root = top_->rootp;
     // the hold accumulator is 43 bits wide
@@ -682,6 +696,7 @@ void Link::observe() {
            int(root->arx_top__DOT__slicer_trans), int(root->arx_top__DOT__ingress_sat_count),
            int(root->arx_top__DOT__slicer_err_sum), int(root->arx_top__DOT__scale_outer));
   }
+#endif
 
 
   final_valid_.push_back(uint8_t(top_->rootp->arx_top__DOT__ffe_valid & 1));
@@ -903,7 +918,7 @@ void Link::observe() {
 }
 
 void Link::read_observed(Observed* seen) {
-#if ARX_OBSERVE_ADAPT
+#if !ARX_NETLIST
   seen->commit = top_->rootp->arx_top__DOT__adapt_commit;
   seen->blind = top_->rootp->arx_top__DOT__adapt_blind;
   for (int i = 0; i < 16; ++i)
@@ -913,19 +928,15 @@ void Link::read_observed(Observed* seen) {
     seen->level[j] =
         int16_t(signed_field(field(top_->rootp->arx_top__DOT__adapt_level, 10 * j, 10), 10));
   seen->rho = int16_t(signed_field(field(top_->rootp->arx_top__DOT__adapt_rho, 0, 8), 8));
-#endif
-#if ARX_OBSERVE_INGRESS
   for (int s = 0; s < 36; ++s) {
     seen->offset[s] =
         int16_t(signed_field(field(top_->rootp->arx_top__DOT__ingress_offset, 10 * s, 10), 10));
     seen->gain[s] = uint16_t(field(top_->rootp->arx_top__DOT__ingress_gain, 10 * s, 10));
   }
+  seen->version = top_->rootp->arx_top__DOT__table_version;
 #else
   std::copy(replay_.offset, replay_.offset + 36, seen->offset);
   std::copy(replay_.gain, replay_.gain + 36, seen->gain);
-#endif
-#if ARX_OBSERVE_VERSION
-  seen->version = top_->rootp->arx_top__DOT__table_version;
 #endif
   for (int s = 0; s < 36; ++s) seen->trim[s] = signed_field(field(top_->m_skew_trim, 6 * s, 6), 6);
 }
@@ -951,7 +962,7 @@ void Link::replay(const Observed& seen) {
     replay_.offset[s] = seen.offset[s];
     replay_.gain[s] = seen.gain[s];
   }
-#if ARX_OBSERVE_ADAPT
+#if !ARX_NETLIST
   if (seen.commit && !in_reset_window()) {
     std::copy(seen.coef, seen.coef + 16, replay_.coef);
     std::copy(seen.level, seen.level + 4, replay_.level);
@@ -2221,7 +2232,11 @@ void Link::print_report() const {
          rail_samples_ ? double(adc_rails_) / double(rail_samples_) : 0.0, ingress_rails_,
          rail_samples_ ? double(ingress_rails_) / double(rail_samples_) : 0.0, adc_peak_,
          ingress_peak_);
+#if ARX_NETLIST
+  printf("background gain steps: not observed in the netlist build\n");
+#else
   printf("background gain steps: %d\n", int(top_->rootp->arx_top__DOT__gain_steps));
+#endif
   if (settled_from_ >= 0)
     printf("samples at the 8-bit rails from cycle %lld on, after the settling of the SNR step or "
            "the gain ramp: ADC output %lld of %lld (%.3e), ingress output %lld (%.3e)\n",

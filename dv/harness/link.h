@@ -73,16 +73,23 @@ inline int signed_of(uint32_t value, uint32_t mask) {
 #endif
 constexpr bool kDetector = ARX_DETECTOR != 0;
 
-// units in the design file list, and observation points in the public-signal list
-#if !defined(ARX_ADAPT) || !defined(ARX_TICAL) || !defined(ARX_OBSERVE_ADAPT) || \
-    !defined(ARX_OBSERVE_INGRESS) || !defined(ARX_OBSERVE_VERSION)
-#error "the build must say which units and observation points the design has"
+// units in the design file list
+#if !defined(ARX_ADAPT) || !defined(ARX_TICAL)
+#error "the build must say which units the design has"
 #endif
 constexpr bool kAdapt = ARX_ADAPT != 0;
 constexpr bool kTical = ARX_TICAL != 0;
-constexpr bool kObserveAdapt = ARX_OBSERVE_ADAPT != 0;
-constexpr bool kObserveIngress = ARX_OBSERVE_INGRESS != 0;
-constexpr bool kObserveVersion = ARX_OBSERVE_VERSION != 0;
+
+// The netlist keeps only the observation points that observe.py gathers (ffe_y, ffe_valid,
+// slicer_dec, retime_y, final_dec, seq_state and cdr_freq), so every other read inside arx_top is
+// compiled out of a netlist build and the checks that need one report that they were not run.
+#ifndef ARX_NETLIST
+#error "ARX_NETLIST must say whether the build is of the RTL (0) or of the netlist (1)"
+#endif
+constexpr bool kNetlist = ARX_NETLIST != 0;
+constexpr bool kObserveAdapt = !kNetlist;
+constexpr bool kObserveIngress = !kNetlist;
+constexpr bool kObserveVersion = !kNetlist;
 constexpr int kDetectorInput = 1;
 constexpr int kDetectorLatency = 24;
 constexpr int kAdcToDecisions =
