@@ -774,10 +774,22 @@ rebuilt with the reset settings, because the block returns to them. The comparis
 exactly with adaptation and calibration running.
 
 The harness reads ``adapt_commit``, ``adapt_coef``, ``adapt_level``, ``adapt_rho``,
-``ingress_offset``, ``ingress_gain`` and ``table_version`` only when the public-signal list of the
-harness (``dv/harness/arx_top.vlt``) names them, and a run that needs a unit or observation point that the build lacks stops with
-a "cannot run" message and fails. ``table_version`` must be 0 after every reset and invert at every
-commit edge, and ``adapt_commit`` is never high in two cycles in a row.
+``ingress_offset``, ``ingress_gain`` and ``table_version`` in every RTL build, and a run that needs a
+unit or observation point that the build lacks stops with a "cannot run" message and fails.
+``table_version`` must be 0 after every reset and invert at every commit edge, and
+``adapt_commit`` is never high in two cycles in a row.
+
+Netlist build
+~~~~~~~~~~~~~
+
+``make gate-sim`` builds the same harness around the synthesized netlist with ``ARX_NETLIST=1``,
+where the RTL builds set 0. The netlist holds only the ports and the observation points that
+``dv/gate/observe.py`` gathers (``ffe_y``, ``ffe_valid``, ``slicer_dec``, ``retime_y``,
+``final_dec``, ``seq_state`` and ``cdr_freq``), so every other read inside ``arx_top`` is compiled
+out, and a run that asks for a check on one of those signals stops with "cannot run". The checks
+on the ports, the APB and ``irq`` run as in the RTL build, while the commit spacing, the table
+version and the snapshot against the last commit print ``CHECK <name> not run: netlist build`` and
+never count as passed.
 
 Top-level tests
 ---------------
