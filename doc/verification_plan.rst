@@ -786,7 +786,7 @@ Netlist build
 where the RTL builds set 0. The netlist holds only the ports and the observation points that
 ``dv/gate/observe.py`` gathers (``ffe_y``, ``ffe_valid``, ``slicer_dec``, ``retime_y``,
 ``final_dec``, ``seq_state`` and ``cdr_freq``), so every other read inside ``arx_top`` is compiled
-out, and a run that asks for a check on one of those signals stops with "cannot run". The checks
+out, and a run that asks for a check on a signal the netlist lacks stops with "cannot run". The checks
 on the ports, the APB and ``irq`` run as in the RTL build, while the commit spacing, the table
 version and the snapshot against the last commit print ``CHECK <name> not run: netlist build`` and
 never count as passed.
