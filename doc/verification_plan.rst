@@ -238,6 +238,10 @@ moved, and commit_data_fields changes ``PRECODE`` and ``BIT_SWAP`` (Top-level te
    * - ``bounds_and_steps_apply_with_set`` (``arx_adapt_sva``)
      - the main tap, the four tap bounds, the rho cap and the six step sizes equal the values the
        checker forms from the inputs and ``s_outer`` of the cycle before
+   * - ``tap_load_copies_equal`` (``arx_adapt_sva``)
+     - every group copy of the tap load, registered from the next values of ``FORCE``, ``FREEZE`` and
+       the sequencer's restart, equals the load formed from their present values in every cycle
+       after the first reset
    * - ``a_mon_set_edge`` (``arx_mon_sva``)
      - every field of the ``MON`` set reaches the monitor's logic one edge after it is in force,
        ``PE_THR`` through the registered limit
