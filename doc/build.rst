@@ -1229,12 +1229,16 @@ every bit of ``m_rx_valid``, ``irq``, ``m_pi_code``, ``m_skew_trim``, ``s_apb_pr
 ``s_apb_pslverr`` known after reset. On the netlist of revision 1e04409 ``make gate-reset-logic``
 was started and stopped while Icarus compiled the netlist (4.8 GB at that point).
 
-``make gate-sim`` fails on the same netlist while it compiles the harness. ``link.cpp`` and
-``gain.cpp`` read internal signals of the RTL (``gain_steps``, ``slicer_err``, the clock loop's
-trace signals) that neither the netlist nor its observation points (``dv/gate/observe.py``) provide,
-and no switch leaves them out, so the gate-level cold start has no result (known issues). ``make
-gate-sim-rtl`` passed at 36 lanes on revision 7f02eea, whose RTL is that of the present revision
-(Harness at 36 lanes).
+``make gate-sim`` compiles once the harness is built with ``ARX_NETLIST=1`` (verification plan,
+Netlist build), which leaves out every read of an internal signal other than the observation
+points. On the 36-lane netlist of revision dd572d0 (``make gate-synth GATE_LANES=36``, 24 min 56 s
+at a peak of 1.6 GB) the observation step found all seven points, verilation took 480 s into 601
+C++ files, the compile at ``-O0`` with two jobs took about 28 minutes, and the run took about 3
+minutes. It passed: data valid at cycle 21,877 (23,413 in ``make gate-sim-rtl`` on the same RTL,
+whose flip-flops start from other random values), no slicer, tentative or detector error in 347,544
+symbols, ``CNT_PRBS_ERR`` 0 with the PRBS checker locked, and no interrupt. The checks of the commit
+spacing, the table version and the snapshot against the last commit printed that they were not run
+in the netlist build.
 
 In Icarus the PDK's models are the cost. Compiling ``arx_tical`` alone (176,238 cells) took 2.23 GB
 with them and 1.56 GB with the cells written as their Liberty functions, against 0.78 GB for reading

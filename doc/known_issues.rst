@@ -111,10 +111,12 @@ Targets and tests
        of each instance, so ``make synth-compare`` found boundary pins up to 33.7 ps pessimistic
        against flat timing, and none optimistic (build document, Results).
    * - gate-level runs
-     - ``make gate-sim`` fails to compile, because its harness reads internal RTL signals that the
-       netlist does not provide, so the gate-level cold start has no result (build document,
-       Gate-level runs). Every run uses the 36-lane build, because the small build's netlist is
-       beyond both simulators in the memory of this machine.
+     - Every run uses the 36-lane build, because the small build's netlist is beyond both
+       simulators in the memory of this machine. The netlist build of the harness cannot compare
+       with the bit-exact model and does not run the checks of the commit spacing, the table version
+       and the snapshot against the last commit, which need internal signals (verification plan,
+       Netlist build). It reports the ingress rail counts with the reset corrections, because it
+       cannot see the calibrated ones.
    * - sequencer testbench seeds outside CI
      - ``arx_seq_tb`` passes its CI seeds 1 to 3. Seed 7 misses the cover goal of a timeout in every
        timed stage and seed 6 that of a window mean on a threshold, and neither is a failed check.

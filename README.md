@@ -167,10 +167,10 @@ option line that repeats it.
 | `make coverage` | line, branch and cover-point coverage |
 | `make synth`, `make synth-unit UNIT=<unit> UNIT_LANES=<n>`, `make synth-arcs`, `make synth-compare` | synthesis and timing |
 | `make pnr-<unit>`, `make pnr-check` | layout of one unit of the small build and the check of its reports |
-| `make gate-synth`, `make gate-sim-rtl`, `make gate-reset`, `make gate-reset-logic`, `make gate-reset-yosys` | gate-level runs at 36 lanes |
+| `make gate-synth`, `make gate-sim`, `make gate-sim-rtl`, `make gate-reset`, `make gate-reset-logic`, `make gate-reset-yosys` | gate-level runs at 36 lanes |
 
-Layout and the gate-level runs are not part of CI. `make gate-reset` and `make gate-reset-yosys`
-have passed on the present RTL, and `make gate-sim` has no result (known issues). Tools: Verilator
+Layout and the gate-level runs are not part of CI. `make gate-sim` (a cold start of the 36-lane netlist
+to data valid with the PRBS checked) passed on revision dd572d0 (build document, Gate-level runs). Tools: Verilator
 5.052, slang, Yosys with read_slang, SymbiYosys with Yices, Python 3 with NumPy and SciPy, and
 OpenROAD-flow-scripts with the ASAP7 platform for synthesis and layout.
 
