@@ -16,9 +16,6 @@ calibration) changes only between words.
                     +--> m_skew_trim
    sig_det -> sync -> seq (stage enables, link_up) --> every loop
 
-Every setting that the register file will drive is held at its reset value by the top until the
-register file is built. `Settings`_ lists them.
-
 Formats
 -------
 
