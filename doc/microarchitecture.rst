@@ -1190,8 +1190,8 @@ only while ``m_ready`` is high, so neither can take a commit that the other refu
 The path into the tables register holds the 8 x 10-bit multiply rho T[i], its rounding add, one
 more add and the clamp.
 
-Signal scale
-~~~~~~~~~~~~
+Signal scale of a bank
+~~~~~~~~~~~~~~~~~~~~~~
 
 The same stage gives every bank its signal scale, half the span of the outer targets, and the
 reciprocal of that scale against the reference scale of 96. The loops and thresholds that depend on
@@ -1624,7 +1624,7 @@ Starting targets
 ~~~~~~~~~~~~~~~~
 
 The clock loop and the timing correction are scaled by the outer target of the table stage
-(`Signal scale`_), and during frequency acquisition and phase lock that target is the one the
+(`Signal scale of a bank`_), and during frequency acquisition and phase lock that target is the one the
 adaptation starts from. The calibration's mean magnitude per sample M (``s_mag``, integer LSB)
 therefore sets the starting targets. For equiprobable PAM4 the mean magnitude is 2/3 of the outer
 level, so at the edge where ``start`` is high (the sequencer leaving ADC calibration) both sets of
