@@ -16,13 +16,15 @@ Features not yet built
    * - ``make pnr`` passing
      - Every unit has passed its own ``make pnr-<unit>`` and the layout check, but never in one
        ``make pnr`` call, because the host's memory holds two routers beside other work.
-   * - layout of the calibration and the equalizer
-     - The calibration's skew estimator and own logic, and the equalizer's word-level logic, are
-       past what one router holds, so they are timed by ``make synth`` only (build document, Layout
-       results).
+   * - layout of the calibration
+     - The calibration's skew estimator (65,168 cells in the 36-lane netlist) and the unit's own
+       logic have no size that one router holds, so only its repeated slice is laid out and the
+       rest is timed by ``make synth`` only. A form that takes the interval sums and deviations
+       slice by slice was built and cut the estimator to 23,792 cells, but ``trim_recentre`` then
+       failed with one symbol error in the large build, so it is not in the design.
    * - release
-     - No release is made while the two layout items above, the gate-level cold start, the slew
-       limit and the two-core CI time below are open.
+     - No release is made while the calibration's layout above, the one ``make pnr`` call and the
+       items of the results below are open.
    * - relative branch-metric scale
      - The detector's branch-metric clip (63) and shift (4) are absolute (microarchitecture,
        Branch-metric scale), so above a signal scale of about 95 the reliability grades are lower
@@ -53,6 +55,11 @@ Targets and tests
        large-build seeds). ``rails_optical_half_low_snr`` therefore runs at a seed without such a
        step and requires a step after the fall (``--expect-step-after-event``). Holding steps until
        data valid would remove the chance but is not built.
+   * - ``trim_recentre`` at other seeds, large build
+     - The case passes at its seed (85), but with the same options seed 87 ends with one symbol
+       error about 600 cycles after the skew inversion, and seed 89 fails its check that the trim
+       sum reaches the re-centring bound. The cause has not been found, and no seed other than 85
+       is in the suite.
    * - strong-postcursor channel and the ADC range
      - At the harness's analog gain this channel sits at the top of the input range and clips at the
        ADC, which the float model does not, so below 19 dB its SER is about three times the float
