@@ -209,8 +209,8 @@ synth-unit:
 # A unit under 40,000 cells at 72 lanes is laid out whole. A larger one is laid out at the parameters
 # below, which keep a run near an hour. The equalizer's smallest word (15 lanes) and the calibration's
 # 36 slices are past what one router holds in memory, so the equalizer is laid out as its lane group
-# and its word logic, and the calibration as its repeated slice and its skew estimator, each at its
-# size in the small build.
+# and its word logic, and the calibration as its repeated slice, each at its size in the small
+# build.
 PNR_UNITS = arx_seq arx_decode arx_table arx_csr arx_mon arx_adapt arx_cdr arx_retime \
   arx_ingress arx_slicer arx_tical_slice arx_ffe_group arx_ffe_word arx_mlse
 PNR_SIZE_arx_seq = LANES 72
