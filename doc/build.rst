@@ -473,14 +473,23 @@ limits, for example), so it times paths that the flat run drops.
 Results
 -------
 
-``make synth`` on revision 15ddeaa, whose RTL is that of the present revision, signs off the large
-build with a worst setup slack of +446 ps at the slow corner. Its per-unit figures are in the README
-(Synthesis). The run took 42 minutes to the netlist and 15 minutes of timing at a peak of 4.0 GB,
-beside the clock loop's layout and the 36-lane gate-level synthesis. Its slew check finds 15 model
-pins over the libraries' 320 ps limit (437.7 ps), all on one net, ``u_adapt/load_group[0]``, which
-fans out to the 15 free tap integrators of ``arx_adapt``, and no driver over its capacitance limit.
-That net is not yet replicated. The calibration's window-start strobe is no longer over the limit,
-because the flow now splits kept registers into single bits before synthesis (Synthesis).
+``make synth`` on revision be58622, whose RTL is that of the present revision, signs off the large
+build with a worst setup slack of +497 ps at the slow corner (``u_cdr``, the timing detector's word
+total). Its per-unit figures are in the README (Synthesis). The run took 45 minutes to the netlist
+(3.4 GB) and about 7 minutes of hierarchical timing (3.9 GB), beside a two-core CI run, the
+36-lane gate-level synthesis and gate-level simulation. Its slew check finds no model pin over the
+libraries' 320 ps limit and no driver over its capacitance limit outside the reset nets. On the
+reset nets, which layout buffers, 53 model pins are over the slew limit (461.2 ps at the worst,
+on the reset of the 15 free tap integrators, the 36 calibration slices and two slicer pins) and
+the driver ``u_rx_reset_sync.stage_reg[1]`` is over its capacitance limit (128.0 against 92.2).
+
+The net ``u_adapt/load_group[0]``, which drove the ``load`` input of the 15 free tap integrators,
+was 437.7 ps at the model pins in the run of revision 15ddeaa (+446 ps, 42 minutes to the netlist
+and 15 minutes of timing). The load now reaches each group of three integrators from its own
+registered copy (microarchitecture, Adaptation), and ``make synth-hier UNIT=arx_adapt
+UNIT_LANES=144`` measured the ``load`` pins at 47.8 ps, against 792.7 ps in the same run of the
+unreplicated net. The calibration's window-start strobe is no longer over the limit, because the
+flow splits kept registers into single bits before synthesis (Synthesis).
 
 ``make synth`` on revision 94be129, whose RTL is the same, wrote its netlist in 130 minutes at a
 peak of 3.4 GB beside two layouts and a CI run (3,134,446 cells, with the detector at 1,602,769, the

@@ -106,9 +106,9 @@ Targets and tests
      - The proof covers the step at two states, as the requirements ask. The four-state step was
        undecided after ten minutes and is not in the target.
    * - slew and capacitance limits at block inputs
-     - ``make synth`` (revision 15ddeaa) finds one net, ``u_adapt/load_group[0]``, over the 320 ps
-       slew limit, because it is not yet replicated (build document, Results). The reset nets are
-       waived from both limits while the reset is unbuffered.
+     - ``make synth`` (revision be58622) finds no pin over the 320 ps slew limit and no driver over
+       its capacitance limit except on the reset nets, which are waived from both limits because
+       synthesis leaves them unbuffered and layout buffers them (build document, Results).
    * - ``.ci/run`` on two cores
      - The limit is 90 minutes. The last two-core run (revision 94be129) took 164 minutes beside a
        host loaded at about twice its cores, and no two-core run on an otherwise idle host has been

@@ -80,27 +80,29 @@ the figures behind each row (Top-level measurements, Reliability grades and Cont
 
 | unit of arx_top, large build, slow corner (ASAP7 WC, 2,711 ps) | cells | worst setup slack, ps | make target |
 |---|---|---|---|
-| arx_top, whole block, hierarchical timing | 3,134,446 | +446 | `make synth` |
-| u_adapt (arx_adapt) | 38,915 | +996 | `make synth` |
-| u_cdr (arx_cdr) | 45,819 | +446 | `make synth` |
-| u_csr.u_apb (arx_csr_apb) | 12,757 | +7,476 | `make synth` |
-| u_csr.u_rx (arx_csr_rx) | 11,864 | +2,123 | `make synth` |
-| u_decode (arx_decode) | 3,171 | +2,229 | `make synth` |
-| u_ffe (arx_ffe) | 622,893 | +1,367 | `make synth` |
-| u_ingress (arx_ingress) | 138,578 | +1,084 | `make synth` |
-| u_mlse (arx_mlse) | 1,602,769 | +956 | `make synth` |
-| u_mon (arx_mon) | 20,850 | +1,452 | `make synth` |
-| u_retime (arx_retime) | 66,240 | +1,221 | `make synth` |
-| u_seq (arx_seq) | 5,110 | +1,106 | `make synth` |
-| u_slicer (arx_slicer) | 170,966 | +827 | `make synth` |
-| u_slicer_final (arx_slicer) | 170,966 | +827 | `make synth` |
-| u_table (arx_table) | 9,252 | +1,322 | `make synth` |
-| u_tical (arx_tical) | 214,029 | +1,235 | `make synth` |
+| arx_top, whole block, hierarchical timing | 3,169,847 | +497 | `make synth` |
+| u_adapt (arx_adapt) | 39,832 | +1,014 | `make synth` |
+| u_cdr (arx_cdr) | 45,829 | +497 | `make synth` |
+| u_csr.u_apb (arx_csr_apb) | 12,751 | +7,442 | `make synth` |
+| u_csr.u_rx (arx_csr_rx) | 11,877 | +2,130 | `make synth` |
+| u_decode (arx_decode) | 2,967 | +2,297 | `make synth` |
+| u_ffe (arx_ffe) | 623,599 | +1,399 | `make synth` |
+| u_ingress (arx_ingress) | 133,997 | +1,079 | `make synth` |
+| u_mlse (arx_mlse) | 1,638,796 | +953 | `make synth` |
+| u_mon (arx_mon) | 21,068 | +1,465 | `make synth` |
+| u_retime (arx_retime) | 66,177 | +1,206 | `make synth` |
+| u_seq (arx_seq) | 4,970 | +1,110 | `make synth` |
+| u_slicer (arx_slicer) | 170,696 | +852 | `make synth` |
+| u_slicer_final (arx_slicer) | 170,696 | +852 | `make synth` |
+| u_table (arx_table) | 9,256 | +1,353 | `make synth` |
+| u_tical (arx_tical) | 217,069 | +1,288 | `make synth` |
 
-Every row comes from one run of `make synth` on revision 15ddeaa. `make synth` checks setup only,
-and times every repeated block alone against its timing model at the top. The slack of a unit is the
-worse of its paths at the top and inside its repeated blocks. The run finds one net over the slew
-limit (known issues). The build document (Synthesis) gives the method, the run's conditions and the
+Every row comes from one run of `make synth` on revision be58622, whose RTL is that of the present
+revision. `make synth` checks setup only, and times every repeated block alone against its timing
+model at the top. The slack of a unit is the worse of its paths at the top and inside its repeated
+blocks, and `u_ffe` counts its 16 lane groups and its word module. No model pin is over the slew
+limit and no driver over its capacitance limit, except on the reset nets, which are left to layout
+(known issues). The build document (Synthesis) gives the method, the run's conditions and the
 figures of earlier runs.
 
 ## Layout
