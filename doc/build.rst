@@ -1238,6 +1238,14 @@ every bit of ``m_rx_valid``, ``irq``, ``m_pi_code``, ``m_skew_trim``, ``s_apb_pr
 ``s_apb_pslverr`` known after reset. On the netlist of revision 1e04409 ``make gate-reset-logic``
 was started and stopped while Icarus compiled the netlist (4.8 GB at that point).
 
+On revision be58622, whose RTL is that of the present revision, ``make gate-synth GATE_LANES=36``
+wrote the netlist in about 25 minutes, and ``make gate-reset`` passed on it with every bit of
+``m_rx_valid``, ``irq``, ``m_pi_code``, ``m_skew_trim``, ``s_apb_pready`` and ``s_apb_pslverr``
+known (all 0) after reset. ``make gate-sim`` passed on the same netlist: verilation took 580 s at
+6.8 GB, data valid came at cycle 21,877, and the 347,544 symbols after it had no slicer, tentative
+or detector error, with 72 bits delivered in every one of the 8,003 cycles and 52 phase wraps while
+valid. The run below on revision dd572d0 was the first.
+
 ``make gate-sim`` compiles once the harness is built with ``ARX_NETLIST=1`` (verification plan,
 Netlist build), which leaves out every read of an internal signal other than the observation
 points. On the 36-lane netlist of revision dd572d0 (``make gate-synth GATE_LANES=36``, 24 min 56 s

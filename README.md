@@ -171,8 +171,10 @@ option line that repeats it.
 | `make pnr-<unit>`, `make pnr-check` | layout of one unit of the small build and the check of its reports |
 | `make gate-synth`, `make gate-sim`, `make gate-sim-rtl`, `make gate-reset`, `make gate-reset-logic`, `make gate-reset-yosys` | gate-level runs at 36 lanes |
 
-Layout and the gate-level runs are not part of CI. `make gate-sim` (a cold start of the 36-lane netlist
-to data valid with the PRBS checked) passed on revision dd572d0 (build document, Gate-level runs). Tools: Verilator
+Layout and the gate-level runs are not part of CI. On revision be58622, whose RTL is that of the present
+revision, `make gate-sim` (a cold start of the 36-lane netlist to data valid with the PRBS checked)
+and `make gate-reset` (the netlist from unknown state in Icarus, every control output known after
+reset) passed (build document, Gate-level runs). Tools: Verilator
 5.052, slang, Yosys with read_slang, SymbiYosys with Yices, Python 3 with NumPy and SciPy, and
 OpenROAD-flow-scripts with the ASAP7 platform for synthesis and layout.
 
