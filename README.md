@@ -71,7 +71,7 @@ the figures behind each row (Top-level measurements, Reliability grades and Cont
 | register writes, commits, forces and resets of either domain in traffic | no gap, loss or duplicate | met in both builds | `make test` (`reg_traffic`, `commit_fields`, `commit_data_fields`, `force_*_traffic`, `reset_*`) | e7cac7a |
 | the block's PRBS error count against the harness count | equal | equal | `make test` (`prbs_noise`) | 685ce77 |
 | samples at the 8-bit rails, ingress output against the ADC, optical channel | no higher | none at the ingress in both builds | `make test` (`rails_optical`) | 94be129 |
-| samples at the rails at half the analog gain, from 10,240 cycles after a fall of the SNR or a rise of the gain | no higher | none in both builds | `make test` (`rails_optical_half_low_snr`, `rails_optical_ramp`) | 94be129 |
+| samples at the rails at half the analog gain, from 10,240 cycles after a fall of the SNR or a rise of the gain | no higher | none in both builds, with a gain step after the fall | `make test` (`rails_optical_half_low_snr`, `rails_optical_ramp`) | 685ce77 |
 | a gain of 1.25 written in traffic (`CAL_SCALE.FACTOR` 320, `COMMAND.GAIN_WRITE`) | exact, no error, gap or slip | met in both builds | `make test` (`cal_gain_write`, `cal_gain_refused`) | 94be129 |
 | monitor counters in a snapshot against the testbench's counts | exact | exact in both builds | `make test` (`snapshot_counts`) | 94be129 |
 | line coverage of the RTL, small build | 90 percent | 100.0 percent | `make coverage` | f8df556 |
