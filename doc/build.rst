@@ -1867,34 +1867,44 @@ gain and lets the SNR fall from 32 to 15 dB, and ``rails_optical_ramp`` raises t
 rise, and found none at the ingress there in both builds. Every run took one step, the rise caused
 no error, and the model replay was exact.
 
-.. list-table:: Gain steps and ingress samples at the rails from data valid on, revision 94be129
+.. list-table:: Gain steps and ingress samples at the rails from data valid on
    :header-rows: 1
 
    * - case
      - build
      - gain step
      - ingress at the rails
-   * - ``rails_optical_half_low_snr``
+     - revision
+   * - ``rails_optical_half_low_snr``, seed 127
      - small
-     - cycle 5,904, in frequency acquisition
-     - none
-   * - ``rails_optical_half_low_snr``
+     - 939 cycles after the fall
+     - 14 of 1,518,336 samples (9.2e-6)
+     - dd572d0
+   * - ``rails_optical_half_low_snr``, seed 127
      - large
      - 939 cycles after the fall
-     - 2.7e-5 of the samples after the fall
+     - 84 of 3,036,672 samples (2.8e-5)
+     - dd572d0
    * - ``rails_optical_ramp``
      - small
      - 10,667 cycles into the ramp
      - 8 samples in the rise
+     - 94be129
    * - ``rails_optical_ramp``
      - large
      - 9,131 cycles into the ramp
      - 4 samples in the rise
+     - 94be129
 
-In the small build at seed 120 the window peak of ``rails_optical_half_low_snr`` is still at the
-rails while the sampling phase drifts in frequency acquisition, and the only step is taken there,
-long before the SNR falls. The ingress then clips nothing over the whole run (largest ingress
-magnitude 120 against 97 at the ADC), so the case does not show the reaction to the fall.
+``rails_optical_half_low_snr`` reads ``ST_GAIN.STEPS`` in a snapshot that ends before the fall and in
+one at the start of its rail check, and fails unless the count rose between them
+(``--expect-step-after-event``). A step before the fall is legal, because ``PEAK_TARGET`` (124) is
+within 2.4 percent of ``STEP_LIMIT`` (127), and it happens by chance. At seed 120 the window peak
+of the small build reached the rails in two windows of frequency acquisition, the only step was
+taken at cycle 5,904, and the fall to 15 dB then stayed under the limit, so that seed fails the
+check. One of nine small-build seeds (120 to 128) and none of eight large-build seeds stepped
+early. The case runs at seed 127, where the fall raises the noise at the ADC from 0.88 to 6.23 LSB
+rms against a noiseless peak of 70.6 LSB, and the step follows within three windows.
 
 ``cal_gain_write`` writes a gain of 1.25 in traffic (``CAL_SCALE.FACTOR`` 320,
 ``COMMAND.GAIN_WRITE``). The common gain C becomes C' = (C x F + 128) >> 8, the targets are scaled,
