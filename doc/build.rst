@@ -2296,6 +2296,16 @@ after the start, test of the small build 208 s (111 of 111 cases), test of the l
 (100.0 percent of lines, 99.3 percent of branches, 36 of 36 cover points) and mutants 603 s (34 of
 35 rows killed, M22 waived as equivalent).
 
+A run of revision 685ce77, whose code is that of the present revision, in a clean clone with an
+empty ``HOME`` and no standard input, pinned to two cores (``taskset -c 0,1``, so ``nproc`` gives 2)
+that no other job used, passed every step in 5,149 s (86 minutes), under the limit of 100 minutes.
+The other six cores ran the whole-block synthesis and the gate-level runs. Its steps took: lint
+308 s, with ``make test-build-all`` beside it ending 1,298 s after the start, test of the small
+build 532 s (116 of 116 cases), test of the large build 950 s (108 of 108), elab 123 s, formal 41 s,
+model-checks 16 s, coverage-build 566 s, coverage 580 s (100.0 percent of lines, 99.3 percent of
+branches, 40 of 40 cover points) and mutants 1,223 s (34 of 35 rows killed, M22 waived as
+equivalent).
+
 A run of revision f8df556 in a clean clone with an empty ``HOME``, pinned to six cores of the
 8-core host beside a layout, the whole-block synthesis and a gate-level run, passed every step in
 4,667 s (78 minutes): lint 330 s, with ``make test-build-all`` beside it ending 999 s after the

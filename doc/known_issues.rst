@@ -109,10 +109,6 @@ Targets and tests
      - ``make synth`` (revision be58622) finds no pin over the 320 ps slew limit and no driver over
        its capacitance limit except on the reset nets, which are waived from both limits because
        synthesis leaves them unbuffered and layout buffers them (build document, Results).
-   * - ``.ci/run`` on two cores
-     - The limit is 90 minutes. The last two-core run (revision 94be129) took 164 minutes beside a
-       host loaded at about twice its cores, and no two-core run on an otherwise idle host has been
-       made (build document, Continuous integration).
    * - pessimism of hierarchical timing
      - A block timed alone sees neither the constants that the top ties to its inputs nor the slew
        of each instance, so ``make synth-compare`` found boundary pins up to 33.7 ps pessimistic

@@ -150,6 +150,9 @@ make -j"$jobs" lint && make -j"$jobs" test BUILD=small && make -j"$jobs" test BU
   && make -j"$jobs" coverage && make mutants MUTANT_JOBS="$jobs"
 ```
 
+Pinned to two cores, `bash .ci/run` of revision 685ce77 passed every step in 86 minutes (build
+document, Continuous integration).
+
 The simulator built by `make test` runs one link from cold start:
 
 ```
