@@ -23,8 +23,8 @@ Features not yet built
        slice by slice was built and cut the estimator to 23,792 cells, but ``trim_recentre`` then
        failed with one symbol error in the large build, so it is not in the design.
    * - release
-     - No release is made while the calibration's layout above, the one ``make pnr`` call and the
-       items of the results below are open.
+     - No release is made while the calibration's layout, the one ``make pnr`` call, the refusal of
+       a frequency lock at a wrong rate and the ``trim_recentre`` seeds below are open.
    * - relative branch-metric scale
      - The detector's branch-metric clip (63) and shift (4) are absolute (microarchitecture,
        Branch-metric scale), so above a signal scale of about 95 the reliability grades are lower
