@@ -1999,6 +1999,15 @@ output word belongs to slice n mod 36, so a slice contributes P = ``LANES``/36 s
 (4 in the large build, 2 in the small build). P is taken as a power of two, and other multiples of 36
 scale the loop gains.
 
+Every slice has its own module (``arx_tical_slice``), which holds the window sums, estimates and
+corrections of that slice, and the skew trims are kept in the skew estimator (``arx_tical_skew``).
+The logic that serves all slices is kept in one module beside them (``arx_tical_common``): the window
+timing and verdict, the update pipeline and the settling count, the registered copies of the settings
+and strobes for each group of slices, the common gain from the peak target, the mean magnitude and
+bin edge, the step peak, and both stages of arx_tical_reduce. arx_tical itself only connects these
+modules. The common module depends on ``LANES`` only through P and the burst limit of the step peak,
+so it is small enough to be laid out on its own at the size of a build.
+
 Windows
 ~~~~~~~
 

@@ -1776,7 +1776,7 @@ All 40 cover point rows are hit.
    * - ``arx_adapt_gain.v`` line 122
      - The background gain step's window count since the last step, held at 65,535. No case runs
        that many calibration windows after a step.
-   * - ``arx_tical.v`` line 453
+   * - ``arx_tical_common.v`` line 465
      - The calibration's mean magnitude saturated at 255. No case has a mean ingress magnitude of
        256 or more, which the 8-bit samples cannot reach.
 

@@ -22,6 +22,7 @@ rtl/seq/arx_seq.v
 rtl/tical/arx_tical_slice.v
 rtl/tical/arx_tical_skew.v
 rtl/tical/arx_tical_reduce.v
+rtl/tical/arx_tical_common.v
 rtl/tical/arx_tical.v
 rtl/adapt/arx_adapt_integrator.v
 rtl/adapt/arx_adapt_sample.v
