@@ -1234,6 +1234,22 @@ no delivered error.
        and the stages from phase lock to the detector stage within 34,000 cycles
        (``--max-stage-cycles``), the bounds of the reset timeouts given below. A run takes about
        5 s in the small build and 10 s in the large build.
+   * - acq_tone_postcursor_plus_303
+     - 303
+     - The options of flock_wrong_rate_postcursor at +150 ppm. In the large build frequency
+       acquisition times out twice, because F wanders between -0.95 and -1.69 code per cycle around
+       the line rate and two quiet windows never follow each other. FFE adaptation starts at cycle
+       47,902 and data valid misses 60,000 cycles. Known to fail in the large build.
+   * - acq_tone_postcursor_minus_324
+     - 324
+     - The same at -150 ppm, with the same stages and the same miss in the large build. Known to
+       fail in the large build.
+   * - acq_tone_postcursor_plus_304
+     - 304
+     - The options of flock_wrong_rate_postcursor at +150 ppm. In the large build data valid comes
+       at 23,413, and 658 cycles later the sequence detector delivers one wrong symbol while the
+       final slicer has none, in exact agreement with the bit-exact model. Known to fail in the
+       large build.
 
 A build without the sequence detector stops every case run with ``--expect-detector`` at once with a
 "cannot run" message.
