@@ -1355,12 +1355,13 @@ logarithm of the lane count, so at 8 lanes it has three of the seven levels of t
    * - ``arx_slicer``
      - ``LANES 8``
      - about 85,000 cells at 72 lanes, from the 144-lane synthesis
-   * - ``arx_tical_slice`` in place of ``arx_tical``
-     - ``PER_SLICE 2 PER_LOG 1``
+   * - ``arx_tical_slice`` and ``arx_tical_common`` in place of ``arx_tical``
+     - ``PER_SLICE 2 PER_LOG 1``, and ``LANES 72 PER_LOG 1``
      - the calibration has 36 slices, so 36 lanes is its smallest size, and there it has 179,831
        cells (``make synth-unit UNIT=arx_tical UNIT_LANES=36``, revision 85b92c1), past what one
-       router holds in this machine's memory. Its repeated slice is laid out at its size in the
-       small build (two samples a slice) in its place
+       router holds in this machine's memory. Its repeated slice and its common logic are laid out
+       at their sizes in the small build in its place. The skew estimator ``arx_tical_skew`` is
+       not laid out
    * - ``arx_ffe_group`` and ``arx_ffe_word`` in place of ``arx_ffe``
      - ``GROUP_LANES 3``, and ``LANES 72 GROUP_LANES 9``
      - ``arx_ffe`` at its smallest legal size (15 lanes, because the previous word's tail is 15
@@ -1626,6 +1627,18 @@ includes them.
      - 6 min
      - 1.8 GB
      - 8b4a86e
+   * - ``arx_tical_common``
+     - ``LANES 72 PER_LOG 1``
+     - 11,555
+     - 1,549.4
+     - +750.1
+     - +29.1
+     - +1,440.4
+     - +29.3
+     - 12,687, 0, 0
+     - 17 min
+     - 3.7 GB
+     - REVCOMMON
    * - ``arx_ffe_group``
      - ``GROUP_LANES 3``
      - 12,976
@@ -1663,11 +1676,17 @@ includes them.
      - 9.7 GB
      - 45d2275
 
-``arx_tical_slice`` stands in for the calibration (Sizes). The rest of ``arx_tical`` is not laid
-out: its own logic and the skew estimator ``arx_tical_skew``, which were 10,492 and 65,168 cells in
-the 36-lane netlist of ``make gate-synth`` on revision 94be129. The skew estimator holds the
-window and interval sums of all 36 slices and has no size parameter, so it is past what one router
-holds, and both parts are timed by ``make synth`` only (known issues). The equalizer's word-level
+``arx_tical_slice`` and ``arx_tical_common`` stand in for the calibration (Sizes). The common
+module holds all of the calibration's own logic and is laid out whole. The skew estimator
+``arx_tical_skew``, 65,168 cells in the 36-lane netlist of ``make gate-synth`` on revision
+94be129, holds the window and interval sums of all 36 slices and has no size parameter, so it is
+past what one router holds and is timed by ``make synth`` only (known issues). A form of the
+estimator that takes the interval sums and the deviations through one adder and one comparator, a
+slice per cycle, routed whole at about 25,000 cells with positive setup and hold slack at both
+corners and no DRC (``make pnr-arx_tical_skew`` on a revision outside this history). It was not
+merged, because its later trim steps change the run of ``cold_postcursor_minus`` in the small
+build, which then ends with two symbol errors of the sequence detector after data valid (known
+issues, Detector errors on the strong-postcursor channel). The equalizer's word-level
 logic (its coefficient sets, Booth digits, correction copies and sample history) is in the same
 position (Sizes).
 

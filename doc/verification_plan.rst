@@ -1246,10 +1246,12 @@ no delivered error.
        fail in the large build.
    * - acq_tone_postcursor_plus_304
      - 304
-     - The options of flock_wrong_rate_postcursor at +150 ppm. In the large build data valid comes
-       at 23,413, and 658 cycles later the sequence detector delivers one wrong symbol while the
-       final slicer has none, in exact agreement with the bit-exact model. Known to fail in the
-       large build.
+     - The options of flock_wrong_rate_postcursor at +150 ppm. In the large build the sequence
+       detector delivers one wrong symbol about 280 cycles after data valid while the final slicer
+       has none, in exact agreement with the bit-exact model. The ADC clips level 3 after level 3
+       on slices 8 to 10, whose drawn gain and offset put their peak at 153 to 155 LSB, so those
+       samples sit up to 20 codes below their expected value and the sequence 3 3 3 ties with
+       3 2 3. Known to fail in the large build.
 
 A build without the sequence detector stops every case run with ``--expect-detector`` at once with a
 "cannot run" message.
