@@ -27,6 +27,13 @@ localparam integer CAL_LEVEL_MIN_MAX = (1 << `ARX_F_CAL_LEVEL_LEVEL_MIN_W) - 1;
 localparam integer CAL_LEVEL_MIN_RST =
     (CAL_LEVEL_MIN_SCALED > CAL_LEVEL_MIN_MAX) ? CAL_LEVEL_MIN_MAX : CAL_LEVEL_MIN_SCALED;
 
+// the frequency-lock threshold scales with LANES, because the code rate and its wander in
+// acquisition follow the symbols per word while the threshold is in code per cycle squared
+localparam integer FLOCK_THR_SCALED = (`ARX_CDR_FLOCK_THR_BASE * LANES + 36) / 72;
+localparam integer FLOCK_THR_MAX = (1 << `ARX_F_CDR_FREQ_FLOCK_THR_W) - 1;
+localparam integer FLOCK_THR_RST =
+    (FLOCK_THR_SCALED > FLOCK_THR_MAX) ? FLOCK_THR_MAX : FLOCK_THR_SCALED;
+
 // shadow register order, grouped by set
 localparam integer CTRL = 0;
 localparam integer RETIME = 1;
@@ -157,7 +164,7 @@ function [78:0] shadow_entry;
           bits = field(`ARX_CDR_KF_ACQ_RST, `ARX_F_CDR_FREQ_KF_ACQ_LSB, `ARX_F_CDR_FREQ_KF_ACQ_W) |
               field(`ARX_CDR_FLOCK_WIN_RST, `ARX_F_CDR_FREQ_FLOCK_WIN_LSB,
                     `ARX_F_CDR_FREQ_FLOCK_WIN_W) |
-              field(`ARX_CDR_FLOCK_THR_RST, `ARX_F_CDR_FREQ_FLOCK_THR_LSB,
+              field(FLOCK_THR_RST, `ARX_F_CDR_FREQ_FLOCK_THR_LSB,
                     `ARX_F_CDR_FREQ_FLOCK_THR_W);
         end
         CDR_TRANS: begin
