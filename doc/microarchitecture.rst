@@ -418,7 +418,7 @@ in the small build. Both are inside the range of F and the slew limit of 4 codes
      - 7 (2,048 cycles)
    * - ``cfg_flock_thr``
      - frequency-lock threshold on the drift of the code rate, units of 2^-21 code per cycle squared
-     - 128
+     - 256 (large), 128 (small)
    * - ``cfg_hold_shift``
      - time constant of the mean of F, 2^(``cfg_hold_shift``) qualified words, reached after as many
        qualified words from a restart of the mean
@@ -626,9 +626,10 @@ line rate, and the sum takes a 4-bit step instead of the 28-bit F. A loop that s
 frequency detector pulls F slowly has a code rate that drifts at some rate r (code per cycle
 squared), and two successive advances then differ by r W^2. The threshold is therefore scaled by
 W^2 and is a limit on r itself. A window is quiet only while r < ``cfg_flock_thr`` x 2^-21 code per
-cycle squared. The reset threshold of 128 allows 2^-14 code per cycle squared. Over 512-cycle
-windows that is a difference of 1/32 code per cycle between window means, and over the reset window
-of 2,048 cycles it is a difference of 256 codes between advances (1/8 code per cycle). The unit
+cycle squared. The reset threshold is 128 x ``LANES`` / 72, which is 128 in the small build and 256
+in the large build. A threshold of 128 allows 2^-14 code per cycle squared. Over 512-cycle windows
+that is a difference of 1/32 code per cycle between window means, and over the reset window of
+2,048 cycles it is a difference of 256 codes between advances (1/8 code per cycle). The unit
 testbench shows the false lock that this rejects. It holds the detector sum constant in acquisition,
 so F and the code rate ramp steadily, and ``m_freq_lock`` must stay low at 2.25 times the limit and
 rise within four windows at 0.56 times it.
@@ -664,6 +665,45 @@ far more slowly than W^2, so a longer window gains margin.
      - 74
      - 158
      - 100 percent
+
+The threshold follows ``LANES`` because the code rate does. A frequency offset of 150 ppm is 0.691
+code per cycle in the small build and 1.382 in the large build, and the wander of the clock in
+acquisition grows in the same way. In the large build on the strong-postcursor channel under the
+tone, with PRBS15 and the sequence detector on, F moves between about 0.95 and 1.70 code per cycle
+while the phase wanders by several UI, and window means lie up to 0.3 code per cycle from the line
+rate. Both terms of F take part. Over 512 cycles the integral path and the frequency detector each
+move F by up to about 0.3 code per cycle, and the detector's part is mostly noise: the constant part
+of Q telescopes, but the cross terms of the TED with the fluctuation of Q do not. A threshold of 128
+passed only two thirds of these acquisitions within the timeout. The differences below were taken
+over 54 cold starts at ±150 ppm (``arx_sim --loop-trace``, revision d027af5), from the third
+window of each acquisition on.
+
+.. list-table:: Differences of successive advances, large build, strong-postcursor channel under the tone
+   :header-rows: 1
+
+   * - quantity
+     - value
+   * - acquisitions, windows
+     - 83, 323
+   * - rms difference
+     - 289 codes
+   * - largest difference
+     - 791 codes
+   * - quiet windows at 256 codes (threshold 128)
+     - 57 percent
+   * - quiet windows at 512 codes (threshold 256)
+     - 93 percent
+   * - acquisitions locked within the timeout, threshold 128
+     - 54 of 83
+   * - acquisitions locked within the timeout, threshold 256
+     - 82 of 83
+
+At a threshold of 256 (revision 33b67e2) the same 54 cold starts reached data valid between 21,365 and 41,853 cycles,
+53 of them with one frequency acquisition. Their windows at frequency lock had code rates of 1.19
+to 1.65 code per cycle, inside the wander of F, and every first window of phase lock ended steady.
+A ramp of F that the frequency detector drives while the loop slips is four times as steep in the
+large build, because K and b both follow ``LANES``, so it still exceeds the doubled threshold by
+twice the factor that it exceeds the threshold of the small build.
 
 The window must also stay short enough for the timeout. The flag rises at the end of the third
 window that starts with F settled, and at the end of the third window of the stage (6,144 counted
