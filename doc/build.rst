@@ -1638,7 +1638,7 @@ includes them.
      - 12,687, 0, 0
      - 17 min
      - 3.7 GB
-     - REVCOMMON
+     - 85a52d4
    * - ``arx_ffe_group``
      - ``GROUP_LANES 3``
      - 12,976
@@ -1865,6 +1865,68 @@ while the phase slipped by about 0.004 UI per cycle. On revision 69f6fb7, before
 step and the leading-one cell of the clock loop, the flag rose in that state after 12,306 cycles of
 frequency acquisition, the tracking gains of phase lock pulled the loop to the line rate, and the
 run reached data valid at 28,036 cycles.
+
+A series of cold starts on revision 58ad203 ran the options of ``flock_wrong_rate_postcursor``
+(strong-postcursor channel, the jitter tone, the detector on, ``--loop-trace``), changing only the
+seed and the sign of the offset, with the flat and optical channels under the same options beside
+them. A lock counts as one at a wrong rate when the code rate over the 1,024 cycles before the flag
+is more than 40 percent of the offset away from the line rate. The correct locks slipped by at most
+0.0038 UI per cycle and the wrong ones by at least 0.0053.
+
+.. list-table:: Cold starts under the tone, revision 58ad203
+   :header-rows: 1
+
+   * - build, channel, offset
+     - seeds
+     - failed
+     - latest data valid, cycles
+     - locks at a wrong rate
+     - frequency-acquisition timeouts
+   * - small, strong postcursor, -150 ppm
+     - 300 to 399
+     - 0
+     - 48,521
+     - 8
+     - 3
+   * - small, strong postcursor, +150 ppm
+     - 300 to 339
+     - 0
+     - 28,024
+     - 38
+     - 0
+   * - small, optical and flat, each sign
+     - 300 to 309
+     - 0
+     - 25,461
+     - 0
+     - 0
+   * - large, strong postcursor, -150 ppm
+     - 300 to 339
+     - 1 (324)
+     - 45,949, and none in 324
+     - 0
+     - 9
+   * - large, strong postcursor, +150 ppm
+     - 300 to 339
+     - 2 (303, 304)
+     - 47,997, and none in 303
+     - 0
+     - 7
+   * - large, optical and flat, each sign
+     - 300 to 309
+     - 0
+     - 28,021
+     - 0
+     - 0
+
+Every wrong-rate lock was still slipping when phase lock ended and was pulled in by FFE
+adaptation, at most 5,686 cycles after the flag, and FFE adaptation took 12,288 cycles in every run.
+Every timeout was one of frequency acquisition followed by a restart from ADC calibration. In seeds
+303 and 324 of the large build it came twice, because F wandered between -0.95 and -1.69 code per
+cycle around the line rate of -1.38 and two quiet windows never followed each other, so FFE
+adaptation began only at cycle 47,902 and data valid missed 60,000 cycles
+(``acq_tone_postcursor_plus_303``, ``acq_tone_postcursor_minus_324``). Seed 304 reached data valid
+at 23,413 and then delivered one detector error (``acq_tone_postcursor_plus_304``, known issues).
 
 Input range and gain
 ~~~~~~~~~~~~~~~~~~~~

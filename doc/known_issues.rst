@@ -16,15 +16,20 @@ Features not yet built
    * - ``make pnr`` passing
      - Every unit has passed its own ``make pnr-<unit>`` and the layout check, but never in one
        ``make pnr`` call, because the host's memory holds two routers beside other work.
-   * - layout of the calibration
-     - The calibration's skew estimator (65,168 cells in the 36-lane netlist) and the unit's own
-       logic have no size that one router holds, so only its repeated slice is laid out and the
-       rest is timed by ``make synth`` only. A form that takes the interval sums and deviations
-       slice by slice was built and cut the estimator to 23,792 cells, but ``trim_recentre`` then
-       failed with one symbol error in the large build, so it is not in the design.
+   * - layout of the calibration's skew estimator
+     - ``arx_tical_skew`` (65,168 cells in the 36-lane netlist) holds the sums of all 36 slices and
+       has no size that one router holds, so it is timed by ``make synth`` only. A form that walks
+       over the slices with one adder and one comparator routed at about 25,000 cells, but its later
+       trim steps change the run of ``cold_postcursor_minus``, which then ends with two detector
+       errors of the kind below in the small build, so it is not in the design.
    * - release
-     - No release is made while the calibration's layout, the one ``make pnr`` call, the refusal of
-       a frequency lock at a wrong rate and the ``trim_recentre`` seeds below are open.
+     - No release is made while the skew estimator's layout, the one ``make pnr`` call and the
+       detector errors on the strong-postcursor channel below are open.
+   * - branch metric at a clipped sample
+     - The expected values are formed from the level targets and rho alone, so a sample that the
+       ADC clipped is charged for its full distance from an expected value beyond the rail. A branch
+       metric that knows about saturation is not built (Detector errors on the strong-postcursor
+       channel, below).
    * - relative branch-metric scale
      - The detector's branch-metric clip (63) and shift (4) are absolute (microarchitecture,
        Branch-metric scale), so above a signal scale of about 95 the reliability grades are lower
@@ -55,24 +60,30 @@ Targets and tests
        large-build seeds). ``rails_optical_half_low_snr`` therefore runs at a seed without such a
        step and requires a step after the fall (``--expect-step-after-event``). Holding steps until
        data valid would remove the chance but is not built.
-   * - ``trim_recentre`` at other seeds, large build
-     - The case passes at its seed (85), but with the same options seed 87 ends with one symbol
-       error about 600 cycles after the skew inversion, and seed 89 fails its check that the trim
-       sum reaches the re-centring bound. The cause has not been found, and no seed other than 85
-       is in the suite.
+   * - landing check of ``trim_recentre``
+     - The case requires the trim sum to land exactly on the re-centring bound at least once, which
+       happens by chance because the sum moves by several codes in an interval. It passes at its
+       seed in both builds. With the same options large-build seed 87 misses the landing, with every
+       re-centring correct and no error.
+   * - detector errors on the strong-postcursor channel
+     - At the harness's analog gain the channel's peak is 144 LSB before the slice errors, so a
+       slice drawn with +4 percent gain and +5 LSB offset clips level 3 after level 3 (or 0 after 0)
+       up to 20 codes short of its expected value. Two neighbouring such slices let a wrong
+       sequence tie with the right one, so ``acq_tone_postcursor_plus_304`` (large build) delivers
+       one detector error at 32 dB while the final slicer has none, at about 3e-6 per symbol in that
+       draw. Any change of the calibration's trajectory can expose the same event in other cases.
    * - strong-postcursor channel and the ADC range
      - At the harness's analog gain this channel sits at the top of the input range and clips at the
        ADC, which the float model does not, so below 19 dB its SER is about three times the float
        model's. No target names its accuracy.
    * - frequency lock at a steady wrong rate
      - The frequency-lock rule only sees whether the code rate has stopped moving, so it also
-       accepts a loop that slips at a steady rate, and the first phase-lock window can still end
-       steady. ``flock_wrong_rate_postcursor`` locks at 1.240 code per cycle against 0.691 (small
-       build) and is pulled in during FFE adaptation, with data valid at 30,090 cycles. The
-       sequencer cannot hang there, but such a lock can hold until the adaptation timeout, 32,000
-       cycles after the flag, so the 60,000-cycle bound then rests on adaptation pulling the loop
-       in (build document, Cold start to data valid). A refusal on the rotation of the phase error
-       is not built.
+       accepts a loop that slips at a steady rate. On the strong-postcursor channel under the tone
+       the small build locks so in 38 of 40 starts at +150 ppm and 8 of 100 at -150 ppm (seeds 300
+       and up), and FFE adaptation pulls every one in within 5,686 cycles of the flag, so none
+       delayed data valid. No large-build start locked so in 80. The sequencer cannot hang there,
+       but the 60,000-cycle bound then rests on adaptation (build document, Cold start to data
+       valid). A refusal on the rotation of the phase error is not built.
    * - equivalent mutants outside CI
      - M38 and M44 survive their testbenches and are proved equivalent by ``make formal-equiv``
        (about six minutes at one job each), which is outside CI.

@@ -673,34 +673,12 @@ tone, with PRBS15 and the sequence detector on, F moves between about 0.95 and 1
 while the phase wanders by several UI, and window means lie up to 0.3 code per cycle from the line
 rate. Both terms of F take part. Over 512 cycles the integral path and the frequency detector each
 move F by up to about 0.3 code per cycle, and the detector's part is mostly noise: the constant part
-of Q telescopes, but the cross terms of the TED with the fluctuation of Q do not. A threshold of 128
-passed only two thirds of these acquisitions within the timeout. The differences below were taken
-over 54 cold starts at ±150 ppm (``arx_sim --loop-trace``, revision d027af5), from the third
-window of each acquisition on.
+of Q telescopes, but the cross terms of the TED with the fluctuation of Q do not. Successive advances
+there differ by about 290 codes rms and by up to about 800, so a limit of 256 codes passes only
+about half of the windows and two quiet windows in a row often fail to come within the timeout,
+while a limit of 512 passes nearly all of them. The build document (Cold start to data valid) gives
+the cold starts at both thresholds.
 
-.. list-table:: Differences of successive advances, large build, strong-postcursor channel under the tone
-   :header-rows: 1
-
-   * - quantity
-     - value
-   * - acquisitions, windows
-     - 83, 323
-   * - rms difference
-     - 289 codes
-   * - largest difference
-     - 791 codes
-   * - quiet windows at 256 codes (threshold 128)
-     - 57 percent
-   * - quiet windows at 512 codes (threshold 256)
-     - 93 percent
-   * - acquisitions locked within the timeout, threshold 128
-     - 54 of 83
-   * - acquisitions locked within the timeout, threshold 256
-     - 82 of 83
-
-At a threshold of 256 (revision 33b67e2) the same 54 cold starts reached data valid between 21,365 and 41,853 cycles,
-53 of them with one frequency acquisition. Their windows at frequency lock had code rates of 1.19
-to 1.65 code per cycle, inside the wander of F, and every first window of phase lock ended steady.
 A ramp of F that the frequency detector drives while the loop slips is four times as steep in the
 large build, because K and b both follow ``LANES``, so it still exceeds the doubled threshold by
 twice the factor that it exceeds the threshold of the small build.

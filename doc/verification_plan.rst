@@ -1247,7 +1247,7 @@ no delivered error.
    * - acq_tone_postcursor_plus_304
      - 304
      - The options of flock_wrong_rate_postcursor at +150 ppm. In the large build the sequence
-       detector delivers one wrong symbol about 280 cycles after data valid while the final slicer
+       detector delivers one wrong symbol 658 cycles after data valid while the final slicer
        has none, in exact agreement with the bit-exact model. The ADC clips level 3 after level 3
        on slices 8 to 10, whose drawn gain and offset put their peak at 153 to 155 LSB, so those
        samples sit up to 20 codes below their expected value and the sequence 3 3 3 ties with

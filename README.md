@@ -128,7 +128,7 @@ every unit in the table is that of the present revision.
 | arx_cdr | whole | 28,895 | 3,429.4 | +185.6 | +44.3 | +1,239.1 | +44.3 | every net, 0 | 15ddeaa | `make pnr-arx_cdr` |
 | arx_retime | `LANES 8` | 21,853 | 2,788.7 | +794.2 | +30.6 | +1,530.5 | +24.1 | every net, 0 | 45d2275 | `make pnr-arx_retime` |
 | arx_tical_slice | `PER_SLICE 2 PER_LOG 1` | 3,510 | 449.5 | +968.3 | +17.2 | +1,293.6 | +51.4 | every net, 0 | 8b4a86e | `make pnr-arx_tical_slice` |
-| arx_tical_common | `LANES 72 PER_LOG 1` | 11,555 | 1,549.4 | +750.1 | +29.1 | +1,440.4 | +29.3 | every net, 0 | REVCOMMON | `make pnr-arx_tical_common` |
+| arx_tical_common | `LANES 72 PER_LOG 1` | 11,555 | 1,549.4 | +750.1 | +29.1 | +1,440.4 | +29.3 | every net, 0 | 85a52d4 | `make pnr-arx_tical_common` |
 | arx_ffe_group | `GROUP_LANES 3` | 12,976 | 1,841.7 | +1,260.0 | +19.9 | +1,740.7 | +69.2 | every net, 0 | d45b5f9, corner step of 60fa3a2 | `make pnr-arx_ffe_group` |
 | arx_ffe_word | `LANES 72 GROUP_LANES 9` | 3,749 | 513.4 | +1,375.2 | +19.4 | +1,799.1 | +37.4 | every net, 0 | c3b962a | `make pnr-arx_ffe_word` |
 | arx_mlse | `LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1` | 34,254 | 4,438.6 | +713.0 | +54.4 | +1,516.6 | +23.2 | every net, 0 | 45d2275 | `make pnr-arx_mlse` |
