@@ -1928,6 +1928,13 @@ adaptation began only at cycle 47,902 and data valid missed 60,000 cycles
 (``acq_tone_postcursor_plus_303``, ``acq_tone_postcursor_minus_324``). Seed 304 reached data valid
 at 23,413 and then delivered one detector error (``acq_tone_postcursor_plus_304``, known issues).
 
+The frequency-lock threshold of the large build now resets to 256 (microarchitecture
+specification, Frequency lock). On revision 368b7d2 the 80 large-build starts of the strong-postcursor
+rows above (seeds 300 to 339 at each sign) all reached data valid, at 41,853 cycles at the latest,
+and only one of them (seed 329 at -150 ppm) timed out once in frequency acquisition, against 16
+timeouts and two misses of data valid before. Seed 304 still ends with its detector error. The
+small build's threshold stays at 128, so its rows stand.
+
 Input range and gain
 ~~~~~~~~~~~~~~~~~~~~
 
