@@ -1705,14 +1705,16 @@ Top-level measurements
 ----------------------
 
 The figures of ``make test`` below were taken by ``bash .ci/run`` in a clean clone with an empty
-``HOME`` (Continuous integration), the cold-start cycles and the rail, gain-write and snapshot
-figures on revision 94be129 and the suite counts on revision f8df556. The RTL of both revisions is
-that of the present revision. ``make test`` runs the directed cases and the random seeds of
+``HOME`` (Continuous integration), the rail, gain-write and snapshot figures on revision 94be129 and
+the suite counts and cold-start cycles on revision 4131317. The RTL of 94be129 differs from the
+present RTL in restructures with every output unchanged, in the tap load of the adaptation, which
+equals the old load in every cycle, and in the large build's frequency-lock threshold, which acts in
+frequency acquisition only. ``make test`` runs the directed cases and the random seeds of
 ``dv/tests/cases/random_<build>.txt`` together, and every delivered word is PRBS-checked. A random
 case draws its link and its events in traffic from the seed (signal loss, saturation bursts, resets
 of either domain, register writes and commits, freeze, force and snapshots).
 
-.. list-table:: ``make test``, revision f8df556
+.. list-table:: ``make test``, revision 4131317
    :header-rows: 1
 
    * - build
@@ -1721,15 +1723,15 @@ of either domain, register writes and commits, freeze, force and snapshots).
      - passed
      - known-failing
    * - small
-     - 99
+     - 103
      - 16
-     - 115 of 115
+     - 119 of 119
      - none
    * - large
-     - 99
+     - 103
      - 8
-     - 107 of 107
-     - none
+     - 110 of 111
+     - ``acq_tone_postcursor_plus_304`` (known issues)
 
 SER
 ~~~
@@ -1826,7 +1828,7 @@ skews up to 0.05 UI. The table gives the range
 over the ``cold_*``, ``flock_tone_*`` and ``jitter_*`` cases of each condition, with the detector on
 unless stated.
 
-.. list-table:: Cycles to data valid, ``make test``, revision 94be129
+.. list-table:: Cycles to data valid, ``make test``, revision 4131317
    :header-rows: 1
 
    * - condition
@@ -1834,19 +1836,19 @@ unless stated.
      - large build
    * - flat, optical and strong-postcursor channels at +150 and -150 ppm
      - 21,365 to 24,437
-     - 21,365 to 24,437
+     - 21,365 to 23,413
    * - jitter tone on every channel at +150 and -150 ppm, detector on and off
      - 20,341 to 34,022
-     - 21,365 to 27,509
+     - 21,365 to 24,437
    * - half the harness's analog gain
      - 22,901 to 26,485
      - 22,901 to 29,559
    * - top of the input range
      - 19,829 to 24,437
-     - 21,365 to 24,437
+     - 21,365 to 23,413
    * - after the gain returns to 1.0 from twice the gain
      - 20,910 to 23,982
-     - 20,910 to 23,982
+     - 20,910 to 23,470
 
 At twice the harness's analog gain the outer level at the cursor is 192 LSB against the ADC's 127,
 and 43 to 48 percent of the ADC samples are at the rails (harness of revision 0e8f2c8). This is

@@ -43,13 +43,15 @@ target.
 ## Measured results
 
 SER is that of the delivered data (`m_rx_data`, decided by the sequence detector) against the
-transmitted symbols. Since revisions 94be129 and f8df556 the RTL has changed only in the tap load
-of the adaptation, now in registered copies that equal the old load in every cycle (asserted in
-every run), and in two restructures that move the equalizer's word logic and the register file's
-shadow table into files of their own with every output unchanged. `make test` passed every case of
-both builds on revision 685ce77, whose RTL is that of the present revision, which is the revision
-given for the rows checked by its cases that have no figure of their own. The build document gives
-the figures behind each row (Top-level measurements, Reliability grades and Continuous integration).
+transmitted symbols. Since revisions 94be129 and f8df556 the RTL has changed in the tap load of the
+adaptation, now in registered copies that equal the old load in every cycle (asserted in every run),
+in three restructures that move the equalizer's word logic, the register file's shadow table and the
+calibration's own logic into files of their own with every output unchanged, and in the reset of
+`CDR_FREQ.FLOCK_THR`, which is 256 in the large build (was 128) and unchanged in the small build. That
+reset acts in frequency acquisition only. `make test` passed every case of both builds on revision
+4131317, except one large-build case known to fail, and that revision is the one given for the rows
+checked by its cases that have no figure of their own. The build document gives the figures behind
+each row (Top-level measurements, Reliability grades and Continuous integration).
 
 | target | required | measured | make target | revision |
 |---|---|---|---|---|
@@ -59,19 +61,19 @@ the figures behind each row (Top-level measurements, Reliability grades and Cont
 | SNR at SER 2e-4, optical channel, large build | within 0.3 dB of the float model, 18.692 dB | 18.876 dB | `make sweep BUILD=large CHANNEL=optical` | 3fd2891 |
 | SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm against no jitter, worst of the flat, optical and strong-postcursor channels, small build | at most 2 | 1.15 | `make jitter BUILD=small` and its `--channel` runs | 3fd2891 |
 | SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm against no jitter, worst of the flat, optical and strong-postcursor channels, large build | at most 2 | 1.15 | `make jitter BUILD=large` and its `--channel` runs | 3fd2891 |
-| cold start to data valid, worst case, small build | within 60,000 cycles | 34,022 cycles | `make test BUILD=small` (`cold_*`, `flock_tone_*`, `jitter_*`) | 94be129 |
-| cold start to data valid, worst case, large build | within 60,000 cycles | 29,559 cycles | `make test BUILD=large` (`cold_*`, `flock_tone_*`, `jitter_*`) | 94be129 |
-| bits per cycle from data valid on, no gap, loss or duplicate, small build | 144 | met | `make test BUILD=small` (`prbs_wraps`, `commit_*`) | 685ce77 |
-| bits per cycle from data valid on, no gap, loss or duplicate, large build | 288 | met | `make test BUILD=large` (`prbs_wraps`, `commit_*`) | 685ce77 |
-| directed and random top-level cases, small build | every case passes | 116 of 116 | `make test BUILD=small` | 685ce77 |
-| directed and random top-level cases, large build | every case passes | 108 of 108 | `make test BUILD=large` | 685ce77 |
-| equalizer, corrected word, detector output, reliability and decoded bits against the bit-exact model | exact | exact | `make test` (`model_match`, `commit_traffic`, unit testbenches) | 685ce77 |
+| cold start to data valid, worst case, small build | within 60,000 cycles | 34,022 cycles | `make test BUILD=small` (`cold_*`, `flock_tone_*`, `jitter_*`) | 4131317 |
+| cold start to data valid, worst case, large build | within 60,000 cycles | 29,559 cycles | `make test BUILD=large` (`cold_*`, `flock_tone_*`, `jitter_*`) | 4131317 |
+| bits per cycle from data valid on, no gap, loss or duplicate, small build | 144 | met | `make test BUILD=small` (`prbs_wraps`, `commit_*`) | 4131317 |
+| bits per cycle from data valid on, no gap, loss or duplicate, large build | 288 | met | `make test BUILD=large` (`prbs_wraps`, `commit_*`) | 4131317 |
+| directed and random top-level cases, small build | every case passes | 119 of 119 | `make test BUILD=small` | 4131317 |
+| directed and random top-level cases, large build | every case passes | 110 of 111, one known to fail | `make test BUILD=large` | 4131317 |
+| equalizer, corrected word, detector output, reliability and decoded bits against the bit-exact model | exact | exact | `make test` (`model_match`, `commit_traffic`, unit testbenches) | 4131317 |
 | sliding-block decisions against a full-length Viterbi, 10 million symbols per case | under 1e-5 | 0 | `make invariant` | f07f5d7 |
 | phase drift over a 60,000-cycle single-level run, flat channel, +150 ppm | clock loop holds, no error | 0.0156 UI in both builds | `make test-top-long` (`single_level_long`) | 0e2a630 |
 | register writes, commits, forces and resets of either domain in traffic | no gap, loss or duplicate | met in both builds | `make test` (`reg_traffic`, `commit_fields`, `commit_data_fields`, `force_*_traffic`, `reset_*`) | e7cac7a |
-| the block's PRBS error count against the harness count | equal | equal | `make test` (`prbs_noise`) | 685ce77 |
+| the block's PRBS error count against the harness count | equal | equal | `make test` (`prbs_noise`) | 4131317 |
 | samples at the 8-bit rails, ingress output against the ADC, optical channel | no higher | none at the ingress in both builds | `make test` (`rails_optical`) | 94be129 |
-| samples at the rails at half the analog gain, from 10,240 cycles after a fall of the SNR or a rise of the gain | no higher | none in both builds, with a gain step after the fall | `make test` (`rails_optical_half_low_snr`, `rails_optical_ramp`) | 685ce77 |
+| samples at the rails at half the analog gain, from 10,240 cycles after a fall of the SNR or a rise of the gain | no higher | none in both builds, with a gain step after the fall | `make test` (`rails_optical_half_low_snr`, `rails_optical_ramp`) | 4131317 |
 | a gain of 1.25 written in traffic (`CAL_SCALE.FACTOR` 320, `COMMAND.GAIN_WRITE`) | exact, no error, gap or slip | met in both builds | `make test` (`cal_gain_write`, `cal_gain_refused`) | 94be129 |
 | monitor counters in a snapshot against the testbench's counts | exact | exact in both builds | `make test` (`snapshot_counts`) | 94be129 |
 | line coverage of the RTL, small build | 90 percent | 100.0 percent | `make coverage` | 685ce77 |
