@@ -1759,7 +1759,7 @@ exclusion with its reason.
 The coverage data holds no cover point of the test plan, because the checkers have no ``cover
 property`` and no covergroup, so the cover points are checked from the logs as described above.
 
-.. list-table:: ``make coverage`` of revision f8df556, 33 unit testbench runs and the 115 top-level cases of the small build
+.. list-table:: ``make coverage`` of revision 4131317, 33 unit testbench runs and the 119 top-level cases of the small build
    :header-rows: 1
    :widths: 20 40 40
 
@@ -1767,7 +1767,7 @@ property`` and no covergroup, so the cover points are checked from the logs as d
      - lines
      - branches
    * - ``adapt``
-     - 248 of 248
+     - 250 of 250
      - 111 of 112
    * - ``mon``
      - 158 of 158
@@ -1779,7 +1779,7 @@ property`` and no covergroup, so the cover points are checked from the logs as d
      - all
      - all
    * - whole design
-     - 1,695 of 1,695 (100.0 percent)
+     - 1,697 of 1,697 (100.0 percent)
      - 706 of 711 (99.3 percent)
 
 All 40 cover point rows are hit.

@@ -76,9 +76,9 @@ each row (Top-level measurements, Reliability grades and Continuous integration)
 | samples at the rails at half the analog gain, from 10,240 cycles after a fall of the SNR or a rise of the gain | no higher | none in both builds, with a gain step after the fall | `make test` (`rails_optical_half_low_snr`, `rails_optical_ramp`) | 4131317 |
 | a gain of 1.25 written in traffic (`CAL_SCALE.FACTOR` 320, `COMMAND.GAIN_WRITE`) | exact, no error, gap or slip | met in both builds | `make test` (`cal_gain_write`, `cal_gain_refused`) | 94be129 |
 | monitor counters in a snapshot against the testbench's counts | exact | exact in both builds | `make test` (`snapshot_counts`) | 94be129 |
-| line coverage of the RTL, small build | 90 percent | 100.0 percent | `make coverage` | 685ce77 |
-| branch coverage of the RTL, small build | 90 percent | 99.3 percent | `make coverage` | 685ce77 |
-| cover points of the verification plan | every cover point | 40 of 40 | `make coverage` | 685ce77 |
+| line coverage of the RTL, small build | 90 percent | 100.0 percent | `make coverage` | 4131317 |
+| branch coverage of the RTL, small build | 90 percent | 99.3 percent | `make coverage` | 4131317 |
+| cover points of the verification plan | every cover point | 40 of 40 | `make coverage` | 4131317 |
 | SER per reliability grade (`m_rx_rel`), flat channel at 16.0 dB and optical at 16.5 dB, nominal gain and after a gain write of 1.25 | a higher grade never has a higher SER | met in both builds | `make grades` | 658b24e |
 
 ## Synthesis
