@@ -1238,8 +1238,17 @@ every bit of ``m_rx_valid``, ``irq``, ``m_pi_code``, ``m_skew_trim``, ``s_apb_pr
 ``s_apb_pslverr`` known after reset. On the netlist of revision 1e04409 ``make gate-reset-logic``
 was started and stopped while Icarus compiled the netlist (4.8 GB at that point).
 
-On revision be58622, whose RTL is that of the present revision, ``make gate-synth GATE_LANES=36``
-wrote the netlist in about 25 minutes, and ``make gate-reset`` passed on it with every bit of
+On revision 368b7d2, whose RTL is that of the present revision, ``make gate-synth GATE_LANES=36``
+wrote the netlist in 24 min 35 s at a peak of 1.6 GB, and ``make gate-reset`` passed on it in 9 min
+at a peak of 10.4 GB with every bit of ``m_rx_valid``, ``irq``, ``m_pi_code``, ``m_skew_trim``,
+``s_apb_pready`` and ``s_apb_pslverr`` known (all 0) after reset. ``make gate-sim`` passed on the
+same netlist in 21 min at a peak of 7.0 GB: data valid came at cycle 23,925, and the 347,652
+symbols after it had no slicer, tentative or detector error, with 72 bits delivered in every one
+of the 8,006 cycles and 52 phase wraps while valid. At 36 lanes the frequency-lock threshold resets
+to 64, which is why data valid came later than in the run below. Both ran beside ``make synth`` and
+a CI run.
+
+On revision be58622 ``make gate-synth GATE_LANES=36`` wrote the netlist in about 25 minutes, and ``make gate-reset`` passed on it with every bit of
 ``m_rx_valid``, ``irq``, ``m_pi_code``, ``m_skew_trim``, ``s_apb_pready`` and ``s_apb_pslverr``
 known (all 0) after reset. ``make gate-sim`` passed on the same netlist: verilation took 580 s at
 6.8 GB, data valid came at cycle 21,877, and the 347,544 symbols after it had no slicer, tentative
@@ -2378,7 +2387,17 @@ ccache with paths taken relative to the tree, in ``build/.ccache``, so a mutant 
 object that its change leaves alone from the clean build. Each step prints
 its own time, and the run fails at the first step that fails.
 
-A run of revision 38714b8, whose RTL is that of the present revision, in a clean clone with an empty
+A run of revision 4131317, whose code is that of the present revision, in a clean clone with an
+empty ``HOME`` and no standard input, on six of the eight cores (``nproc`` gave 6) beside the
+whole-block synthesis and the gate-level runs, passed every step in 1,798 s: lint 218 s, with
+``make test-build-all`` beside it ending 470 s after the start, test of the small build 125 s (119 of
+119 cases), test of the large build 228 s (110 of 111, with ``acq_tone_postcursor_plus_304`` known to
+fail), elab 77 s, formal 26 s, model-checks 10 s, coverage-build 174 s, coverage 151 s (100.0 percent
+of lines, 99.3 percent of branches, 40 of 40 cover points) and mutants 650 s (34 of 35 rows killed,
+M22 waived as equivalent). The two-core run below was not repeated on this revision, which adds
+three top-level cases of about 20 to 35 s each in the large build.
+
+A run of revision 38714b8, whose RTL was that of revision 94be129, in a clean clone with an empty
 ``HOME``, pinned to six of the eight cores (``taskset``) beside two layout runs and the two-core run
 below, passed every step in 2,314 s: lint 353 s, with ``make test-build-all`` beside it ending 688 s
 after the start, test of the small build 208 s (111 of 111 cases), test of the large build 359 s

@@ -153,8 +153,9 @@ make -j"$jobs" lint && make -j"$jobs" test BUILD=small && make -j"$jobs" test BU
   && make -j"$jobs" coverage && make mutants MUTANT_JOBS="$jobs"
 ```
 
-Pinned to two cores, `bash .ci/run` of revision 685ce77 passed every step in 86 minutes (build
-document, Continuous integration).
+`bash .ci/run` of revision 4131317 passed every step in 30 minutes on six cores. Pinned to two cores,
+the run of revision 685ce77, three large-build cases shorter, took 86 minutes (build document,
+Continuous integration).
 
 The simulator built by `make test` runs one link from cold start:
 
@@ -180,7 +181,7 @@ option line that repeats it.
 | `make pnr-<unit>`, `make pnr-check` | layout of one unit of the small build and the check of its reports |
 | `make gate-synth`, `make gate-sim`, `make gate-sim-rtl`, `make gate-reset`, `make gate-reset-logic`, `make gate-reset-yosys` | gate-level runs at 36 lanes |
 
-Layout and the gate-level runs are not part of CI. On revision be58622, whose RTL is that of the present
+Layout and the gate-level runs are not part of CI. On revision 368b7d2, whose RTL is that of the present
 revision, `make gate-sim` (a cold start of the 36-lane netlist to data valid with the PRBS checked)
 and `make gate-reset` (the netlist from unknown state in Icarus, every control output known after
 reset) passed (build document, Gate-level runs). Tools: Verilator
