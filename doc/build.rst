@@ -2397,7 +2397,7 @@ of lines, 99.3 percent of branches, 40 of 40 cover points) and mutants 650 s (34
 M22 waived as equivalent). The two-core run below was not repeated on this revision, which adds
 three top-level cases of about 20 to 35 s each in the large build.
 
-A run of revision 38714b8, whose RTL was that of revision 94be129, in a clean clone with an empty
+A run of revision 38714b8 in a clean clone with an empty
 ``HOME``, pinned to six of the eight cores (``taskset``) beside two layout runs and the two-core run
 below, passed every step in 2,314 s: lint 353 s, with ``make test-build-all`` beside it ending 688 s
 after the start, test of the small build 208 s (111 of 111 cases), test of the large build 359 s
@@ -2405,7 +2405,7 @@ after the start, test of the small build 208 s (111 of 111 cases), test of the l
 (100.0 percent of lines, 99.3 percent of branches, 36 of 36 cover points) and mutants 603 s (34 of
 35 rows killed, M22 waived as equivalent).
 
-A run of revision 685ce77, whose code is that of the present revision, in a clean clone with an
+A run of revision 685ce77 in a clean clone with an
 empty ``HOME`` and no standard input, pinned to two cores (``taskset -c 0,1``, so ``nproc`` gives 2)
 that no other job used, passed every step in 5,149 s (86 minutes), under the limit of 100 minutes.
 The other six cores ran the whole-block synthesis and the gate-level runs. Its steps took: lint
