@@ -473,15 +473,22 @@ limits, for example), so it times paths that the flat run drops.
 Results
 -------
 
-``make synth`` on revision be58622, whose RTL is that of the present revision, signs off the large
-build with a worst setup slack of +497 ps at the slow corner (``u_cdr``, the timing detector's word
-total). Its per-unit figures are in the README (Synthesis). The run took 45 minutes to the netlist
-(3.4 GB) and about 7 minutes of hierarchical timing (3.9 GB), beside a two-core CI run, the
-36-lane gate-level synthesis and gate-level simulation. Its slew check finds no model pin over the
+``make synth`` on revision 368b7d2, whose RTL is that of the present revision, signs off the large
+build with a worst setup slack of +471 ps at the slow corner (``u_cdr``, the tentative slicer's
+decisions into the timing detector's word total). Its per-unit figures are in the README
+(Synthesis). The run took 57 minutes to the netlist and 17 minutes of hierarchical timing, at a peak of 4.2 GB,
+beside a CI run and the 36-lane gate-level runs. Its slew check finds no model pin over the
 libraries' 320 ps limit and no driver over its capacitance limit outside the reset nets. On the
-reset nets, which layout buffers, 53 model pins are over the slew limit (461.2 ps at the worst,
-on the reset of the 15 free tap integrators, the 36 calibration slices and two slicer pins) and
-the driver ``u_rx_reset_sync.stage_reg[1]`` is over its capacitance limit (128.0 against 92.2).
+reset nets, which layout buffers, 53 model pins are over the slew limit (483.7 ps at the worst, on
+the reset of the 15 free tap integrators, the 36 calibration slices and two slicer pins), and one
+driver is over its capacitance limit (134.3 on ``u_adapt/rst_n``). The detector's decoder came out
+at 106,192 cells against 102,560 in the run of revision be58622 below, although its RTL is the same.
+The cause has not been looked into.
+
+``make synth`` on revision be58622 signed off the large build with a worst setup slack of +497 ps
+(``u_cdr``), 3,169,847 cells, in 45 minutes to the netlist (3.4 GB) and about 7 minutes of
+hierarchical timing (3.9 GB), with 53 reset pins over the slew limit (461.2 ps at the worst) and the
+driver ``u_rx_reset_sync.stage_reg[1]`` over its capacitance limit (128.0 against 92.2).
 
 The net ``u_adapt/load_group[0]``, which drove the ``load`` input of the 15 free tap integrators,
 was 437.7 ps at the model pins in the run of revision 15ddeaa (+446 ps, 42 minutes to the netlist

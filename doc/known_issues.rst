@@ -117,7 +117,7 @@ Targets and tests
      - The proof covers the step at two states, as the requirements ask. The four-state step was
        undecided after ten minutes and is not in the target.
    * - slew and capacitance limits at block inputs
-     - ``make synth`` (revision be58622) finds no pin over the 320 ps slew limit and no driver over
+     - ``make synth`` (revision 368b7d2) finds no pin over the 320 ps slew limit and no driver over
        its capacitance limit except on the reset nets, which are waived from both limits because
        synthesis leaves them unbuffered and layout buffers them (build document, Results).
    * - pessimism of hierarchical timing

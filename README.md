@@ -85,27 +85,27 @@ each row (Top-level measurements, Reliability grades and Continuous integration)
 
 | unit of arx_top, large build, slow corner (ASAP7 WC, 2,711 ps) | cells | worst setup slack, ps | make target |
 |---|---|---|---|
-| arx_top, whole block, hierarchical timing | 3,169,847 | +497 | `make synth` |
-| u_adapt (arx_adapt) | 39,832 | +1,014 | `make synth` |
-| u_cdr (arx_cdr) | 45,829 | +497 | `make synth` |
-| u_csr.u_apb (arx_csr_apb) | 12,751 | +7,442 | `make synth` |
-| u_csr.u_rx (arx_csr_rx) | 11,877 | +2,130 | `make synth` |
-| u_decode (arx_decode) | 2,967 | +2,297 | `make synth` |
-| u_ffe (arx_ffe) | 623,599 | +1,399 | `make synth` |
-| u_ingress (arx_ingress) | 133,997 | +1,079 | `make synth` |
-| u_mlse (arx_mlse) | 1,638,796 | +953 | `make synth` |
-| u_mon (arx_mon) | 21,068 | +1,465 | `make synth` |
-| u_retime (arx_retime) | 66,177 | +1,206 | `make synth` |
+| arx_top, whole block, hierarchical timing | 3,222,622 | +471 | `make synth` |
+| u_adapt (arx_adapt) | 38,255 | +988 | `make synth` |
+| u_cdr (arx_cdr) | 45,664 | +471 | `make synth` |
+| u_csr.u_apb (arx_csr_apb) | 12,611 | +7,458 | `make synth` |
+| u_csr.u_rx (arx_csr_rx) | 11,877 | +2,095 | `make synth` |
+| u_decode (arx_decode) | 3,171 | +2,338 | `make synth` |
+| u_ffe (arx_ffe) | 622,818 | +1,321 | `make synth` |
+| u_ingress (arx_ingress) | 139,949 | +1,132 | `make synth` |
+| u_mlse (arx_mlse) | 1,681,910 | +879 | `make synth` |
+| u_mon (arx_mon) | 20,904 | +1,465 | `make synth` |
+| u_retime (arx_retime) | 65,886 | +1,178 | `make synth` |
 | u_seq (arx_seq) | 4,970 | +1,110 | `make synth` |
 | u_slicer (arx_slicer) | 170,696 | +852 | `make synth` |
 | u_slicer_final (arx_slicer) | 170,696 | +852 | `make synth` |
-| u_table (arx_table) | 9,256 | +1,353 | `make synth` |
-| u_tical (arx_tical) | 217,069 | +1,288 | `make synth` |
+| u_table (arx_table) | 9,655 | +1,362 | `make synth` |
+| u_tical (arx_tical) | 223,293 | +1,111 | `make synth` |
 
-Every row comes from one run of `make synth` on revision be58622, whose RTL is that of the present
+Every row comes from one run of `make synth` on revision 368b7d2, whose RTL is that of the present
 revision. `make synth` checks setup only, and times every repeated block alone against its timing
 model at the top. The slack of a unit is the worse of its paths at the top and inside its repeated
-blocks, and `u_ffe` counts its 16 lane groups and its word module. No model pin is over the slew
+blocks, `u_ffe` counts its 16 lane groups and its word module, and `u_tical` its 36 slices, its common logic and its skew estimator. No model pin is over the slew
 limit and no driver over its capacitance limit, except on the reset nets, which are left to layout
 (known issues). The build document (Synthesis) gives the method, the run's conditions and the
 figures of earlier runs.
