@@ -16,7 +16,7 @@ Features not yet built
    * - ``make pnr`` passing
      - Every unit has passed its own ``make pnr-<unit>`` and the layout check, but never in one
        ``make pnr`` call, because the host's memory holds two routers beside other work and the units
-       take about ten hours of routing one after another.
+       take about eleven hours of routing one after another.
    * - layout of the calibration's skew estimator
      - ``arx_tical_skew`` (65,168 cells in the 36-lane netlist) holds the sums of all 36 slices and
        has no size that one router holds, so it is timed by ``make synth`` only. A form that walks
