@@ -117,7 +117,7 @@ module arx_tical #(
       .offset_exponent_copy (offset_exponent_copy),
       .gain_exponent_copy   (gain_exponent_copy),
       .settle_copy          (settle_copy),
-      .m_total_copy         (total_copy),
+      .total_copy           (total_copy),
       .common_copy          (common_copy),
       .recentre_copy        (recentre_copy),
       .first                (first),

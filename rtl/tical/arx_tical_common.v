@@ -39,7 +39,7 @@ module arx_tical_common #(
     output wire [                         `ARX_TICAL_GROUPS*7-1:0] offset_exponent_copy,
     output wire [                         `ARX_TICAL_GROUPS*7-1:0] gain_exponent_copy,
     output wire [                         `ARX_TICAL_GROUPS*8-1:0] settle_copy,
-    output wire [`ARX_TICAL_GROUPS*(`ARX_SAMPLE_W+PER_LOG+27)-1:0] m_total_copy,
+    output wire [`ARX_TICAL_GROUPS*(`ARX_SAMPLE_W+PER_LOG+27)-1:0] total_copy,
     output wire [               `ARX_TICAL_GROUPS*`ARX_GAIN_W-1:0] common_copy,
     output wire [                         `ARX_TICAL_GROUPS*2-1:0] recentre_copy,
     output wire                                                    first,
@@ -519,7 +519,7 @@ module arx_tical_common #(
   assign offset_exponent_copy = offset_exponent_group_reg;
   assign gain_exponent_copy = gain_exponent_group_reg;
   assign settle_copy = settle_group_reg;
-  assign m_total_copy = total_group_reg;
+  assign total_copy = total_group_reg;
   assign common_copy = common_group_reg;
   assign recentre_copy = recentre_group_reg;
 
