@@ -26,19 +26,24 @@ struct Case {
   double snr_db;
   double phase;
   int rho_code;  // -1 when solved
+  double gain;
+  double clip_min;
 };
 
 // operating SNR and lock phase of each channel from the float model's sweeps
 const Case kCases[] = {
-    {"flat", "flat", 18.2, 0.0, -1},
-    {"postcursor", "postcursor", 18.4, 0.0, -1},
-    {"optical", "optical", 18.7, -0.205, -1},
-    {"postcursor_rho_cap", "postcursor", 18.4, 0.0, 96},
-    {"postcursor_rho_above_cap", "postcursor", 18.4, 0.0, 127},
+    {"flat", "flat", 18.2, 0.0, -1, 1.0, 0.0},
+    {"postcursor", "postcursor", 18.4, 0.0, -1, 1.0, 0.0},
+    {"optical", "optical", 18.7, -0.205, -1, 1.0, 0.0},
+    {"postcursor_rho_cap", "postcursor", 18.4, 0.0, 96, 1.0, 0.0},
+    // gain 1.2 takes the outer expected values beyond the rail, where the one-sided metric of a
+    // clipped lane changes decisions. At gains that clip only a few percent it changed almost none.
+    {"optical_clip", "optical", 18.7, -0.205, -1, 1.2, 0.05},
+    {"postcursor_rho_above_cap", "postcursor", 18.4, 0.0, 127, 1.0, 0.0},
 };
 
 // the case above the cap shows that the check can fail, and runs only when named
-constexpr int kDefaultCases = 4;
+constexpr int kDefaultCases = 5;
 
 struct Options {
   std::string case_dir = "dv/tests/cases";
@@ -48,12 +53,13 @@ struct Options {
   std::vector<std::string> cases;
 };
 
-// baud-spaced ADC samples at a fixed phase with white Gaussian noise, as the harness makes them
+// baud-spaced ADC samples at a fixed phase with white Gaussian noise, as the harness makes them.
+// The gain scales signal and noise together against the outer main cursor at 96 LSB.
 class Source {
  public:
-  Source(const arx::Channel& channel, double phase, double snr_db, uint64_t seed)
+  Source(const arx::Channel& channel, double phase, double snr_db, double gain, uint64_t seed)
       : random_(seed), levels_(channel.levels()) {
-    const double scale = 96.0 / (channel.outer_level() * channel.main_cursor());
+    const double scale = gain * 96.0 / (channel.outer_level() * channel.main_cursor());
     const double power = scale * scale * channel.sampled_power();
     sigma_ = std::sqrt(power / std::pow(10.0, snr_db / 10.0));
     const int first = int(std::ceil(channel.first() - phase));
@@ -131,7 +137,7 @@ struct Equalizer {
 // is left free, because only c(+1) can add the difference.
 bool design(const arx::Channel& channel, const Case& c, uint64_t seed, Equalizer& eq,
             std::string* error) {
-  Source source(channel, c.phase, c.snr_db, seed);
+  Source source(channel, c.phase, c.snr_db, c.gain, seed);
   std::vector<uint8_t> symbols;
   std::vector<int8_t> adc;
   source.make(kTrainSymbols, symbols, adc);
@@ -203,6 +209,8 @@ struct Result {
   long long viterbi_errors = 0;
   long long slicer_errors = 0;
   long long first_disagreement = -1;
+  long long clipped = 0;
+  long long clip_mismatches = 0;
 };
 
 bool run(const Options& options, const Case& c, Result& result, std::string* error) {
@@ -211,9 +219,9 @@ bool run(const Options& options, const Case& c, Result& result, std::string* err
 
   Equalizer eq{};
   if (!design(channel, c, options.seed * 7919 + 17, eq, error)) return false;
-  std::printf("case %s: channel %s, SNR %.1f dB, phase %+.3f UI, fixed taps from a "
+  std::printf("case %s: channel %s, SNR %.1f dB, phase %+.3f UI, gain %.3f, fixed taps from a "
               "double-precision MMSE solve (no adaptation)\n",
-              c.name.c_str(), c.channel.c_str(), c.snr_db, c.phase);
+              c.name.c_str(), c.channel.c_str(), c.snr_db, c.phase, c.gain);
   std::printf("  coef");
   for (int k = 0; k < arx::kTaps; ++k) std::printf(" %d", eq.coef[k]);
   std::printf(", targets %d %d %d %d, rho code %d (%s %.3f)\n", eq.level[0], eq.level[1],
@@ -223,10 +231,18 @@ bool run(const Options& options, const Case& c, Result& result, std::string* err
   const int lanes = options.lanes;
   const long long words = (options.symbols + lanes - 1) / lanes + 3;
   const long long count = words * lanes;
-  Source source(channel, c.phase, c.snr_db, options.seed);
+  Source source(channel, c.phase, c.snr_db, c.gain, options.seed);
   std::vector<uint8_t> symbols;
   std::vector<int8_t> adc;
   source.make(count, symbols, adc);
+
+  // clip side of lane n from its main-tap sample n - 4, which the ingress at unit gain and zero
+  // offset passes unchanged, so it is flagged exactly when the ADC sample is at a rail
+  std::vector<int8_t> clip(size_t(count), 0);
+  for (long long n = arx::kMainTap; n < count; ++n) {
+    const int sample = adc[size_t(n - arx::kMainTap)];
+    clip[size_t(n)] = int8_t(sample >= 127 ? 1 : sample <= -128 ? -1 : 0);
+  }
 
   arx::Model model(lanes);
   arx::Settings settings = arx::Settings::defaults(lanes);
@@ -239,6 +255,7 @@ bool run(const Options& options, const Case& c, Result& result, std::string* err
   std::vector<uint8_t> bank(size_t(count), 0);
   std::vector<uint8_t> detected(size_t(count), 0);
   std::vector<uint8_t> sliced(size_t(count), 0);
+  std::vector<int8_t> model_clip(size_t(count), 0);
   int16_t tables[2][16] = {};
   arx::Word word;
   for (long long w = 0; w < words; ++w) {
@@ -248,6 +265,7 @@ bool run(const Options& options, const Case& c, Result& result, std::string* err
       const size_t base = size_t((w - 1) * lanes);
       std::copy(f.y_corrected.begin(), f.y_corrected.end(), y.begin() + base);
       std::copy(f.final_dec.begin(), f.final_dec.end(), sliced.begin() + base);
+      std::copy(f.clip.begin(), f.clip.end(), model_clip.begin() + base);
       std::fill(bank.begin() + base, bank.begin() + base + lanes, uint8_t(f.version));
       std::copy(f.expected, f.expected + 16, tables[f.version]);
     }
@@ -260,11 +278,13 @@ bool run(const Options& options, const Case& c, Result& result, std::string* err
   // finished words 0 .. words - 2, delivered words 0 .. words - 3
   const long long finished = (words - 1) * lanes;
   const std::vector<uint8_t> full =
-      arx::viterbi_full(y.data(), bank.data(), tables, size_t(finished));
+      arx::viterbi_full(y.data(), bank.data(), tables, size_t(finished), clip.data());
 
   // word 0 borrows a zero word, so the comparison starts at word 1
   for (long long n = lanes; n < (words - 2) * lanes; ++n) {
     ++result.symbols;
+    result.clipped += clip[size_t(n)] != 0;
+    result.clip_mismatches += clip[size_t(n)] != model_clip[size_t(n)];
     if (detected[size_t(n)] != full[size_t(n)]) {
       if (result.first_disagreement < 0) result.first_disagreement = n;
       ++result.disagreements;
@@ -338,16 +358,22 @@ int main(int argc, char** argv) {
     const double ser = result.detector_errors / symbols;
     const bool enough = result.symbols >= options.symbols;
     const bool operating = ser >= kSerLow && ser <= kSerHigh;
-    const bool pass = enough && operating && rate < kBound;
+    const double clipped = result.clipped / symbols;
+    const bool clips = clipped >= c->clip_min;
+    const bool pass = enough && operating && clips && result.clip_mismatches == 0 && rate < kBound;
     std::printf("  SER against the sent symbols: final slicer %.3e, detector %.3e, full-length "
                 "Viterbi %.3e\n",
                 result.slicer_errors / symbols, ser, result.viterbi_errors / symbols);
+    std::printf("  clipped symbols %lld (%.2f %%), clip sides that differ from the model's %lld\n",
+                result.clipped, 100.0 * clipped, result.clip_mismatches);
     if (result.first_disagreement >= 0)
       std::printf("  first disagreement at symbol %lld (word %lld, lane %lld)\n",
                   result.first_disagreement, result.first_disagreement / options.lanes,
                   result.first_disagreement % options.lanes);
     if (!operating)
       std::printf("  detector SER outside %.0e to %.0e, not at operating SNR\n", kSerLow, kSerHigh);
+    if (!clips)
+      std::printf("  clipped fraction under the case's %.2f %%\n", 100.0 * c->clip_min);
     std::printf("%s %s: symbols %lld, disagreements %lld, rate %.3e, bound %.0e\n",
                 pass ? "PASS" : "FAIL", name.c_str(), result.symbols, result.disagreements, rate,
                 kBound);

@@ -142,6 +142,17 @@ void retime_word(int lanes, const int16_t* y, const uint8_t* dec, int dec_before
   }
 }
 
+void retime_clip(int lanes, const uint8_t* sat, const int16_t* ingress, const uint8_t* sat_before,
+                 const int16_t* ingress_before, int8_t* clip) {
+  for (int n = 0; n < lanes; ++n) {
+    const int sample = n - kMainTap;
+    const bool own = sample >= 0;
+    const bool clipped = own ? sat && sat[sample] : sat_before && sat_before[lanes + sample];
+    const int value = !clipped ? 0 : own ? ingress[sample] : ingress_before[lanes + sample];
+    clip[n] = int8_t(!clipped ? 0 : value >= 0 ? 1 : -1);
+  }
+}
+
 Decoder::Decoder(int lanes) : lanes_(lanes) {}
 
 int Decoder::gray(int level) {
@@ -161,8 +172,10 @@ void Decoder::step(const uint8_t* dec, bool precode, bool bit_swap, uint8_t* bit
   previous = p;
 }
 
-int branch_metric(int y, int expected) {
-  const int difference = std::min(kDiffLimit, std::max(-kDiffLimit, y - expected));
+int branch_metric(int y, int expected, int clip) {
+  // a clipped sample is not charged for expected values beyond its rail
+  int difference = std::min(kDiffLimit, std::max(-kDiffLimit, y - expected));
+  if ((clip > 0 && difference < 0) || (clip < 0 && difference > 0)) difference = 0;
   return (difference * difference + 8) >> 4;
 }
 
@@ -222,14 +235,14 @@ void slicer_thresholds(const uint8_t setting[3], int outer, int threshold[3]) {
 
 void mlse_window(int steps, int acquire, int block, const int16_t* y,
                  const int16_t* const* expected, const uint8_t rel_thr[3], uint8_t* dec,
-                 uint8_t* rel) {
+                 uint8_t* rel, const int8_t* clip) {
   const int wide[3] = {rel_thr[0], rel_thr[1], rel_thr[2]};
-  mlse_window(steps, acquire, block, y, expected, wide, dec, rel);
+  mlse_window(steps, acquire, block, y, expected, wide, dec, rel, clip);
 }
 
 void mlse_window(int steps, int acquire, int block, const int16_t* y,
                  const int16_t* const* expected, const int rel_thr[3], uint8_t* dec,
-                 uint8_t* rel) {
+                 uint8_t* rel, const int8_t* clip) {
   std::vector<uint8_t> predecessor(size_t(steps) * kStates);
   std::vector<int> margin(size_t(steps) * kStates);
   int64_t metric[kStates] = {0, 0, 0, 0};
@@ -241,7 +254,7 @@ void mlse_window(int steps, int acquire, int block, const int16_t* y,
       int64_t candidate[kStates];
       int best = 0;
       for (int i = 0; i < kStates; ++i) {
-        candidate[i] = metric[i] + branch_metric(y[t], expected[t][4 * i + j]);
+        candidate[i] = metric[i] + branch_metric(y[t], expected[t][4 * i + j], clip ? clip[t] : 0);
         if (candidate[i] < candidate[best]) best = i;
       }
       int64_t runner_up = -1;
@@ -271,35 +284,42 @@ void mlse_window(int steps, int acquire, int block, const int16_t* y,
 void mlse_word(const MlseShape& shape, const int16_t* y_before, const int16_t expected_before[16],
                const int16_t* y, const int16_t expected[16], const int16_t* y_after,
                const int16_t expected_after[16], const uint8_t rel_thr[3], uint8_t* dec,
-               uint8_t* rel) {
+               uint8_t* rel, const int8_t* clip_before, const int8_t* clip,
+               const int8_t* clip_after) {
   const int wide[3] = {rel_thr[0], rel_thr[1], rel_thr[2]};
-  mlse_word(shape, y_before, expected_before, y, expected, y_after, expected_after, wide, dec, rel);
+  mlse_word(shape, y_before, expected_before, y, expected, y_after, expected_after, wide, dec, rel,
+            clip_before, clip, clip_after);
 }
 
 void mlse_word(const MlseShape& shape, const int16_t* y_before, const int16_t expected_before[16],
                const int16_t* y, const int16_t expected[16], const int16_t* y_after,
                const int16_t expected_after[16], const int rel_thr[3], uint8_t* dec,
-               uint8_t* rel) {
+               uint8_t* rel, const int8_t* clip_before, const int8_t* clip,
+               const int8_t* clip_after) {
   const int lanes = shape.lanes();
   const int steps = shape.steps();
   std::vector<int16_t> window(static_cast<size_t>(steps));
+  std::vector<int8_t> window_clip(static_cast<size_t>(steps));
   std::vector<const int16_t*> table(static_cast<size_t>(steps));
   for (int k = 0; k < shape.decoders; ++k) {
     for (int t = 0; t < steps; ++t) {
       const int n = shape.block * k - shape.acquire + t;
       if (n < 0) {
         window[t] = y_before[lanes + n];
+        window_clip[t] = clip_before ? clip_before[lanes + n] : 0;
         table[t] = expected_before;
       } else if (n >= lanes) {
         window[t] = y_after[n - lanes];
+        window_clip[t] = clip_after ? clip_after[n - lanes] : 0;
         table[t] = expected_after;
       } else {
         window[t] = y[n];
+        window_clip[t] = clip ? clip[n] : 0;
         table[t] = expected;
       }
     }
     mlse_window(steps, shape.acquire, shape.block, window.data(), table.data(), rel_thr,
-                dec + shape.block * k, rel + shape.block * k);
+                dec + shape.block * k, rel + shape.block * k, window_clip.data());
   }
 }
 
@@ -323,19 +343,20 @@ int mlse_select(int lanes, bool enable, const uint8_t* mlse_dec, const uint8_t* 
 }
 
 std::vector<uint8_t> viterbi_full(const int16_t* y, const uint8_t* bank,
-                                  const int16_t (*tables)[16], size_t count) {
+                                  const int16_t (*tables)[16], size_t count, const int8_t* clip) {
   std::vector<uint8_t> survivor(count);
   std::vector<uint8_t> decision(count);
   int64_t metric[kStates] = {0, 0, 0, 0};
   for (size_t t = 0; t < count; ++t) {
     const int16_t* expected = tables[bank[t]];
+    const int side = clip ? clip[t] : 0;
     int64_t next[kStates];
     uint8_t packed = 0;
     for (int j = 0; j < kStates; ++j) {
       int best = 0;
       int64_t best_metric = 0;
       for (int i = 0; i < kStates; ++i) {
-        const int64_t candidate = metric[i] + branch_metric(y[t], expected[4 * i + j]);
+        const int64_t candidate = metric[i] + branch_metric(y[t], expected[4 * i + j], side);
         if (i == 0 || candidate < best_metric) {
           best = i;
           best_metric = candidate;
@@ -422,6 +443,7 @@ void Model::step(const int8_t* adc, Word& out) {
   out.err.assign(lanes_, 0);
   out.timing = 0;
   out.y_corrected.clear();
+  out.clip.clear();
   out.final_dec.clear();
   out.final_err.clear();
   out.bits.clear();
@@ -459,6 +481,10 @@ void Model::step(const int8_t* adc, Word& out) {
                   sat_older_.empty() ? nullptr : sat_older_.data(), correction,
                   word.y_corrected.data());
     }
+    word.clip.assign(lanes_, 0);
+    retime_clip(lanes_, word.sat.data(), word.ingress.data(),
+                sat_older_.empty() ? nullptr : sat_older_.data(),
+                ingress_older_.empty() ? nullptr : ingress_older_.data(), word.clip.data());
     expected_table(ws.level, ws.rho, E, th);
     word.final_dec.assign(lanes_, 0);
     word.final_err.assign(lanes_, 0);
@@ -471,6 +497,7 @@ void Model::step(const int8_t* adc, Word& out) {
     ted_older_ = word.ted;
     dec_older_ = word.dec.back();
     sat_older_ = word.sat;
+    ingress_older_ = word.ingress;
   }
 
   // the detector completes the word before the one just finished
@@ -485,7 +512,9 @@ void Model::step(const int8_t* adc, Word& out) {
     word.mlse_rel.assign(lanes_, 0);
     mlse_word(shape_, detect_before_.y_corrected.data(), detect_before_.expected,
               word.y_corrected.data(), word.expected, finished_.y_corrected.data(),
-              finished_.expected, margin_thr, word.mlse_dec.data(), word.mlse_rel.data());
+              finished_.expected, margin_thr, word.mlse_dec.data(), word.mlse_rel.data(),
+              detect_before_.clip.empty() ? nullptr : detect_before_.clip.data(),
+              word.clip.data(), finished_.clip.data());
     word.slicer_rel.assign(lanes_, 0);
     for (int n = 0; n < lanes_; ++n)
       word.slicer_rel[n] = uint8_t(slicer_grade(word.final_err[n], slicer_thr));

@@ -66,6 +66,8 @@ struct Word {
   // filled once the next word is known
   int timing = 0;
   std::vector<int16_t> y_corrected;
+  // clip side of each lane's main-tap sample, +1 high, -1 low, 0 none
+  std::vector<int8_t> clip;
   std::vector<uint8_t> final_dec;
   std::vector<int16_t> final_err;
   std::vector<uint8_t> bits;
@@ -127,6 +129,11 @@ void retime_word(int lanes, const int16_t* y, const uint8_t* dec, int dec_before
                  const uint8_t* sat, const uint8_t* sat_before, const int16_t correction[16],
                  int16_t* out);
 
+// clip side of the main-tap sample of every lane, from the ingress flags and samples of the word
+// and of the word before (null for none clipped)
+void retime_clip(int lanes, const uint8_t* sat, const int16_t* ingress, const uint8_t* sat_before,
+                 const int16_t* ingress_before, int8_t* clip);
+
 // precoder inverse, gray code and bit order
 class Decoder {
  public:
@@ -152,7 +159,7 @@ struct MlseShape {
   int steps() const { return acquire + block + truncate; }
 };
 
-int branch_metric(int y, int expected);
+int branch_metric(int y, int expected, int clip = 0);
 int margin_grade(int margin, const uint8_t threshold[3]);
 int slicer_grade(int err, const uint8_t threshold[3]);
 int margin_grade(int margin, const int threshold[3]);
@@ -169,24 +176,28 @@ int relative_square(int setting, int outer);
 void margin_thresholds(const uint8_t setting[3], int outer, int threshold[3]);
 void slicer_thresholds(const uint8_t setting[3], int outer, int threshold[3]);
 
-// One window from equal path metrics. expected[t] is the 16-entry table of step t. Writes the
-// decisions and reliabilities of steps acquire to acquire + block - 1.
+// One window from equal path metrics. expected[t] is the 16-entry table of step t and clip[t] the
+// clip side of its sample (null for none). Writes the decisions and reliabilities of steps acquire
+// to acquire + block - 1.
 void mlse_window(int steps, int acquire, int block, const int16_t* y,
                  const int16_t* const* expected, const uint8_t rel_thr[3], uint8_t* dec,
-                 uint8_t* rel);
+                 uint8_t* rel, const int8_t* clip = nullptr);
 void mlse_window(int steps, int acquire, int block, const int16_t* y,
                  const int16_t* const* expected, const int rel_thr[3], uint8_t* dec,
-                 uint8_t* rel);
+                 uint8_t* rel, const int8_t* clip = nullptr);
 
 // Decoder output of word w from the corrected words w - 1, w and w + 1, each with its own table.
+// The clip sides of the three words may each be null for none clipped.
 void mlse_word(const MlseShape& shape, const int16_t* y_before, const int16_t expected_before[16],
                const int16_t* y, const int16_t expected[16], const int16_t* y_after,
                const int16_t expected_after[16], const uint8_t rel_thr[3], uint8_t* dec,
-               uint8_t* rel);
+               uint8_t* rel, const int8_t* clip_before = nullptr, const int8_t* clip = nullptr,
+               const int8_t* clip_after = nullptr);
 void mlse_word(const MlseShape& shape, const int16_t* y_before, const int16_t expected_before[16],
                const int16_t* y, const int16_t expected[16], const int16_t* y_after,
                const int16_t expected_after[16], const int rel_thr[3], uint8_t* dec,
-               uint8_t* rel);
+               uint8_t* rel, const int8_t* clip_before = nullptr, const int8_t* clip = nullptr,
+               const int8_t* clip_after = nullptr);
 
 // Source select of the delivered word and the disagreement count, which is taken in both modes.
 // Returns the disagreement count.
@@ -199,10 +210,11 @@ int mlse_select(int lanes, bool enable, const uint8_t* mlse_dec, const uint8_t* 
 
 // Full-length Viterbi: one trellis over the whole run from equal path metrics, the survivor
 // predecessor of every state and step kept (2 bits each), and one traceback from the lowest state
-// with the least metric. Symbol t uses y[t] and the table tables[bank[t]]. Branch metrics and ties
-// follow the detector.
+// with the least metric. Symbol t uses y[t], the table tables[bank[t]] and the clip side clip[t]
+// (null for none clipped). Branch metrics and ties follow the detector.
 std::vector<uint8_t> viterbi_full(const int16_t* y, const uint8_t* bank,
-                                  const int16_t (*tables)[16], size_t count);
+                                  const int16_t (*tables)[16], size_t count,
+                                  const int8_t* clip = nullptr);
 
 // step() fills the tentative results of the word it is given. The corrected samples, the final
 // decisions and the bits need the next word, so they complete the word before, which finished()
@@ -267,6 +279,7 @@ class Model {
   int ted_older_ = 0;
   int dec_older_ = 0;
   std::vector<uint8_t> sat_older_;
+  std::vector<int16_t> ingress_older_;
   long words_ = 0;
 };
 

@@ -438,15 +438,18 @@ struct Enumeration {
   int steps;
   std::vector<int> y;
   std::vector<const int16_t*> table;
+  std::vector<int> clip = {};
+
+  int side(int t) const { return clip.empty() ? 0 : clip[t]; }
 
   // the state before the first step is free, because every path metric starts at 0
   long cost(const std::vector<int>& path, int last) const {
     long total = 0;
     for (int t = 1; t <= last; ++t)
-      total += arx::branch_metric(y[t], table[t][4 * path[t - 1] + path[t]]);
+      total += arx::branch_metric(y[t], table[t][4 * path[t - 1] + path[t]], side(t));
     long first = -1;
     for (int i = 0; i < 4; ++i) {
-      const long c = arx::branch_metric(y[0], table[0][4 * i + path[0]]);
+      const long c = arx::branch_metric(y[0], table[0][4 * i + path[0]], side(0));
       if (first < 0 || c < first) first = c;
     }
     return total + first;
@@ -475,6 +478,27 @@ void test_branch_metric() {
   expect(arx::branch_metric(64, 0), 248, "bm clamps at 63");
   expect(arx::branch_metric(511, -512), 248, "bm rails");
   expect(arx::branch_metric(-512, 511), 248, "bm rails negative");
+
+  // clipped samples, one-sided on the rail side
+  expect(arx::branch_metric(100, 120, 1), 0, "bm clipped high, expected above");
+  expect(arx::branch_metric(100, 80, 1), 25, "bm clipped high, expected below");
+  expect(arx::branch_metric(100, 120, 0), 25, "bm not clipped, expected above");
+  expect(arx::branch_metric(-100, -120, -1), 0, "bm clipped low, expected below");
+  expect(arx::branch_metric(-100, -80, -1), 25, "bm clipped low, expected above");
+  expect(arx::branch_metric(100, 300, 1), 0, "bm clipped high beyond the clamp");
+  expect(arx::branch_metric(100, -100, 1), 248, "bm clipped high, far below");
+
+  int8_t clip[8];
+  const uint8_t sat[8] = {1, 0, 0, 0, 0, 1, 0, 1};
+  const int16_t ingress[8] = {127, 0, 0, 0, 0, -128, 0, 5};
+  const uint8_t sat_before[8] = {0, 0, 0, 0, 1, 0, 1, 1};
+  const int16_t ingress_before[8] = {0, 0, 0, 0, -90, 0, 120, 0};
+  arx::retime_clip(8, sat, ingress, sat_before, ingress_before, clip);
+  const int8_t sides[8] = {-1, 0, 1, 1, 1, 0, 0, 0};
+  for (int n = 0; n < 8; ++n) expect(clip[n], sides[n], "clip side of lane", n);
+  const int8_t sides_late[8] = {0, 0, 0, 0, 1, 0, 0, 0};
+  arx::retime_clip(8, sat, ingress, nullptr, nullptr, clip);
+  for (int n = 0; n < 8; ++n) expect(clip[n], sides_late[n], "clip side without a word before", n);
 
   const uint8_t rel[3] = {32, 80, 144};
   const int margins[7] = {0, 31, 32, 79, 80, 144, 255};
@@ -649,6 +673,63 @@ void test_viterbi_enumeration() {
   expect(unique > 100, 1, "unique sequences");
 }
 
+// full-length Viterbi with clipped samples against enumeration with the one-sided metric
+void test_viterbi_clipped() {
+  std::mt19937 rng(21);
+  const int steps = 7;
+  int unique = 0;
+  int changed = 0;
+  for (int trial = 0; trial < 300; ++trial) {
+    int16_t tables[2][16];
+    for (int b = 0; b < 2; ++b) {
+      int16_t level[4] = {-96, -32, 32, 96};
+      int16_t th[12];
+      arx::Model::expected_table(level, int16_t(int(rng() % 200) - 100), tables[b], th);
+    }
+    Enumeration e{steps, std::vector<int>(steps), std::vector<const int16_t*>(steps),
+                  std::vector<int>(steps)};
+    std::vector<uint8_t> bank(steps);
+    std::vector<int16_t> y16(steps);
+    std::vector<int8_t> clip(steps);
+    for (int t = 0; t < steps; ++t) {
+      bank[t] = uint8_t(t >= 4);
+      e.table[t] = tables[bank[t]];
+      e.y[t] = e.table[t][rng() % 16] + int(rng() % 61) - 30;
+
+      // a rail at 100 lies inside the outer expected values of most tables
+      if (rng() % 3 == 0) {
+        e.clip[t] = e.y[t] >= 0 ? 1 : -1;
+        e.y[t] = 100 * e.clip[t];
+      }
+      y16[t] = int16_t(e.y[t]);
+      clip[t] = int8_t(e.clip[t]);
+    }
+    long best = -1;
+    int ties = 0;
+    std::vector<int> best_path;
+    e.each([&](const std::vector<int>& path) {
+      const long c = e.cost(path, steps - 1);
+      if (best < 0 || c < best) {
+        best = c;
+        best_path = path;
+        ties = 0;
+      } else if (c == best) {
+        ++ties;
+      }
+    });
+    if (ties) continue;
+    ++unique;
+    const std::vector<uint8_t> dec =
+        arx::viterbi_full(y16.data(), bank.data(), tables, steps, clip.data());
+    for (int t = 0; t < steps; ++t) expect(dec[t], best_path[t], "clipped viterbi decision", t);
+    const std::vector<uint8_t> two_sided =
+        arx::viterbi_full(y16.data(), bank.data(), tables, steps);
+    changed += two_sided != dec;
+  }
+  expect(unique > 100, 1, "unique clipped sequences");
+  expect(changed > 10, 1, "clip flags change the decisions");
+}
+
 // a clean stream with a new table in every word decodes exactly, across both word edges
 void test_mlse_word() {
   const int lanes = 72;
@@ -790,6 +871,201 @@ void test_model_detector() {
   expect(versions == 1 && disabled == 2, 1, "model detector stimulus");
 }
 
+// one-sided branch metric of a clipped lane, worked by hand from the detector rule
+struct ClipMetricCase {
+  int y;
+  int expected;
+  int clip;
+  int metric;
+};
+
+// the rule as written, for the sweep below
+int clipped_metric(int y, int expected, int clip) {
+  int difference = y - expected;
+  if (clip > 0 && y < expected) difference = 0;
+  if (clip < 0 && y > expected) difference = 0;
+  difference = std::min(63, std::max(-63, difference));
+  return (difference * difference + 8) >> 4;
+}
+
+void test_clip_metric() {
+  const ClipMetricCase cases[] = {
+      // not clipped
+      {100, 120, 0, 25},
+      {100, 80, 0, 25},
+      {-3, 0, 0, 1},
+      {127, 300, 0, 248},
+      {-128, -300, 0, 248},
+      // clipped high
+      {100, 120, 1, 0},
+      {100, 80, 1, 25},
+      {100, 100, 1, 0},
+      {-3, 0, 1, 0},
+      {3, 0, 1, 1},
+      {40, 0, 1, 100},
+      {-5, 10, 1, 0},
+      {0, 64, 1, 0},
+      {127, 300, 1, 0},
+      {127, 0, 1, 248},
+      // clipped low
+      {-100, -120, -1, 0},
+      {-100, -80, -1, 25},
+      {-100, -100, -1, 0},
+      {3, 0, -1, 0},
+      {-3, 0, -1, 1},
+      {40, 0, -1, 0},
+      {-5, 10, -1, 14},
+      {0, 64, -1, 248},
+      {-128, -300, -1, 0},
+      {-128, -100, -1, 49},
+      // rails of the corrected sample and of the table
+      {511, -512, 1, 248},
+      {511, -512, -1, 0},
+      {-512, 511, 1, 0},
+      {-512, 511, -1, 248},
+      {511, 511, 1, 0},
+      {511, 511, -1, 0},
+      {-512, -512, 1, 0},
+      {-512, -512, -1, 0},
+  };
+  int index = 0;
+  for (const ClipMetricCase& c : cases)
+    expect(arx::branch_metric(c.y, c.expected, c.clip), c.metric, "clip metric case", index++);
+
+  long wrong = 0;
+  for (int clip = -1; clip <= 1; ++clip)
+    for (int y = -512; y <= 511; ++y)
+      for (int e = -512; e <= 511; ++e)
+        wrong += arx::branch_metric(y, e, clip) != clipped_metric(y, e, clip);
+  expect(wrong, 0, "clip metric sweep");
+}
+
+// clip side of each lane from the ingress flags and samples of its main tap
+void test_clip_lanes() {
+  const uint8_t sat_before[8] = {1, 1, 1, 1, 0, 1, 1, 1};
+  const int16_t ingress_before[8] = {127, -128, 127, -128, -128, 0, -1, 127};
+  const uint8_t sat[8] = {1, 1, 0, 1, 1, 1, 1, 1};
+  const int16_t ingress[8] = {0, -1, -128, 127, -50, 60, 127, -128};
+  const int8_t sides[8] = {0, 1, -1, 1, 1, -1, 0, 1};
+  int8_t clip[8];
+  arx::retime_clip(8, sat, ingress, sat_before, ingress_before, clip);
+  for (int n = 0; n < 8; ++n) expect(clip[n], sides[n], "clip side, eight lanes", n);
+
+  // one flag at a time over both words at 72 lanes
+  const int lanes = 72;
+  std::vector<uint8_t> flags(2 * lanes);
+  std::vector<int16_t> samples(2 * lanes);
+  std::vector<int8_t> sides_wide(lanes);
+  long wrong = 0;
+  for (int m = 0; m < 2 * lanes; ++m) {
+    std::fill(flags.begin(), flags.end(), 0);
+    flags[size_t(m)] = 1;
+    for (int k = 0; k < 2 * lanes; ++k) samples[size_t(k)] = int16_t(k % 2 ? -7 : 7);
+    // sample n - 4, counted back into the word before
+    const int lane = m - lanes + 4;
+    arx::retime_clip(lanes, &flags[lanes], &samples[lanes], &flags[0], &samples[0],
+                     sides_wide.data());
+    for (int n = 0; n < lanes; ++n) {
+      const int want = n == lane ? (m % 2 ? -1 : 1) : 0;
+      wrong += sides_wide[size_t(n)] != want;
+    }
+  }
+  expect(wrong, 0, "clip side, one flag at a time");
+}
+
+// flags and sides that the model takes from its own ingress, for the word before and the word
+void test_model_clip() {
+  const int lanes = 72;
+  arx::Model model(lanes);
+  arx::Settings s = arx::Settings::defaults(lanes);
+  s.gain[1] = 1023;
+  s.gain[2] = 1023;
+  s.offset[3] = 511;
+  s.offset[35] = -512;
+  s.gain[35] = 256;
+  model.set(s);
+
+  std::vector<int8_t> first(lanes, 0), second(lanes, 0), third(lanes, 0);
+  first[67] = 127;
+  first[68] = 127;
+  first[69] = -128;
+  first[70] = 126;
+  // ingress output 0 from the low rail
+  first[71] = -128;
+  second[0] = -128;
+  // clamped by the ingress
+  second[1] = 100;
+  second[2] = -100;
+  // ingress output -1 from the high rail
+  second[3] = 127;
+  second[4] = -127;
+  second[10] = 127;
+  second[67] = -128;
+  for (int n = 68; n < 72; ++n) second[n] = 127;
+
+  std::vector<int8_t> want(lanes, 0);
+  want[0] = 1;
+  want[1] = -1;
+  want[3] = 1;
+  want[4] = -1;
+  want[5] = 1;
+  want[6] = -1;
+  want[7] = -1;
+  want[14] = 1;
+  want[71] = -1;
+
+  arx::Word word;
+  model.step(first.data(), word);
+  model.step(second.data(), word);
+  model.step(third.data(), word);
+  const arx::Word& finished = model.finished();
+  expect(long(finished.clip.size()), lanes, "model clip lanes");
+  for (int n = 0; n < lanes && n < int(finished.clip.size()); ++n)
+    expect(finished.clip[size_t(n)], want[size_t(n)], "model clip side", n);
+}
+
+// decisions of clipped lanes through the whole model, with rho 0 and the correction off
+void test_model_clip_decisions() {
+  const int lanes = 72;
+  arx::Model model(lanes);
+  arx::Settings s = arx::Settings::defaults(lanes);
+  for (int k = 0; k < arx::kSlices; ++k) s.gain[k] = 200;
+  s.retime_enable = false;
+  model.set(s);
+
+  // at gain 200 the rails give 50 and -50, 126 gives 49 and -127 gives -50 without a flag
+  std::vector<int8_t> adc(lanes, 0);
+  std::vector<std::vector<int8_t>> words(5, adc);
+  words[1][70] = 127;
+  words[1][71] = 126;
+  words[2][10] = 127;
+  words[2][11] = 126;
+  words[2][12] = -128;
+  words[2][13] = -127;
+  for (int n = 68; n < 72; ++n) words[2][n] = -128;
+
+  // rho 0 makes every branch into a state cost the same from each state, so each lane decides
+  // alone: 50 goes to 32 (metric 20 against 132) unless a high clip makes 96 free
+  std::vector<int> want(lanes, 1);
+  want[2] = 3;
+  want[3] = 2;
+  want[14] = 3;
+  want[15] = 2;
+  want[16] = 0;
+  want[17] = 1;
+
+  arx::Word word;
+  for (const auto& w : words) model.step(w.data(), word);
+  const arx::Word& delivered = model.delivered();
+  expect(long(delivered.mlse_dec.size()), lanes, "clipped word delivered");
+  for (int n = 0; n < lanes && n < int(delivered.mlse_dec.size()); ++n) {
+    const int sample =
+        n == 2 || n == 14 ? 50 : n == 3 || n == 15 ? 49 : n == 16 || n == 17 ? -50 : 0;
+    expect(delivered.y_corrected[size_t(n)], sample, "clipped word sample", n);
+    expect(delivered.mlse_dec[size_t(n)], want[size_t(n)], "clipped word decision", n);
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -806,8 +1082,13 @@ int main() {
   test_relative();
   test_window_enumeration();
   test_viterbi_enumeration();
+  test_viterbi_clipped();
   test_mlse_word();
   test_model_detector();
+  test_clip_metric();
+  test_clip_lanes();
+  test_model_clip();
+  test_model_clip_decisions();
   std::printf("%s model checks: %d, failures: %d\n", failures ? "FAIL" : "PASS", checks, failures);
   return failures ? 1 : 0;
 }

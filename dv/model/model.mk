@@ -8,7 +8,7 @@ INVARIANT_CASE_DIR := dv/tests/cases
 # the full runs of the requirement take about a minute and stay outside CI
 INVARIANT_SYMBOLS := 10000000
 INVARIANT_SHORT_SYMBOLS := 1000000
-INVARIANT_SHORT_CASES := --case optical --case postcursor_rho_cap
+INVARIANT_SHORT_CASES := --case optical --case postcursor_rho_cap --case optical_clip
 
 .PHONY: invariant invariant-short
 

@@ -53,6 +53,7 @@ struct Word {
   std::vector<int16_t> y;
   std::vector<uint8_t> dec;
   std::vector<int16_t> err;
+  std::vector<int8_t> clip;
   int version = 0;
   bool valid = false;
   bool enable = true;
@@ -180,6 +181,8 @@ int main(int argc, char** argv) {
   auto dut = std::make_unique<Varx_mlse>(context.get());
   Stimulus stimulus(options.seed);
   bench::Random& random = stimulus.random();
+  // clip flags come from a generator of their own, so the rest of the stimulus is unchanged
+  bench::Random clip_random(options.seed ^ 0x9e3779b9u);
 
   const int cycles = options.cycles;
   const int span = cycles + kDisagreeDelay + 2;
@@ -249,6 +252,9 @@ int main(int argc, char** argv) {
     thresholds[t] = current_thresholds;
     Word& w = words[t];
     stimulus.word(phase, bank[version].data(), state, w);
+    w.clip.assign(kLanes, 0);
+    for (int n = 0; n < kLanes; ++n)
+      if (clip_random.chance(0.05)) w.clip[n] = int8_t(clip_random.chance(0.5) ? 1 : -1);
     w.version = version;
     w.valid = random.chance(phase.valid);
     w.enable = enable;
@@ -262,6 +268,7 @@ int main(int argc, char** argv) {
   int words_checked = 0, resets = 0, valid_out = 0;
   int enabled_words = 0, disabled_words = 0, rail_lanes = 0;
   long clamped_high = 0, clamped_low = 0;
+  long beyond_high = 0, beyond_low = 0;
   int disagree_words = 0, agree_words = 0;
   std::array<int, 4> grades{};
 
@@ -275,6 +282,10 @@ int main(int argc, char** argv) {
     dut->s_version = in.version;
     dut->enable = in.enable;
     for (int n = 0; n < kLanes; ++n) bench::put(dut->s_data, n, kYW, in.y[n]);
+    for (int n = 0; n < kLanes; ++n) {
+      bench::put(dut->s_sat_high, n, 1, in.clip[n] > 0);
+      bench::put(dut->s_sat_low, n, 1, in.clip[n] < 0);
+    }
     for (int n = 0; n < kLanes; ++n) {
       const Word& late = words[std::max(0, t - kSlicerDelay)];
       bench::put(dut->s_dec, n, kSymW, late.dec[n]);
@@ -324,13 +335,15 @@ int main(int argc, char** argv) {
       const int16_t* word_table = banks[w][word.version].data();
       const int16_t* after_table = banks[w + 1][after.version].data();
       arx::mlse_word(shape, before.y.data(), before_table, word.y.data(), word_table, after.y.data(),
-                     after_table, rel_limit, mlse_dec.data(), mlse_rel.data());
+                     after_table, rel_limit, mlse_dec.data(), mlse_rel.data(), before.clip.data(),
+                     word.clip.data(), after.clip.data());
       // A limit above 255 is never reached by the saturated margin. The model takes 8-bit limits,
       // so such a limit is entered as 255 and the grade taken back where the margin is 255.
       if (beyond > 0) {
         const uint8_t top[3] = {255, 255, 255};
         arx::mlse_word(shape, before.y.data(), before_table, word.y.data(), word_table,
-                       after.y.data(), after_table, top, top_dec.data(), top_rel.data());
+                       after.y.data(), after_table, top, top_dec.data(), top_rel.data(),
+                       before.clip.data(), word.clip.data(), after.clip.data());
         for (int n = 0; n < kLanes; ++n) mlse_rel[n] = uint8_t(mlse_rel[n] - beyond * (top_rel[n] / 3));
         ++beyond_words;
       }
@@ -351,6 +364,8 @@ int main(int argc, char** argv) {
           const int difference = word.y[n] - banks[w][word.version][k];
           clamped_high += difference > arx::kDiffLimit;
           clamped_low += difference < -arx::kDiffLimit;
+          beyond_high += word.clip[n] > 0 && difference < 0;
+          beyond_low += word.clip[n] < 0 && difference > 0;
         }
       ++words_checked;
       enabled_words += word.enable;
@@ -378,6 +393,8 @@ int main(int argc, char** argv) {
   report.require(threshold_changes >= 20, "20 threshold changes");
   report.require(rail_lanes > 0 && clamped_high > 0 && clamped_low > 0,
                  "rail samples and differences clamped at both ends");
+  report.require(beyond_high > 0 && beyond_low > 0,
+                 "clipped lanes with expected values beyond either rail");
   report.require(disagree_words > 0 && agree_words > 0, "words with and without disagreements");
   report.require(grades[0] > 0 && grades[1] > 0 && grades[2] > 0 && grades[3] > 0,
                  "every reliability grade");

@@ -104,6 +104,9 @@ int main(int argc, char** argv) {
   std::vector<std::vector<int16_t>> y(span, std::vector<int16_t>(kLanes));
   std::vector<std::vector<uint8_t>> dec(span, std::vector<uint8_t>(kLanes));
   std::vector<std::vector<uint8_t>> sat(span, std::vector<uint8_t>(kLanes));
+  // ingress sample of each flag, only its sign reaches the unit
+  std::vector<std::vector<int16_t>> ingress(span, std::vector<int16_t>(kLanes));
+  bench::Random sign_random(options.seed ^ 0x9e3779b9u);
   std::vector<int> ted(span, 0);
   std::vector<bool> valid(span, false);
   for (int w = 0; w < span; ++w) {
@@ -116,6 +119,7 @@ int main(int argc, char** argv) {
       y[w][n] = int16_t(rails && random.chance(0.5) ? (random.chance(0.5) ? 511 : -512) : random.range(-512, 511));
       dec[w][n] = uint8_t(random.range(0, 3));
       sat[w][n] = uint8_t(random.chance(p_sat));
+      ingress[w][n] = int16_t(sign_random.chance(0.5) ? -128 : 127);
     }
     ted[w] = big ? (random.chance(0.5) ? 131071 : -131072) : random.range(-20000, 20000);
     valid[w] = random.chance(0.8);
@@ -125,6 +129,8 @@ int main(int argc, char** argv) {
   int words_checked = 0, corrected_lanes = 0, clamped_lanes = 0, disabled_words = 0, resets = 0;
   int scaled_words = 0;
   int held_lanes = 0, held_first_lanes = 0;
+  int clipped_high = 0, clipped_low = 0;
+  std::vector<int8_t> clip(kLanes);
   int version_changes = 0, last_version = 0;
   int version_words[2] = {0, 0};
 
@@ -139,6 +145,7 @@ int main(int argc, char** argv) {
       bench::put(dut->s_data, n, kYW, y[t][n]);
       bench::put(dut->s_dec, n, kSymW, t >= kDecDelay ? dec[t - kDecDelay][n] : 0);
       bench::put(dut->s_sat, n, 1, t + kSatLead < span ? sat[t + kSatLead][n] : 0);
+      bench::put(dut->s_sat_sign, n, 1, t + kSatLead < span ? ingress[t + kSatLead][n] < 0 : 0);
     }
     dut->s_ted = uint32_t(t >= kTedDelay ? ted[t - kTedDelay] : 0) & ((1u << kTedW) - 1);
     for (int b = 0; b < 2; ++b)
@@ -179,6 +186,16 @@ int main(int argc, char** argv) {
         } else {
           expected = y[w];
         }
+        arx::retime_clip(kLanes, sat[w].data(), ingress[w].data(), sat[w - 1].data(),
+                         ingress[w - 1].data(), clip.data());
+        for (int n = 0; n < kLanes; ++n) {
+          const int high = int(bench::get(dut->m_sat_high, n, 1));
+          const int low = int(bench::get(dut->m_sat_low, n, 1));
+          if (high != (clip[n] > 0)) report.fail(t, "m_sat_high", n, clip[n] > 0, high);
+          if (low != (clip[n] < 0)) report.fail(t, "m_sat_low", n, clip[n] < 0, low);
+          clipped_high += high;
+          clipped_low += low;
+        }
         for (int n = 0; n < kLanes; ++n) {
           const int seen = bench::to_signed(bench::get(dut->m_data, n, kYW), kYW);
           if (seen != expected[n]) report.fail(t, "m_data", n, expected[n], seen);
@@ -207,6 +224,7 @@ int main(int argc, char** argv) {
   report.require(version_words[0] > 0 && version_words[1] > 0, "checked words of both versions");
   report.require(version_changes > 20, "twenty version changes between corrected words");
   report.require(scaled_words > 20, "words whose scaled gain is above the range of cfg_gain");
+  report.require(clipped_high > 0 && clipped_low > 0, "clip flags on both rail sides");
   report.require(held_lanes > 100 && held_first_lanes > 10,
                  "lanes left uncorrected by a saturated main-tap sample, of this word and of the word before");
   std::printf(

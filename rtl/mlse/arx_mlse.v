@@ -10,6 +10,8 @@ module arx_mlse #(
     input  wire                                                        clk,
     input  wire                                                        rst_n,
     input  wire [                                  LANES*`ARX_Y_W-1:0] s_data,
+    input  wire [                                           LANES-1:0] s_sat_high,
+    input  wire [                                           LANES-1:0] s_sat_low,
     input  wire                                                        s_version,
     input  wire                                                        s_valid,
     input  wire [                                LANES*`ARX_SYM_W-1:0] s_dec,
@@ -27,6 +29,7 @@ module arx_mlse #(
 
   localparam integer STATES = `ARX_LEVELS;
   localparam integer Y_W = `ARX_Y_W;
+  localparam integer ELEMENT_W = Y_W + 2;
   localparam integer SYM_W = `ARX_SYM_W;
   localparam integer REL_W = `ARX_REL_W;
   localparam integer ERR_W = `ARX_ERR_W;
@@ -216,22 +219,25 @@ module arx_mlse #(
     end
   end
 
-  // sample delay lines, each lane as deep as its first use
+  // sample delay lines with the clip flags, each lane as deep as its first use
   genvar lane;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : sample_line
       localparam integer DEPTH = lane_first(lane) + 1;
 
-      reg [DEPTH*Y_W-1:0] line_reg;
+      wire [ELEMENT_W-1:0] element;
+      reg [DEPTH*ELEMENT_W-1:0] line_reg;
+
+      assign element = {s_sat_high[lane], s_sat_low[lane], s_data[lane*Y_W+:Y_W]};
 
       if (DEPTH == 1) begin : single
         always @(posedge clk) begin
-          line_reg <= s_data[lane*Y_W+:Y_W];
+          line_reg <= element;
         end
       end else begin : chain
         always @(posedge clk) begin
-          line_reg <= {line_reg[(DEPTH-1)*Y_W-1:0], s_data[lane*Y_W+:Y_W]};
+          line_reg <= {line_reg[(DEPTH-1)*ELEMENT_W-1:0], element};
         end
       end
     end
@@ -283,8 +289,14 @@ module arx_mlse #(
       wire [BM_SET_W-1:0] bm;
       reg [DEPTH*BM_SET_W-1:0] line_reg;
 
+      wire [ELEMENT_W-1:0] element;
+
+      assign element = sample_line[lane].line_reg[FIRST*ELEMENT_W+:ELEMENT_W];
+
       arx_mlse_bm u_bm (
-          .sample  (sample_line[lane].line_reg[FIRST*Y_W+:Y_W]),
+          .sample  (element[Y_W-1:0]),
+          .sat_high(element[Y_W+1]),
+          .sat_low (element[Y_W]),
           .table_in(table_taps[FIRST*TABLE_W+:TABLE_W]),
           .bm      (bm)
       );

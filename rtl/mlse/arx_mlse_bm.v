@@ -2,6 +2,8 @@
 
 module arx_mlse_bm (
     input  wire [                        `ARX_Y_W-1:0] sample,
+    input  wire                                        sat_high,
+    input  wire                                        sat_low,
     input  wire [`ARX_LEVELS*`ARX_LEVELS*`ARX_Y_W-1:0] table_in,
     output wire [`ARX_LEVELS*`ARX_LEVELS*`ARX_BM_W-1:0] bm
 );
@@ -23,6 +25,7 @@ module arx_mlse_bm (
       wire [Y_W-1:0] expected;
       wire [DIFF_W-1:0] diff;
       wire [DIFF_W-1:0] magnitude;
+      wire beyond_rail;
       wire [MAG_W-1:0] clipped;
       wire [SQUARE_W-1:0] square;
       wire [SQUARE_W-1:0] rounded;
@@ -31,8 +34,12 @@ module arx_mlse_bm (
       assign diff = {sample[Y_W-1], sample} - {expected[Y_W-1], expected};
       assign magnitude = diff[DIFF_W-1] ? -diff : diff;
 
+      // a clipped sample is not charged for expected values beyond its rail
+      assign beyond_rail = (sat_high & diff[DIFF_W-1]) | (sat_low & ~diff[DIFF_W-1]);
+
       // clamp(D, -63, 63) squared equals min(|D|, 63) squared
-      assign clipped = |magnitude[DIFF_W-1:MAG_W] ? LIMIT : magnitude[MAG_W-1:0];
+      assign clipped = beyond_rail ? {MAG_W{1'b0}} :
+          |magnitude[DIFF_W-1:MAG_W] ? LIMIT : magnitude[MAG_W-1:0];
       assign square = clipped * clipped;
       assign rounded = square + ROUND;
 

@@ -10,6 +10,7 @@ module arx_retime #(
     input  wire                                           s_valid,
     input  wire                                           s_version,
     input  wire [                              LANES-1:0] s_sat,
+    input  wire [                              LANES-1:0] s_sat_sign,
     input  wire [                   LANES*`ARX_SYM_W-1:0] s_dec,
     input  wire [                         `ARX_TED_W-1:0] s_ted,
     input  wire [`ARX_BANKS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] level,
@@ -19,7 +20,9 @@ module arx_retime #(
     input  wire [                       `ARX_SHIFT_W-1:0] cfg_shift,
     output wire [                     LANES*`ARX_Y_W-1:0] m_data,
     output wire                                           m_valid,
-    output wire                                           m_version
+    output wire                                           m_version,
+    output wire [                              LANES-1:0] m_sat_high,
+    output wire [                              LANES-1:0] m_sat_low
 );
 
   localparam integer Y_W = `ARX_Y_W;
@@ -65,6 +68,8 @@ module arx_retime #(
   reg [VALID_DEPTH-1:0] version_reg;
   reg [SAT_DEPTH*LANES-1:0] sat_delay_reg;
   reg [MAIN-1:0] sat_last_reg;
+  reg [SAT_DEPTH*LANES-1:0] sign_delay_reg;
+  reg [MAIN-1:0] sign_last_reg;
 
   // word timing sum and estimate
   reg [TED_W-1:0] ted_reg;
@@ -85,6 +90,8 @@ module arx_retime #(
   // correction table and output
   reg [TABLE_W-1:0] correction_reg;
   reg [WORD_W-1:0] data_reg;
+  reg [LANES-1:0] sat_high_reg;
+  reg [LANES-1:0] sat_low_reg;
 
   wire [PAIR_W-1:0] pair_next;
   wire [PAIR_PRODUCT_W-1:0] pair_product_next;
@@ -103,6 +110,8 @@ module arx_retime #(
   wire [SYM_W-1:0] dec_first_following;
   wire [LANES-1:0] sat_word;
   wire [LANES-1:0] sat_main;
+  wire [LANES-1:0] sign_word;
+  wire [LANES-1:0] sign_main;
   wire [WORD_W-1:0] data_next;
 
   // targets of the bank named by the word's own version
@@ -213,6 +222,8 @@ module arx_retime #(
   // flag of the main-tap sample of every lane, from the word before for the first MAIN lanes
   assign sat_word = sat_delay_reg[(SAT_DEPTH-1)*LANES+:LANES];
   assign sat_main = {sat_word[LANES-MAIN-1:0], sat_last_reg};
+  assign sign_word = sign_delay_reg[(SAT_DEPTH-1)*LANES+:LANES];
+  assign sign_main = {sign_word[LANES-MAIN-1:0], sign_last_reg};
 
   genvar lane;
 
@@ -257,13 +268,17 @@ module arx_retime #(
 
   // data registers load in every cycle, in reset too
   always @(posedge clk) begin
-    y_delay_reg   <= {y_delay_reg[(Y_DEPTH-1)*WORD_W-1:0], s_data};
-    dec_delay_reg <= {dec_delay_reg[(DEC_DEPTH-1)*DEC_WORD_W-1:0], s_dec};
-    dec_last_reg  <= dec_word[LAST*SYM_W+:SYM_W];
-    version_reg   <= {version_reg[VALID_DEPTH-2:0], s_version};
-    sat_delay_reg <= {sat_delay_reg[(SAT_DEPTH-1)*LANES-1:0], s_sat};
-    sat_last_reg  <= sat_word[LANES-1-:MAIN];
-    data_reg      <= data_next;
+    y_delay_reg    <= {y_delay_reg[(Y_DEPTH-1)*WORD_W-1:0], s_data};
+    dec_delay_reg  <= {dec_delay_reg[(DEC_DEPTH-1)*DEC_WORD_W-1:0], s_dec};
+    dec_last_reg   <= dec_word[LAST*SYM_W+:SYM_W];
+    version_reg    <= {version_reg[VALID_DEPTH-2:0], s_version};
+    sat_delay_reg  <= {sat_delay_reg[(SAT_DEPTH-1)*LANES-1:0], s_sat};
+    sat_last_reg   <= sat_word[LANES-1-:MAIN];
+    sign_delay_reg <= {sign_delay_reg[(SAT_DEPTH-1)*LANES-1:0], s_sat_sign};
+    sign_last_reg  <= sign_word[LANES-1-:MAIN];
+    data_reg       <= data_next;
+    sat_high_reg   <= sat_main & ~sign_main;
+    sat_low_reg    <= sat_main & sign_main;
   end
 
   always @(posedge clk) begin
@@ -274,8 +289,10 @@ module arx_retime #(
     end
   end
 
-  assign m_data    = data_reg;
-  assign m_valid   = valid_reg[VALID_DEPTH-1];
-  assign m_version = version_reg[VALID_DEPTH-1];
+  assign m_data     = data_reg;
+  assign m_valid    = valid_reg[VALID_DEPTH-1];
+  assign m_version  = version_reg[VALID_DEPTH-1];
+  assign m_sat_high = sat_high_reg;
+  assign m_sat_low  = sat_low_reg;
 
 endmodule

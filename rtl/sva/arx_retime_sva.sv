@@ -13,6 +13,7 @@ module arx_retime_sva #(
     input logic                                           s_valid,
     input logic                                           s_version,
     input logic [                              LANES-1:0] s_sat,
+    input logic [                              LANES-1:0] s_sat_sign,
     input logic [                   LANES*`ARX_SYM_W-1:0] s_dec,
     input logic [                         `ARX_TED_W-1:0] s_ted,
     input logic [`ARX_BANKS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] level,
@@ -23,6 +24,8 @@ module arx_retime_sva #(
     input logic [                     LANES*`ARX_Y_W-1:0] m_data,
     input logic                                           m_valid,
     input logic                                           m_version,
+    input logic [                              LANES-1:0] m_sat_high,
+    input logic [                              LANES-1:0] m_sat_low,
     input logic [                         ESTIMATE_W-1:0] estimate_reg,
     input logic [     `ARX_LEVELS*`ARX_LEVELS*CORR_W-1:0] correction_reg,
     input logic [           `ARX_BANKS*SCALED_GAIN_W-1:0] scaled_gain_copy,
@@ -75,6 +78,7 @@ module arx_retime_sva #(
   logic [WORD_W-1:0] data_history_reg[LATENCY];
   logic [DEC_WORD_W-1:0] dec_history_reg[LATENCY-1];
   logic [LANES-1:0] sat_history_reg[SAT_AGE+1];
+  logic [LANES-1:0] sign_history_reg[SAT_AGE+1];
   logic [TED_W-1:0] ted_history_reg[SETTING_AGE];
   logic [`ARX_RETIME_GAIN_W-1:0] gain_history_reg[3];
   logic [`ARX_BANKS*`ARX_RECIP_W-1:0] recip_history_reg[3];
@@ -91,6 +95,7 @@ module arx_retime_sva #(
     data_history_reg <= {s_data, data_history_reg[0:LATENCY-2]};
     dec_history_reg <= {s_dec, dec_history_reg[0:LATENCY-3]};
     sat_history_reg <= {s_sat, sat_history_reg[0:SAT_AGE-1]};
+    sign_history_reg <= {s_sat_sign, sign_history_reg[0:SAT_AGE-1]};
     ted_history_reg <= {s_ted, ted_history_reg[0:SETTING_AGE-2]};
     gain_history_reg <= {cfg_gain, gain_history_reg[0:1]};
     recip_history_reg <= {recip, recip_history_reg[0:1]};
@@ -120,6 +125,7 @@ module arx_retime_sva #(
   logic estimate_ok;
   logic table_ok;
   logic data_ok;
+  logic flags_ok;
   logic [SET_W-1:0] level_word;
 
   // word w takes the targets of the bank named by its own version
@@ -136,6 +142,7 @@ module arx_retime_sva #(
     int y;
     int expected;
     logic clipped;
+    logic low;
 
     // t(w) at edge f + 6, from TED at f + 2 .. f + 4, the shift at f + 4, and the gain and the
     // reciprocal of the word's bank at f + 3
@@ -159,7 +166,8 @@ module arx_retime_sva #(
     end
 
     // output word w at edge f + 8
-    data_ok = 1'b1;
+    data_ok  = 1'b1;
+    flags_ok = 1'b1;
     for (int n = 0; n < LANES; n++) begin
       previous = n == 0 ? int'(dec_history_reg[6][LAST*SYM_W+:SYM_W]) :
           int'(dec_history_reg[5][(n-1)*SYM_W+:SYM_W]);
@@ -173,6 +181,11 @@ module arx_retime_sva #(
       expected = enable_history_reg[SETTING_AGE-1] && !clipped ?
           int'(clamp(longint'(y) + longint'(correction), Y_W)) : y;
       if (int'($signed(m_data[n*Y_W+:Y_W])) != expected) data_ok = 1'b0;
+
+      // clip side of the same main-tap sample for the detector
+      low = n >= MAIN ? sign_history_reg[SAT_AGE-1][n-MAIN] :
+          sign_history_reg[SAT_AGE][LANES-MAIN+n];
+      if (m_sat_high[n] != (clipped & ~low) || m_sat_low[n] != (clipped & low)) flags_ok = 1'b0;
     end
   end
 
@@ -205,6 +218,8 @@ module arx_retime_sva #(
   assert property (@(posedge clk) !settled || !armed || table_ok);
   f_data :
   assert property (@(posedge clk) !settled || !armed || data_ok);
+  f_flags :
+  assert property (@(posedge clk) !settled || !armed || flags_ok);
 `else
   a_valid_latency :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_reg) m_valid == valid_expected);
@@ -230,6 +245,9 @@ module arx_retime_sva #(
 
   a_data :
   assert property (@(posedge clk) disable iff (!armed) data_ok);
+
+  a_flags :
+  assert property (@(posedge clk) disable iff (!armed) flags_ok);
 `endif
 
   // The gain, shift and enable inputs carry the setting in force after the edge, so each copy
@@ -273,6 +291,7 @@ bind arx_retime arx_retime_sva #(
     .s_valid         (s_valid),
     .s_version       (s_version),
     .s_sat           (s_sat),
+    .s_sat_sign      (s_sat_sign),
     .s_dec           (s_dec),
     .s_ted           (s_ted),
     .level           (level),
@@ -283,6 +302,8 @@ bind arx_retime arx_retime_sva #(
     .m_data          (m_data),
     .m_valid         (m_valid),
     .m_version       (m_version),
+    .m_sat_high      (m_sat_high),
+    .m_sat_low       (m_sat_low),
     .estimate_reg    (estimate_reg),
     .correction_reg  (correction_reg),
     .scaled_gain_copy({scaled_gain_reg[1], scaled_gain_reg[0]}),

@@ -311,6 +311,17 @@ module arx_top #(
       .m_sat_count(ingress_sat_count)
   );
 
+  // sign of every ingress sample, the rail side of a saturated one
+  wire [LANES-1:0] ingress_sign;
+
+  genvar sign_lane;
+
+  generate
+    for (sign_lane = 0; sign_lane < LANES; sign_lane = sign_lane + 1) begin : g_sign
+      assign ingress_sign[sign_lane] = ingress_data[(sign_lane+1)*`ARX_SAMPLE_W-1];
+    end
+  endgenerate
+
   // shared table stage
   //
   // A commit reaches the equalizer and the table stage only while the table is ready, so that
@@ -523,6 +534,8 @@ module arx_top #(
   wire [Y_BITS-1:0] retime_y;
   wire retime_valid;
   wire retime_version;
+  wire [LANES-1:0] retime_sat_high;
+  wire [LANES-1:0] retime_sat_low;
   wire [SYM_BITS-1:0] final_dec;
   wire [ERR_BITS-1:0] final_err;
   wire final_valid;
@@ -535,22 +548,25 @@ module arx_top #(
       .LANES      (LANES),
       .SAT_LATENCY(`ARX_FFE_LATENCY)
   ) u_retime (
-      .clk      (rx_clk),
-      .rst_n    (rx_rst_sync_n),
-      .s_data   (ffe_y),
-      .s_valid  (ffe_valid),
-      .s_version(ffe_version),
-      .s_sat    (ingress_sat),
-      .s_dec    (slicer_dec),
-      .s_ted    (cdr_ted),
-      .level    (table_level),
-      .recip    (table_recip),
-      .enable   (cfg_retime_enable_next),
-      .cfg_gain (cfg_retime_gain_next),
-      .cfg_shift(cfg_retime_shift_next),
-      .m_data   (retime_y),
-      .m_valid  (retime_valid),
-      .m_version(retime_version)
+      .clk       (rx_clk),
+      .rst_n     (rx_rst_sync_n),
+      .s_data    (ffe_y),
+      .s_valid   (ffe_valid),
+      .s_version (ffe_version),
+      .s_sat     (ingress_sat),
+      .s_sat_sign(ingress_sign),
+      .s_dec     (slicer_dec),
+      .s_ted     (cdr_ted),
+      .level     (table_level),
+      .recip     (table_recip),
+      .enable    (cfg_retime_enable_next),
+      .cfg_gain  (cfg_retime_gain_next),
+      .cfg_shift (cfg_retime_shift_next),
+      .m_data    (retime_y),
+      .m_valid   (retime_valid),
+      .m_version (retime_version),
+      .m_sat_high(retime_sat_high),
+      .m_sat_low (retime_sat_low)
   );
 
   arx_slicer #(
@@ -624,6 +640,8 @@ module arx_top #(
       .clk               (rx_clk),
       .rst_n             (rx_rst_sync_n),
       .s_data            (retime_y),
+      .s_sat_high        (retime_sat_high),
+      .s_sat_low         (retime_sat_low),
       .s_version         (retime_version),
       .s_valid           (retime_valid),
       .s_dec             (final_dec),
