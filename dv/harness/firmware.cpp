@@ -804,7 +804,17 @@ void Link::after_p_reset() {
   first.address = ARX_CTRL_ADDR;
   first.label = "CTRL in the first pclk cycle after presetn rises";
   first.note = true;
+  // A second pulse can fall while this read still waits for the link, and the read is then
+  // abandoned with no response. The next release starts its own first read, which is checked.
   first.done = [this, ctrl](const Response& response) {
+    if (response.abandoned) {
+      if (presetn_) return;
+      ++p_reset_reads_cut_;
+      notes_.push_back("the first CTRL read after presetn was cut by the next pulse at cycle " +
+                       std::to_string(cycle_));
+      return;
+    }
+    ++p_reset_reads_;
     if (!response.error && response.data != ctrl->reset)
       fail("CTRL read " + hex(response.data) + " after presetn, expected its reset value " +
            hex(ctrl->reset));
@@ -815,6 +825,7 @@ void Link::after_p_reset() {
   link.address = ARX_ST_LINK_ADDR;
   link.label = "ST_LINK after presetn";
   link.done = [this](const Response& response) {
+    if (response.abandoned) return;
     if (response.error || response.data != 0)
       fail("read of ST_LINK after presetn gave " + hex(response.data) +
            (response.error ? " with pslverr" : "") + ", expected 0x00000000");

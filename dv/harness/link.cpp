@@ -1652,6 +1652,10 @@ void Link::finish() {
     fail("the run ended before rx_rst_n rose");
   if ((reset_p_at_ >= 0 || options_.reset_p_commit.set) && p_resets_ == 0)
     fail("the presetn pulse was not driven");
+  if (p_reset_reads_ + p_reset_reads_cut_ != p_resets_)
+    fail(std::to_string(p_resets_) + " presetn pulses, but the first CTRL read after a release "
+         "completed " + std::to_string(p_reset_reads_) + " times and was cut by the next pulse " +
+         std::to_string(p_reset_reads_cut_) + " times");
   if (options_.reset_rx_commit.set && rx_resets_driven_ == 0)
     fail("the rx_rst_n pulse was not driven");
   if (relock_pending_) fail("no relock after " + relock_reason_);

@@ -771,6 +771,8 @@ class Link {
   long long hist_clear_last_ = -1;
   std::vector<uint8_t> final_valid_;
   long long p_resets_ = 0;
+  long long p_reset_reads_ = 0;
+  long long p_reset_reads_cut_ = 0;
   long long rx_resets_driven_ = 0;
   double normal_snr_ = 0.0;
 
