@@ -209,11 +209,11 @@ synth-unit:
 # A unit under 40,000 cells at 72 lanes is laid out whole. A larger one is laid out at the parameters
 # below, which keep a run near an hour. The equalizer's smallest word (15 lanes) and the calibration's
 # 36 slices are past what one router holds in memory, so the equalizer is laid out as its lane group
-# and its word logic, and the calibration as its repeated slice and its common logic, each at its
-# size in the small build. The calibration's skew estimator has no size parameter and is timed by
-# make synth only.
+# and its word logic, and the calibration as its repeated slice, its common logic and its skew
+# estimator (which has no size parameter), each at its size in the small build.
 PNR_UNITS = arx_seq arx_decode arx_table arx_csr arx_mon arx_adapt arx_cdr arx_retime \
-  arx_ingress arx_slicer arx_tical_slice arx_tical_common arx_ffe_group arx_ffe_word arx_mlse
+  arx_ingress arx_slicer arx_tical_slice arx_tical_common arx_tical_skew arx_ffe_group arx_ffe_word \
+  arx_mlse
 PNR_SIZE_arx_seq = LANES 72
 PNR_SIZE_arx_decode = LANES 72
 PNR_SIZE_arx_table =
@@ -226,6 +226,7 @@ PNR_SIZE_arx_ingress = LANES 4
 PNR_SIZE_arx_slicer = LANES 8
 PNR_SIZE_arx_tical_slice = PER_SLICE 2 PER_LOG 1
 PNR_SIZE_arx_tical_common = LANES 72 PER_LOG 1
+PNR_SIZE_arx_tical_skew =
 PNR_SIZE_arx_ffe_group = GROUP_LANES 3
 PNR_SIZE_arx_ffe_word = LANES 72 GROUP_LANES 9
 PNR_SIZE_arx_mlse = LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1

@@ -24,7 +24,7 @@ constexpr int kDropRelockWindow = 4000;
 constexpr int kDropTail = 600;
 constexpr int kReportLimit = 5;
 // window ends against the edges at which trims step and corrections change
-constexpr long long kSkewStepLag = 5;
+constexpr long long kSkewStepLag = 74;
 constexpr long long kCorrectionLag = 5;
 // an ADC word reaches the calibration windows after the two ingress stages, give or take a few
 // cycles, so a burst this close to a window boundary may belong to either window

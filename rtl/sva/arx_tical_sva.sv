@@ -15,6 +15,13 @@ module arx_tical_sva #(
     input logic                                   qualified,
     input logic                                   skew_step,
     input logic                                   skew_recenter,
+    input logic                                   skew_run,
+    input logic                                   skew_start,
+    input logic                                   skew_captured,
+    input logic                                   skew_walk,
+    input logic                                   skew_judge,
+    input logic [                            5:0] skew_index,
+    input logic                                   skew_decided,
     input logic                                   settled,
     input logic                                   freeze_offset_gain,
     input logic                                   cal_done,
@@ -49,6 +56,7 @@ module arx_tical_sva #(
   localparam int GROUPS = `ARX_TICAL_GROUPS;
   localparam int TIMER_W = `ARX_TIMER_W;
   localparam int SHIFT_W = `ARX_SHIFT_W;
+  localparam logic [5:0] LAST_SLICE = 6'(SLICES - 1);
 
   // history kept by the checker so that the formal forms need no $past
   // the two flags start cleared at time zero because they describe the checker, not the design
@@ -67,7 +75,6 @@ module arx_tical_sva #(
   logic [                `ARX_GAIN_W-1:0] prev_common_reg;
   logic [`ARX_SLICES*(`ARX_GAIN_W-1)-1:0] prev_match_reg;
   logic                                   prev_step_reg;
-  logic                                   prev_recenter_reg;
   logic                                   prev_settled_reg;
   logic                                   prev_freeze_reg;
   logic [  `ARX_SLICES*`ARX_OFFSET_W-1:0] prev_offset_reg;
@@ -79,6 +86,13 @@ module arx_tical_sva #(
   logic [                     TIMER_W-1:0] prev_level_min_next_reg;
   logic [                     SHIFT_W-1:0] prev_offset_shift_next_reg;
   logic [                     SHIFT_W-1:0] prev_gain_shift_next_reg;
+  logic                                   prev_skew_run_reg;
+  logic                                   prev_walk_reg;
+  logic                                   prev_judge_reg;
+  logic [                            5:0] prev_index_reg;
+  logic                                   prev_decided_reg;
+  logic [                      SLICES-1:0] added_reg;
+  logic [                      SLICES-1:0] judged_reg;
 
   always_ff @(posedge clk) begin
     started_reg       <= 1'b1;
@@ -93,7 +107,6 @@ module arx_tical_sva #(
     prev_common_reg   <= common;
     prev_match_reg    <= match;
     prev_step_reg     <= skew_step;
-    prev_recenter_reg <= skew_recenter;
     prev_settled_reg  <= settled;
     prev_freeze_reg   <= freeze_offset_gain;
     prev_offset_reg   <= offset;
@@ -105,6 +118,11 @@ module arx_tical_sva #(
     prev_level_min_next_reg <= cfg_level_min_next;
     prev_offset_shift_next_reg <= cfg_offset_shift_next;
     prev_gain_shift_next_reg <= cfg_gain_shift_next;
+    prev_skew_run_reg <= skew_run;
+    prev_walk_reg     <= skew_walk;
+    prev_judge_reg    <= skew_judge;
+    prev_index_reg    <= skew_index;
+    prev_decided_reg  <= skew_decided;
     if (!rst_n) begin
       reset_seen_reg <= 1'b1;
     end
@@ -130,7 +148,8 @@ module arx_tical_sva #(
   // the step of a window was decided with the gain hold of the cycle before it was applied
   assign common_held = !(prev_hold_reg && prev2_hold_reg) || common == prev_common_reg ||
       (prev_rescale_reg && common == prev_rescale_common_reg);
-  assign trims_held = prev_step_reg || prev_recenter_reg || trim == prev_trim_reg;
+  // the step and re-centring flags are registered, so they are high in the cycle after the trims move
+  assign trims_held = skew_step || skew_recenter || trim == prev_trim_reg;
 
   always_comb begin
     trims_one_code  = 1'b1;
@@ -201,6 +220,43 @@ module arx_tical_sva #(
     end
   end
 
+  // the skew walk visits every slice once per add walk and once per judging walk
+  logic skew_adding;
+  logic skew_judging;
+  logic skew_walk_last;
+  logic walk_index_ok;
+  logic walk_in_order;
+  logic add_once;
+  logic adds_complete;
+  logic judge_once;
+  logic judged_complete;
+  logic step_after_judging;
+
+  assign skew_adding = skew_walk && !skew_judge;
+  assign skew_judging = skew_walk && skew_judge;
+  assign skew_walk_last = skew_walk && skew_index == LAST_SLICE;
+  assign walk_index_ok = skew_walk ? skew_index <= LAST_SLICE : skew_index == '0;
+  assign walk_in_order = !(prev_skew_run_reg && prev_walk_reg && prev_index_reg != LAST_SLICE) ||
+      (skew_walk && skew_judge == prev_judge_reg && skew_index == prev_index_reg + 6'd1);
+  assign add_once = !skew_adding || !added_reg[skew_index];
+  assign adds_complete = !(skew_adding && skew_walk_last) || &added_reg[SLICES-2:0];
+  assign judge_once = !skew_judging || !judged_reg[skew_index];
+  assign judged_complete = !skew_decided || &judged_reg;
+  assign step_after_judging = !skew_step || prev_decided_reg;
+
+  always_ff @(posedge clk) begin
+    if (skew_start) begin
+      added_reg <= '0;
+    end else if (skew_adding) begin
+      added_reg[skew_index] <= 1'b1;
+    end
+    if (skew_adding) begin
+      judged_reg <= '0;
+    end else if (skew_judging) begin
+      judged_reg[skew_index] <= 1'b1;
+    end
+  end
+
 `ifdef FORMAL
   // one-expression forms for the proof tools
   assert property (@(posedge clk) !checked || corrections_held);
@@ -214,6 +270,15 @@ module arx_tical_sva #(
   assert property (@(posedge clk) !checked || common_held);
   assert property (@(posedge clk) !reset_seen_reg || settings_in_step);
   assert property (@(posedge clk) !reset_seen_reg || copies_in_step);
+  assert property (@(posedge clk) !reset_seen_reg || walk_index_ok);
+  assert property (@(posedge clk) !checked || walk_in_order);
+  assert property (@(posedge clk) !checked || add_once);
+  assert property (@(posedge clk) !checked || adds_complete);
+  assert property (@(posedge clk) !checked || judge_once);
+  assert property (@(posedge clk) !checked || judged_complete);
+  assert property (@(posedge clk) !checked || !skew_captured || !skew_walk);
+  assert property (@(posedge clk) !checked || !skew_start || !skew_walk);
+  assert property (@(posedge clk) !checked || step_after_judging);
   assert property (@(posedge clk)
       !started_reg || prev_rst_n_reg || (trim == '0 && !cal_done && gain == {SLICES{`ARX_GAIN_RST}}));
 `else
@@ -254,6 +319,30 @@ module arx_tical_sva #(
 
   steps_apart :
   assert property (@(posedge clk) checked && prev_step_reg |-> !skew_step);
+
+  skew_walk_index_in_range :
+  assert property (@(posedge clk) reset_seen_reg |-> walk_index_ok);
+
+  // a walk goes through the slices in order and ends only on the last slice, reload and stop aside
+  skew_walk_in_order :
+  assert property (@(posedge clk) checked |-> walk_in_order);
+
+  skew_one_add_per_slice :
+  assert property (@(posedge clk) checked |-> add_once && adds_complete);
+
+  skew_one_deviation_per_slice :
+  assert property (@(posedge clk) checked |-> judge_once && judged_complete);
+
+  // a window is captured only when the walk will be idle after it, so its add walk starts at once
+  // and no snapshot is overwritten while a walk still reads it
+  skew_capture_when_idle :
+  assert property (@(posedge clk) checked && skew_captured |-> !skew_walk);
+
+  skew_start_when_idle :
+  assert property (@(posedge clk) checked && skew_start |-> !skew_walk);
+
+  skew_step_after_judging :
+  assert property (@(posedge clk) checked |-> step_after_judging);
 
   done_when_settled :
   assert property (@(posedge clk) checked |-> done_ok);
@@ -302,6 +391,13 @@ bind arx_tical arx_tical_sva #(
     .qualified         (window_qualified),
     .skew_step         (skew_step),
     .skew_recenter     (skew_recenter),
+    .skew_run          (u_skew.run),
+    .skew_start        (u_skew.start),
+    .skew_captured     (u_skew.captured_reg),
+    .skew_walk         (u_skew.walk_reg),
+    .skew_judge        (u_skew.judge_reg),
+    .skew_index        (u_skew.index_reg),
+    .skew_decided      (u_skew.decided_reg),
     .settled           (u_common.settled),
     .freeze_offset_gain(cfg_freeze[0]),
     .cal_done          (m_cal_done),

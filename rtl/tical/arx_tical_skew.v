@@ -25,11 +25,12 @@ module arx_tical_skew (
   localparam integer MAX_WINDOW_LOG = 19;
   localparam integer WINDOW_W = TED_W + MAX_WINDOW_LOG;
   localparam integer INTERVAL_W = WINDOW_W + 4;
-  localparam integer GROUPS = 6;
-  localparam integer GROUP_W = INTERVAL_W + 3;
   localparam integer TOTAL_W = INTERVAL_W + 6;
   localparam integer DEVIATION_W = TOTAL_W + 1;
+  localparam integer INDEX_W = 6;
   localparam integer TRIM_SUM_W = TRIM_W + 6;
+  localparam integer LAST_SLICE = SLICES - 1;
+  localparam [INDEX_W-1:0] LAST = LAST_SLICE[INDEX_W-1:0];
   localparam signed [TRIM_W-1:0] TRIM_MAX = `ARX_TRIM_MAX;
   localparam signed [TRIM_W-1:0] TRIM_MIN = `ARX_TRIM_MIN;
   localparam signed [TRIM_SUM_W-1:0] RECENTER_UP = SLICES[TRIM_SUM_W-1:0];
@@ -37,149 +38,160 @@ module arx_tical_skew (
   localparam signed [TRIM_W:0] TRIM_ONE = 1;
 
   genvar slice;
-  genvar group;
 
-  // per-slice window sums, then interval sums over qualifying windows
-  wire [SLICES*INTERVAL_W-1:0] interval_sums;
+  // walk control, an add walk per kept window and a judging walk per interval
+  //
+  // A window is captured only if the walk is free in the cycle after it ends. A window that ends
+  // during a walk is left out of the skew sums and the interval count, because its snapshot would
+  // overwrite one that the walk still reads.
+  reg               walk_reg;
+  reg               judge_reg;
+  reg [INDEX_W-1:0] index_reg;
+  reg               load_reg;
+  reg               closes_reg;
+  reg               captured_reg;
+  reg               decided_reg;
   reg [TIMER_W-1:0] interval_count_reg;
-  reg interval_first_reg;
-  reg decide_reg;
+  reg               interval_first_reg;
 
-  wire interval_add = run && window_valid && window_qualified;
+  wire               walk_last = walk_reg && index_reg == LAST;
+  wire               walk_free = !walk_reg || (walk_last && (judge_reg || !closes_reg));
+  wire               adding = walk_reg && !judge_reg;
+  wire               judging = walk_reg && judge_reg;
+  wire               start = run && captured_reg && window_valid && window_qualified;
   wire [TIMER_W-1:0] interval_count_next = interval_count_reg + 1'b1;
-  wire interval_end = interval_add && interval_count_next >= cfg_skew_interval;
+  wire               closes = interval_count_next >= cfg_skew_interval;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      captured_reg <= 1'b0;
+    end else begin
+      captured_reg <= window_end && walk_free;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || reload || !run) begin
+      walk_reg           <= 1'b0;
+      judge_reg          <= 1'b0;
+      index_reg          <= {INDEX_W{1'b0}};
+      load_reg           <= 1'b0;
+      closes_reg         <= 1'b0;
+      decided_reg        <= 1'b0;
       interval_count_reg <= {TIMER_W{1'b0}};
       interval_first_reg <= 1'b1;
-      decide_reg         <= 1'b0;
     end else begin
-      decide_reg <= interval_end;
-      if (interval_add) begin
-        interval_count_reg <= interval_end ? {TIMER_W{1'b0}} : interval_count_next;
-        interval_first_reg <= interval_end;
+      decided_reg <= judging && walk_last;
+      if (start) begin
+        walk_reg           <= 1'b1;
+        judge_reg          <= 1'b0;
+        index_reg          <= {INDEX_W{1'b0}};
+        load_reg           <= interval_first_reg;
+        closes_reg         <= closes;
+        interval_count_reg <= closes ? {TIMER_W{1'b0}} : interval_count_next;
+        interval_first_reg <= closes;
+      end else if (walk_last) begin
+        walk_reg  <= adding && closes_reg;
+        judge_reg <= adding && closes_reg;
+        index_reg <= {INDEX_W{1'b0}};
+      end else if (walk_reg) begin
+        index_reg <= index_reg + 1'b1;
       end
     end
   end
+
+  // per-slice window sums
+  wire [SLICES*WINDOW_W-1:0] window_sums;
 
   generate
     for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
       reg signed [WINDOW_W-1:0] window_reg;
-      reg signed [WINDOW_W-1:0] snap_reg;
-      reg signed [INTERVAL_W-1:0] interval_reg;
 
       wire [TED_W-1:0] ted = s_slice_ted[slice*TED_W+:TED_W];
       wire signed [WINDOW_W-1:0] ted_wide = {{(WINDOW_W - TED_W) {ted[TED_W-1]}}, ted};
       wire signed [WINDOW_W-1:0] window_next = first ? ted_wide : window_reg + ted_wide;
-      wire signed [INTERVAL_W-1:0] snap_wide = {
-        {(INTERVAL_W - WINDOW_W) {snap_reg[WINDOW_W-1]}}, snap_reg
-      };
-      wire signed [INTERVAL_W:0] interval_sum = $signed(
-          {interval_reg[INTERVAL_W-1], interval_reg}
-      ) + $signed(
-          {snap_wide[INTERVAL_W-1], snap_wide}
-      );
-      wire interval_fits = interval_sum[INTERVAL_W] == interval_sum[INTERVAL_W-1];
-      wire signed [INTERVAL_W-1:0] interval_limited =
-          interval_fits ? interval_sum[INTERVAL_W-1:0]
-                        : {interval_sum[INTERVAL_W], {(INTERVAL_W - 1) {~interval_sum[INTERVAL_W]}}};
 
       always @(posedge clk) begin
         window_reg <= window_next;
-        if (window_end) begin
-          snap_reg <= window_next;
-        end
-        if (interval_add) begin
-          interval_reg <= interval_first_reg ? snap_wide : interval_limited;
-        end
       end
 
-      assign interval_sums[slice*INTERVAL_W+:INTERVAL_W] = interval_reg;
+      assign window_sums[slice*WINDOW_W+:WINDOW_W] = window_next;
     end
   endgenerate
 
-  // sum over all slices in two registered levels of six
-  reg [GROUPS*GROUP_W-1:0] group_sum_reg;
-  reg [       TOTAL_W-1:0] total_reg;
-  reg                      group_valid_reg;
-  reg                      total_valid_reg;
-  reg                      deviation_valid_reg;
+  // snapshots and interval sums as rings
+  //
+  // Both rings turn by one slot per walk cycle, so slot 0 always holds the slice of index_reg and
+  // a finished walk leaves every slice back in its own slot. A walk cut short by reload or run
+  // leaves the interval ring turned, which is harmless because the next add walk loads every slot.
+  reg  [  SLICES*WINDOW_W-1:0] snap_ring_reg;
+  reg  [SLICES*INTERVAL_W-1:0] interval_ring_reg;
+  reg  [          TOTAL_W-1:0] total_reg;
 
-  generate
-    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-      reg [GROUP_W-1:0] sum;
-      integer member;
+  wire [         WINDOW_W-1:0] snap_head = snap_ring_reg[WINDOW_W-1:0];
+  wire [       INTERVAL_W-1:0] interval_head = interval_ring_reg[INTERVAL_W-1:0];
 
-      always @(*) begin
-        sum = {GROUP_W{1'b0}};
-        for (member = 0; member < SLICES / GROUPS; member = member + 1) begin
-          sum = sum + {{(GROUP_W - INTERVAL_W) {interval_sums[(group*(SLICES/GROUPS)+member+1)*INTERVAL_W-1]}},
-                       interval_sums[(group*(SLICES/GROUPS)+member)*INTERVAL_W+:INTERVAL_W]};
-        end
-      end
+  wire signed [INTERVAL_W-1:0] snap_wide = {
+    {(INTERVAL_W - WINDOW_W) {snap_head[WINDOW_W-1]}}, snap_head
+  };
+  wire signed [INTERVAL_W:0] interval_sum = $signed(
+      {interval_head[INTERVAL_W-1], interval_head}
+  ) + $signed(
+      {snap_wide[INTERVAL_W-1], snap_wide}
+  );
+  wire interval_fits = interval_sum[INTERVAL_W] == interval_sum[INTERVAL_W-1];
+  wire [INTERVAL_W-1:0] interval_limited =
+      interval_fits ? interval_sum[INTERVAL_W-1:0]
+                    : {interval_sum[INTERVAL_W], {(INTERVAL_W - 1) {~interval_sum[INTERVAL_W]}}};
+  wire [INTERVAL_W-1:0] interval_new = load_reg ? snap_wide : interval_limited;
+  wire [INTERVAL_W-1:0] ring_in = judge_reg ? interval_head : interval_new;
 
-      always @(posedge clk) begin
-        group_sum_reg[group*GROUP_W+:GROUP_W] <= sum;
-      end
-    end
-  endgenerate
-
-  reg [TOTAL_W-1:0] total_next;
-  integer part;
-
-  always @(*) begin
-    total_next = {TOTAL_W{1'b0}};
-    for (part = 0; part < GROUPS; part = part + 1) begin
-      total_next = total_next + {{(TOTAL_W - GROUP_W) {group_sum_reg[(part+1)*GROUP_W-1]}},
-                                 group_sum_reg[part*GROUP_W+:GROUP_W]};
-    end
-  end
+  wire [TOTAL_W-1:0] total_base = index_reg == {INDEX_W{1'b0}} ? {TOTAL_W{1'b0}} : total_reg;
+  wire [TOTAL_W-1:0] total_next = total_base + {
+    {(TOTAL_W - INTERVAL_W) {interval_new[INTERVAL_W-1]}}, interval_new
+  };
 
   always @(posedge clk) begin
-    total_reg <= total_next;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || reload || !run) begin
-      group_valid_reg     <= 1'b0;
-      total_valid_reg     <= 1'b0;
-      deviation_valid_reg <= 1'b0;
-    end else begin
-      group_valid_reg     <= decide_reg;
-      total_valid_reg     <= group_valid_reg;
-      deviation_valid_reg <= total_valid_reg;
+    if (window_end && walk_free) begin
+      snap_ring_reg <= window_sums;
+    end else if (adding) begin
+      snap_ring_reg <= {snap_head, snap_ring_reg[SLICES*WINDOW_W-1:WINDOW_W]};
+    end
+    if (walk_reg) begin
+      interval_ring_reg <= {ring_in, interval_ring_reg[SLICES*INTERVAL_W-1:INTERVAL_W]};
+    end
+    if (adding) begin
+      total_reg <= total_next;
     end
   end
 
-  // deviation from the mean, 36 times the slice sum less the total, and the step it asks for
+  // deviation from the mean, 36 times the slice sum less the total, shifted into the step flags
   wire signed [DEVIATION_W-1:0] limit = {{(DEVIATION_W - 1) {1'b0}}, 1'b1} << cfg_skew_shift;
+  wire signed [DEVIATION_W-1:0] own_wide = {
+    {(DEVIATION_W - INTERVAL_W) {interval_head[INTERVAL_W-1]}}, interval_head
+  };
+  wire signed [DEVIATION_W-1:0] total_wide = {total_reg[TOTAL_W-1], total_reg};
+  wire signed [DEVIATION_W-1:0] deviation = (own_wide <<< 5) + (own_wide <<< 2) - total_wide;
+
   reg [SLICES-1:0] up_reg;
   reg [SLICES-1:0] down_reg;
 
-  generate
-    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_deviation
-      wire [INTERVAL_W-1:0] own = interval_sums[slice*INTERVAL_W+:INTERVAL_W];
-      wire signed [DEVIATION_W-1:0] own_wide = {
-        {(DEVIATION_W - INTERVAL_W) {own[INTERVAL_W-1]}}, own
-      };
-      wire signed [DEVIATION_W-1:0] total_wide = {total_reg[TOTAL_W-1], total_reg};
-      wire signed [DEVIATION_W-1:0] deviation = (own_wide <<< 5) + (own_wide <<< 2) - total_wide;
-
-      always @(posedge clk) begin
-        up_reg[slice]   <= deviation >= limit;
-        down_reg[slice] <= deviation <= -limit;
-      end
+  always @(posedge clk) begin
+    if (judging) begin
+      up_reg   <= {deviation >= limit, up_reg[SLICES-1:1]};
+      down_reg <= {deviation <= -limit, down_reg[SLICES-1:1]};
     end
-  endgenerate
+  end
 
   // trims, moved by one code toward the mean, then re-centred when the mean reaches one code
   reg [SLICES*TRIM_W-1:0] trim_reg;
   reg [SLICES*TRIM_W-1:0] trim_next;
   reg [TRIM_SUM_W-1:0] trim_sum_reg;
   reg changed_reg;
+  reg step_reg;
+  reg recenter_reg;
 
-  wire step = deviation_valid_reg && run && !freeze;
+  wire step = decided_reg && run && !freeze;
   wire recenter_down = $signed(trim_sum_reg) >= RECENTER_UP;
   wire recenter_up = $signed(trim_sum_reg) <= RECENTER_DOWN;
   wire recenter = !step && !changed_reg && run && !freeze && (recenter_down || recenter_up);
@@ -221,15 +233,19 @@ module arx_tical_skew (
       trim_reg     <= {SLICES * TRIM_W{1'b0}};
       trim_sum_reg <= {TRIM_SUM_W{1'b0}};
       changed_reg  <= 1'b1;
+      step_reg     <= 1'b0;
+      recenter_reg <= 1'b0;
     end else begin
       trim_reg     <= trim_next;
       trim_sum_reg <= trim_sum_next;
       changed_reg  <= step || recenter;
+      step_reg     <= step;
+      recenter_reg <= recenter;
     end
   end
 
   assign m_skew_trim = trim_reg;
-  assign m_step = step;
-  assign m_recenter = recenter;
+  assign m_step = step_reg;
+  assign m_recenter = recenter_reg;
 
 endmodule
