@@ -473,17 +473,27 @@ limits, for example), so it times paths that the flat run drops.
 Results
 -------
 
-``make synth`` on revision 368b7d2, whose RTL is that of the present revision, signs off the large
-build with a worst setup slack of +471 ps at the slow corner (``u_cdr``, the tentative slicer's
-decisions into the timing detector's word total). Its per-unit figures are in the README
-(Synthesis). The run took 57 minutes to the netlist and 17 minutes of hierarchical timing, at a peak of 4.2 GB,
-beside a CI run and the 36-lane gate-level runs. Its slew check finds no model pin over the
-libraries' 320 ps limit and no driver over its capacitance limit outside the reset nets. On the
-reset nets, which layout buffers, 53 model pins are over the slew limit (483.7 ps at the worst, on
+``make synth`` on revision 691fafe, whose RTL is that of the present revision apart from the
+alignment of blank space in two files, signs off the large build with a worst setup slack of +476 ps
+at the slow corner (``u_cdr``, the tentative slicer's decisions into the timing detector's word
+total), 3,273,013 cells. Its per-unit figures are in the README (Synthesis). The run took 45
+minutes to the netlist and 19 minutes of hierarchical timing, at a peak of 4.2 GB, beside three
+layouts, the gate-level netlist and the top-level suites. Its slew check finds no model pin over
+the libraries' 320 ps limit and no driver over its capacitance limit outside the reset nets. On the
+reset nets, which layout buffers, 53 model pins are over the slew limit (462.9 ps at the worst, on
 the reset of the 15 free tap integrators, the 36 calibration slices and two slicer pins), and one
-driver is over its capacitance limit (134.3 on ``u_adapt/rst_n``). The detector's decoder came out
-at 106,192 cells against 102,560 in the run of revision be58622 below, although its RTL is the same.
-The cause has not been looked into.
+driver is over its capacitance limit (128.4 on ``u_adapt/rst_n``). Against the run of revision
+368b7d2 below, the detector grew from 1,681,910 to 1,780,376 cells with the clip flags that travel
+in its sample lines and the one-sided branch metric (each decoder from 106,192 to 112,177 cells),
+and the calibration fell from 223,293 to 170,514 cells with the skew estimator's walk over the
+slices (the estimator from 66,905 to 23,561 cells).
+
+``make synth`` on revision 368b7d2, before the one-sided branch metric and the skew walk, signed off
+the large build with a worst setup slack of +471 ps (``u_cdr``) and 3,222,622 cells, in 57 minutes
+to the netlist and 17 minutes of hierarchical timing at a peak of 4.2 GB, with the same 53 reset
+pins over the slew limit (483.7 ps at the worst) and ``u_adapt/rst_n`` over its capacitance limit
+(134.3). Its decoder came out at 106,192 cells against 102,560 in the run of revision be58622 below,
+although its RTL is the same. The cause has not been looked into.
 
 ``make synth`` on revision be58622 signed off the large build with a worst setup slack of +497 ps
 (``u_cdr``), 3,169,847 cells, in 45 minutes to the netlist (3.4 GB) and about 7 minutes of
@@ -1245,8 +1255,17 @@ every bit of ``m_rx_valid``, ``irq``, ``m_pi_code``, ``m_skew_trim``, ``s_apb_pr
 ``s_apb_pslverr`` known after reset. On the netlist of revision 1e04409 ``make gate-reset-logic``
 was started and stopped while Icarus compiled the netlist (4.8 GB at that point).
 
-On revision 368b7d2, whose RTL is that of the present revision, ``make gate-synth GATE_LANES=36``
-wrote the netlist in 24 min 35 s at a peak of 1.6 GB, and ``make gate-reset`` passed on it in 9 min
+On revision 691fafe, whose RTL is that of the present revision apart from blank space in two files,
+``make gate-synth GATE_LANES=36`` wrote the netlist in 22 min at a peak of 1.4 GB, and ``make
+gate-reset`` passed on it in 3 min 21 s at a peak of 10.2 GB with every bit of ``m_rx_valid``,
+``irq``, ``m_pi_code``, ``m_skew_trim``, ``s_apb_pready`` and ``s_apb_pslverr`` known (all 0) after
+reset. ``make gate-sim`` passed on the same netlist in 17 min at a peak of 6.8 GB: data valid came
+at cycle 25,461, and the 347,580 symbols after it had no slicer, tentative or detector error, with
+72 bits delivered in every one of the 8,004 cycles and 52 phase wraps while valid. The runs went
+beside ``make synth``, the layouts of the release RTL and the top-level suites.
+
+On revision 368b7d2, before the one-sided branch metric and the skew walk, ``make gate-synth
+GATE_LANES=36`` wrote the netlist in 24 min 35 s at a peak of 1.6 GB, and ``make gate-reset`` passed on it in 9 min
 at a peak of 10.4 GB with every bit of ``m_rx_valid``, ``irq``, ``m_pi_code``, ``m_skew_trim``,
 ``s_apb_pready`` and ``s_apb_pslverr`` known (all 0) after reset. ``make gate-sim`` passed on the
 same netlist in 21 min at a peak of 7.0 GB: data valid came at cycle 23,925, and the 347,652
@@ -1371,13 +1390,13 @@ logarithm of the lane count, so at 8 lanes it has three of the seven levels of t
    * - ``arx_slicer``
      - ``LANES 8``
      - about 85,000 cells at 72 lanes, from the 144-lane synthesis
-   * - ``arx_tical_slice`` and ``arx_tical_common`` in place of ``arx_tical``
-     - ``PER_SLICE 2 PER_LOG 1``, and ``LANES 72 PER_LOG 1``
+   * - ``arx_tical_slice``, ``arx_tical_common`` and ``arx_tical_skew`` in place of ``arx_tical``
+     - ``PER_SLICE 2 PER_LOG 1``, ``LANES 72 PER_LOG 1``, and whole
      - the calibration has 36 slices, so 36 lanes is its smallest size, and there it has 179,831
        cells (``make synth-unit UNIT=arx_tical UNIT_LANES=36``, revision 85b92c1), past what one
-       router holds in this machine's memory. Its repeated slice and its common logic are laid out
-       at their sizes in the small build in its place. The skew estimator ``arx_tical_skew`` is
-       not laid out
+       router holds in this machine's memory. Its repeated slice, its common logic and its skew
+       estimator, which has no size parameter, are laid out at their sizes in the small build in
+       its place
    * - ``arx_ffe_group`` and ``arx_ffe_word`` in place of ``arx_ffe``
      - ``GROUP_LANES 3``, and ``LANES 72 GROUP_LANES 9``
      - ``arx_ffe`` at its smallest legal size (15 lanes, because the previous word's tail is 15
@@ -1484,10 +1503,20 @@ The rows below are the latest run of each unit of ``make pnr``, each made with `
 PNR_THREADS=2`` (``PNR_THREADS=4`` for ``arx_cdr``) on the 8-core host, up to four flow runs side by
 side beside CI runs and the whole-block synthesis, and each checked by ``syn/pnr/check_layout.py``
 as ``make pnr-check`` runs it. The revision column gives the RTL and flow settings of each row. The
-RTL of every unit in the table is that of the present revision. For ``arx_decode``, ``arx_ingress``,
-``arx_slicer`` and ``arx_ffe_group`` the shared include file has changed since their runs, in
-definitions that these units do not use. The units were not run in one ``make pnr`` call, because
-the host's memory holds two routers beside other work but not thirteen.
+RTL of every unit in the table is that of the present revision: ``git diff -w`` between a row's
+revision and the present one is empty for the unit's own files, and the shared include file has
+changed since the earlier rows only in definitions that those units do not use. The units were not
+run in one ``make pnr`` call, because the host's memory holds two large routers beside other work
+but not sixteen.
+
+The rows of ``arx_seq``, ``arx_adapt``, ``arx_csr``, ``arx_retime``, ``arx_tical_common`` and
+``arx_mlse`` were run again on the release RTL, up to five flow runs at once beside ``make synth``,
+the gate-level netlist and CI runs. Their earlier rows (revisions 94be129, 38714b8, 45d2275 and
+85a52d4) were of RTL that has since changed: a reset-request output of the sequencer, the registered
+tap-load copies of the adaptation, the register file's shadow table in its own file, the clip flags
+of the timing correction and the detector, and a port name of the calibration's common logic. The
+first run of ``arx_csr`` on the release RTL was stopped in detailed routing when the host's disk
+filled, and its row is of the second run.
 
 Before revision 60fa3a2 the corner step read the extracted parasitics for WC only. On
 ``arx_decode`` the parasitics lowered the BC hold slack from +74.3 to +68.4 ps and the BC setup
@@ -1513,16 +1542,16 @@ includes them.
      - revision
    * - ``arx_seq``
      - whole
-     - 5,193
-     - 631.9
-     - +1,022.1
-     - +29.7
-     - +1,625.0
-     - +52.2
-     - 5,423, 0, 0
-     - 37 min
+     - 5,113
+     - 627.0
+     - +832.5
+     - +21.0
+     - +1,246.5
+     - +47.1
+     - 5,344, 0, 0
+     - 9 min
      - 2.1 GB
-     - 94be129
+     - db14ced
    * - ``arx_decode``
      - whole
      - 2,104
@@ -1585,28 +1614,28 @@ includes them.
      - 3fd2891
    * - ``arx_adapt``
      - whole
-     - 24,623
-     - 3,028.1
-     - +586.1
-     - +42.7
-     - +1,225.0
-     - +26.8
-     - 26,466, 0, 0
-     - 144 min
-     - 7.7 GB
-     - 94be129
+     - 24,342
+     - 2,988.2
+     - +687.2
+     - +40.7
+     - +1,210.3
+     - +29.2
+     - 26,194, 0, 0
+     - 42 min
+     - 6.8 GB
+     - db14ced
    * - ``arx_csr``
      - whole
-     - 18,381
-     - 2,508.8
-     - +785.3
-     - +32.4
-     - +1,172.3
-     - +34.1
-     - 19,781, 0, 0
-     - 42 min
-     - 6.0 GB
-     - 38714b8
+     - 18,416
+     - 2,511.1
+     - +769.0
+     - +13.3
+     - +1,149.6
+     - +28.9
+     - 19,819, 0, 0
+     - 44 min
+     - 6.1 GB
+     - 8961eb0
    * - ``arx_cdr``
      - whole
      - 28,895
@@ -1621,16 +1650,16 @@ includes them.
      - 15ddeaa
    * - ``arx_retime``
      - ``LANES 8``
-     - 21,853
-     - 2,788.7
-     - +794.2
-     - +30.6
-     - +1,530.5
-     - +24.1
-     - 22,030, 0, 0
-     - 37 min
-     - 6.3 GB
-     - 45d2275
+     - 22,459
+     - 2,882.3
+     - +880.2
+     - +28.7
+     - +1,586.1
+     - +22.4
+     - 22,640, 0, 0
+     - 34 min
+     - 6.5 GB
+     - 6590d09
    * - ``arx_tical_slice``
      - ``PER_SLICE 2 PER_LOG 1``
      - 3,510
@@ -1645,16 +1674,28 @@ includes them.
      - 8b4a86e
    * - ``arx_tical_common``
      - ``LANES 72 PER_LOG 1``
-     - 11,555
-     - 1,549.4
-     - +750.1
-     - +29.1
-     - +1,440.4
-     - +29.3
-     - 12,687, 0, 0
-     - 17 min
-     - 3.7 GB
-     - 85a52d4
+     - 11,569
+     - 1,552.4
+     - +775.5
+     - +28.3
+     - +1,429.8
+     - +29.2
+     - 12,695, 0, 0
+     - 18 min
+     - 3.9 GB
+     - 6590d09
+   * - ``arx_tical_skew``
+     - whole
+     - 24,934
+     - 3,719.1
+     - +1,115.0
+     - +50.7
+     - +1,698.4
+     - +38.9
+     - 25,226, 0, 0
+     - 41 min
+     - 7.9 GB
+     - bd74a45
    * - ``arx_ffe_group``
      - ``GROUP_LANES 3``
      - 12,976
@@ -1681,16 +1722,16 @@ includes them.
      - c3b962a
    * - ``arx_mlse``
      - ``LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1``
-     - 34,254
-     - 4,438.6
-     - +713.0
-     - +54.4
-     - +1,516.6
-     - +23.2
-     - 34,596, 0, 0
-     - 64 min
-     - 9.7 GB
-     - 45d2275
+     - 34,833
+     - 4,512.7
+     - +802.7
+     - +58.0
+     - +1,575.2
+     - +25.2
+     - 35,188, 0, 0
+     - 65 min
+     - 9.9 GB
+     - 691fafe
 
 ``arx_tical_slice`` and ``arx_tical_common`` stand in for the calibration (Sizes). The common
 module holds all of the calibration's own logic and is laid out whole. The skew estimator
@@ -1711,8 +1752,8 @@ detector elaborates at its layout size without slang's compatibility option. The
 option to slang in every run all the same (``--compat=vcs`` in its synthesis preamble).
 
 The router's memory does not follow the cell count. ``arx_ingress`` took 5.1 GB at 4,772 cells,
-``arx_adapt`` 7.7 GB at 24,623 and ``arx_mlse`` 9.7 GB at 34,254, so two routers fit beside other
-work in the 24 GB host but not three. The first detailed route of ``arx_cdr`` on revision 94be129 was
+``arx_adapt`` 6.8 GB at 24,342 and ``arx_mlse`` 9.9 GB at 34,833, so two large routers fit beside
+other work in the 24 GB host but not three. The first detailed route of ``arx_cdr`` on revision 94be129 was
 stopped by the host's out-of-memory killer at 8.1 GB, with two other routers and the whole-block
 synthesis beside it, and the run was resumed from its global route. On revision 15ddeaa the whole
 run of ``make pnr-arx_cdr PNR_THREADS=4`` passed the layout check at a peak of 8.5 GB.
@@ -1720,17 +1761,15 @@ run of ``make pnr-arx_cdr PNR_THREADS=4`` passed the layout check at a peak of 8
 Top-level measurements
 ----------------------
 
-The figures of ``make test`` below were taken by ``bash .ci/run`` in a clean clone with an empty
-``HOME`` (Continuous integration), the rail, gain-write and snapshot figures on revision 94be129 and
-the suite counts and cold-start cycles on revision 4131317. The RTL of 94be129 differs from the
-present RTL in restructures with every output unchanged, in the tap load of the adaptation, which
-equals the old load in every cycle, and in the large build's frequency-lock threshold, which acts in
-frequency acquisition only. ``make test`` runs the directed cases and the random seeds of
-``dv/tests/cases/random_<build>.txt`` together, and every delivered word is PRBS-checked. A random
-case draws its link and its events in traffic from the seed (signal loss, saturation bursts, resets
-of either domain, register writes and commits, freeze, force and snapshots).
+The figures of ``make test`` below were taken by ``bash .ci/run`` of the release revision 22ad7ab
+in a clean clone with an empty ``HOME`` (Continuous integration). ``make test`` runs the directed
+cases and the random seeds of ``dv/tests/cases/random_<build>.txt`` together, and every delivered
+word is PRBS-checked. A random case draws its link and its events in traffic from the seed (signal
+loss, saturation bursts, resets of either domain, register writes and commits, freeze, force and
+snapshots). In that run no ingress output sample of ``rails_optical`` was at the rails in either
+build, and ``cal_gain_write`` and ``snapshot_counts`` passed in both builds.
 
-.. list-table:: ``make test``, revision 4131317
+.. list-table:: ``make test``, revision 22ad7ab
    :header-rows: 1
 
    * - build
@@ -1746,8 +1785,8 @@ of either domain, register writes and commits, freeze, force and snapshots).
    * - large
      - 103
      - 8
-     - 110 of 111
-     - ``acq_tone_postcursor_plus_304`` (known issues)
+     - 111 of 111
+     - none
 
 SER
 ~~~
@@ -1758,10 +1797,11 @@ channel from the same sweep with ``--channel optical`` (``make sweep CHANNEL=opt
 used holds 400 errors, and every optical figure lies between the points at 18.5 and 19.0 dB. The
 flat channel is compared with theory, 0.75 erfc(sqrt(SNR/10)) = 18.225 dB. The optical channel is
 compared with the float model with one lane in 72 sampled for the small build and one in 144 for
-the large build (revision f07f5d7). The sweeps were run on revision 3fd2891 and gave the same points
-on revision 94be129.
+the large build (revision f07f5d7). The sweeps below were run on revision 691fafe, whose detector
+has the one-sided branch metric at clipped samples. On revision 3fd2891, before it, they gave 18.370,
+18.317, 18.934 and 18.876 dB in the order of the table.
 
-.. list-table:: SNR at SER 2e-4, ``make sweep``, revision 3fd2891
+.. list-table:: SNR at SER 2e-4, ``make sweep``, revision 691fafe
    :header-rows: 1
 
    * - channel
@@ -1777,18 +1817,18 @@ on revision 94be129.
    * - flat
      - large
      - 18.225
-     - 18.317
-     - +0.091
+     - 18.312
+     - +0.087
    * - optical
      - small
      - 18.710
-     - 18.934
-     - +0.224
+     - 18.913
+     - +0.203
    * - optical
      - large
      - 18.692
-     - 18.876
-     - +0.184
+     - 18.839
+     - +0.147
 
 ``make float-sweep CHANNEL=<channel>`` gives the float model's SNR at SER 2e-4 with adaptation and
 the detector. The sweeps were stopped once the points on both sides of 2e-4 had 400 errors, at
@@ -1807,12 +1847,13 @@ the detector. The sweeps were stopped once the points on both sides of 2e-4 had 
      - 18.410
 
 ``make jitter`` compares the SER with 0.2 UIpp of sinusoidal jitter at 1/20,000 of the symbol rate
-and 150 ppm against the SER without jitter, over 3 million symbols with at least 536 errors per
+and 150 ppm against the SER without jitter, over 3 million symbols with at least 526 errors per
 point. ``make jitter BUILD=small`` and ``BUILD=large`` run the flat channel, and the same runs with
-``--channel`` and ``--snr 19.0`` give the other two channels. The runs were made on revision 3fd2891
-and gave the same error counts on revision 94be129.
+``--channel`` and ``--snr 19.0`` give the other two channels. The runs below were made on revision
+691fafe. On revision 3fd2891, before the one-sided branch metric, the ratios were 1.09, 1.15 and
+0.80 in the small build and 1.15, 1.11 and 0.99 in the large build, in the order of the table.
 
-.. list-table:: SER with jitter against SER without, ``make jitter``, revision 3fd2891
+.. list-table:: SER with jitter against SER without, ``make jitter``, revision 691fafe
    :header-rows: 1
 
    * - channel
@@ -1821,20 +1862,61 @@ and gave the same error counts on revision 94be129.
      - large build
    * - flat
      - 18.3
-     - 1.09
-     - 1.15
+     - 1.12
+     - 1.14
    * - optical
      - 19.0
      - 1.15
-     - 1.11
+     - 1.15
    * - strong postcursor
      - 19.0
-     - 0.80
-     - 0.99
+     - 1.14
+     - 1.08
 
-``make invariant`` (revision f07f5d7) found no disagreement between the sliding-block decisions and
+``make invariant`` (revision 8381fc1) found no disagreement between the sliding-block decisions and
 a full-length Viterbi on the model in 10 million symbols on each of its cases: flat, postcursor,
-optical, and postcursor with rho at its cap.
+optical, postcursor with rho at its cap, and optical at 1.2 times the gain with 14.5 percent of the
+samples clipped.
+
+Detector at clipped samples
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The branch metric is one-sided at a lane whose main-tap sample clipped (microarchitecture, Sequence
+detector). With the two-sided metric, ``acq_tone_postcursor_plus_304`` (large build) delivered one
+detector error at 32 dB, because the ADC clipped level 3 after level 3 on three slices whose drawn
+gain and offset put the peak at 153 to 155 LSB, up to 20 codes short of the expected value, and
+3 3 3 tied with 3 2 3. With the one-sided metric the case passes, and so does
+``cold_postcursor_minus`` (small build), which ended with two detector errors of the same kind when
+the skew estimator's walk changed the calibration's trajectory.
+
+The rule costs SER where the clipping is mild. On the same samples of ``make invariant`` (10 million
+symbols per case, the full-length Viterbi given the clip sides or not):
+
+.. list-table:: Detector SER, two-sided and one-sided metric, ``make invariant``, revision 8381fc1
+   :header-rows: 1
+
+   * - case
+     - samples clipped
+     - two-sided
+     - one-sided
+   * - postcursor
+     - 12.8 percent
+     - 5.803e-4
+     - 5.830e-4
+   * - postcursor, rho at its cap
+     - 12.8 percent
+     - 7.793e-4
+     - 8.391e-4
+   * - optical_clip
+     - 14.5 percent
+     - 7.852e-4
+     - 8.089e-4
+
+At the top level the change lay within the spread between runs. ``arx_sim --channel postcursor
+--snr 19.0 --ppm 150 --pattern prbs31 --symbols 3000000 --seed 11 --eye off``, with 12.6 percent of
+the ADC samples at the rails, gave a detector SER of 6.736e-4 (small) and 6.858e-4 (large) on
+revision 4131317 and 6.572e-4 and 6.905e-4 on revision 691fafe, whose calibration also has the skew
+walk.
 
 Cold start to data valid
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1842,7 +1924,10 @@ Cold start to data valid
 Every cold start begins at a random phase, with offsets up to 6 LSB, a gain spread and
 skews up to 0.05 UI. The table gives the range
 over the ``cold_*``, ``flock_tone_*`` and ``jitter_*`` cases of each condition, with the detector on
-unless stated.
+unless stated, on revision 4131317. On the release revision 22ad7ab the latest data valid over the
+same cases came at 34,022 cycles in the small build (``flock_tone_postcursor_plus_det_off``) and at
+31,095 in the large build (``cold_gain_half_postcursor``, half the analog gain), and the table was
+not drawn up again.
 
 .. list-table:: Cycles to data valid, ``make test``, revision 4131317
    :header-rows: 1
@@ -2054,9 +2139,12 @@ flight. Five snapshots in traffic were compared in each build, and every one and
 end of the run were exact (revision 94be129). The counts are also exact in every case run with the
 model.
 
-``single_level_long`` (``make test-top-long``, revision 0e2a630) runs 60,000 cycles of a single
+``single_level_long`` (``make test-top-long``, revision 691fafe) runs 60,000 cycles of a single
 level on the flat channel at +150 ppm with the case's own seed. The phase drifted by 0.0156 UI in
-both builds, with no error or slip.
+the small build and by less than 0.0001 UI in the large build, with no error or slip (0.0156 UI in
+both builds on revision 0e2a630). The other three cases of ``make test-top-long``
+(``trim_centre_long``, ``skew_alternate_long``, ``rho_postcursor``) passed in both builds on the
+same revision.
 
 Reliability grades
 ------------------
@@ -2067,15 +2155,17 @@ flat and optical channels, once at the nominal analog gain and once after a gain
 (Measurements). The four runs are independent, so ``-j2`` runs two at a time, and each log is kept
 in ``build/<build>/grades``.
 
-Both builds meet the order in every run, and every grade of every run holds at least 185 errors.
+Both builds meet the order in every run, and every grade of every run holds at least 184 errors.
 The background gain step is off in every run (``--gain-step off``), because at 16 dB the noise
 takes the window peak to the rails and the step would take back the written gain. With the step on,
 the flat run after the write ended at a signal scale of 92 in the small build (revision 94be129), so
 it no longer measured the higher scale. The signal scale in the tables is that of the targets read
 at the end of each run, half the sum of the outer targets' magnitudes. The runs of both builds were
-made side by side with ``-j2`` on the shared host, and their run time was not recorded.
+made with the command lines of ``make grades`` on the simulators of revision 691fafe, all eight at
+once on the shared host, and took under 15 minutes. The runs of revision 658b24e, before the one-sided
+branch metric, met the order too.
 
-.. list-table:: ``make grades BUILD=small``, revision 658b24e
+.. list-table:: ``make grades BUILD=small``, revision 691fafe
    :header-rows: 1
 
    * - channel
@@ -2089,116 +2179,116 @@ made side by side with ``-j2`` on the shared host, and their run time was not re
      - nominal
      - 91
      - 0
-     - 183,771
-     - 51,485
+     - 183,274
+     - 51,337
      - 2.80e-1
    * - flat
      - nominal
      - 91
      - 1
-     - 571,880
-     - 21,950
+     - 572,732
+     - 21,990
      - 3.84e-2
    * - flat
      - nominal
      - 91
      - 2
-     - 2,556,953
-     - 3,933
+     - 2,573,245
+     - 3,953
      - 1.54e-3
    * - flat
      - nominal
      - 91
      - 3
-     - 16,806,644
-     - 185
+     - 16,789,997
+     - 184
      - 1.10e-5
    * - flat
      - 1.25
      - 113
      - 0
-     - 176,423
-     - 50,409
+     - 176,209
+     - 50,432
      - 2.86e-1
    * - flat
      - 1.25
      - 113
      - 1
-     - 595,916
-     - 22,714
-     - 3.81e-2
+     - 596,448
+     - 22,800
+     - 3.82e-2
    * - flat
      - 1.25
      - 113
      - 2
-     - 2,430,729
-     - 3,711
-     - 1.53e-3
+     - 2,441,033
+     - 3,769
+     - 1.54e-3
    * - flat
      - 1.25
      - 113
      - 3
-     - 16,916,180
-     - 202
-     - 1.19e-5
+     - 16,905,558
+     - 192
+     - 1.14e-5
    * - optical
      - nominal
      - 77
      - 0
-     - 150,991
-     - 48,104
+     - 150,530
+     - 47,965
      - 3.19e-1
    * - optical
      - nominal
      - 77
      - 1
-     - 461,543
-     - 28,403
-     - 6.15e-2
+     - 461,074
+     - 28,313
+     - 6.14e-2
    * - optical
      - nominal
      - 77
      - 2
-     - 1,684,920
-     - 10,659
-     - 6.33e-3
+     - 1,684,114
+     - 10,755
+     - 6.39e-3
    * - optical
      - nominal
      - 77
      - 3
-     - 17,821,866
-     - 7,141
-     - 4.01e-4
+     - 17,823,602
+     - 7,073
+     - 3.97e-4
    * - optical
      - 1.25
      - 93
      - 0
-     - 203,695
-     - 67,733
-     - 3.33e-1
+     - 203,471
+     - 67,580
+     - 3.32e-1
    * - optical
      - 1.25
      - 93
      - 1
-     - 567,652
-     - 43,575
+     - 566,807
+     - 43,534
      - 7.68e-2
    * - optical
      - 1.25
      - 93
      - 2
-     - 1,876,789
-     - 17,052
-     - 9.09e-3
+     - 1,876,694
+     - 16,963
+     - 9.04e-3
    * - optical
      - 1.25
      - 93
      - 3
-     - 17,471,184
-     - 8,398
-     - 4.81e-4
+     - 17,472,348
+     - 8,369
+     - 4.79e-4
 
-.. list-table:: ``make grades BUILD=large``, revision 658b24e
+.. list-table:: ``make grades BUILD=large``, revision 691fafe
    :header-rows: 1
 
    * - channel
@@ -2212,114 +2302,114 @@ made side by side with ``-j2`` on the shared host, and their run time was not re
      - nominal
      - 92
      - 0
-     - 184,707
-     - 52,484
+     - 184,421
+     - 52,332
      - 2.84e-1
    * - flat
      - nominal
      - 92
      - 1
-     - 604,496
-     - 22,006
-     - 3.64e-2
+     - 604,904
+     - 22,098
+     - 3.65e-2
    * - flat
      - nominal
      - 92
      - 2
-     - 2,462,857
-     - 3,735
-     - 1.52e-3
+     - 2,465,314
+     - 3,713
+     - 1.51e-3
    * - flat
      - nominal
      - 92
      - 3
-     - 16,986,276
-     - 185
-     - 1.09e-5
+     - 16,983,697
+     - 199
+     - 1.17e-5
    * - flat
      - 1.25
      - 115
      - 0
-     - 172,483
-     - 50,251
+     - 173,353
+     - 50,469
      - 2.91e-1
    * - flat
      - 1.25
      - 115
      - 1
-     - 606,997
-     - 23,527
-     - 3.88e-2
+     - 601,976
+     - 23,279
+     - 3.87e-2
    * - flat
      - 1.25
      - 115
      - 2
-     - 2,517,081
-     - 3,617
-     - 1.44e-3
+     - 2,523,066
+     - 3,676
+     - 1.46e-3
    * - flat
      - 1.25
      - 115
      - 3
-     - 16,941,775
-     - 198
-     - 1.17e-5
+     - 16,939,941
+     - 191
+     - 1.13e-5
    * - optical
      - nominal
-     - 78
+     - 77
      - 0
-     - 152,422
-     - 47,760
-     - 3.13e-1
+     - 152,423
+     - 48,005
+     - 3.15e-1
    * - optical
      - nominal
-     - 78
+     - 77
      - 1
-     - 465,005
-     - 27,836
-     - 5.99e-2
+     - 465,748
+     - 27,855
+     - 5.98e-2
    * - optical
      - nominal
-     - 78
+     - 77
      - 2
-     - 1,716,180
-     - 10,618
-     - 6.19e-3
+     - 1,724,216
+     - 10,568
+     - 6.13e-3
    * - optical
      - nominal
-     - 78
+     - 77
      - 3
-     - 17,904,729
-     - 6,607
-     - 3.69e-4
+     - 17,895,949
+     - 6,541
+     - 3.65e-4
    * - optical
      - 1.25
-     - 94
+     - 93
      - 0
-     - 215,833
-     - 71,017
-     - 3.29e-1
+     - 216,198
+     - 71,312
+     - 3.30e-1
    * - optical
      - 1.25
-     - 94
+     - 93
      - 1
-     - 576,171
-     - 44,367
-     - 7.70e-2
+     - 576,272
+     - 44,258
+     - 7.68e-2
    * - optical
      - 1.25
-     - 94
+     - 93
      - 2
-     - 1,927,149
-     - 17,388
-     - 9.02e-3
+     - 1,927,649
+     - 17,413
+     - 9.03e-3
    * - optical
      - 1.25
-     - 94
+     - 93
      - 3
-     - 17,519,183
-     - 8,367
-     - 4.78e-4
+     - 17,518,217
+     - 8,357
+     - 4.77e-4
 
 On the flat channel the write raises the signal scale from 91 to 113 in the small build and from
 92 to 115 in the large build, above the scale of about 95 at which the branch-metric clip starts to
@@ -2394,7 +2484,18 @@ ccache with paths taken relative to the tree, in ``build/.ccache``, so a mutant 
 object that its change leaves alone from the clean build. Each step prints
 its own time, and the run fails at the first step that fails.
 
-A run of revision 4131317, whose code is that of the present revision, in a clean clone with an
+A run of revision 739e2ad, whose code is that of the release revision 22ad7ab and of the present
+revision, in a clean clone with an empty ``HOME`` on the eight cores (``nproc`` gave 8), beside a
+layout and ``make test-random-long``, passed every step in 2,170 s: lint 392 s, with ``make
+test-build-all`` beside it ending 629 s after the start, test of the small build 258 s (119 of 119
+cases), test of the large build 281 s (111 of 111), elab 134 s, formal 23 s, model-checks 14 s,
+coverage-build 230 s, coverage 189 s (100.0 percent of 1,711 lines, 99.3 percent of 716 branches, 40
+of 40 cover points) and mutants 583 s (34 of 35 rows killed, M22 waived as equivalent). A first run
+of the same code (revision 22ad7ab) passed lint, both test steps, elab, formal and model-checks and
+stopped at coverage-build, because the host's disk had filled with the build folders of earlier
+runs. It was not a failure of the code, and the run above was made after the disk was cleared.
+
+A run of revision 4131317 in a clean clone with an
 empty ``HOME`` and no standard input, on six of the eight cores (``nproc`` gave 6) beside the
 whole-block synthesis and the gate-level runs, passed every step in 1,798 s: lint 218 s, with
 ``make test-build-all`` beside it ending 470 s after the start, test of the small build 125 s (119 of

@@ -303,8 +303,9 @@ whether that test or run has been done on the design as it stands.
        test-random-long`` and the drift phases of the clock-loop testbench
      - run (revision 3fd2891): the twelve cold starts reach data valid in 20,341 to 34,022 cycles in
        the small build and 21,365 to 27,509 in the large build, and ``make test-random-long
-       BUILD=small`` passes all 48 seeds, ``random_long_04`` among them. The long list has not been
-       run in the large build. A lock at a steady wrong rate is still accepted (known issues)
+       BUILD=small`` passes all 48 seeds, ``random_long_04`` among them. On revision 22ad7ab the
+       long list passes all 48 seeds in both builds. A lock at a steady wrong rate is still
+       accepted (known issues)
    * - T9
      - ``rails_optical_half_low_snr`` failed. The common gain holds from the end of ADC calibration
        (T3), so noise added later clipped at the ingress where the ADC clipped nothing.

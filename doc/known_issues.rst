@@ -14,23 +14,10 @@ Features not yet built
    * - item
      - reason and effect
    * - ``make pnr`` passing
-     - Every unit has passed its own ``make pnr-<unit>`` and the layout check, but never in one
-       ``make pnr`` call, because the host's memory holds two routers beside other work and the units
-       take about eleven hours of routing one after another.
-   * - layout of the calibration's skew estimator
-     - ``arx_tical_skew`` (65,168 cells in the 36-lane netlist) holds the sums of all 36 slices and
-       has no size that one router holds, so it is timed by ``make synth`` only. A form that walks
-       over the slices with one adder and one comparator routed at about 25,000 cells, but its later
-       trim steps change the run of ``cold_postcursor_minus``, which then ends with two detector
-       errors of the kind below in the small build, so it is not in the design.
-   * - release
-     - No release is made while the skew estimator's layout, the one ``make pnr`` call and the
-       detector errors on the strong-postcursor channel below are open.
-   * - branch metric at a clipped sample
-     - The expected values are formed from the level targets and rho alone, so a sample that the
-       ADC clipped is charged for its full distance from an expected value beyond the rail. A branch
-       metric that knows about saturation is not built (Detector errors on the strong-postcursor
-       channel, below).
+     - Every unit has passed its own ``make pnr-<unit>`` and the layout check on the release RTL,
+       but never in one ``make pnr`` call, because the host's memory holds two large routers beside
+       other work and the units take about ten hours one after another (build document, Layout
+       results).
    * - relative branch-metric scale
      - The detector's branch-metric clip (63) and shift (4) are absolute (microarchitecture,
        Branch-metric scale), so above a signal scale of about 95 the reliability grades are lower
@@ -66,13 +53,11 @@ Targets and tests
        happens by chance because the sum moves by several codes in an interval. It passes at its
        seed in both builds. With the same options large-build seed 87 misses the landing, with every
        re-centring correct and no error.
-   * - detector errors on the strong-postcursor channel
-     - At the harness's analog gain the channel's peak is 144 LSB before the slice errors, so a
-       slice drawn with +4 percent gain and +5 LSB offset clips level 3 after level 3 (or 0 after 0)
-       up to 20 codes short of its expected value. Two neighbouring such slices let a wrong
-       sequence tie with the right one, so ``acq_tone_postcursor_plus_304`` (large build) delivers
-       one detector error at 32 dB while the final slicer has none, at about 3e-6 per symbol in that
-       draw. Any change of the calibration's trajectory can expose the same event in other cases.
+   * - branch metric at mild clipping
+     - A lane whose main-tap sample clipped is charged nothing for expected values beyond the sample,
+       which also drops information where the sample is short by only a few codes. On the model this
+       raises the detector's SER by 0.5 to 7.7 percent on channels that clip, and at the top level the
+       change was within the spread between runs (build document, Detector at clipped samples).
    * - strong-postcursor channel and the ADC range
      - At the harness's analog gain this channel sits at the top of the input range and clips at the
        ADC, which the float model does not, so below 19 dB its SER is about three times the float
@@ -93,32 +78,33 @@ Targets and tests
        background gain step's window count at its top value and the calibration's mean magnitude at
        255 (verification plan, Code coverage).
    * - detector area
-     - 1,584,087 cells at 144 lanes (``make synth``, revision 0dc803e), above the plan's 0.6 to
+     - 1,780,376 cells at 144 lanes (``make synth``, revision 691fafe), above the plan's 0.6 to
        1.5 M, mostly because the hierarchical flow keeps the add-compare-select steps as modules
-       (build document, Detector area). A flow that keeps only the decoder would need its own
+       (build document, Detector area). The clip flags in the sample lines and the one-sided branch
+       metric added 98,466 cells. A flow that keeps only the decoder would need its own
        timing run, which has not been made.
    * - equalizer area
-     - 623,508 cells at 144 lanes (``make synth``, revision 0dc803e), about 173,500 above the plan's
+     - 624,546 cells at 144 lanes (``make synth``, revision 691fafe), about 174,500 above the plan's
        0.25 to 0.45 M, because a full adder maps to three cells with the flow's adder map off (build
        document, Equalizer area).
    * - calibration area
-     - ``arx_tical`` is 220,006 cells at 144 lanes (``make synth``, revision 0dc803e), with the
-       peak-target common gain and the copies of its settings per group of slices, more than the
-       plan's 0.2 M for all units other than the detector and the equalizer. The two slicers add
-       2 x 171,198 cells.
+     - ``arx_tical`` is 170,514 cells at 144 lanes (``make synth``, revision 691fafe), with the
+       peak-target common gain and the copies of its settings per group of slices. The units other
+       than the detector and the equalizer come to 867,824 cells against the plan's 0.2 M, the two
+       slicers (2 x 170,696) and the ingress (142,134) being the largest.
    * - 144-lane detector testbench
      - Not in CI, because it takes about half an hour to compile. The detector testbench runs at 72
        and 18 lanes, and the detector runs at 144 lanes in every large-build top-level case with its
        checkers on and ``model_match`` comparing its output exactly.
    * - detector invariant in CI
-     - ``make model-checks`` runs one million symbols on two cases and allows at most 9
+     - ``make model-checks`` runs one million symbols on three cases and allows at most 9
        disagreements, so it catches a true rate of 1.6e-5 or more with 95 percent probability. The
        bound of 1 in 100,000 itself is shown by ``make invariant``, which is outside CI.
    * - formal proof of the four-state ACS step
      - The proof covers the step at two states, as the requirements ask. The four-state step was
        undecided after ten minutes and is not in the target.
    * - slew and capacitance limits at block inputs
-     - ``make synth`` (revision 368b7d2) finds no pin over the 320 ps slew limit and no driver over
+     - ``make synth`` (revision 691fafe) finds no pin over the 320 ps slew limit and no driver over
        its capacitance limit except on the reset nets, which are waived from both limits because
        synthesis leaves them unbuffered and layout buffers them (build document, Results).
    * - pessimism of hierarchical timing

@@ -1112,8 +1112,8 @@ The unit has four arithmetic stages behind the input delay lines. The rows below
      - d (``LANES`` x 2 bits), five words deep, and lane ``LANES`` - 1 of word w - 1 at edge f + 6
    * - flag delay line
      - edges f - ``SAT_LATENCY`` to f + 6
-     - the ingress flags (``LANES`` bits), ``SAT_LATENCY`` + 7 words deep, and the last four flags of
-       word w - 1 at edge f + 6
+     - the ingress flags and the signs of their samples (2 x ``LANES`` bits), ``SAT_LATENCY`` + 7
+       words deep, and the last four of each of word w - 1 at edge f + 6
    * - TED and pair sum
      - edge f + 3
      - TED(w), and TED(w - 1) + TED(w) (19 bits)
@@ -1131,7 +1131,8 @@ The unit has four arithmetic stages behind the input delay lines. The rows below
      - c (16 x 8 bits)
    * - output
      - edge f + 7
-     - ``m_data``, ``m_valid``, ``m_version``
+     - ``m_data``, ``m_valid``, ``m_version``, and ``m_sat_high`` and ``m_sat_low``, the clip flags
+       of each lane's main-tap sample for the detector
 
 S(w) is never registered. TED(w + 1) arrives at the edge that needs S(w) h, so S(w) h is formed as
 the sum of two products, which is exact because both are. The product stage picks h by the word's
@@ -1253,7 +1254,35 @@ The branch metric of step t from state i (the symbol before) to state j (this sy
    BM[i][j] = (D^2 + 8) >> 4                                  (0 .. 248, 8 bits)
 
 where y[n] is the corrected sample of lane n and E_v is the expected-value table of the bank named
-by the version of the word that holds lane n. Before step 0 every path metric is 0. At step t the
+by the version of the word that holds lane n.
+
+A sample that the ADC or the ingress clipped tells only that the true value lies beyond the rail, so
+its lane is not charged for expected values further out on that side. The clip flag c[n] of lane n
+is the ingress saturation flag of the sample at its main tap, which is ingress lane n - 4 of the
+same word or, for n < 4, ingress lane ``LANES`` + n - 4 of the word before (the lane the timing
+correction leaves uncorrected). The word before is the ingress word of the cycle before, valid or
+not, because the flag registers load in every cycle, in reset too. The side is the sign of that
+ingress sample: high when it is 0 or more, low otherwise. It is taken from the ingress output and
+not from the ADC code, so a rail sample that an offset near the end of its range brings to 0 or
+across it takes the side of the output. The difference is made one-sided ahead of the clamp, which
+keeps its sign:
+
+.. code-block:: text
+
+   D = 0                       if c[n] high and y[n] < E_v[i][j]
+   D = 0                       if c[n] low  and y[n] > E_v[i][j]
+
+so such a branch costs 0. Every other branch keeps the metric above. The spread and compare bounds
+below still hold, because a metric can only fall.
+
+The two flags of each lane (high and low) travel beside the samples. The ingress registers them
+with the sample at its output, the timing correction delays them by the equalizer latency and the
+depth of its own sample line, selects the main-tap lane as above and registers the pair with the
+corrected sample, so ``s_sat_high`` and ``s_sat_low`` of lane n reach the detector at edge g with
+``s_data`` of word w. The detector keeps them in the sample line of the lane, 12 bits per element,
+and feeds them to the branch unit at the lane's first tap with the sample.
+
+Before step 0 every path metric is 0. At step t the
 candidates into state j are c[i] = PM[i] + BM[i][j], and:
 
 .. code-block:: text
@@ -1312,7 +1341,8 @@ of its lanes where the decoders' decision differs from the final slicer's decisi
 
    * - signal
      - edge
-   * - ``s_data``, ``s_version``, ``s_valid`` of word w (corrected word)
+   * - ``s_data``, ``s_sat_high``, ``s_sat_low``, ``s_version``, ``s_valid`` of word w (corrected
+       word)
      - g
    * - ``s_dec``, ``s_err`` of word w (final slicer)
      - g + 2
@@ -1363,7 +1393,7 @@ select.
      - contents
    * - sample lines
      - edges g to g + 8
-     - per lane, the 10-bit sample up to the first tap that reads the lane
+     - per lane, the 10-bit sample and its two clip flags up to the first tap that reads the lane
    * - relative limits
      - every edge
      - per bank, the square of the scale, three 9-bit margin limits and three 8-bit slicer limits
@@ -2205,6 +2235,34 @@ A positive detector sum means early sampling, and a positive trim delays the sli
 slice above the mean is delayed. The common part of the sums belongs to the clock loop and is
 removed. Trims are kept off the 6-bit rails -32 and 31.
 
+Each slice has its own window accumulator, which is copied to a snapshot when the window ends. The
+interval sums and the deviations are formed by a walk over the slices, one slice per cycle, through
+one adder and one comparator. The snapshots and the interval sums are kept in two rings that turn by
+one slot per walk cycle, so the walk always works on slot 0 and a complete walk leaves every slice in
+its own slot. A window that is not discarded starts an add walk, which adds every snapshot to its
+interval sum (or loads it, in the first window of an interval) and forms the total of the new
+interval sums on the way. When that window closes the interval, a judging walk follows at once. It
+forms D_s against the total, slice by slice, and shifts the step of each slice into a register, and
+all trims step together in the cycle after it.
+
+.. list-table:: Skew walk timing, window ending in cycle k
+   :header-rows: 1
+
+   * - cycle or edge
+     - event
+   * - edge k
+     - snapshot of every window sum
+   * - cycle k + 1
+     - verdict of the window, add walk started at edge k + 1
+   * - cycles k + 2 to k + 37
+     - add walk, slice s in cycle k + 2 + s
+   * - cycles k + 38 to k + 73
+     - judging walk, slice s in cycle k + 38 + s
+   * - edge k + 74
+     - trims step
+
+The trims of an interval therefore step 74 cycles after the last cycle of the window that closes it.
+
 Independent steps would let the mean trim wander, so the trims are re-centred. When the sum of the
 36 trims is 36 or more, every trim steps down by one code, and when it is -36 or less every trim
 steps up by one code (each still limited to -31 and 30). The clock loop absorbs the common step of
@@ -2212,11 +2270,20 @@ steps up by one code (each still limited to -31 and 30). The clock loop absorbs 
 the last change, and never falls in the same cycle as a step, so a trim changes by at most one code in
 any cycle and takes at most one step per interval.
 
-When cycle k is the last cycle of the window that ends an interval, the trims step at edge k + 5. The
-reset shift of 14 puts the dead zone near 0.7 trim code for one 512-cycle window in the large build,
-from a detector gain of about 0.31 per sample and trim code on the flat channel. ``skew_enable`` low
-holds the trims and starts a new interval, and ``cfg_freeze[1]`` holds the trims, re-centring
-included.
+The reset shift of 14 puts the dead zone near 0.7 trim code for one 512-cycle window in the large
+build, from a detector gain of about 0.31 per sample and trim code on the flat channel.
+``skew_enable`` low holds the trims, stops a walk in progress and starts a new interval, so an
+interval whose judging walk has not ended takes no step. ``restart`` also stops the walk and starts a
+new interval. ``cfg_freeze[1]`` holds the trims, re-centring included, and a step that falls due
+while it is set is dropped.
+
+A window is captured only when the walk will be idle in the cycle after the window ends, so the add
+walk of a captured window starts at once and no snapshot changes while a walk reads it. Windows of
+128 cycles or more (``cfg_window`` of 3 or more) never end during a walk. A shorter window that ends
+while a walk is still running is left out of the skew sums. It is not captured, not added and not
+counted toward ``cfg_skew_interval``, so every interval holds exactly that many added windows and
+adds each of them once. Only an add walk that starts can close an interval, so no interval closes
+during a walk.
 
 Control
 ~~~~~~~

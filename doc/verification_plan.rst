@@ -46,8 +46,8 @@ its results by the documented latencies.
        slicer-mode reliability, disagreement count)
      - the corrected words and tables of both neighbours
    * - full-length Viterbi
-     - ``viterbi_full``: one trellis over a whole run with the detector's branch metric and ties, a
-       2-bit predecessor per state and symbol, one traceback from the best final state
+     - ``viterbi_full``: one trellis over a whole run with the detector's branch metric, clip sides
+       and ties, a 2-bit predecessor per state and symbol, one traceback from the best final state
      - none
 
 ``Model`` chains the stages. ``Model::set`` takes a ``Settings`` that applies from the next step, and
@@ -118,7 +118,13 @@ is built and run first by ``make test-unit``.
        with a different table in each of the three words, the source select in both modes, and
        ``delivered`` against ``mlse_word`` on the ``finished`` records through a version change, a
        commit and two words with the detector disabled and precoding on, each word graded with
-       the thresholds of its own outer (96, then 98)
+       the thresholds of its own outer (96, then 98). Clipped lanes: the one-sided metric on both
+       sides at small differences and at the rails, and against the rule for every sample and
+       expected value, the main-tap lane and side of every single flag of a 72-lane word and its
+       word before (a flagged sample of 0 is high), the sides the model takes from its own ingress
+       (rails, clamps, and offsets that bring a rail sample to 0 or -1), and the decisions of
+       clipped lanes through the whole model with rho 0, beside unclipped lanes of about the same
+       sample
    * - timing correction
      - rounding and clamp of the estimate, clamp and floor of the correction table, the neighbours
        of lanes 0 and ``LANES`` - 1, a clean signal left unchanged, and the word that ``finished``
@@ -405,11 +411,16 @@ Detector invariant
 The sliding-block decisions must differ from a full-length Viterbi in under 1 in 100,000 symbols at
 operating SNR. ``arx_invariant`` (``dv/model``) checks this on the bit-exact model. It makes ADC
 samples as the top-level testbench does, from the channel table scaled so that the main cursor of the
-outer level is 96 LSB, with white Gaussian noise, rounding and clipping to 8 bits, but at a fixed
-sampling phase and without jitter. The samples pass through the whole model chain of the large build
-(144 lanes, timing correction at its reset settings), and the decisions that the decoders give for
-the corrected words are compared with ``viterbi_full`` run once over the same corrected samples.
-Word 0 and the last two words are not compared.
+outer level is 96 LSB times the gain of the case, with white Gaussian noise, rounding and clipping to
+8 bits, but at a fixed sampling phase and without jitter. The samples pass through the whole model
+chain of the large build (144 lanes, timing correction at its reset settings), and the decisions that
+the decoders give for the corrected words are compared with ``viterbi_full`` run once over the same
+corrected samples. Word 0 and the last two words are not compared.
+
+``viterbi_full`` takes the same clip side per symbol as the detector. The program derives it from
+the ADC sample at the main tap (high at 127, low at -128), because the ingress at its reset offset
+and gain passes every sample unchanged, and it counts every symbol whose side differs from the clip
+flags of the model.
 
 The model has no adaptation, so each case uses fixed taps and targets from a least-squares solve in
 double precision on 200,000 training symbols at the SNR of the case, for the target
@@ -417,8 +428,8 @@ T[d[n]] + rho T[d[n-1]] with T the channel levels times a solved gain. The main 
 and the first precursor at 0. The first postcursor is held at 0 while rho is solved, as in the float
 model, and is left free when rho is fixed, because only it can add the postcursor that the fixed rho
 asks for. Taps and targets are rounded to their formats and rho to its code. The program prints the
-taps, targets and rho of every case. The SNR and the sampling phase of each channel are those of the
-float model at a detector SER of 2e-4.
+taps, targets, rho and fraction of clipped symbols of every case. The SNR and the sampling phase of
+each channel are those of the float model at a detector SER of 2e-4.
 
 .. list-table:: Cases
    :header-rows: 1
@@ -428,87 +439,118 @@ float model at a detector SER of 2e-4.
      - SNR
      - phase
      - rho
+     - gain
    * - ``flat``
      - flat
      - 18.2 dB
      - 0
      - solved
+     - 1.0
    * - ``postcursor``
      - postcursor
      - 18.4 dB
      - 0
      - solved
+     - 1.0
    * - ``optical``
      - optical
      - 18.7 dB
      - -0.205 UI
      - solved
+     - 1.0
    * - ``postcursor_rho_cap``
      - postcursor
      - 18.4 dB
      - 0
      - code 96 (0.75), the cap
+     - 1.0
+   * - ``optical_clip``
+     - optical
+     - 18.7 dB
+     - -0.205 UI
+     - solved
+     - 1.2
    * - ``postcursor_rho_above_cap``
      - postcursor
      - 18.4 dB
      - 0
      - code 127, run only when named
+     - 1.0
 
-A case passes when its disagreement rate is below 1e-5 over at least the requested number of symbols
-and its detector SER lies between 2e-5 and 2e-3, within a factor of ten of the operating point. A
-case that cannot run, such as one with a missing channel table or a singular solve, fails, and the
-program exits non-zero on any failure.
+At the gain of ``optical_clip`` the outer expected values lie beyond the rails, so the one-sided
+metric of a clipped lane changes decisions there. The case must have at least 5 percent of its
+symbols clipped.
 
-``make invariant`` runs the four default cases with 10 million symbols each, outside CI. The run
+A case passes when its disagreement rate is below 1e-5 over at least the requested number of
+symbols, its detector SER lies between 2e-5 and 2e-3, within a factor of ten of the operating point,
+and no clip side differs from the model's. A case that cannot run, such as one with a missing
+channel table or a singular solve, fails, and the program exits non-zero on any failure.
+
+``make invariant`` runs the five default cases with 10 million symbols each, outside CI. The run
 allows at most 99 disagreements per case, so a true rate of 1.17e-5 or more fails with probability
-0.95. ``make invariant-short`` runs ``optical`` and ``postcursor_rho_cap`` with 1 million symbols
-each and allows at most 9. It fails a true rate of 1.6e-5 or more with probability 0.95, so it
-catches a detector that is clearly off, but only the full run tests the bound itself.
+0.95. ``make invariant-short`` runs ``optical``, ``postcursor_rho_cap`` and ``optical_clip`` with
+1 million symbols each and allows at most 9. It fails a true rate of 1.6e-5 or more with probability
+0.95, so it catches a detector that is clearly off, but only the full run tests the bound itself.
 
 .. list-table:: ``make invariant``, 10,000,080 symbols per case, seed 1
    :header-rows: 1
 
    * - case
+     - clipped
      - disagreements
      - rate
      - detector SER
      - final slicer SER
      - result
    * - ``flat``
+     - 0.01 %
      - 0
      - 0
-     - 2.25e-4
-     - 2.25e-4
+     - 2.24e-4
+     - 2.24e-4
      - pass
    * - ``postcursor``
+     - 12.8 %
      - 0
      - 0
-     - 5.81e-4
+     - 5.83e-4
      - 1.99e-3
      - pass
    * - ``optical``
+     - 4.3 %
      - 0
      - 0
      - 2.47e-4
      - 7.65e-4
      - pass
    * - ``postcursor_rho_cap``
+     - 12.8 %
      - 0
      - 0
-     - 7.81e-4
+     - 8.39e-4
      - 4.85e-3
      - pass
+   * - ``optical_clip``
+     - 14.5 %
+     - 0
+     - 0
+     - 8.09e-4
+     - 1.89e-3
+     - pass
    * - ``postcursor_rho_above_cap``
-     - 1,992
-     - 1.99e-4
-     - 2.22e-3
+     - 12.8 %
+     - 2,713
+     - 2.71e-4
+     - 3.29e-3
      - 1.76e-2
      - fail, as expected above the cap
 
 No case at or below the cap showed a disagreement, which bounds the rate below 3e-7 at 95 %
-confidence for each. On the postcursor channel the detector SER is about three times the float
-model's at the same SNR. The largest noiseless samples of that channel are 144 LSB, which the 8-bit
-ADC clips at 127, and the float model does not clip.
+confidence for each. With the clip sides given to the sliding-block detector alone, ``optical_clip``
+showed 527 disagreements in 10 million symbols and ``postcursor_rho_cap`` 936, so both cases catch a
+branch metric that differs between the two detectors on clipped lanes. On the postcursor channel the
+detector SER is about three times the float model's at the same SNR. The largest noiseless samples
+of that channel are 144 LSB, which the 8-bit ADC clips at 127, and the float model does not clip.
 
 Top-level testbench
 -------------------
@@ -1236,22 +1278,21 @@ no delivered error.
        5 s in the small build and 10 s in the large build.
    * - acq_tone_postcursor_plus_303
      - 303
-     - The options of flock_wrong_rate_postcursor at +150 ppm. In the large build frequency
-       acquisition times out twice, because F wanders between -0.95 and -1.69 code per cycle around
-       the line rate and two quiet windows never follow each other. FFE adaptation starts at cycle
-       47,902 and data valid misses 60,000 cycles. Known to fail in the large build.
+     - The options of flock_wrong_rate_postcursor at +150 ppm. With a frequency-lock threshold of
+       128 the large build timed out twice in frequency acquisition, because F wandered between
+       -0.95 and -1.69 code per cycle around the line rate and two quiet windows never followed each
+       other, and data valid missed 60,000 cycles. The case requires data valid within 60,000
+       cycles.
    * - acq_tone_postcursor_minus_324
      - 324
-     - The same at -150 ppm, with the same stages and the same miss in the large build. Known to
-       fail in the large build.
+     - The same at -150 ppm, which missed data valid in the same way with a threshold of 128.
    * - acq_tone_postcursor_plus_304
      - 304
-     - The options of flock_wrong_rate_postcursor at +150 ppm. In the large build the sequence
-       detector delivers one wrong symbol 658 cycles after data valid while the final slicer
-       has none, in exact agreement with the bit-exact model. The ADC clips level 3 after level 3
+     - The options of flock_wrong_rate_postcursor at +150 ppm. The ADC clips level 3 after level 3
        on slices 8 to 10, whose drawn gain and offset put their peak at 153 to 155 LSB, so those
-       samples sit up to 20 codes below their expected value and the sequence 3 3 3 ties with
-       3 2 3. Known to fail in the large build.
+       samples sit up to 20 codes below their expected value. With a two-sided branch metric the
+       sequence 3 3 3 tied with 3 2 3 and the detector delivered one wrong symbol 658 cycles after
+       data valid while the final slicer had none. The case requires no detector error.
 
 A build without the sequence detector stops every case run with ``--expect-detector`` at once with a
 "cannot run" message.
@@ -1487,7 +1528,10 @@ event.
    * - ``reset-p``
      - a ``presetn`` pulse of 8 pclk cycles; the firmware drops its queued transfers
      - the checks of the ``presetn`` directed tests: no gap, registers back at reset, the bus held
-       until the link between the domains is up, every set written and committed again
+       until the link between the domains is up, every set written and committed again. The first
+       ``CTRL`` read after a release must return the reset value, unless the next pulse abandons it
+       while it waits for the link, and then the read after that pulse is checked instead. The run
+       fails if any pulse has neither.
    * - ``commit,SETS``
      - a write of every register of each named set (1 to 127, several sets in one write) and one
        ``COMMIT`` of them all
@@ -1598,12 +1642,14 @@ random test stays in its list and is named in the known-failing list like a dire
      - 129 s with ``TOP_JOBS=4`` on the shared machine, 145 s of processor time in all, 20 to 104 s
        each (revision 8bd1fe4). In the CI run of revision 1a1c615 all 8 passed within the 303 s
        that the 54 cases of ``make test BUILD=large`` took.
-   * - ``make test-random-long BUILD=small``
+   * - ``make test-random-long BUILD=small`` and ``BUILD=large``
      - 48 (3001 to 3048)
      - 2,000,000
-     - all 48 pass on revision 3fd2891, ``random_long_04`` among them, six at a time beside a CI
-       run and a layout, 8 to 28 s each (``make test-random-long BUILD=small TOP_JOBS=6``). It was
-       not run in the large build.
+     - all 48 pass in both builds on revision 22ad7ab, ``random_long_04`` among them, two at a
+       time beside a CI run and a layout (the case lines of ``make test-random-long`` run by its
+       script on the simulators of that revision). On revision 691fafe ``random_long_29`` failed in
+       the large build, because the harness took a ``CTRL`` read that the next ``presetn`` pulse
+       abandoned as a read of 0 (Random top-level tests, ``reset-p``).
 
 Cover points
 ------------
@@ -1759,7 +1805,7 @@ exclusion with its reason.
 The coverage data holds no cover point of the test plan, because the checkers have no ``cover
 property`` and no covergroup, so the cover points are checked from the logs as described above.
 
-.. list-table:: ``make coverage`` of revision 4131317, 33 unit testbench runs and the 119 top-level cases of the small build
+.. list-table:: ``make coverage`` of revision 22ad7ab, 33 unit testbench runs and the 119 top-level cases of the small build
    :header-rows: 1
    :widths: 20 40 40
 
@@ -1773,14 +1819,14 @@ property`` and no covergroup, so the cover points are checked from the logs as d
      - 158 of 158
      - 73 of 76
    * - ``tical``
-     - 332 of 332
-     - 165 of 166
+     - 341 of 341
+     - 168 of 169
    * - every other unit
      - all
      - all
    * - whole design
-     - 1,697 of 1,697 (100.0 percent)
-     - 706 of 711 (99.3 percent)
+     - 1,711 of 1,711 (100.0 percent)
+     - 711 of 716 (99.3 percent)
 
 All 40 cover point rows are hit.
 
