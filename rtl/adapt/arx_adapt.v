@@ -324,7 +324,9 @@ module arx_adapt #(
         level_count_reg[j] <= {TIMER_W{1'b0}};
       end
     end else begin
-      sample_count_reg <= sample_count_next[TIMER_W-1:0];
+      if (taken) begin
+        sample_count_reg <= sample_count_next[TIMER_W-1:0];
+      end
       sat_sum_reg <= sat_sum_next;
       for (j = 0; j < LEVELS; j = j + 1) begin
         level_count_reg[j] <= level_count_next[j];
