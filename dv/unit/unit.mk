@@ -3,6 +3,7 @@ UNIT_DIR := $(BUILD_DIR)/unit
 # compile, so the detector bench runs at 72 and 18 lanes with the small build only
 UNIT_BENCHES := ffe slicer ingress retime seq decode cdr csr $(if $(filter small,$(BUILD)),mlse)
 UNIT_BENCHES += adapt
+UNIT_BENCHES += mon
 UNIT_REDUCED := 18
 # the reduced size is the same in both builds, so it runs with the small build only
 UNIT_REDUCED_BENCHES := $(if $(filter small,$(BUILD)),ffe slicer mlse)
