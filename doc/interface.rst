@@ -634,8 +634,9 @@ any ingress word with more than ``MON_THR.SAT_THR`` saturated samples.
 final-slicer error e, one pseudo-randomly chosen lane of every valid word. With level targets T0 to
 T3, the SNR at the decision point is (T0^2 + T1^2 + T2^2 + T3^2) / 4 divided by ``SNR_SUM`` /
 2^``SNR_WINDOW``. ``SNR_SUM`` stops at 2^32 - 1, is not cleared by ``CLEAR_COUNTERS``, and a change
-of ``SNR_WINDOW`` starts a new window. ``PRBS_SEL`` 3 selects PRBS31. An rx_clk reset clears the
-histograms, so they read 0 and count nothing for 256 cycles after it.
+of ``SNR_WINDOW`` starts a new window. ``PRBS_SEL`` 3 selects PRBS31. An rx_clk reset starts a clear of the
+histograms, and they count nothing for the 256 cycles that it takes. A read during that clear returns
+what Indirect access gives for a read during a clear.
 
 Interrupts
 ~~~~~~~~~~

@@ -202,6 +202,28 @@ fails unless it has reached each of its coverage goals. Every next value that le
 file (``cfg_*_next``) is read before every rx_clk edge, and each must equal its setting in force
 after that edge, with or without a commit or a reset at the edge.
 
+The adaptation testbench keeps a reference of ``arx_adapt`` built from the microarchitecture
+(Adaptation) and compares every output after every edge. Its directed segments give every lane its
+own pattern of data signs, so the tap that moves names the sampled lane, and every lane must be drawn
+within 16 x ``LANES`` cycles. Windows land one sample under, at and one over the saturation limit
+(both at its reset for the lane count and at a small value) and at the least level count and one
+under it, and a window that holds cycles without a valid word must still close on ``cfg_window``
+taken samples. Further segments check the sign-sign directions of taps, targets and rho, the pinned
+main tap, the windows of c(-1) and c(+1), the cap of rho, freeze, force, the commit request, resets
+in traffic and a force or a start in the first cycle after a reset. The bench also compares the
+register map's reset of ``ADAPT_SAT.SAT_MAX`` with the specification's value for the lane count.
+
+The monitor testbench keeps a reference of ``arx_mon`` and compares its five counters at the edge
+that the interface specification gives, through clears (one in the first cycle after every reset)
+and resets in traffic. The PRBS checkers run PRBS7, PRBS15 and PRBS31 in the specification's bit
+order with isolated errors at chosen positions, the last lane of the word among them. Histogram bins
+are read in traffic and in the first cycle after a reset and compared exactly, and SNR sums exactly
+where the errors allow and otherwise against their least and largest value. One directed phase gives
+every lane its own histogram bin and another gives two lanes per SNR window errors of sizes that
+tell how often each was drawn, so every lane of the word must be drawn for the histograms and for
+the SNR. The specification does not give the monitor's lane generator, so only that every lane is
+reached is checked, not the order of the draws.
+
 Commit edges
 ~~~~~~~~~~~~
 
