@@ -2,7 +2,8 @@
 
 module arx_cdr #(
     parameter integer LANES = 144,
-    parameter integer SAT_LATENCY = 4
+    parameter integer SAT_LATENCY = 4,
+    parameter integer SLEW_LIMIT = LANES > 144 ? 8 : 4
 ) (
     input  wire                                    clk,
     input  wire                                    rst_n,
@@ -49,9 +50,9 @@ module arx_cdr #(
   localparam integer SHIFTED_W = TED_W + FRAC + GAIN_HEAD;
   localparam integer ACC_W = PHASE_W + 2;
   localparam integer ACC_INT_W = ACC_W - FRAC;
-  localparam integer STEP_W = 4;
-  localparam signed [ACC_INT_W-1:0] STEP_UP = 4;
-  localparam signed [ACC_INT_W-1:0] STEP_DOWN = -4;
+  localparam integer STEP_W = $clog2(SLEW_LIMIT + 1) + 1;
+  localparam signed [ACC_INT_W-1:0] STEP_UP = SLEW_LIMIT[ACC_INT_W-1:0];
+  localparam signed [ACC_INT_W-1:0] STEP_DOWN = -STEP_UP;
   localparam integer FLOCK_BASE = 4;
   localparam integer FLOCK_TIMER_W = 15 + FLOCK_BASE;
   localparam integer FLOCK_UNIT = 21;

@@ -1,7 +1,10 @@
 `include "arx_defs.vh"
 
 module arx_cdr_sva #(
-    parameter integer HOLD_W = `ARX_FREQ_W + (1 << `ARX_CDR_HOLD_SHIFT_W) - 1
+    parameter integer HOLD_W = `ARX_FREQ_W + (1 << `ARX_CDR_HOLD_SHIFT_W) - 1,
+    parameter integer SLEW_LIMIT = 4,
+    parameter integer STEP_W = 4,
+    parameter integer DEMAND_W = 10
 ) (
     input logic                             clk,
     input logic                             rst_n,
@@ -12,7 +15,8 @@ module arx_cdr_sva #(
     input logic                             settled_seen,
     input logic                             update,
     input logic [                     18:0] flock_timer,
-    input logic [                      3:0] flock_step,
+    input logic [               STEP_W-1:0] flock_step,
+    input logic [             DEMAND_W-1:0] demand,
     input logic [          `ARX_CODE_W-1:0] code,
     input logic [          `ARX_FREQ_W-1:0] freq,
     input logic                             freq_lock,
@@ -47,6 +51,7 @@ module arx_cdr_sva #(
   logic [`ARX_CDR_HOLD_SHIFT_W-1:0] prev_cfg_hold_shift_reg;
   logic [`ARX_CDR_HOLD_SHIFT_W-1:0] prev_hold_shift_reg;
   logic [               HOLD_W-1:0] prev_hold_acc_reg;
+  logic [             DEMAND_W-1:0] prev_demand_reg;
 
   always_ff @(posedge clk) begin
     started_reg             <= 1'b1;
@@ -63,14 +68,23 @@ module arx_cdr_sva #(
     prev_cfg_hold_shift_reg <= cfg_hold_shift;
     prev_hold_shift_reg     <= hold_shift;
     prev_hold_acc_reg       <= hold_acc;
+    prev_demand_reg         <= demand;
     if (!rst_n) begin
       reset_seen_reg <= 1'b1;
     end
   end
 
   // signed step of the wrapping code
+  localparam logic [`ARX_CODE_W-1:0] STEP_UP = `ARX_CODE_W'(SLEW_LIMIT);
+  localparam logic [`ARX_CODE_W-1:0] STEP_DOWN = `ARX_CODE_W'(-SLEW_LIMIT);
+  localparam logic signed [DEMAND_W-1:0] DEMAND_UP = DEMAND_W'(SLEW_LIMIT);
+
   logic [`ARX_CODE_W-1:0] step;
   logic                   step_ok;
+  logic                   moved;
+  logic                   demand_high;
+  logic                   demand_low;
+  logic                   step_at_limit;
   logic                   checked;
   logic                   idle_tracking;
   logic                   mean_restart;
@@ -78,8 +92,15 @@ module arx_cdr_sva #(
   logic                   flock_follows;
 
   assign step = code - prev_code_reg;
-  assign step_ok = step <= 6'd4 || step >= 6'd60;
+  assign step_ok = step <= STEP_UP || step >= STEP_DOWN;
   assign checked = reset_seen_reg && prev_rst_n_reg;
+
+  // a demand at or beyond the limit moves the code by exactly the limit, in the demand's direction
+  assign moved = prev_enable_reg && !prev_restart_reg;
+  assign demand_high = $signed(prev_demand_reg) >= DEMAND_UP;
+  assign demand_low = $signed(prev_demand_reg) <= -DEMAND_UP;
+  assign step_at_limit = !moved || (!demand_high || step == STEP_UP) &&
+      (!demand_low || step == STEP_DOWN);
   assign mean_restart = prev_enable_reg && !prev_restart_reg &&
       (!prev_track_reg || (prev_settled_reg && !prev_settled_seen_reg));
   assign idle_tracking = prev_enable_reg && !prev_restart_reg && prev_track_reg && !prev_update_reg &&
@@ -108,11 +129,12 @@ module arx_cdr_sva #(
 
   // the step held for the lock window is the step the code took
   assign flock_follows = !prev_enable_reg || prev_restart_reg ||
-      step == {{(`ARX_CODE_W - 4) {flock_step[3]}}, flock_step};
+      step == {{(`ARX_CODE_W - STEP_W) {flock_step[STEP_W-1]}}, flock_step};
 
 `ifdef FORMAL
   // one-expression forms for the proof tools
   assert property (@(posedge clk) !checked || step_ok);
+  assert property (@(posedge clk) !checked || step_at_limit);
   assert property (@(posedge clk) !checked || prev_enable_reg || code == prev_code_reg);
   assert property (@(posedge clk)
       !checked || prev_enable_reg || prev_restart_reg || freq == prev_freq_reg);
@@ -132,6 +154,9 @@ module arx_cdr_sva #(
   // concurrent forms
   slew_limit :
   assert property (@(posedge clk) checked |-> step_ok);
+
+  slew_at_limit :
+  assert property (@(posedge clk) checked |-> step_at_limit);
 
   hold_code :
   assert property (@(posedge clk) checked && !prev_enable_reg |-> code == prev_code_reg);
@@ -203,7 +228,11 @@ module arx_cdr_sva #(
 
 endmodule
 
-bind arx_cdr arx_cdr_sva u_arx_cdr_sva (
+bind arx_cdr arx_cdr_sva #(
+    .SLEW_LIMIT(SLEW_LIMIT),
+    .STEP_W    (STEP_W),
+    .DEMAND_W  (ACC_INT_W)
+) u_arx_cdr_sva (
     .clk           (clk),
     .rst_n         (rst_n),
     .enable        (enable),
@@ -214,6 +243,7 @@ bind arx_cdr arx_cdr_sva u_arx_cdr_sva (
     .update        (update),
     .flock_timer   (flock_timer_reg),
     .flock_step    (flock_step_reg),
+    .demand        (acc_int),
     .code          (code_reg),
     .freq          (freq_reg),
     .freq_lock     (flock_lock_reg),

@@ -496,10 +496,13 @@ module arx_top #(
   wire [`ARX_SLICES*`ARX_SLICE_TED_W-1:0] cdr_slice_ted;
   wire [`ARX_FREQ_W-1:0] cdr_freq;
 
+  localparam integer CDR_SLEW_LIMIT = LANES > 144 ? 8 : 4;
+
   // the saturation count of a word leads its detector sum by the equalizer and the slicer
   arx_cdr #(
       .LANES      (LANES),
-      .SAT_LATENCY(4)
+      .SAT_LATENCY(4),
+      .SLEW_LIMIT (CDR_SLEW_LIMIT)
   ) u_cdr (
       .clk           (rx_clk),
       .rst_n         (rx_rst_sync_n),
