@@ -23,7 +23,8 @@ constexpr int kTedW = 18;
 constexpr int kSliceTedW = 13;
 constexpr int kFreqW = 28;
 constexpr int kFrac = 24;
-constexpr int kSlew = 4;
+// slew limit of the specification, 8 codes per cycle above 144 lanes
+constexpr int kSlew = kLanes > 144 ? 8 : 4;
 // a word's saturation count leads its detector sum by this many cycles
 constexpr int kSatLatency = 4;
 constexpr int kSatLimit = kLanes / 2;
@@ -124,6 +125,9 @@ class Cdr {
   int64_t phase = 0;
   int64_t freq = 0;
   bool lock = false;
+  // demand of the last update, in whole codes, and whether the code took a step from it
+  int64_t demand = 0;
+  bool moved = false;
   // long-term mean of freq, scaled by 2^hold_shift, the shift growing after 2^hold_shift updates
   int64_t hold = 0;
   int hold_shift = 0;
@@ -220,6 +224,7 @@ class Cdr {
     fd_terms_ = fold(square_, 16, 12, 4, 0);
     square_ = uint32_t(in.recip * in.recip);
 
+    moved = false;
     if (rst) {
       reset_loop();
       return;
@@ -259,6 +264,8 @@ class Cdr {
     const int64_t step = std::min<int64_t>(std::max<int64_t>(integer, -kSlew), kSlew);
     const int64_t phase_next = saturate(accumulated - step * (int64_t(1) << kFrac), 32);
     const int code_next = int((code + step) & 63);
+    demand = integer;
+    moved = true;
     advance_lock(cfg, qualified, step, cov);
 
     cov.clamped_steps += step != integer;
@@ -404,8 +411,9 @@ struct Drift {
 void drift_check(Varx_cdr* dut, const bench::Report& report, const Drift& drift, long& time) {
   Config cfg;
   cfg.kp_acq = 12;
-  // the detector sum doubles at 144 lanes, and one more shift keeps the drift rates of both builds
-  cfg.ki_acq = kLanes > 72 ? 23 : 22;
+  // the detector sum doubles with the lanes, and one more shift per doubling keeps the drift rates
+  // of every build
+  cfg.ki_acq = kLanes > 144 ? 24 : kLanes > 72 ? 23 : 22;
   cfg.flock_win = 5;
   cfg.flock_thr = 128;
   Inputs in;
@@ -462,6 +470,140 @@ void drift_check(Varx_cdr* dut, const bench::Report& report, const Drift& drift,
               rise >= 0 ? "rose" : "never");
 }
 
+enum class Demand { kExact, kAbove, kRail };
+
+struct Segment {
+  Demand demand;
+  int direction;
+  int cycles;
+  // a restart clears R, F and the lock detector, so the turns run without one
+  bool restart;
+  bool turn;
+};
+
+// errors on the decision ramp whose detector sum is direction x total, total even
+void spread_errors(Inputs& in, int direction, int total) {
+  const int half = total / 2;
+  for (int n = 0; n < kLanes; ++n) {
+    const int before = (n + 3) % 4;
+    const int after = (n + 1) % 4;
+    const int magnitude = half / kLanes + (n < half % kLanes ? 1 : 0);
+    in.err[n] = (before > after ? 1 : -1) * direction * magnitude;
+  }
+}
+
+// Demand held at the slew limit and beyond it in both directions. With r = 64 the proportional
+// term is TED / 2^kp codes, so a detector sum of exactly kSlew x 2^kp asks for exactly the limit.
+void slew_check(Varx_cdr* dut, const bench::Report& report, bench::Random& random, long& time) {
+  Config cfg;
+  cfg.kp_trk = 10;
+  cfg.ki_trk = 31;
+  cfg.flock_win = 0;
+  cfg.flock_thr = 128;
+  Inputs in;
+  Coverage cov;
+  Cdr model;
+  for (int n = 0; n < kLanes; ++n) in.dec[n] = uint8_t(n % 4);
+  in.trans = kLanes;
+  in.err_sum = 1000;
+  in.recip = 64;
+  in.enable = true;
+  in.track = true;
+
+  const int exact = kSlew << cfg.kp_trk;
+  // the reset words carry the errors of the first segment, so that its first update sees the whole
+  // detector sum
+  spread_errors(in, 1, exact);
+  const std::vector<Segment> segments = {
+      {Demand::kExact, 1, 400, true, false},  {Demand::kExact, -1, 400, true, false},
+      {Demand::kAbove, 1, 300, true, false},  {Demand::kAbove, -1, 300, true, false},
+      {Demand::kRail, 1, 200, true, false},   {Demand::kRail, -1, 200, true, false},
+      {Demand::kExact, 1, 160, true, true},   {Demand::kExact, -1, 160, false, true},
+      {Demand::kExact, 1, 160, false, true},  {Demand::kExact, -1, 160, false, true},
+  };
+
+  long exact_up = 0, exact_down = 0, beyond_up = 0, beyond_down = 0;
+  long held_run = 0, longest_run = 0, turn_rises = 0, turn_falls = 0;
+  int previous_code = 0;
+  bool previous_lock = false;
+
+  // reset
+  dut->clk = 0;
+  dut->eval();
+  for (int t = 0; t < 5; ++t, ++time) {
+    dut->rst_n = 0;
+    present(dut, in, cfg);
+    dut->clk = 1;
+    dut->eval();
+    model.step(in, cfg, true, cov);
+    dut->clk = 0;
+    dut->eval();
+  }
+  previous_code = dut->m_pi_code;
+
+  for (const Segment& segment : segments) {
+    int total = exact;
+    if (segment.demand == Demand::kAbove)
+      total = exact + (random.range(1, kSlew) << cfg.kp_trk) + 2 * random.range(0, (1 << (cfg.kp_trk - 1)) - 1);
+    if (segment.demand == Demand::kRail) total = 254 * kLanes;
+    report.require((total / 2 + kLanes - 1) / kLanes <= 127, "slew check: errors within the error range");
+    spread_errors(in, segment.direction, total);
+    // the rail segments saturate the proportional term itself
+    cfg.kp_trk = segment.demand == Demand::kRail ? 2 : 10;
+
+    const int first = segment.restart ? 1 : 0;
+    for (int k = 0; k < first + segment.cycles; ++k, ++time) {
+      in.restart = k < first;
+      dut->rst_n = 1;
+      present(dut, in, cfg);
+      dut->clk = 1;
+      dut->eval();
+      model.step(in, cfg, false, cov);
+
+      // a demand at or beyond the limit moves the code by exactly the limit
+      const int seen = bench::to_signed((dut->m_pi_code - previous_code) & 63, 6);
+      if (model.moved && model.demand >= kSlew && seen != kSlew)
+        report.fail(time, "slew step at a demand of the limit or more", -1, kSlew, seen);
+      if (model.moved && model.demand <= -kSlew && seen != -kSlew)
+        report.fail(time, "slew step at a demand of minus the limit or less", -1, -kSlew, seen);
+      // the detector sum and the loop register take a few words to follow a turn
+      if (k >= first + 4 && seen * segment.direction < 0)
+        report.fail(time, "slew step against the demand", -1, segment.direction * kSlew, seen);
+
+      const long freq = bench::to_signed(dut->m_freq & ((1u << kFreqW) - 1), kFreqW);
+      if (freq != model.freq) report.fail(time, "slew m_freq", -1, long(model.freq), freq);
+      if (dut->m_pi_code != model.code) report.fail(time, "slew m_pi_code", -1, model.code, dut->m_pi_code);
+      if (dut->m_freq_lock != model.lock) report.fail(time, "slew m_freq_lock", -1, model.lock, dut->m_freq_lock);
+
+      const bool held = model.moved && model.demand * segment.direction >= kSlew;
+      exact_up += model.moved && model.demand == kSlew;
+      exact_down += model.moved && model.demand == -kSlew;
+      beyond_up += model.moved && model.demand > kSlew;
+      beyond_down += model.moved && model.demand < -kSlew;
+      held_run = held ? held_run + 1 : 0;
+      longest_run = std::max(longest_run, held_run);
+      if (segment.turn && !in.restart) {
+        turn_rises += dut->m_freq_lock && !previous_lock;
+        turn_falls += !dut->m_freq_lock && previous_lock;
+      }
+      previous_code = dut->m_pi_code;
+      previous_lock = dut->m_freq_lock;
+      dut->clk = 0;
+      dut->eval();
+    }
+  }
+  in.restart = false;
+
+  report.require(exact_up >= 300 && exact_down >= 300, "slew check: demand of exactly the limit");
+  report.require(beyond_up >= 300 && beyond_down >= 300, "slew check: demand beyond the limit");
+  report.require(longest_run >= 300, "slew check: demand held at the limit for 300 cycles");
+  // each turn changes the window advance by twice the limit times the window, and the window
+  // advance of the lock detector must see it
+  report.require(turn_rises >= 4 && turn_falls >= 3, "slew check: lock rising and falling at the turns");
+  std::printf("slew limit %d exact %ld %ld beyond %ld %ld longest run %ld lock rises %ld falls %ld\n", kSlew,
+              exact_up, exact_down, beyond_up, beyond_down, longest_run, turn_rises, turn_falls);
+}
+
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
@@ -471,6 +613,7 @@ int main(int argc, char** argv) {
   bench::Random random(options.seed);
   // bursts draw from a stream of their own, so the rest of the stimulus is that of the seed
   bench::Random burst_random(options.seed ^ 0x5a7b0u);
+  bench::Random slew_random(options.seed ^ 0x51e3u);
   const int cycles = options.cycles;
 
   // the folded terms must stay within the table's step of the scale they stand for
@@ -485,6 +628,10 @@ int main(int argc, char** argv) {
     if (std::fabs(squared / (r * r / 4096.0) - 1.0) > 0.0910)
       report.fail(0, "folded square", r, r * r, long(squared * 4096));
   }
+
+  // directed slew phases ahead of the random run, which starts with a reset of its own
+  long slew_time = 0;
+  slew_check(dut.get(), report, slew_random, slew_time);
 
   Cdr model;
   Config cfg;
