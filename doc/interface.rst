@@ -210,9 +210,11 @@ Phase interpolator and skew trims
 ---------------------------------
 
 An increase of ``m_pi_code`` by one delays the sampling instant of every slice by 1/64 UI. The code
-wraps modulo 64 and moves by at most 4 codes from one cycle to the next, so the difference of two
-successive codes, taken as a signed number from -32 to 31, is the step. The interpolator outside the
-block integrates the steps, so a wrap is a continuous rotation of the sampling phase.
+wraps modulo 64 and moves by at most the slew limit from one cycle to the next, which is 4 codes in
+the small and large builds and 8 codes in the 200G build (434 ppm at 288 lanes). The difference of
+two successive codes, taken as a signed number from -32 to 31, is therefore the step. The
+interpolator outside the block integrates the steps, so a wrap is a continuous rotation of the
+sampling phase.
 
 The loop budget counts an interpolator of fixed latency. A code that appears on ``m_pi_code`` after
 rising edge m sets the sampling phase of the ADC word that the block samples at rising edge m + 2.

@@ -307,7 +307,7 @@ ki the tracking gains when ``track`` is high and the acquisition gains otherwise
    V     = H >>> n if track is high and g is 0, else F
    A     = R + P + V                              (34 bits, exact)
    i     = A >>> 24
-   step  = min(max(i, -4), 4)
+   step  = min(max(i, -L), L)
    R'    = sat_32(A - (step << 24))
    code' = (code + step) mod 64
 
@@ -322,6 +322,18 @@ demand exceeds the slew limit for a long time. A word with fewer transitions tha
 gives no detector update. While tracking, such a word advances the phase by the mean of F, so the
 code keeps following the frequency offset through a long single-level run. ``settled`` only
 restarts that mean (`Frequency hold`_).
+
+The slew limit L is the parameter ``SLEW_LIMIT`` of arx_cdr, which the top sets from ``LANES``. It
+is 4 codes per cycle in the small and large builds and 8 in the 200G build (288 lanes). A code per
+cycle is 1/64 UI per word, so the limit follows 868 ppm in the small build and 434 ppm in the large
+and 200G builds. At 288 lanes a limit of 4 would follow only 217 ppm, which must cover 150 ppm, the
+slope of the jitter tone (up to 31 ppm) and the overshoot of acquisition. Every register that
+carries a step is sized from L. The step has clog2(L + 1) + 1 bits, which is 4 bits at L = 4 and 5
+bits at L = 8, because a 4-bit step would read a step of +8 as -8 and run the code backwards. L
+must lie between 1 and 31, so that the difference of two successive codes still gives the step.
+The unit testbench holds the demand at L and beyond it in both directions for hundreds of cycles
+and checks that the code moves by exactly L in every cycle and that the frequency-lock window sums
+those steps.
 
 A word is overloaded when more than ``LANES``/2 of its ingress samples, or of the samples of the word
 before or after it, are saturated (``s_sat_count``). The detector sum of such a word comes from rail
@@ -393,7 +405,8 @@ crossover at kp = 12, so the tracking loop must be as fast as its delay allows. 
 ``make jitter`` and the same runs with ``--channel`` measured SER ratios of 1.09 (flat), 1.03
 (optical) and 1.24 (strong postcursor) at kp = 11 on revision 4f7033a. The integral gain Kd 2^-ki is 0.0014 for ki = 18 in both gears,
 which puts the integral zero at 0.015 rad per cycle, well below the crossover. Acquisition must reach 150 ppm, which is 1.38 codes per cycle in the large build and 0.69
-in the small build. Both are inside the range of F and the slew limit of 4 codes per cycle.
+in the small build, and 2.76 in the 200G build. Each is inside the range of F and the slew limit of
+its build.
 
 .. list-table:: Clock loop settings
    :header-rows: 1
@@ -600,19 +613,19 @@ k + 1, where the difference of a window ending in cycle k is formed from the sum
      - 19-bit unsigned
      - 0
    * - advance of the open window
-     - 23-bit two's complement, codes
+     - 23-bit two's complement, codes (24-bit in the 200G build)
      - 0
    * - code step of the cycle before
-     - 4-bit two's complement, codes
+     - 4-bit two's complement, codes (5-bit in the 200G build)
      - not reset
    * - counted and window-end flags of the cycle before
      - 1 bit each
      - 0
    * - advance of the window before
-     - 23-bit two's complement, codes
+     - 23-bit two's complement, codes (24-bit in the 200G build)
      - 0
    * - difference of the two advances
-     - 24-bit two's complement, codes
+     - 24-bit two's complement, codes (25-bit in the 200G build)
      - not reset
    * - limit, ``cfg_flock_thr`` x W^2
      - 54-bit unsigned, registered from the settings in every cycle
@@ -622,9 +635,9 @@ k + 1, where the difference of a window ending in cycle k is formed from the sum
      - 0
 
 The advance is the sum of F and of the proportional path, so it is the rate that must match the
-line rate, and the sum takes a 4-bit step instead of the 28-bit F. A loop that still slips while the
-frequency detector pulls F slowly has a code rate that drifts at some rate r (code per cycle
-squared), and two successive advances then differ by r W^2. The threshold is therefore scaled by
+line rate, and the sum takes the step (4 bits, 5 in the 200G build) instead of the 28-bit F. A loop
+that still slips while the frequency detector pulls F slowly has a code rate that drifts at some
+rate r (code per cycle squared), and two successive advances then differ by r W^2. The threshold is therefore scaled by
 W^2 and is a limit on r itself. A window is quiet only while r < ``cfg_flock_thr`` x 2^-21 code per
 cycle squared. The reset threshold is 128 x ``LANES`` / 72, which is 128 in the small build and 256
 in the large build. A threshold of 128 allows 2^-14 code per cycle squared. Over 512-cycle windows
