@@ -273,14 +273,17 @@ model-checks: python-deps invariant-short
 python-deps:
 	@$(PYTHON) -c 'import numpy, scipy' 2>/dev/null || $(PYTHON) -m pip install --quiet scipy
 
+# a build named on the command line gets its own loop-gain study and reference curve, otherwise
+# the delay study covers both word sizes and the curve is the large build's
+FLOAT_BUILD = $(if $(filter command line environment,$(origin BUILD)),$(BUILD))
 jitter-study: python-deps
-	$(PYTHON) model/arx_float.py --jitter-study
+	$(PYTHON) model/arx_float.py --jitter-study $(if $(FLOAT_BUILD),--build $(FLOAT_BUILD))
 
 # floating-point reference curve of one channel
 CHANNEL ?= flat
 float-sweep: python-deps
-	@mkdir -p build
-	$(PYTHON) model/arx_float.py --sweep snr=15:22:0.5 --channel $(CHANNEL) --out build/float_$(CHANNEL).csv
+	@mkdir -p build/$(or $(FLOAT_BUILD),large)
+	$(PYTHON) model/arx_float.py --build $(or $(FLOAT_BUILD),large) --sweep snr=15:22:0.5 --channel $(CHANNEL) --out build/$(or $(FLOAT_BUILD),large)/float_$(CHANNEL).csv
 
 clean:
 	rm -rf build

@@ -7,12 +7,12 @@ reference curves that the RTL is judged against. It is written in Python with Nu
 
 .. code-block:: text
 
-   python3 model/arx_float.py --sweep snr=15:22:0.5 --channel optical [--out ser.csv]
+   python3 model/arx_float.py --sweep snr=15:22:0.5 --channel optical [--build 200g] [--out ser.csv]
    python3 model/arx_float.py --compare-detectors
    python3 model/arx_float.py --rho-study
    python3 model/arx_float.py --check-theory
    python3 model/arx_float.py --check-detectors
-   python3 model/arx_float.py --jitter-study
+   python3 model/arx_float.py --jitter-study [--build 200g]
    python3 model/arx_float.py --write-channels
 
 Receiver algorithm
@@ -23,8 +23,57 @@ symbol, the first bit of the pair is the first bit of the Gray code, and the Gra
 specification gives the level index. Symbols go through the channel at the sampling phase of the
 clock loop, and white Gaussian noise is added to every baud-rate sample.
 
-The link runs in words of ``LANES`` symbols (``--lanes``, default 144) and in adaptation windows of
-512 words. Every window is sampled at one phase, equalized with one coefficient set and sliced with
+The link runs in words of ``LANES`` symbols and in adaptation windows of 512 words. ``--build``
+selects the word size and the other settings of one build from the table below, and ``--lanes`` sets
+another word size. Without either the model runs the large build. The pulse responses, the noise and
+the jitter are defined in UI in every build, as in the testbench, so a build changes the number of
+symbols in a word and nothing of the channels. A cycle is one word in every build.
+
+.. list-table:: Build settings
+   :header-rows: 1
+
+   * - setting
+     - small
+     - large
+     - 200G
+   * - ``LANES``
+     - 72
+     - 144
+     - 288
+   * - loop delay, cycles
+     - 9
+     - 9
+     - 9
+   * - slew limit of the phase code, codes per cycle
+     - 4
+     - 4
+     - 8
+   * - saturation limit of an adaptation window
+     - 16,384
+     - 16,384
+     - 32,768
+   * - timing-correction gain and shift
+     - 266, 15
+     - 133, 15
+     - 67, 15
+   * - clock-loop shifts kp and ki in acquisition
+     - 12, 18
+     - 12, 18
+     - 13, 19
+   * - clock-loop shifts kp and ki in tracking
+     - 11, 18
+     - 11, 18
+     - 12, 21
+   * - frequency-detector shift in acquisition
+     - 0
+     - 0
+     - 0
+
+The 200G clock-loop shifts are those that the `Loop-gain study`_ below recommends. The loop delay,
+the slew limit, the timing correction and the clock-loop shifts are used by the loop-gain study
+alone. The adaptation runs with the same shifts in every build.
+
+Every window is sampled at one phase, equalized with one coefficient set and sliced with
 one set of targets and rho. These are the values committed at the end of the window before, so the
 expected-value table travels with the window as the table version travels with the word in the RTL.
 
@@ -86,7 +135,7 @@ u = 0.
      - 2^-shift x 1/128
    * - window, least count of a level, saturation limit
      - ``--window``, ``--level-min``, ``--sat-max``
-     - 512, 32, 16,384
+     - 512, 32, that of the build
      - as in the RTL
    * - windows of c[-1] and c[+1]
      - ``--pre-window``, ``--post-window`` (``--pre``, ``--post`` for one value)
@@ -259,11 +308,15 @@ least 400 errors in that column.
      - adaptation windows discarded since the cold start
 
 The sweeps below were run with ``python3 model/arx_float.py --sweep snr=15:22:0.5 --channel C`` and
-the default seed, and with ``--lanes 72`` or ``--equalizer solved`` where the row says so. Each took
-6 to 8 minutes on one core. The points from 19 dB up on the flat channel,
-from 19.5 dB up on the postcursor channel and from 20 dB up on the optical channel count fewer than
-400 detector errors and are not used for the detector columns. The sliding-block and full-length
-decisions did not differ in any point, and no adaptation window was discarded.
+the default seed, and with ``--lanes 72`` or ``--equalizer solved`` where the row says so. The rows
+of the 200G build were run with ``--build 200g`` added, which is the command of ``make float-sweep
+BUILD=200g CHANNEL=C``. Each sweep took 6 to 8 minutes on one core. The flat and optical rows of the
+large and the 200G build were run on the present revision, the large-build rows with ``--build
+large`` (``make float-sweep CHANNEL=C``), and these gave the same figures as the earlier runs. The
+other rows were not run again. The points from 19 dB up on the flat channel (19.5 dB in the 200G
+build), from 19.5 dB up on the postcursor channel and from 20 dB up on the optical channel count
+fewer than 400 detector errors and are not used for the detector columns. The sliding-block and
+full-length decisions did not differ in any point, and no adaptation window was discarded.
 
 .. list-table:: Required SNR at SER 2e-4, with adaptation
    :header-rows: 1
@@ -310,12 +363,33 @@ decisions did not differ in any point, and no adaptation window was discarded.
      - 18.225 dB
      - 0.498
      - 0.001
+   * - flat, 200G build
+     - 18.257 dB
+     - 18.257 dB
+     - 18.257 dB
+     - 18.225 dB
+     - 0.001
+     - -0.001
+   * - optical, 200G build
+     - 18.737 dB
+     - 18.737 dB
+     - 19.495 dB
+     - 18.225 dB
+     - 0.429
+     - -0.205
 
 rho and the lock phase are those at the 18.5 dB point. On the flat channel the model is 0.003 dB
 from the theory, which is within the spread of 400-error points. The optical row with 72 lanes samples
 one lane in 72 for adaptation, as the small build does, and is the reference for the small-build
 sweep. On the optical channel the adapted equalizer does as well as the direct least-squares solve,
 within the spread of the points.
+
+The 200G build lies 0.029 dB (flat) and 0.045 dB (optical) above the large build. A point of 400 to
+500 errors has a spread of about 5 percent in SER, which is about 0.03 dB at this slope, so the
+differences are one to two spreads and the word size moves the reference by no more than about
+0.05 dB. On the flat channel the two 200G points around 2e-4 (18 and 18.5 dB, 500 and 451 errors) lie
+1.6 and 1.1 standard deviations above the formula. The optical row of the 200G
+build is the float-model reference of the 200G accuracy target.
 
 ``--check-theory`` was run with the default seed and passed. At 14 dB it counted 37,636 errors in 2
 million symbols against 37,502 expected (bound 871), and at 17 dB 9,316 in 8 million against 9,272
@@ -1075,3 +1149,702 @@ follows the signal level, so its loop gain can sit up to a factor of 1.4 from th
 The table was produced with ``python3 model/arx_float.py --jitter-study`` (flat channel, both word
 sizes, about 21 minutes on one core beside other runs) and ``python3 model/arx_float.py --jitter-study --study-channels
 optical,postcursor`` (D = 5 and 9, about 12 minutes), each with the default seed.
+
+Loop-gain study
+---------------
+
+``--jitter-study --build B`` (``make jitter-study BUILD=B``) closes the loop filter of the RTL around
+the model at the word size, loop delay and slew limit of build B, in its own shifts, and corrects the
+samples as the timing correction of the RTL does at the build's gain. The data phase, the tone, the
+offset of 150 ppm, the solved equalizer, the SNRs, the run of 3 million symbols and the first 600
+words that are not counted are those of the clock-loop delay study above. The loop starts locked,
+with F at the offset, so the study covers tracking. The frequency detector, the frequency hold and
+the lock tests are not modeled.
+
+The word's detector sum is taken in ADC LSB with the outer targets at -96 and 96, where the signal
+scale G of the loop filter is exactly 1. The loop filter is that of the Loop filter section of the
+microarchitecture, without the two-term folding of G:
+
+.. code-block:: text
+
+   A     = R + TED 2^-kp + F
+   F'    = sat(F + TED 2^-ki)                    (8 codes per cycle)
+   step  = min(max(floor(A), -L), L)             (L the slew limit)
+   R'    = sat(A - step)                         (128 codes)
+
+A takes F before the word's own update, so the integral path has one cycle more delay than the
+proportional path. With Kd the detector gain in LSB per code of static error, the linear loop is
+
+.. code-block:: text
+
+   L(z) = z^-D (g_p + g_i z^-1 / (1 - z^-1)) / (1 - z^-1),     g_p = Kd 2^-kp,  g_i = Kd 2^-ki
+
+Peaking is the largest closed-loop jitter transfer L / (1 + L), the margin is the factor on both
+gains at which the loop becomes unstable, and the tone pass is the magnitude of 1 / (1 + L) at the
+tone, which turns 2 pi ``LANES`` / 20,000 rad per cycle (0.090 rad at 288 lanes).
+
+The correction is that of the Timing correction section of the microarchitecture:
+
+.. code-block:: text
+
+   S(w)    = TED(w-1) + TED(w) + TED(w+1)
+   h       = (g x 63) >> 6
+   t(w)    = sat_16(floor(S(w) h / 2^s))
+   c[i][j] = sat_8(floor(t(w) (T[j] - T[i]) / 256))
+   y'[n]   = y[n] + c[d[n-1]][d[n+1]]
+
+The reciprocal of the signal scale is 63, its value at outer targets of -96 and 96. The decisions
+are the loop's tentative decisions, and the corrected samples go through the 12/18/12 detector. The
+model's ADC does not clip, so no lane is passed on uncorrected as a clipped lane is in the RTL. The
+sampling error after the correction is the loop's error plus t(w) / 256 UI. Every run also gives the
+float correction of the delay study (slopes at offsets -3 to +3, the exact detector gain and an
+estimate over 3 words) at the tracking resets, for comparison.
+
+The word sum doubles with the word. Kd is 326.4, 304.3 and 290.3 per code on the flat, optical and
+postcursor channels at 144 lanes and 652.8, 608.6 and 580.6 at 288 lanes, so a shift of kp at 288
+lanes gives the same loop per cycle as kp - 1 at 144 lanes.
+
+The tables below were produced on the present revision with ``python3 model/arx_float.py
+--jitter-study --build 200g --study-channels C`` and the default seed, one channel per process.
+``make jitter-study BUILD=200g`` runs the same command for the three channels in turn, and every
+channel's rows depend on its own seeds alone. Each channel took
+about 17 minutes on one core beside other runs. Every SER counts at least 400 errors.
+
+.. list-table:: Linear loop of the 200G build at D = 9, flat channel
+   :header-rows: 1
+
+   * - kp
+     - ki
+     - g_p
+     - g_i
+     - peaking, dB
+     - margin, dB
+     - tone pass
+   * - 11
+     - 18 to 22
+     - 0.319
+     - 0.0025 to 0.00016
+     - unstable
+     -
+     -
+   * - 12
+     - 18
+     - 0.159
+     - 0.0025
+     - 22.4
+     - 0.80
+     - 0.88
+   * - 12
+     - 19
+     - 0.159
+     - 0.0012
+     - 19.6
+     - 1.06
+     - 0.83
+   * - 12
+     - 20
+     - 0.159
+     - 0.00062
+     - 18.6
+     - 1.17
+     - 0.81
+   * - 12
+     - 21
+     - 0.159
+     - 0.00031
+     - 18.2
+     - 1.22
+     - 0.79
+   * - 12
+     - 22
+     - 0.159
+     - 0.00016
+     - 18.0
+     - 1.25
+     - 0.79
+   * - 13
+     - 19
+     - 0.080
+     - 0.0012
+     - 3.5
+     - 6.82
+     - 1.68
+   * - 13
+     - 21
+     - 0.080
+     - 0.00031
+     - 2.0
+     - 7.19
+     - 1.42
+   * - 14
+     - 21
+     - 0.040
+     - 0.00031
+     - 1.4
+     - 13.10
+     - 1.38
+
+The simulated runs at D = 9 follow. The tone columns give the amplitude of the sampling error at the
+tone frequency, against the 0.1 UI of the tone, and the ratios of the correction compare corrected
+runs with and without the tone.
+
+.. list-table:: SER ratio of the 200G build at D = 9, with and without the timing correction at gain 67
+   :header-rows: 1
+
+   * - channel
+     - kp
+     - ki
+     - peaking, dB
+     - margin, dB
+     - ratio without correction
+     - tone left by the loop, UI
+     - rms error, UI
+     - ratio with correction
+     - tone after correction, UI
+     - rms error after correction, UI
+   * - flat
+     - 11
+     - 21
+     - unstable
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - flat
+     - 12
+     - 18
+     - 22.4
+     - 0.80
+     - 25.2
+     - 0.102
+     - 0.074
+     - 2.61
+     - 0.013
+     - 0.0174
+   * - flat
+     - 12
+     - 19
+     - 19.6
+     - 1.06
+     - 17.4
+     - 0.091
+     - 0.066
+     - 2.10
+     - 0.009
+     - 0.0157
+   * - flat
+     - 12
+     - 20
+     - 18.6
+     - 1.17
+     - 14.9
+     - 0.087
+     - 0.063
+     - 1.99
+     - 0.008
+     - 0.0152
+   * - flat
+     - 12
+     - 21
+     - 18.2
+     - 1.22
+     - 13.5
+     - 0.085
+     - 0.062
+     - 1.88
+     - 0.007
+     - 0.0151
+   * - flat
+     - 12
+     - 22
+     - 18.0
+     - 1.25
+     - 13.3
+     - 0.084
+     - 0.061
+     - 1.92
+     - 0.007
+     - 0.0150
+   * - flat
+     - 13
+     - 21
+     - 2.0
+     - 7.19
+     - 95.1
+     - 0.146
+     - 0.104
+     - 9.90
+     - 0.043
+     - 0.0354
+   * - flat
+     - 14
+     - 19
+     - 5.5
+     - 12.15
+     - 85.2
+     - 0.141
+     - 0.101
+     - 8.50
+     - 0.040
+     - 0.0330
+   * - optical
+     - 11
+     - 21
+     - unstable
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - optical
+     - 12
+     - 18
+     - 17.3
+     - 1.41
+     - 302.9
+     - 0.169
+     - 0.142
+     - 179.44
+     - 0.109
+     - 0.1025
+   * - optical
+     - 12
+     - 19
+     - 15.5
+     - 1.67
+     - 22.9
+     - 0.105
+     - 0.077
+     - 2.77
+     - 0.022
+     - 0.0221
+   * - optical
+     - 12
+     - 20
+     - 14.8
+     - 1.78
+     - 17.1
+     - 0.098
+     - 0.071
+     - 2.41
+     - 0.018
+     - 0.0200
+   * - optical
+     - 12
+     - 21
+     - 14.5
+     - 1.83
+     - 15.3
+     - 0.095
+     - 0.069
+     - 2.28
+     - 0.017
+     - 0.0194
+   * - optical
+     - 12
+     - 22
+     - 14.3
+     - 1.86
+     - 14.6
+     - 0.094
+     - 0.068
+     - 2.17
+     - 0.016
+     - 0.0191
+   * - optical
+     - 13
+     - 21
+     - 1.4
+     - 7.80
+     - 91.5
+     - 0.142
+     - 0.104
+     - 16.82
+     - 0.054
+     - 0.0479
+   * - optical
+     - 14
+     - 19
+     - 5.6
+     - 12.76
+     - 78.1
+     - 0.135
+     - 0.098
+     - 14.72
+     - 0.049
+     - 0.0448
+   * - postcursor
+     - 11
+     - 21
+     - unstable
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - postcursor
+     - 12
+     - 18
+     - 15.0
+     - 1.81
+     - 190.0
+     - 0.178
+     - 0.136
+     - 58.91
+     - 0.101
+     - 0.0848
+   * - postcursor
+     - 12
+     - 19
+     - 13.5
+     - 2.07
+     - 24.3
+     - 0.113
+     - 0.082
+     - 3.04
+     - 0.029
+     - 0.0263
+   * - postcursor
+     - 12
+     - 20
+     - 12.9
+     - 2.19
+     - 17.7
+     - 0.104
+     - 0.076
+     - 2.42
+     - 0.024
+     - 0.0232
+   * - postcursor
+     - 12
+     - 21
+     - 12.6
+     - 2.24
+     - 15.4
+     - 0.101
+     - 0.073
+     - 2.28
+     - 0.022
+     - 0.0222
+   * - postcursor
+     - 12
+     - 22
+     - 12.5
+     - 2.27
+     - 14.7
+     - 0.099
+     - 0.072
+     - 2.23
+     - 0.021
+     - 0.0217
+   * - postcursor
+     - 13
+     - 21
+     - 1.1
+     - 8.21
+     - 64.5
+     - 0.142
+     - 0.103
+     - 8.16
+     - 0.053
+     - 0.0449
+   * - postcursor
+     - 14
+     - 19
+     - 5.6
+     - 13.17
+     - 53.5
+     - 0.135
+     - 0.098
+     - 6.75
+     - 0.048
+     - 0.0421
+
+The pairs kp = 13, ki = 18 (optical) and kp = 14, ki = 18 (optical and postcursor), which the table
+leaves out, lose lock, and their sampling error passes 3 UI within 700 words. In every other run the
+code step stayed within 4 codes, so neither the slew limit of 8 nor that of 4 was reached in
+tracking.
+
+.. list-table:: Timing-correction gain of the 200G build at kp = 12, ki = 21, D = 9
+   :header-rows: 1
+
+   * - gain
+     - ratio, flat
+     - ratio, optical
+     - ratio, postcursor
+     - tone after correction, flat, UI
+     - tone after correction, optical, UI
+     - tone after correction, postcursor, UI
+   * - 34
+     - 3.78
+     - 4.58
+     - 4.62
+     - 0.0455
+     - 0.0553
+     - 0.0608
+   * - 50
+     - 2.31
+     - 2.83
+     - 2.93
+     - 0.0264
+     - 0.0361
+     - 0.0416
+   * - 67
+     - 1.88
+     - 2.28
+     - 2.28
+     - 0.0074
+     - 0.0168
+     - 0.0223
+   * - 84
+     - 2.13
+     - 2.34
+     - 2.32
+     - 0.0129
+     - 0.0036
+     - 0.0019
+   * - 100
+     - 3.37
+     - 3.32
+     - 3.09
+     - 0.0320
+     - 0.0228
+     - 0.0174
+
+.. list-table:: Loop delay of the 200G build at kp = 12, ki = 21, gain 67
+   :header-rows: 1
+
+   * - channel
+     - D
+     - peaking, dB
+     - margin, dB
+     - ratio without correction
+     - tone left by the loop, UI
+     - ratio with correction
+   * - flat
+     - 7
+     - 8.3
+     - 3.56
+     - 7.9
+     - 0.071
+     - 1.62
+   * - flat
+     - 8
+     - 12.3
+     - 2.31
+     - 10.0
+     - 0.077
+     - 1.77
+   * - flat
+     - 9
+     - 18.2
+     - 1.22
+     - 13.5
+     - 0.085
+     - 1.88
+   * - flat
+     - 10
+     - 32.2
+     - 0.25
+     - 16.1
+     - 0.095
+     - 2.16
+   * - flat
+     - 11
+     - unstable
+     -
+     -
+     -
+     -
+   * - optical
+     - 7
+     - 6.8
+     - 4.17
+     - 8.3
+     - 0.078
+     - 1.71
+   * - optical
+     - 8
+     - 10.2
+     - 2.92
+     - 10.6
+     - 0.085
+     - 1.90
+   * - optical
+     - 9
+     - 14.5
+     - 1.83
+     - 15.3
+     - 0.095
+     - 2.28
+   * - optical
+     - 10
+     - 21.3
+     - 0.86
+     - 32.7
+     - 0.115
+     - 3.55
+   * - optical
+     - 11
+     - unstable
+     -
+     -
+     -
+     -
+   * - postcursor
+     - 7
+     - 5.9
+     - 4.58
+     - 7.5
+     - 0.081
+     - 1.73
+   * - postcursor
+     - 8
+     - 8.9
+     - 3.33
+     - 10.0
+     - 0.089
+     - 1.92
+   * - postcursor
+     - 9
+     - 12.6
+     - 2.24
+     - 15.4
+     - 0.101
+     - 2.28
+   * - postcursor
+     - 10
+     - 17.8
+     - 1.27
+     - 35.8
+     - 0.124
+     - 4.01
+   * - postcursor
+     - 11
+     - 28.2
+     - 0.40
+     - 276.8
+     - 0.182
+     - 184.66
+
+The large build was run in the same way at its own resets, with ``python3 model/arx_float.py
+--jitter-study --build large --study-channels C --loop-delays 9 --kp 11,12 --ki 18 --study-points
+9:11:18,9:12:18 --retime-gains 133`` on the present revision. It checks the study against the
+testbench, where ``make jitter BUILD=large`` and its ``--channel`` runs measured a worst ratio of
+1.15.
+
+.. list-table:: Large build at its tracking resets (kp = 11, ki = 18, gain 133, D = 9)
+   :header-rows: 1
+
+   * - channel
+     - peaking, dB
+     - margin, dB
+     - tone pass, linear
+     - ratio without correction
+     - tone left by the loop, UI
+     - ratio with correction
+     - ratio with the float correction
+   * - flat
+     - 19.6
+     - 1.06
+     - 0.32
+     - 1.57
+     - 0.032
+     - 1.10
+     - 1.02
+   * - optical
+     - 15.5
+     - 1.67
+     - 0.34
+     - 1.64
+     - 0.034
+     - 1.14
+     - 1.03
+   * - postcursor
+     - 13.5
+     - 2.07
+     - 0.36
+     - 1.64
+     - 0.036
+     - 1.10
+     - 1.05
+
+Findings
+~~~~~~~~
+
+At 288 lanes the large build's tracking shift kp = 11 gives g_p of 0.28 to 0.32 against the limit
+of about 0.18 that nine cycles of delay allow, and the loop is unstable on every channel with every
+integral shift tried. kp = 12 gives the large build's tracking loop per cycle, with a margin of only
+1.2 to 2.2 dB at ki = 21. The tone turns twice as far per cycle as in the large build, so this loop
+passes 0.79 to 0.90 of it in the linear model, and the simulated sampling error holds 0.085 to
+0.100 UI of the tone's 0.1 UI amplitude. That is more than the 0.7 of the tone (0.073 UI) that the
+plan expected, which the model reaches on the flat channel only with seven cycles of delay (0.69). A slower loop is worse,
+because the tone then lies near its crossover. kp = 13 passes 1.4 to 1.7 times the tone and kp = 14
+about 1.35 times. With ki = 18 at kp = 12 the optical and postcursor channels do not hold the tone
+(ratios of 179 and 59 with the correction).
+
+The correction at gain 67 removes about 0.08 UI of the tone and leaves an rms sampling error of
+0.015 to 0.022 UI, against 0.014 UI without the tone. Its SER ratio at the chosen shifts is 1.88
+(flat), 2.28 (optical) and 2.28 (postcursor). Gain 67, which is round(133 x 144 / ``LANES``), gives
+the lowest ratio of the gains tried on all three channels. Gain 84 leaves less of the tone on the
+optical and postcursor channels and still gives a higher ratio, so the SER that remains comes from
+the part of the sampling error that the two-neighbour slope T[d[n+1]] - T[d[n-1]] does not
+describe, and that part grows with the error the loop leaves. On the same runs the float
+correction, with slopes at offsets -3 to +3, gives 1.21, 1.32 and 1.28.
+
+The 200G build therefore meets the jitter target of 2 in the model on the flat channel only, with
+6 percent to spare where a ratio has a spread of about 5 percent, and misses it on the optical and
+postcursor channels by 8 to 14 percent (2.17 to 2.28 at the best pairs) with every power-of-two pair
+tried. The limit is set by the slope of the correction, not by a reset. The loop at kp = 12 also
+keeps the thin margin of the large build's tracking loop. A gain 15 percent above the model's
+(1.2 dB on the flat channel) is unstable, while the two-term folding of the signal scale can leave
+the loop gain 9.1 percent off. The microarchitecture gives Kd G of about 360 per code in the large
+build, 10 percent above the model's 326. One more cycle of loop delay leaves 0.25 to 1.3 dB of
+margin.
+
+.. list-table:: Clock-loop and correction resets of the 200G build
+   :header-rows: 1
+
+   * - setting
+     - large build
+     - 200G build
+     - reason
+   * - ``cfg_kp_trk``
+     - 11
+     - 12
+     - The only stable shift that rejects any of the tone. kp = 11 is unstable at 288 lanes, and
+       kp = 13 amplifies the tone.
+   * - ``cfg_ki_trk``
+     - 18
+     - 21
+     - The lowest ratio of ki = 18 to 22 within the spread, with less peaking and more margin than
+       ki = 19 or 20. ki = 18 loses the tone on the optical and postcursor channels.
+   * - ``cfg_kp_acq``
+     - 12
+     - 13
+     - The large build's acquisition loop per cycle (g_p 0.071 to 0.080, peaking 2.8 to 3.5 dB,
+       margin 6.8 to 7.8 dB at ki = 19).
+   * - ``cfg_ki_acq``
+     - 18
+     - 19
+     - The large build's acquisition integral per cycle (g_i 0.0011 to 0.0012).
+   * - ``cfg_kf_acq``
+     - 0
+     - 0
+     - Already the strongest setting. The detector grows four times from the large build while the
+       rate it must reach doubles, as it did from the small build to the large one. The float model
+       does not run it.
+   * - timing-correction gain and shift
+     - 133, 15
+     - 67, 15
+     - round(133 x 144 / 288), the lowest ratio of the gains tried on every channel.
+
+The acquisition shifts and the frequency-detector shift are chosen by the reasoning in the table and
+not by a run, because the study starts locked. The 200G cold starts must confirm them.

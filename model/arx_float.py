@@ -21,6 +21,23 @@ RHO_MAX = 0.75
 MIN_ERRORS = 400
 SER_TARGET = 2e-4
 PEAKING_DB = 3.0
+# a loop run stops once the sampling error leaves the pulse table
+SLIP_UI = 3.0
+
+# per-build settings of the specification: the loop delay in rx_clk cycles, the code slew limit
+# per cycle, the saturation limit of an adaptation window, the timing-correction gain and shift,
+# and the clock-loop shifts (kp, ki in acquisition and tracking, kf in acquisition)
+BUILDS = {
+    "small": {"lanes": 72, "delay": 9, "slew": 4, "sat_max": 16384, "retime_gain": 266,
+              "retime_shift": 15, "shifts": {"kp_acq": 12, "ki_acq": 18, "kp_trk": 11,
+                                             "ki_trk": 18, "kf_acq": 0}},
+    "large": {"lanes": 144, "delay": 9, "slew": 4, "sat_max": 16384, "retime_gain": 133,
+              "retime_shift": 15, "shifts": {"kp_acq": 12, "ki_acq": 18, "kp_trk": 11,
+                                             "ki_trk": 18, "kf_acq": 0}},
+    "200g": {"lanes": 288, "delay": 9, "slew": 8, "sat_max": 32768, "retime_gain": 67,
+             "retime_shift": 15, "shifts": {"kp_acq": 13, "ki_acq": 19, "kp_trk": 12,
+                                            "ki_trk": 21, "kf_acq": 0}},
+}
 
 
 # channel tables
@@ -991,29 +1008,32 @@ def slope_taps(setup, reach=3, delta=0.01):
         setup.channel["levels"][-1]
 
 
-def loop_transfer(proportional, integral, delay, omega):
+def loop_transfer(proportional, integral, delay, omega, late=0):
+    # late is 1 where the phase sum takes the frequency accumulator before its update
     z = np.exp(1j * np.asarray(omega))
-    open_loop = z ** (-delay) * (proportional + integral / (1 - 1 / z)) / (1 - 1 / z)
+    open_loop = z ** (-delay) * (proportional + integral * z ** (-late) / (1 - 1 / z)) / (1 - 1 / z)
     return open_loop / (1 + open_loop), 1 / (1 + open_loop)
 
 
-def loop_stable(proportional, integral, delay):
-    # z^D (z - 1)^2 + g_p z (z - 1) + g_i z^2 = 0
+def loop_stable(proportional, integral, delay, late=0, limit=0.999):
+    # z^D (z - 1)^2 + g_p z (z - 1) + g_i z^(2 - late) = 0
     polynomial = np.zeros(delay + 3)
     polynomial[:3] = [1.0, -2.0, 1.0]
-    polynomial[delay] += proportional + integral
+    polynomial[delay] += proportional
     polynomial[delay + 1] -= proportional
-    return bool(np.all(np.abs(np.roots(polynomial)) < 0.999))
+    polynomial[delay + late] += integral
+    return bool(np.all(np.abs(np.roots(polynomial)) < limit))
 
 
-def loop_peaking_db(proportional, integral, delay):
+def loop_peaking_db(proportional, integral, delay, late=0):
     omega = np.linspace(1e-4, np.pi, 4000)
-    closed, _ = loop_transfer(proportional, integral, delay, omega)
+    closed, _ = loop_transfer(proportional, integral, delay, omega, late)
     return float(20 * np.log10(np.max(np.abs(closed))))
 
 
 def run_loop(setup, words, delay, proportional, integral, jitter=0.2, jitter_period=20000,
-             ppm=150.0, seed=31, settle=600, correct=False):
+             ppm=150.0, seed=31, settle=600, correct=False, slew=4, rtl=False, retime=None,
+             retime_shift=15):
     channel = setup.channel
     receiver = setup.receiver
     lanes = setup.lanes
@@ -1047,6 +1067,9 @@ def run_loop(setup, words, delay, proportional, integral, jitter=0.2, jitter_per
     decisions = np.zeros(length, np.int8)
     ted_words = np.zeros(words)
     previous = 0
+    largest = 0
+    limited = 0
+    beyond = 0
 
     # the codes of the next delay words are already known, so those words run together
     word = 0
@@ -1056,6 +1079,8 @@ def run_loop(setup, words, delay, proportional, integral, jitter=0.2, jitter_per
         stop = first + count * lanes
         sample_index = np.arange(first, stop)
         error_ui = np.repeat(code[word:word + count], lanes) / 64.0 - drift[first:stop]
+        if rtl and np.max(np.abs(error_ui - receiver.phase)) > SLIP_UI:
+            return {"slipped": True, "word": word}
         position = error_ui * channel["oversample"] + channel["cursor"]
         lower = np.floor(position)
         fraction = (position - lower)[:, None]
@@ -1082,10 +1107,20 @@ def run_loop(setup, words, delay, proportional, integral, jitter=0.2, jitter_per
 
         for ted in teds:
             estimate = ted * scale
-            frequency += integral * estimate
-            accumulator += proportional * estimate + frequency
-            step = min(4.0, max(-4.0, float(np.round(accumulator))))
-            accumulator -= step
+            if rtl:
+                # the phase sum takes F before its update, and the code takes the floor
+                demand = accumulator + proportional * estimate + frequency
+                frequency = min(8.0, max(-8.0, frequency + integral * estimate))
+                step = min(slew, max(-slew, math.floor(demand)))
+                accumulator = min(128.0, max(-128.0, demand - step))
+                limited += abs(math.floor(demand)) > slew
+                beyond += abs(math.floor(demand)) > 4
+            else:
+                frequency += integral * estimate
+                accumulator += proportional * estimate + frequency
+                step = min(slew, max(-slew, float(np.round(accumulator))))
+                accumulator -= step
+            largest = max(largest, abs(step))
             register += step
             code[word + delay] = register
             word += 1
@@ -1100,11 +1135,55 @@ def run_loop(setup, words, delay, proportional, integral, jitter=0.2, jitter_per
               "slicer_errors": int(np.sum(decisions[region] != truth)),
               "symbols": int(truth.size),
               "rms_ui": float(np.sqrt(np.mean(residual ** 2))),
-              "mean_ui": float(np.mean(residual))}
+              "mean_ui": float(np.mean(residual)),
+              "tone_ui": tone_amplitude(residual, settle * lanes, jitter_period),
+              "largest_step": int(largest), "limited_words": int(limited),
+              "beyond_4": int(beyond), "slipped": False,
+              "largest_ui": float(np.max(np.abs(residual), initial=0.0))}
     if correct:
         result.update(feed_forward(setup, y_all, decisions, ted_words, data, region, history,
                                    words))
+    for gain in retime or ():
+        result["retime_%d" % gain] = timing_correction(
+            setup, y_all, decisions, ted_words, data, region, history, words, gain, residual,
+            settle * lanes, jitter_period, retime_shift)
     return result
+
+
+def tone_amplitude(residual, first, period):
+    # amplitude of the residual at the jitter tone, from its symbol index
+    index = first + np.arange(len(residual))
+    return float(2 * abs(np.mean(residual * np.exp(-2j * np.pi * index / period))))
+
+
+def timing_correction(setup, y_all, decisions, ted_words, data, region, history, words, gain,
+                      residual, first, period, shift=15, recip=63):
+    # arx_retime in ADC LSB with the outer targets at -96 and 96, where the reciprocal reads 63
+    receiver = setup.receiver
+    lanes = setup.lanes
+    outer = 0.5 * (receiver.targets[-1] - receiver.targets[0])
+    lsb = outer / 96.0
+    ted = ted_words / lsb
+    total = ted + np.r_[0.0, ted[:-1]] + np.r_[ted[1:], 0.0]
+    scaled = (gain * recip) >> 6
+    estimate = np.clip(np.floor(total * scaled / 2.0 ** shift), -32768, 32767)
+    targets = receiver.targets / lsb
+    slopes = targets[None, :] - targets[:, None]
+    table = np.clip(np.floor(estimate[:, None, None] * slopes[None] / 256.0), -128, 127)
+
+    # lane n of word w is equalized sample n - 4, so word w starts four symbols early
+    start = history - 4
+    stop = start + words * lanes
+    word = np.repeat(np.arange(words), lanes)
+    before = decisions[start - 1:stop - 1].astype(np.intp)
+    after = decisions[start + 1:stop + 1].astype(np.intp)
+    corrected = y_all.copy()
+    corrected[start:stop] += lsb * table[word, before, after]
+    redetected = viterbi_blocks(corrected, receiver.expected, 18, 12, 12)
+    sampling = residual + np.repeat(estimate / 256.0, lanes)[first:first + len(residual)]
+    return {"errors": int(np.sum(redetected[region] != data[region])),
+            "rms_ui": float(np.sqrt(np.mean(sampling ** 2))),
+            "tone_ui": tone_amplitude(sampling, first, period)}
 
 
 def feed_forward(setup, y_all, decisions, ted_words, data, region, history, words):
@@ -1128,13 +1207,13 @@ def feed_forward(setup, y_all, decisions, ted_words, data, region, history, word
     return results
 
 
-def predicted_rms(setup, proportional, integral, delay, jitter=0.2, jitter_period=20000):
+def predicted_rms(setup, proportional, integral, delay, jitter=0.2, jitter_period=20000, late=0):
     omega = np.linspace(1e-4, np.pi, 4000)
-    closed, _ = loop_transfer(proportional, integral, delay, omega)
+    closed, _ = loop_transfer(proportional, integral, delay, omega, late)
     noise = setup.ted_sigma / setup.gain
     noise_power = noise ** 2 * np.trapezoid(np.abs(closed) ** 2, omega) / np.pi
     _, error = loop_transfer(proportional, integral, delay,
-                             [2 * np.pi * setup.lanes / jitter_period])
+                             [2 * np.pi * setup.lanes / jitter_period], late)
     tone_power = (0.5 * jitter * abs(error[0])) ** 2 / 2
     return math.sqrt(noise_power + tone_power + (1 / 64.0) ** 2 / 12)
 
@@ -1226,6 +1305,144 @@ def jitter_study(args):
     return 0
 
 
+STRICT = 1.0 - 1e-7
+
+
+def gain_margin_db(proportional, integral, delay, late=1):
+    # factor on both gains at which the loop becomes unstable
+    if not loop_stable(proportional, integral, delay, late, STRICT):
+        return 0.0
+    low, high = 1.0, 2.0
+    while loop_stable(high * proportional, high * integral, delay, late, STRICT):
+        low, high = high, 2 * high
+    for _ in range(30):
+        middle = math.sqrt(low * high)
+        if loop_stable(middle * proportional, middle * integral, delay, late, STRICT):
+            low = middle
+        else:
+            high = middle
+    return 20 * math.log10(low)
+
+
+def loop_study(args):
+    # the loop filter of the RTL, in shifts, at the word size, delay and slew limit of one build
+    build = BUILDS[args.build]
+    lanes = int(args.lanes or build["lanes"])
+    resets = build["shifts"]
+    delays = [int(v) for v in (args.loop_delays or "7,8,9,10,11").split(",")]
+    proportional_shifts = [int(v) for v in args.kp.split(",")]
+    integral_shifts = [int(v) for v in args.ki.split(",")]
+    channels = (args.study_channels or "flat,optical,postcursor").split(",")
+    gains = [int(v) for v in args.retime_gains.split(",")] if args.retime_gains else \
+        sorted({int(round(build["retime_gain"] * f)) for f in (0.5, 0.75, 1.0, 1.25, 1.5)})
+    snrs = dict((key, float(value)) for key, value in
+                (item.split("=") for item in args.study_snr.split(",")))
+    tone = 2 * np.pi * lanes / 20000
+    lines = []
+
+    def emit(text):
+        print(text, flush=True)
+        lines.append(text)
+        if args.out:
+            with open(args.out, "w") as handle:
+                handle.write("\n".join(lines) + "\n")
+
+    emit("# build %s: lanes %d, loop delay %d cycles, slew limit %d codes, timing-correction gain"
+         " %d, shift %d, tone %.4f rad per cycle" % (args.build, lanes, build["delay"],
+                                                     build["slew"], build["retime_gain"],
+                                                     build["retime_shift"], tone))
+    emit("# resets in the model: kp %d/%d, ki %d/%d (acquisition/tracking), kf %d"
+         % (resets["kp_acq"], resets["kp_trk"], resets["ki_acq"], resets["ki_trk"],
+            resets["kf_acq"]))
+    for name in channels:
+        channel = read_channel(name)
+        setup = LoopSetup(channel, snrs[name], lanes)
+        receiver = setup.receiver
+        outer = 0.5 * (receiver.targets[-1] - receiver.targets[0])
+        per_code = setup.gain * 96.0 / outer / 64.0
+        emit("# %s: snr %.2f dB, rho %.3f, lock phase %.4f UI, detector gain %.1f per UI per word"
+             " (level units), %.1f per code (LSB, outer targets at 96)"
+             % (name, snrs[name], receiver.rho, receiver.phase, setup.gain, per_code))
+
+        # linear loop with the delay, F taken before its update
+        emit("%-10s %5s %3s %3s %9s %9s %6s %7s %7s %8s" % (
+            "#linear", "delay", "kp", "ki", "g_p", "g_i", "peak", "margin", "tone", "rms_pred"))
+        for delay in delays:
+            for kp in proportional_shifts:
+                for ki in integral_shifts:
+                    gp, gi = per_code * 2.0 ** -kp, per_code * 2.0 ** -ki
+                    if not loop_stable(gp, gi, delay, 1, STRICT):
+                        emit("%-10s %5d %3d %3d %9.2e %9.2e unstable" % (
+                            "#linear", delay, kp, ki, gp, gi))
+                        continue
+                    _, error = loop_transfer(gp, gi, delay, [tone], late=1)
+                    emit("%-10s %5d %3d %3d %9.2e %9.2e %6.2f %7.2f %7.3f %8.4f" % (
+                        "#linear", delay, kp, ki, gp, gi, loop_peaking_db(gp, gi, delay, late=1),
+                        gain_margin_db(gp, gi, delay), abs(error[0]),
+                        predicted_rms(setup, gp, gi, delay, late=1)))
+
+        # simulated points: every stable pair at the build's delay, the tracking resets elsewhere
+        points = [(build["delay"], kp, ki) for kp in proportional_shifts for ki in integral_shifts]
+        points += [(delay, resets["kp_trk"], resets["ki_trk"]) for delay in delays
+                   if delay != build["delay"]]
+        if args.study_points:
+            points = [tuple(int(v) for v in item.split(":"))
+                      for item in args.study_points.split(",")]
+        emit("%-10s %5s %3s %3s %6s %6s %9s %9s %6s %7s %7s %7s %3s %4s %5s | %4s %9s %9s %6s"
+             " %7s %7s %7s" % ("channel", "delay", "kp", "ki", "peak", "margin", "ser_sj",
+                               "ser_ref", "ratio", "rms_sj", "tone_sj", "rms_ref", "max", ">4",
+                               "limit", "gain", "ser_sj", "ser_ref", "ratio", "rms_sj", "tone_sj",
+                               "rms_ref"))
+        words = int(args.study_symbols / lanes)
+        for delay, kp, ki in points:
+            gp, gi = per_code * 2.0 ** -kp, per_code * 2.0 ** -ki
+            if not loop_stable(gp, gi, delay, 1, STRICT):
+                emit("%-10s %5d %3d %3d unstable, not simulated" % (name, delay, kp, ki))
+                continue
+            scan = (delay == build["delay"] and kp == resets["kp_trk"] and ki == resets["ki_trk"])
+            used = gains if scan else [build["retime_gain"]]
+            runs = [run_loop(setup, words, delay, gp, gi, jitter=jitter, seed=args.seed + 7,
+                             slew=build["slew"], rtl=True, retime=used, correct=scan,
+                             retime_shift=build["retime_shift"])
+                    for jitter in (0.2, 0.0)]
+            jittered, clean = runs
+            lost = [run["word"] for run in runs if run["slipped"]]
+            if lost:
+                emit("%-10s %5d %3d %3d %6.2f %6.2f the sampling error passes %.0f UI after %d"
+                     " words" % (name, delay, kp, ki, loop_peaking_db(gp, gi, delay, late=1),
+                                 gain_margin_db(gp, gi, delay), SLIP_UI, min(lost)))
+                continue
+            slips = "" if max(run["largest_ui"] for run in runs) < 0.5 else \
+                "  (slips, largest error %.2f UI)" % max(run["largest_ui"] for run in runs)
+            for gain in used:
+                after = [run["retime_%d" % gain] for run in runs]
+                few = min(jittered["errors"], clean["errors"], after[0]["errors"],
+                          after[1]["errors"]) < MIN_ERRORS
+                emit("%-10s %5d %3d %3d %6.2f %6.2f %9.2e %9.2e %6.2f %7.4f %7.4f %7.4f %3d %4d %5d"
+                     " | %4d %9.2e %9.2e %6.2f %7.4f %7.4f %7.4f%s" % (
+                         name, delay, kp, ki, loop_peaking_db(gp, gi, delay, late=1),
+                         gain_margin_db(gp, gi, delay),
+                         jittered["errors"] / jittered["symbols"],
+                         clean["errors"] / clean["symbols"],
+                         jittered["errors"] / max(clean["errors"], 1), jittered["rms_ui"],
+                         jittered["tone_ui"], clean["rms_ui"], jittered["largest_step"],
+                         jittered["beyond_4"], jittered["limited_words"], gain,
+                         after[0]["errors"] / jittered["symbols"],
+                         after[1]["errors"] / clean["symbols"],
+                         after[0]["errors"] / max(after[1]["errors"], 1), after[0]["rms_ui"],
+                         after[0]["tone_ui"], after[1]["rms_ui"],
+                         ("  (under %d errors)" % MIN_ERRORS if few else "") + slips))
+            if scan:
+                # the float correction of the delay study beside it, on the same runs
+                for average in (1, 3, 5):
+                    key = "ff_errors_%d" % average
+                    emit("#   float correction over %d word(s): ser_sj %.2e, ser_ref %.2e,"
+                         " ratio %.2f" % (average, jittered[key] / jittered["symbols"],
+                                          clean[key] / clean["symbols"],
+                                          jittered[key] / max(clean[key], 1)))
+    return 0
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="argali-rx floating-point receiver model")
     parser.add_argument("--write-channels", action="store_true")
@@ -1251,11 +1468,15 @@ def main(argv=None):
 
     adaptation = parser.add_argument_group("equalizer and adaptation")
     adaptation.add_argument("--equalizer", default="adapt", choices=("adapt", "solved"))
+    adaptation.add_argument("--build", choices=sorted(BUILDS),
+                            help="word size, loop delay, slew limit and resets of one build")
     adaptation.add_argument("--lanes", help="symbols per word, one sampled lane per word"
-                            " (default 144; for --jitter-study a list, default 144,72)")
+                            " (default that of --build, else 144; for --jitter-study without"
+                            " --build a list, default 144,72)")
     adaptation.add_argument("--window", type=int, default=512)
     adaptation.add_argument("--level-min", type=int, default=32)
-    adaptation.add_argument("--sat-max", type=int, default=16384)
+    adaptation.add_argument("--sat-max", type=int,
+                            help="saturated lanes a window may hold (default that of the build)")
     adaptation.add_argument("--tap-shifts", default="5,8", help="acquisition,tracking")
     adaptation.add_argument("--level-shifts", default="5,8", help="acquisition,tracking")
     adaptation.add_argument("--rho-shifts", default="6,9", help="acquisition,tracking")
@@ -1283,12 +1504,20 @@ def main(argv=None):
     study = parser.add_argument_group("clock-loop delay study")
     study.add_argument("--jitter-study", action="store_true")
     study.add_argument("--delays", default="4,5,6,7,8,9,10,12,16,20,24")
-    study.add_argument("--study-channels", default="flat")
+    study.add_argument("--study-channels",
+                       help="default flat, or flat,optical,postcursor with --build")
     study.add_argument("--other-delays", default="5,9")
     study.add_argument("--ff-delays", default="9")
     study.add_argument("--study-snr", default="flat=18.3,optical=18.7,postcursor=18.4")
     study.add_argument("--study-symbols", type=int, default=3000000)
     study.add_argument("--search-words", type=int, default=2000)
+    study.add_argument("--loop-delays", help="loop delays with --build (default 7,8,9,10,11)")
+    study.add_argument("--kp", default="11,12,13,14", help="proportional shifts with --build")
+    study.add_argument("--ki", default="18,19,20,21,22", help="integral shifts with --build")
+    study.add_argument("--study-points", help="delay:kp:ki to simulate with --build")
+    study.add_argument("--retime-gains",
+                       help="timing-correction gains at the tracking resets (default 0.5 to 1.5"
+                       " times the build's)")
     args = parser.parse_args(argv)
 
     if args.write_channels:
@@ -1298,10 +1527,16 @@ def main(argv=None):
         return check_theory(args)
     if args.check_detectors:
         return check_detectors(args)
+    build = BUILDS[args.build or "large"]
+    if args.sat_max is None:
+        args.sat_max = build["sat_max"]
     if args.jitter_study:
+        if args.build:
+            return loop_study(args)
         args.lanes = args.lanes or "144,72"
+        args.study_channels = args.study_channels or "flat"
         return jitter_study(args)
-    args.lanes_single = int(args.lanes or 144)
+    args.lanes_single = int(args.lanes or build["lanes"])
     for group in (g for g in args.freeze.split(",") if g):
         if group not in FREEZE_GROUPS:
             parser.error("--freeze takes %s" % ",".join(FREEZE_GROUPS))
