@@ -4,8 +4,10 @@ ifeq ($(BUILD),small)
 LANES = 72
 else ifeq ($(BUILD),large)
 LANES = 144
+else ifeq ($(BUILD),200g)
+LANES = 288
 else
-$(error BUILD must be small or large, not '$(BUILD)')
+$(error BUILD must be small, large or 200g, not '$(BUILD)')
 endif
 
 BUILD_DIR = build/$(BUILD)
@@ -35,7 +37,7 @@ SVA_F = rtl/arx_sva.f
 WAIVERS = rtl/lint_waivers.vlt
 
 # lane counts of the shipped builds
-SHIPPED_LANES = 72 144
+SHIPPED_LANES = 72 144 288
 
 # abc hangs without a usable terminal type or with a long temporary path
 TOOL_ENV = env TMPDIR=/tmp TERM=xterm
@@ -50,16 +52,21 @@ include dv/unit/unit.mk dv/harness/harness.mk dv/model/model.mk formal/formal.mk
 # the top-level simulator is the longest build, so it is started first
 test: test-top test-unit
 
-# binaries of the selected build, and of both shipped builds under one job server
+# binaries of the selected build, and under one job server those of the small and large builds and
+# the unit testbenches of the 200G build, whose top-level simulator is built outside CI
 TEST_BUILDS = test-build-large test-build-small
-.PHONY: test-build test-build-all $(TEST_BUILDS)
+UNIT_BUILDS = unit-build-200g
+.PHONY: test-build test-build-all $(TEST_BUILDS) $(UNIT_BUILDS)
 
 test-build: $(BUILD_DIR)/arx_sim $(UNIT_DIR)/arx_model_test $(UNIT_BINARIES)
 
-test-build-all: $(TEST_BUILDS)
+test-build-all: $(TEST_BUILDS) $(UNIT_BUILDS)
 
 $(TEST_BUILDS): test-build-%:
 	$(MAKE) BUILD=$* test-build
+
+$(UNIT_BUILDS): unit-build-%:
+	$(MAKE) BUILD=$* unit-build
 
 # lint
 LINT_VERILATOR = $(addprefix lint-verilator-,$(SHIPPED_LANES))
@@ -89,19 +96,25 @@ SLANG_WARNINGS += -Wno-incomplete-return
 # unused rule accepts by its name and this check reports as set but never used
 SLANG_WARNINGS += -Wno-unused-but-set-net
 
+# the detector derives its tap tables in constant functions, which pass the frontend's default step
+# limit at 288 lanes
+SLANG_STEPS = --max-constexpr-steps 10000000
+
 $(LINT_SLANG): lint-slang-%:
-	$(SLANG) -q $(SLANG_WARNINGS) --top arx_top -G LANES=$* -f $(RTL_F) -f $(SVA_F)
+	$(SLANG) -q $(SLANG_WARNINGS) $(SLANG_STEPS) --top arx_top -G LANES=$* -f $(RTL_F) -f $(SVA_F)
 
 # elaboration
 ELAB_TARGETS = $(addprefix elab-,$(SHIPPED_LANES))
 .PHONY: $(ELAB_TARGETS)
 
-# the two builds read in parallel, because reading the equalizer takes minutes
+# The small and large builds are read in parallel, because reading the equalizer takes minutes. The
+# 200G build is read alone after them, because it takes about 7.5 GB.
 elab:
-	$(MAKE) -j2 $(ELAB_TARGETS)
+	$(MAKE) -j2 elab-72 elab-144
+	$(MAKE) elab-288
 
 # the equalizer unrolls its partial products in procedural loops, past the frontend's default limit
-ELAB_SLANG = --unroll-limit=1000000
+ELAB_SLANG = --unroll-limit=1000000 $(SLANG_STEPS)
 
 $(ELAB_TARGETS): elab-%:
 	@mkdir -p build/elab
