@@ -56,10 +56,13 @@ class Field:
             sys.exit(f"{TABLE.name}:{line}: bad offset or bits")
 
     def resets(self):
-        """Reset values: one per element of an array, else one per build (large, small)."""
+        """Reset values: one per element of an array, else one per build (200G, large, small or
+        large, small) or one for every build."""
         values = [int(v, 0) for v in self.reset.split("/")]
         if self.count > 1 and len(values) == self.count:
             return {"element": values}
+        if len(values) == 3:
+            return {"200g": values[0], "large": values[1], "small": values[2]}
         if len(values) == 2:
             return {"large": values[0], "small": values[1]}
         if len(values) == 1:
@@ -67,14 +70,15 @@ class Field:
         sys.exit(f"{TABLE.name}: reset {self.reset} of {self.reg}.{self.name} does not parse")
 
     def element_resets(self, index):
-        """Reset value of element index for the large and the small build."""
+        """Reset value of element index for the 200G, the large and the small build. A reset given
+        for the large and the small build alone has no 200G value (None)."""
         resets = self.resets()
         if "element" in resets:
             value = resets["element"][index]
-            return value, value
+            return value, value, value
         if "large" in resets:
-            return resets["large"], resets["small"]
-        return resets["all"], resets["all"]
+            return resets.get("200g"), resets["large"], resets["small"]
+        return resets["all"], resets["all"], resets["all"]
 
 
 def read_table():
@@ -112,21 +116,7 @@ def element_names(first):
     return [f"{first.reg}{index}" for index in range(first.count)]
 
 
-def field_list(registers):
-    out = [
-        "",
-        "/* ARX_FIELD_LIST(X) expands X once for every field, array registers element by element,",
-        "   in address order, as X(register, address, set, access, snapshot, field, lsb, width, mask,",
-        "   reset_large, reset_small). A reset is the field value before the shift. snapshot is 1 for",
-        "   the registers read from the last snapshot. */",
-        "#define ARX_ACCESS_RO 0u",
-        "#define ARX_ACCESS_WO 1u",
-        "#define ARX_ACCESS_RW 2u",
-        "#define ARX_ACCESS_W1C 3u",
-        "#define ARX_SET_NONE (-1)",
-        "",
-        "#define ARX_FIELD_LIST(X) \\",
-    ]
+def field_rows(registers, builds):
     rows = []
     for group in registers.values():
         first = group[0]
@@ -135,14 +125,38 @@ def field_list(registers):
         for index, name in enumerate(element_names(first)):
             address = first.offset + 4 * index
             for field in group:
-                large, small = field.element_resets(index)
+                resets = field.element_resets(index)[3 - builds:]
+                if None in resets:
+                    sys.exit(f"{TABLE.name}: {field.reg}.{field.name} has no 200G reset")
                 mask = ((1 << field.width) - 1) << field.lsb
+                values = ", ".join(f"0x{two(value, field.width):x}u" for value in resets)
                 rows.append(
                     f'  X("{name}", 0x{address:03x}u, {owner}, ARX_ACCESS_{field.access}, '
                     f'{snapshot}, "{field.name}", {field.lsb}u, {field.width}u, 0x{mask:08x}u, '
-                    f"0x{two(large, field.width):x}u, 0x{two(small, field.width):x}u)"
+                    f"{values})"
                 )
-    out += [row + " \\" for row in rows[:-1]] + rows[-1:]
+    return [row + " \\" for row in rows[:-1]] + rows[-1:]
+
+
+def field_list(registers):
+    out = [
+        "",
+        "/* ARX_FIELD_LIST(X) expands X once for every field, array registers element by element,",
+        "   in address order, as X(register, address, set, access, snapshot, field, lsb, width, mask,",
+        "   reset_large, reset_small). ARX_FIELD_LIST_BUILDS(X) takes the resets of the three builds",
+        "   instead, as X(..., mask, reset_200g, reset_large, reset_small). A reset is the field value",
+        "   before the shift. snapshot is 1 for the registers read from the last snapshot. */",
+        "#define ARX_ACCESS_RO 0u",
+        "#define ARX_ACCESS_WO 1u",
+        "#define ARX_ACCESS_RW 2u",
+        "#define ARX_ACCESS_W1C 3u",
+        "#define ARX_SET_NONE (-1)",
+        "",
+        "#define ARX_FIELD_LIST(X) \\",
+    ]
+    out += field_rows(registers, 2)
+    out += ["", "#define ARX_FIELD_LIST_BUILDS(X) \\"]
+    out += field_rows(registers, 3)
     return out
 
 
@@ -175,6 +189,8 @@ def header(registers):
             if "all" in resets:
                 out.append(f"#define {stem}_RST 0x{two(resets['all'], field.width):x}u")
             elif "large" in resets:
+                if "200g" in resets:
+                    out.append(f"#define {stem}_RST_200G 0x{two(resets['200g'], field.width):x}u")
                 out.append(f"#define {stem}_RST_LARGE 0x{two(resets['large'], field.width):x}u")
                 out.append(f"#define {stem}_RST_SMALL 0x{two(resets['small'], field.width):x}u")
             else:
@@ -205,6 +221,10 @@ def verilog(registers):
             stem = f"ARX_F_{name}_{field.name}"
             out.append(f"`define {stem}_LSB {field.lsb}")
             out.append(f"`define {stem}_W {field.width}")
+            resets = field.resets()
+            if "200g" in resets:
+                for build in ("200g", "large", "small"):
+                    out.append(f"`define {stem}_RST_{build.upper()} {resets[build]}")
     out += ["", "`endif", ""]
     return "\n".join(out)
 
@@ -214,6 +234,8 @@ def reset_text(field):
     if "all" in resets:
         value = resets["all"]
         return f"0x{value:x}" if field.width >= 16 and value > 255 and field.access == "RO" else str(value)
+    if "200g" in resets:
+        return f"{resets['200g']} (200G), {resets['large']} (large), {resets['small']} (small)"
     if "large" in resets:
         return f"{resets['large']} (large), {resets['small']} (small)"
     return ", ".join(str(v) for v in resets["element"])
@@ -284,6 +306,19 @@ def define_values():
     return values
 
 
+def check_fits(registers):
+    """Reset values that do not fit their fields, returned as a list of faults."""
+    faults = []
+    for group in registers.values():
+        for field in group:
+            for value in field.resets().values():
+                for reset in value if isinstance(value, list) else [value]:
+                    if not -(1 << (field.width - 1)) <= reset < (1 << field.width):
+                        faults.append(f"{field.reg}.{field.name}: reset {reset} does not fit "
+                                      f"{field.width} bits")
+    return faults
+
+
 def check_defines(registers):
     """Reset defines named by the table against its reset values, returned as a list of faults."""
     values = define_values()
@@ -324,7 +359,7 @@ def main():
     parser.add_argument("--check", action="store_true")
     args = parser.parse_args()
     registers = read_table()
-    faults = check_defines(registers)
+    faults = check_fits(registers) + check_defines(registers)
     for fault in faults:
         print(f"gen_regs: {fault}", file=sys.stderr)
     text = DOC.read_text()

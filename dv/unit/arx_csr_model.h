@@ -49,6 +49,7 @@ struct Register {
 
 // every register of the map, in address order, gathered field by field
 inline std::vector<Register> register_map(int lanes) {
+  const bool build_200g = lanes == int(ARX_BUILD_LANES_RST_200G);
   const bool large = lanes == int(ARX_BUILD_LANES_RST_LARGE);
   std::vector<Register> map;
   auto add = [&map](const char* name, uint32_t address, int set, unsigned access, bool snapshot, const char* field,
@@ -63,9 +64,10 @@ inline std::vector<Register> register_map(int lanes) {
     }
     map.back().fields.push_back(Field{field, lsb, width, reset});
   };
-#define ARX_ADD(reg, address, set, access, snapshot, field, lsb, width, mask, reset_large, reset_small) \
-  add(reg, address, set, access, snapshot, field, lsb, width, large ? reset_large : reset_small);
-  ARX_FIELD_LIST(ARX_ADD)
+#define ARX_ADD(reg, address, set, access, snapshot, field, lsb, width, mask, reset_200g, reset_large, reset_small) \
+  add(reg, address, set, access, snapshot, field, lsb, width,                                                 \
+      build_200g ? reset_200g : large ? reset_large : reset_small);
+  ARX_FIELD_LIST_BUILDS(ARX_ADD)
 #undef ARX_ADD
   return map;
 }

@@ -8,6 +8,47 @@ localparam integer CTRL_RETIME_ENABLE_RST = 1;
 localparam integer MON_PRBS_SEL_RST = 2;
 localparam integer MON_SNR_WINDOW_RST = 16;
 
+// coverage is off here, because this function only computes parameters during elaboration
+/* verilator coverage_off */
+// reset that the register map gives per build, picked by LANES
+function integer build_reset;
+  input integer reset_200g;
+  input integer reset_large;
+  input integer reset_small;
+  begin
+    if (LANES >= `ARX_F_BUILD_LANES_RST_200G) begin
+      build_reset = reset_200g;
+    end else if (LANES >= `ARX_F_BUILD_LANES_RST_LARGE) begin
+      build_reset = reset_large;
+    end else begin
+      build_reset = reset_small;
+    end
+  end
+endfunction
+/* verilator coverage_on */
+
+// loop-gain shifts
+localparam integer CDR_KP_ACQ_RST = build_reset(
+    `ARX_F_CDR_GAIN_KP_ACQ_RST_200G,
+    `ARX_F_CDR_GAIN_KP_ACQ_RST_LARGE,
+    `ARX_F_CDR_GAIN_KP_ACQ_RST_SMALL
+);
+localparam integer CDR_KI_ACQ_RST = build_reset(
+    `ARX_F_CDR_GAIN_KI_ACQ_RST_200G,
+    `ARX_F_CDR_GAIN_KI_ACQ_RST_LARGE,
+    `ARX_F_CDR_GAIN_KI_ACQ_RST_SMALL
+);
+localparam integer CDR_KP_TRK_RST = build_reset(
+    `ARX_F_CDR_GAIN_KP_TRK_RST_200G,
+    `ARX_F_CDR_GAIN_KP_TRK_RST_LARGE,
+    `ARX_F_CDR_GAIN_KP_TRK_RST_SMALL
+);
+localparam integer CDR_KI_TRK_RST = build_reset(
+    `ARX_F_CDR_GAIN_KI_TRK_RST_200G,
+    `ARX_F_CDR_GAIN_KI_TRK_RST_LARGE,
+    `ARX_F_CDR_GAIN_KI_TRK_RST_SMALL
+);
+
 localparam integer RETIME_GAIN_SCALED = (133 * 144 + LANES / 2) / LANES;
 localparam integer RETIME_GAIN_MAX = (1 << `ARX_RETIME_GAIN_W) - 1;
 localparam integer RETIME_GAIN_RST =
@@ -33,6 +74,14 @@ localparam integer FLOCK_THR_SCALED = (`ARX_CDR_FLOCK_THR_BASE * LANES + 36) / 7
 localparam integer FLOCK_THR_MAX = (1 << `ARX_F_CDR_FREQ_FLOCK_THR_W) - 1;
 localparam integer FLOCK_THR_RST =
     (FLOCK_THR_SCALED > FLOCK_THR_MAX) ? FLOCK_THR_MAX : FLOCK_THR_SCALED;
+
+// The adaptation saturation limit follows LANES from the large build up and keeps the large
+// build's value below it, so the small build keeps its reset.
+localparam integer ADAPT_SAT_MAX_SCALED = (`ARX_ADAPT_SAT_MAX_BASE * LANES + 72) / 144;
+localparam integer ADAPT_SAT_MAX_MAX = (1 << `ARX_F_ADAPT_SAT_SAT_MAX_W) - 1;
+localparam integer ADAPT_SAT_MAX_RST =
+    (LANES < 144) ? `ARX_ADAPT_SAT_MAX_BASE :
+    (ADAPT_SAT_MAX_SCALED > ADAPT_SAT_MAX_MAX) ? ADAPT_SAT_MAX_MAX : ADAPT_SAT_MAX_SCALED;
 
 // shadow register order, grouped by set
 localparam integer CTRL = 0;
@@ -153,10 +202,10 @@ function [78:0] shadow_entry;
         CDR_GAIN: begin
           address = `ARX_REG_CDR_GAIN;
           set = `ARX_SET_CDR;
-          bits = field(`ARX_CDR_KP_ACQ_RST, `ARX_F_CDR_GAIN_KP_ACQ_LSB, `ARX_F_CDR_GAIN_KP_ACQ_W) |
-              field(`ARX_CDR_KI_ACQ_RST, `ARX_F_CDR_GAIN_KI_ACQ_LSB, `ARX_F_CDR_GAIN_KI_ACQ_W) |
-              field(`ARX_CDR_KP_TRK_RST, `ARX_F_CDR_GAIN_KP_TRK_LSB, `ARX_F_CDR_GAIN_KP_TRK_W) |
-              field(`ARX_CDR_KI_TRK_RST, `ARX_F_CDR_GAIN_KI_TRK_LSB, `ARX_F_CDR_GAIN_KI_TRK_W);
+          bits = field(CDR_KP_ACQ_RST, `ARX_F_CDR_GAIN_KP_ACQ_LSB, `ARX_F_CDR_GAIN_KP_ACQ_W) |
+              field(CDR_KI_ACQ_RST, `ARX_F_CDR_GAIN_KI_ACQ_LSB, `ARX_F_CDR_GAIN_KI_ACQ_W) |
+              field(CDR_KP_TRK_RST, `ARX_F_CDR_GAIN_KP_TRK_LSB, `ARX_F_CDR_GAIN_KP_TRK_W) |
+              field(CDR_KI_TRK_RST, `ARX_F_CDR_GAIN_KI_TRK_LSB, `ARX_F_CDR_GAIN_KI_TRK_W);
         end
         CDR_FREQ: begin
           address = `ARX_REG_CDR_FREQ;
@@ -288,7 +337,7 @@ function [78:0] shadow_entry;
         ADAPT_SAT: begin
           address = `ARX_REG_ADAPT_SAT;
           set = `ARX_SET_ADAPT;
-          bits = field(`ARX_ADAPT_SAT_MAX_RST, `ARX_F_ADAPT_SAT_SAT_MAX_LSB,
+          bits = field(ADAPT_SAT_MAX_RST, `ARX_F_ADAPT_SAT_SAT_MAX_LSB,
                        `ARX_F_ADAPT_SAT_SAT_MAX_W);
         end
         FORCE_RHO: begin

@@ -67,10 +67,6 @@
 `define ARX_GAIN_RST 10'd512
 
 // clock loop and sequencer reset values
-`define ARX_CDR_KP_ACQ_RST 5'd12
-`define ARX_CDR_KI_ACQ_RST 5'd18
-`define ARX_CDR_KP_TRK_RST 5'd11
-`define ARX_CDR_KI_TRK_RST 5'd18
 `define ARX_CDR_KF_ACQ_RST 5'd0
 `define ARX_CDR_MIN_TRANS_RST 9'd8
 `define ARX_CDR_FLOCK_WIN_RST 4'd7
@@ -141,7 +137,7 @@
 `define ARX_RHO_SHIFT_TRK_RST 5'd9
 `define ARX_ADAPT_WINDOW_RST 16'd512
 `define ARX_ADAPT_LEVEL_MIN_RST 16'd32
-`define ARX_ADAPT_SAT_MAX_RST 16'd16384
+`define ARX_ADAPT_SAT_MAX_BASE 16384
 `define ARX_BLIND_W 8
 `define ARX_BLIND_SHIFT_RST 5'd5
 `define ARX_BLIND_WINDOWS_RST 8'd8
