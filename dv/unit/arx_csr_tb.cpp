@@ -30,6 +30,8 @@ constexpr int kSegments = 4;
 constexpr int kHistLatencyMax = 8;
 constexpr int kBoundCycles = 12;
 constexpr int kPulses = 3;
+// lanes of one sliding-block decoder
+constexpr int kBlock = 18;
 const char* const kPulseName[kPulses] = {"cmd_clear_counters", "cmd_clear_hist", "cmd_gain_write"};
 
 enum Interrupt { kLockLoss = 0, kSaturation, kSignalLoss, kTimeout, kRxReset };
@@ -291,6 +293,7 @@ class Bench {
     in_force_ = reset_;
     field_changed_.assign(ports_.size(), false);
     check_port_table();
+    check_build_fields();
     plan_segments();
   }
 
@@ -299,6 +302,7 @@ class Bench {
  private:
   // setup
   void check_port_table();
+  void check_build_fields();
   void plan_segments();
   void start_segment(int segment);
 
@@ -482,6 +486,21 @@ class Bench {
   long failure_lines_ = 0;
   std::string first_failure_;
 };
+
+// BUILD reads the bench's own lane count and one decoder per block of lanes, whatever the map gives
+void Bench::check_build_fields() {
+  const uint32_t lanes = uint32_t(kLanes);
+  const uint32_t decoders = lanes / uint32_t(kBlock);
+  const uint32_t expected = (lanes << ARX_BUILD_LANES_LSB) | (decoders << ARX_BUILD_DECODERS_LSB);
+  const bool fits = lanes <= (ARX_BUILD_LANES_MASK >> ARX_BUILD_LANES_LSB) &&
+                    decoders <= (ARX_BUILD_DECODERS_MASK >> ARX_BUILD_DECODERS_LSB);
+  const uint32_t reset = reset_[index_of_.at(ARX_BUILD_ADDR)];
+  if (!fits || reset != expected) {
+    std::printf("FAIL arx_csr lanes=%d seed=%u BUILD reads 0x%08x in the map, %u lanes and %u decoders are 0x%08x%s\n",
+                kLanes, options_.seed, reset, lanes, decoders, expected, fits ? "" : ", wider than the fields");
+    std::exit(1);
+  }
+}
 
 // every field of every set register has exactly one port
 void Bench::check_port_table() {
