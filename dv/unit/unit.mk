@@ -1,7 +1,11 @@
 UNIT_DIR := $(BUILD_DIR)/unit
 # every detector decoder is the same, and the 144-lane detector bench takes about half an hour to
 # compile, so the detector bench runs at 72 and 18 lanes with the small build only
-UNIT_BENCHES := ffe slicer ingress retime seq decode cdr csr $(if $(filter small,$(BUILD)),mlse)
+UNIT_BENCHES_SHIPPED := ffe slicer ingress retime seq decode cdr csr $(if $(filter small,$(BUILD)),mlse)
+# The 288-lane top is too large for a CI run, so the 200G build runs the benches of the units whose
+# logic depends on LANES. A bench named here whose source is missing fails the run.
+UNIT_BENCHES_200G := cdr csr slicer
+UNIT_BENCHES := $(if $(filter 200g,$(BUILD)),$(UNIT_BENCHES_200G),$(UNIT_BENCHES_SHIPPED))
 UNIT_REDUCED := 18
 # the reduced size is the same in both builds, so it runs with the small build only
 UNIT_REDUCED_BENCHES := $(if $(filter small,$(BUILD)),ffe slicer mlse)
@@ -9,9 +13,11 @@ UNIT_SEEDS := 1 2 3
 UNIT_CYCLES := 3000
 # the clock-loop bench draws its control phases slowly, and 10,000 cycles leave seeds 2 and 3 short
 # of the hold-shift goals at 144 lanes
-UNIT_CYCLES_CDR := 20000
+UNIT_CYCLES_cdr := 20000
 # pclk cycles of the register-file bench, split over four clock ratios
-UNIT_CYCLES_CSR := 40000
+UNIT_CYCLES_csr := 40000
+unit_bench = $(firstword $(subst _, ,$(1)))
+unit_cycles = $(or $(UNIT_CYCLES_$(call unit_bench,$(1))),$(UNIT_CYCLES))
 UNIT_RUNS := $(foreach b,$(UNIT_BENCHES),$(b)_$(LANES)) $(foreach b,$(UNIT_REDUCED_BENCHES),$(b)_$(UNIT_REDUCED))
 UNIT_RTL := $(filter-out +%,$(shell cat $(RTL_F)))
 UNIT_SVA := $(wildcard $(SVA_F))
@@ -26,12 +32,14 @@ UNIT_VFLAGS = $(VFLAGS_COMMON) -Wno-fatal --cc --exe $(UNIT_EXTRA) \
 	-CFLAGS -I$(abspath dv/model) -CFLAGS -I$(abspath dv/unit) -CFLAGS -I$(abspath sw) \
 	$(abspath dv/model/arx_model.cpp)
 
-UNIT_BINARIES := $(foreach r,$(UNIT_RUNS),$(UNIT_DIR)/$(r)/arx_$(firstword $(subst _, ,$(r)))_tb)
+UNIT_BINARIES := $(foreach r,$(UNIT_RUNS),$(UNIT_DIR)/$(r)/arx_$(call unit_bench,$(r))_tb)
 UNIT_CHECKS := $(foreach r,$(UNIT_RUNS),$(foreach s,$(UNIT_SEEDS),unit-run-$(r)-seed$(s)))
 
 # every bench run is a target of its own, so the runs share the job slots with the builds
-.PHONY: test-unit unit-model $(UNIT_CHECKS)
+.PHONY: test-unit unit-build unit-model $(UNIT_CHECKS)
 test-unit: unit-model $(UNIT_CHECKS)
+
+unit-build: $(UNIT_DIR)/arx_model_test $(UNIT_BINARIES)
 
 unit-model: $(UNIT_DIR)/arx_model_test
 	@$< > $(UNIT_DIR)/arx_model_test.log 2>&1 || { tail -n 20 $(UNIT_DIR)/arx_model_test.log; exit 1; }
@@ -39,12 +47,10 @@ unit-model: $(UNIT_DIR)/arx_model_test
 	@grep -q '^PASS' $(UNIT_DIR)/arx_model_test.log
 
 define UNIT_RUN_RULE
-unit-run-$(1)-seed$(2): $(UNIT_DIR)/$(1)/arx_$(firstword $(subst _, ,$(1)))_tb
+unit-run-$(1)-seed$(2): $(UNIT_DIR)/$(1)/arx_$(call unit_bench,$(1))_tb
 	@log=$(UNIT_DIR)/$(1)_seed$(2).log; \
-	cycles=$(UNIT_CYCLES); \
-	case $(1) in cdr_*) cycles=$(UNIT_CYCLES_CDR) ;; csr_*) cycles=$(UNIT_CYCLES_CSR) ;; esac; \
 	$$< +verilator+rand+reset+2 +verilator+seed+$(2) \
-	  --seed $(2) --cycles $$$$cycles > $$$$log 2>&1 || { tail -n 20 $$$$log; exit 1; }; \
+	  --seed $(2) --cycles $(call unit_cycles,$(1)) > $$$$log 2>&1 || { tail -n 20 $$$$log; exit 1; }; \
 	tail -n 1 $$$$log; \
 	grep -q '^PASS' $$$$log
 endef
@@ -67,3 +73,6 @@ $(UNIT_DIR)/$(1)_%/arx_$(1)_tb: dv/unit/arx_$(1)_tb.cpp dv/unit/arx_unit_bench.h
 endef
 
 $(foreach b,$(UNIT_BENCHES),$(eval $(call UNIT_BENCH_RULE,$(b))))
+
+dv/unit/arx_%_tb.cpp:
+	@echo "unit: $@ is missing" >&2; exit 1

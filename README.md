@@ -169,6 +169,7 @@ builds beside lint (`make test-build-all`) and then runs the test command:
 ```
 jobs=$(nproc)
 make -j"$jobs" lint && make -j"$jobs" test BUILD=small && make -j"$jobs" test BUILD=large \
+  && make -j"$jobs" test-unit BUILD=200g \
   && start_coverage_build && make -j"$jobs" elab && make formal && make model-checks \
   && make -j"$jobs" coverage && make mutants MUTANT_JOBS="$jobs"
 ```
