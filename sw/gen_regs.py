@@ -1,7 +1,11 @@
 #!/usr/bin/env python3
-"""Writes the register header with its field list, the RTL address constants and the register
-tables of the interface specification from sw/regmap.tsv, and checks the reset defines of
-rtl/include/arx_defs.vh that the table names against its reset values.
+"""Writes the register header with its field lists, the RTL address constants with the resets
+that differ between builds, and the register tables of the interface specification from
+sw/regmap.tsv. It checks that every reset fits its field and that the reset defines of
+rtl/include/arx_defs.vh that the table names hold its reset values.
+
+A reset that differs between builds is given as 200G/large/small (288/144/72). The large/small
+form is still read, but the header's list of three builds cannot be written from it.
 
     python3 sw/gen_regs.py          rewrite the three outputs
     python3 sw/gen_regs.py --check  fail if any output differs from the table
