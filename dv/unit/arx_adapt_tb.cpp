@@ -47,6 +47,9 @@ long register_map_sat_reset(int lanes) {
 #elif defined(ARX_ADAPT_SAT_SAT_MAX_RST_LARGE) && defined(ARX_ADAPT_SAT_SAT_MAX_RST_SMALL)
   if (lanes == 72) return long(ARX_ADAPT_SAT_SAT_MAX_RST_SMALL);
   if (lanes == 144) return long(ARX_ADAPT_SAT_SAT_MAX_RST_LARGE);
+#if defined(ARX_ADAPT_SAT_SAT_MAX_RST_200G)
+  if (lanes == 288) return long(ARX_ADAPT_SAT_SAT_MAX_RST_200G);
+#endif
   return -1;
 #else
   (void)lanes;
