@@ -1017,28 +1017,28 @@ detector grows with the word and the loop's delay does not. A build of 288 lanes
      - ``KP_ACQ``
      - 4:0
      - RW
-     - 12 (200G), 12 (large), 12 (small)
+     - 13 (200G), 12 (large), 12 (small)
      - proportional gain shift, acquisition
    * -
      -
      - ``KI_ACQ``
      - 12:8
      - RW
-     - 18 (200G), 18 (large), 18 (small)
+     - 19 (200G), 18 (large), 18 (small)
      - integral gain shift, acquisition
    * -
      -
      - ``KP_TRK``
      - 20:16
      - RW
-     - 11 (200G), 11 (large), 11 (small)
+     - 12 (200G), 11 (large), 11 (small)
      - proportional gain shift, tracking
    * -
      -
      - ``KI_TRK``
      - 28:24
      - RW
-     - 18 (200G), 18 (large), 18 (small)
+     - 21 (200G), 18 (large), 18 (small)
      - integral gain shift, tracking
    * - 0x064
      - ``CDR_FREQ``
