@@ -731,8 +731,7 @@ void test_viterbi_clipped() {
 }
 
 // a clean stream with a new table in every word decodes exactly, across both word edges
-void test_mlse_word() {
-  const int lanes = 72;
+void test_mlse_word(int lanes) {
   const arx::MlseShape shape = arx::MlseShape::shipped(lanes);
   std::mt19937 rng(13);
   const int16_t levels[3][4] = {{-96, -32, 32, 96}, {-120, -40, 30, 100}, {-80, -30, 35, 90}};
@@ -795,8 +794,7 @@ void test_mlse_word() {
 }
 
 // delivered() completes word n - 2 with the records finished() gave for its neighbours
-void test_model_detector() {
-  const int lanes = 72;
+void test_model_detector(int lanes) {
   arx::Model model(lanes);
   const arx::MlseShape shape = arx::MlseShape::shipped(lanes);
   std::mt19937 rng(14);
@@ -1068,6 +1066,43 @@ void test_model_clip_decisions() {
 
 }  // namespace
 
+// 288 lanes: 16 decoders, and 8 lanes of every word on each slice
+void test_model_200g() {
+  const int lanes = 288;
+  const arx::MlseShape shape = arx::MlseShape::shipped(lanes);
+  expect(shape.decoders, 16, "decoders at 288 lanes");
+  expect(shape.lanes(), lanes, "detector lanes at 288 lanes");
+
+  arx::Word previous, current;
+  previous.dec.assign(lanes, 0);
+  previous.err.assign(lanes, 0);
+  current.dec.assign(lanes, 0);
+  current.err.assign(lanes, 0);
+  for (int n = 4; n < lanes; n += arx::kSlices) {
+    current.err[n] = int16_t(n);
+    current.dec[n - 1] = 3;
+  }
+  previous.err[lanes - 1] = 5;
+  previous.dec[lanes - 2] = 2;
+  int slice[arx::kSlices];
+  const int total = arx::ted(previous, current, slice);
+  int lanes_on_zero = 0;
+  int sum_on_zero = 0;
+  for (int n = 4; n < lanes; n += arx::kSlices) {
+    ++lanes_on_zero;
+    sum_on_zero += 3 * n;
+  }
+  expect(lanes_on_zero, 8, "lanes of slice 0 in a word of 288");
+  expect(slice[0], sum_on_zero, "slice 0 sums its 8 lanes");
+  expect(slice[(lanes - 1 - 4) % arx::kSlices], 5 * 2, "tail lane on its slice");
+  expect(total, sum_on_zero + 10, "ted total at 288 lanes");
+
+  // every lane at the largest detector term, for the widths of the sums
+  const int most = 127 * 3;
+  expect(arx::retime_estimate(most * lanes, most * lanes, most * lanes, 1023, 0), 32767,
+         "estimate of three full words clamps");
+}
+
 int main() {
   test_helpers();
   test_ingress();
@@ -1083,8 +1118,11 @@ int main() {
   test_window_enumeration();
   test_viterbi_enumeration();
   test_viterbi_clipped();
-  test_mlse_word();
-  test_model_detector();
+  test_mlse_word(72);
+  test_mlse_word(288);
+  test_model_detector(72);
+  test_model_detector(288);
+  test_model_200g();
   test_clip_metric();
   test_clip_lanes();
   test_model_clip();
