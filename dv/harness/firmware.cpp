@@ -8,6 +8,17 @@
 #include "link.h"
 #include "verilated.h"
 
+// harness.mk gathers the 200G resets of the register header, and the gate-level builds of other
+// lane counts go without them
+#if __has_include("arx_resets_200g.h")
+#include "arx_resets_200g.h"
+#elif ARX_LANES == 288
+#error "the 200G build takes its resets from arx_resets_200g.h, which harness.mk makes"
+#else
+#define ARX_RESETS_200G(X)
+#define ARX_RESETS_BY_BUILD(X)
+#endif
+
 namespace arx {
 
 namespace {
@@ -32,10 +43,48 @@ constexpr double kResetSlack = 3.0 * kRxPeriod + 4.0 * kPclkPeriod;
 
 constexpr uint32_t kLargeLanes = ARX_BUILD_LANES_RST_LARGE;
 constexpr uint32_t kSmallLanes = ARX_BUILD_LANES_RST_SMALL;
+constexpr int k200gLanes = 288;
+#ifdef ARX_BUILD_LANES_RST_200G
+static_assert(ARX_BUILD_LANES_RST_200G == k200gLanes, "the 200G build has 288 lanes");
+#endif
 
-// The table gives the resets of the two shipped builds. Another lane count takes a reset that
-// differs between them as the register file derives it, in proportion to the lanes or inversely.
-uint32_t build_reset(uint32_t large, uint32_t small) {
+struct Reset200g {
+  const char* stem;
+  uint32_t value;
+};
+
+#define ARX_TAKE_200G(stem, value) {stem, value},
+#define ARX_TAKE_STEM(stem) stem,
+const Reset200g k200gResets[] = {ARX_RESETS_200G(ARX_TAKE_200G){nullptr, 0}};
+const char* const kBuildStems[] = {ARX_RESETS_BY_BUILD(ARX_TAKE_STEM) nullptr};
+#undef ARX_TAKE_200G
+#undef ARX_TAKE_STEM
+
+// fields that the 200G build has no reset for, and 200G resets that name no field
+std::vector<std::string>& reset_gaps_found() {
+  static std::vector<std::string> gaps;
+  return gaps;
+}
+
+// The 200G build takes the header's 200G reset of a field where there is one, and a reset that
+// the header gives for every build, but never derives one from the other builds' resets. A
+// field whose large and small resets differ and that has no 200G reset stops the run.
+// Any other lane count derives such a reset from the two shipped builds as the register file
+// does, in proportion to the lanes or inversely.
+uint32_t build_reset(const std::string& reg, const std::string& field, uint32_t large,
+                     uint32_t small) {
+  if (kLanes == k200gLanes) {
+    const std::string stem = "ARX_" + reg + "_" + field;
+    for (const Reset200g* entry = k200gResets; entry->stem; ++entry)
+      if (stem == entry->stem) return entry->value;
+    bool by_build = large != small;
+    for (const char* const* name = kBuildStems; *name; ++name) by_build |= stem == *name;
+    if (!by_build) return small;
+    reset_gaps_found().push_back("no 200G reset of " + reg + "." + field + " (large " +
+                                 std::to_string(large) + ", small " + std::to_string(small) +
+                                 ")");
+    return 0;
+  }
   if (kLanes == int(kLargeLanes)) return large;
   if (kLanes == int(kSmallLanes) || large == small) return small;
   const uint32_t lanes = uint32_t(kLanes);
@@ -81,12 +130,36 @@ const std::vector<Link::Register>& Link::registers() {
       list.back().reset |= reset & mask;
     };
 #define ARX_ADD(reg, address, set, access, snapshot, field, lsb, width, mask, large, small) \
-  add(reg, address, set, access, snapshot, mask, build_reset(large, small) << lsb);
+  add(reg, address, set, access, snapshot, mask,                                            \
+      build_reset(reg, field, large, small) << lsb);
     ARX_FIELD_LIST(ARX_ADD)
 #undef ARX_ADD
+
+    // a 200G reset of an array field or of a field that has left the map would go unused
+    if (kLanes == k200gLanes) {
+      for (const Reset200g* entry = k200gResets; entry->stem; ++entry) {
+        bool used = false;
+#define ARX_USED(reg, address, set, access, snapshot, field, lsb, width, mask, large, small) \
+  used |= std::string("ARX_") + reg + "_" + field == entry->stem;
+        ARX_FIELD_LIST(ARX_USED)
+#undef ARX_USED
+        if (!used)
+          reset_gaps_found().push_back(std::string(entry->stem) +
+                                       "_RST_200G, which names no field of the field list");
+      }
+    }
     return list;
   }();
   return table;
+}
+
+std::string Link::reset_gaps() {
+  registers();
+  const std::vector<std::string>& gaps = reset_gaps_found();
+  if (gaps.empty()) return "";
+  std::string text = "the register header does not give every reset of the 200G build:";
+  for (size_t n = 0; n < gaps.size(); ++n) text += (n ? ", " : " ") + gaps[n];
+  return text;
 }
 
 const Link::Register* Link::find_register(uint32_t address) {
@@ -182,7 +255,8 @@ Link::InForce Link::in_force_reset() {
   force.bit_swap = ARX_CTRL_BIT_SWAP_RST;
   force.det_enable = ARX_CTRL_DET_ENABLE_RST;
   force.retime_enable = ARX_CTRL_RETIME_ENABLE_RST;
-  force.retime_gain = uint16_t(build_reset(ARX_RETIME_GAIN_RST_LARGE, ARX_RETIME_GAIN_RST_SMALL));
+  force.retime_gain =
+      uint16_t(field_of(find_register(ARX_RETIME_ADDR)->reset, ARX_RETIME_GAIN_MASK));
   force.retime_shift = uint8_t(ARX_RETIME_SHIFT_RST);
   force.rel_thr[0] = ARX_REL_THR_THR0_RST;
   force.rel_thr[1] = ARX_REL_THR_THR1_RST;
@@ -202,15 +276,27 @@ void Link::take_in_force(const InForce& force) {
       (force.precode != in_force_.precode || force.bit_swap != in_force_.bit_swap))
     fail("the bit order or the precoder changed while valid, which no test intends");
   in_force_ = force;
-  replay_.precode = force.precode;
-  replay_.bit_swap = force.bit_swap;
-  replay_.det_enable = force.det_enable;
-  replay_.retime_enable = force.retime_enable;
-  replay_.retime_gain = force.retime_gain;
-  replay_.retime_shift = force.retime_shift;
-  std::copy(force.rel_thr, force.rel_thr + 3, replay_.rel_thr);
-  std::copy(force.slicer_rel_thr, force.slicer_rel_thr + 3, replay_.slicer_rel_thr);
+  put_in_force(force, &replay_);
   if (model_) model_->set(replay_);
+}
+
+void Link::put_in_force(const InForce& force, arx::Settings* settings) {
+  settings->precode = force.precode;
+  settings->bit_swap = force.bit_swap;
+  settings->det_enable = force.det_enable;
+  settings->retime_enable = force.retime_enable;
+  settings->retime_gain = force.retime_gain;
+  settings->retime_shift = force.retime_shift;
+  std::copy(force.rel_thr, force.rel_thr + 3, settings->rel_thr);
+  std::copy(force.slicer_rel_thr, force.slicer_rel_thr + 3, settings->slicer_rel_thr);
+}
+
+// the model's reset settings with the control set at the resets of the register header, which
+// gives the 200G build resets of its own
+arx::Settings Link::reset_settings() {
+  arx::Settings settings = arx::Settings::defaults(kLanes);
+  put_in_force(in_force_reset(), &settings);
+  return settings;
 }
 
 // bus
@@ -453,7 +539,25 @@ void Link::check_completion(const Transfer& transfer, const Response& response) 
                                          entry->address == ARX_BUILD_ADDR) &&
       (response.data & entry->mask) != entry->reset)
     fail(what + ", expected " + hex(entry->reset) + " for this build");
+  if (entry->address == ARX_BUILD_ADDR) check_build(what, response.data);
   if (entry->address == ARX_INT_STATUS_ADDR) int_status_model_ = response.data;
+}
+
+// the size fields of BUILD against the build itself, whatever the header says
+void Link::check_build(const std::string& what, uint32_t data) {
+  const uint32_t lanes = field_of(data, ARX_BUILD_LANES_MASK);
+  const uint32_t decoders = field_of(data, ARX_BUILD_DECODERS_MASK);
+  const uint32_t expected = uint32_t(MlseShape::shipped(kLanes).decoders);
+  char text[200];
+  snprintf(text, sizeof text, "BUILD reads LANES %u and DECODERS %u, the build has %d lanes and %u "
+           "decoders", lanes, decoders, kLanes, expected);
+  if (!build_noted_) notes_.push_back(text);
+  build_noted_ = true;
+  if (lanes == uint32_t(kLanes) && decoders == expected) return;
+  std::string reason = what + ", " + text;
+  const int width = __builtin_popcount(ARX_BUILD_DECODERS_MASK);
+  if (expected >> width) reason += " (DECODERS has " + std::to_string(width) + " bits)";
+  fail(reason);
 }
 
 // irq follows INT_STATUS and INT_ENABLE one pclk cycle after them

@@ -26,8 +26,15 @@ HARNESS_JOBS ?= $(shell nproc)
 TOP_TIMEOUT ?= 900
 TOP_LONG_TIMEOUT ?= 7200
 
+# the 200G resets of the register header by name, which the firmware's reset rule looks up
+HARNESS_RESETS := $(HARNESS_OBJ)/arx_resets_200g.h
+
+$(HARNESS_RESETS): sw/arx_rx_regs.h $(HARNESS_DIR)/resets_200g.awk
+	@mkdir -p $(@D)
+	awk -f $(HARNESS_DIR)/resets_200g.awk $< > $@
+
 $(BUILD_DIR)/arx_sim: $(HARNESS_SRCS) $(HARNESS_HDRS) $(HARNESS_MODEL) dv/model/arx_model.h \
-		$(HARNESS_VLT) $(RTL_F) $(SVA_F) $(HARNESS_RTL) $(wildcard rtl/include/*.vh)
+		$(HARNESS_VLT) $(RTL_F) $(SVA_F) $(HARNESS_RTL) $(wildcard rtl/include/*.vh) $(HARNESS_RESETS)
 	@mkdir -p $(HARNESS_OBJ)
 	$(VERILATOR) $(VFLAGS_COMMON) --cc --exe --threads 1 \
 		--top-module arx_top -GLANES=$(LANES) --Mdir $(HARNESS_OBJ) -o arx_sim \

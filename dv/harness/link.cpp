@@ -17,7 +17,8 @@ namespace {
 
 constexpr double kRxMhz = 368.9;
 constexpr double kPclkMhz = 100.0;
-constexpr int kSymbolRing = 1 << 16;
+// the transmitter keeps at least 455 words of symbols in every build
+constexpr int kSymbolRing = kLanes > 144 ? 1 << 17 : 1 << 16;
 constexpr int kWordRing = 64;
 constexpr int kDropRelockWindow = 4000;
 // words after an SNR drop still carry the noise of the drop in the detector and the adaptation
@@ -199,6 +200,11 @@ bool Link::setup(std::string* error) {
     *error = std::string("cannot run: ") + missing;
     return false;
   }
+  const std::string gaps = reset_gaps();
+  if (!gaps.empty()) {
+    *error = "cannot run: " + gaps;
+    return false;
+  }
 
   random_.seed(options_.seed * 0x9e3779b97f4a7c15ull + 1);
   std::uniform_real_distribution<double> unit(-1.0, 1.0);
@@ -241,7 +247,7 @@ bool Link::setup(std::string* error) {
   if (options_.argc) context_->commandArgs(options_.argc, options_.argv);
   top_.reset(new Varx_top(context_.get(), "arx_top"));
 
-  replay_ = arx::Settings::defaults(kLanes);
+  replay_ = reset_settings();
   std::copy(replay_.coef, replay_.coef + 16, held_.coef);
   std::copy(replay_.level, replay_.level + 4, held_.level);
   held_.rho = replay_.rho;
@@ -954,7 +960,7 @@ bool Link::in_reset_window() const {
 // the offset and gain seen after edge t, so both go to the model before it takes word t
 void Link::replay(const Observed& seen) {
   if (in_reset_window()) {
-    replay_ = arx::Settings::defaults(kLanes);
+    replay_ = reset_settings();
     model_.reset(new arx::Model(kLanes));
     model_->set(replay_);
   }
@@ -2354,7 +2360,7 @@ void Link::cal_readback(int which) {
                     std::to_string(response.last_cycle) +
                     ", a value that ingress_offset and ingress_gain did not hold then");
              }
-             if (++entry.reads == 72) entry.done = true;
+             if (++entry.reads == 2 * kSlices) entry.done = true;
            });
     }
   }

@@ -28,7 +28,11 @@ constexpr int kLanes = ARX_LANES;
 constexpr int kSpecLockBound = 60000;
 constexpr int kSigLossValidBound = 5;
 constexpr int kResetValidBound = 5;
-constexpr int kCodeSlew = 4;
+// slew limit of the phase code, 4 codes per cycle up to 144 lanes and 8 at 288 lanes, so the code
+// follows 434 ppm in both the large and the 200G build
+constexpr int code_slew(int lanes) { return lanes <= 144 ? 4 : lanes == 288 ? 8 : 0; }
+constexpr int kCodeSlew = code_slew(kLanes);
+static_assert(kCodeSlew > 0, "the specification gives no slew limit for this lane count");
 constexpr int kResetCycles = 8;
 // a reset input change is seen by the logic at the second or third edge after it
 constexpr int kResetSeenFirst = 2;
@@ -345,6 +349,8 @@ class Link {
   };
 
   static const std::vector<Register>& registers();
+  // what keeps the 200G build from its resets, empty when nothing does
+  static std::string reset_gaps();
   static const Register* find_register(uint32_t address);
   static uint32_t unmapped_address();
 
@@ -486,6 +492,8 @@ class Link {
   void enable_interrupts();
   InForce in_force_from_shadow() const;
   static InForce in_force_reset();
+  static void put_in_force(const InForce& force, arx::Settings* settings);
+  static arx::Settings reset_settings();
   void take_in_force(const InForce& force);
   void enqueue(Transfer transfer);
   void read(uint32_t address, const std::string& label,
@@ -500,6 +508,7 @@ class Link {
   Kind classify(const Transfer& transfer) const;
   void apb_step(bool ready, bool error, uint32_t data);
   void check_completion(const Transfer& transfer, const Response& response);
+  void check_build(const std::string& what, uint32_t data);
   void irq_expect(uint32_t active);
   void watch_irq(bool irq);
   void add_event(uint32_t bit, const char* name, double slack_rx_cycles);
@@ -755,6 +764,7 @@ class Link {
   InForce in_force_;
   bool bring_up_started_ = false;
   bool bring_up_done_ = false;
+  bool build_noted_ = false;
   bool force_released_ = false;
   bool recommitted_ = true;
   bool traffic_running_ = false;
