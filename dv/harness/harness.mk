@@ -18,6 +18,10 @@ HARNESS_DEFINES = -DARX_LANES=$(LANES) \
 	-DARX_TICAL=$(if $(filter %/arx_tical.v,$(HARNESS_RTL)),1,0) \
 	-DARX_NETLIST=0
 TOP_CASES := dv/tests/cases/top_tests.txt
+# the 200G build runs a selection of the directed tests and tests of its own
+ifeq ($(BUILD),200g)
+TOP_CASES := $(BUILD_DIR)/top_200g_cases.txt
+endif
 TOP_LONG_CASES := dv/tests/cases/top_long.txt
 RANDOM_CASES = dv/tests/cases/random_$(BUILD).txt
 RANDOM_LONG_CASES := dv/tests/cases/random_long.txt
@@ -44,6 +48,11 @@ $(BUILD_DIR)/arx_sim: $(HARNESS_SRCS) $(HARNESS_HDRS) $(HARNESS_MODEL) dv/model/
 		$(abspath $(HARNESS_SRCS) $(HARNESS_MODEL))
 	$(MAKE) -C $(HARNESS_OBJ) -f Varx_top.mk $(SIM_OPT) $(call sim_jobs,$(HARNESS_JOBS))
 	cp $(HARNESS_OBJ)/arx_sim $@
+
+$(BUILD_DIR)/top_200g_cases.txt: dv/tests/cases/top_tests.txt dv/tests/cases/top_200g.txt \
+		$(HARNESS_DIR)/select_cases.awk
+	@mkdir -p $(@D)
+	awk -f $(HARNESS_DIR)/select_cases.awk dv/tests/cases/top_tests.txt dv/tests/cases/top_200g.txt > $@
 
 .PHONY: test-top test-top-long test-random test-random-long sweep
 # directed and random tests in one pool, so that the long ones start first whatever the list
