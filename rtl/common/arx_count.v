@@ -46,8 +46,15 @@ module arx_count #(
 
     if (COUNT_W > LEVELS + 1) begin : g_extend
       assign count = {{(COUNT_W - LEVELS - 1) {1'b0}}, g_level[LEVELS].sums[0]};
-    end else begin : g_exact
+    end else if (COUNT_W == LEVELS + 1) begin : g_exact
       assign count = g_level[LEVELS].sums[0];
+    end else begin : g_narrow
+      // The root holds the padded width, 2^LEVELS, but the count never exceeds WIDTH, so the bits
+      // above COUNT_W stay zero as long as WIDTH fits COUNT_W (288 flags in 9 bits).
+      wire unused_ok;
+
+      assign count = g_level[LEVELS].sums[0][COUNT_W-1:0];
+      assign unused_ok = &{1'b0, g_level[LEVELS].sums[0][LEVELS:COUNT_W]};
     end
   endgenerate
 
