@@ -47,7 +47,9 @@ module arx_mon #(
   localparam integer BIN_DATA_W = 32;
   localparam integer LANE_W = $clog2(LANES);
   localparam integer LFSR_W = 16;
-  localparam integer DRAW_W = 8;
+  // An 8-bit draw reaches every lane only up to 256 lanes. The draw is widened only above that, so
+  // the small and large builds keep the lanes they sample.
+  localparam integer DRAW_W = LANES > 256 ? LFSR_W : 8;
   localparam [LFSR_W-1:0] LFSR_TAPS = 16'hb400;
   localparam [LFSR_W-1:0] LFSR_SEED = 16'hace1;
   localparam [DRAW_W+LANE_W-1:0] LANES_CONST = LANES[DRAW_W+LANE_W-1:0];
@@ -68,7 +70,7 @@ module arx_mon #(
     sat_thr_reg     <= cfg_sat_thr;
   end
 
-  // lane draw, an 8-bit draw scaled to the lane count
+  // lane draw scaled to the lane count
   reg  [       LFSR_W-1:0] lfsr_reg;
   reg  [       LANE_W-1:0] lane_reg;
   wire [       LFSR_W-1:0] lfsr_next;
