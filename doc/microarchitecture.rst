@@ -166,14 +166,15 @@ the active set, the version and the two valid flags are reset, the active set to
 the version to 0. The history, stage 1 and output registers are not, including the version bits
 beside the data.
 The lanes are built in identical groups, each the largest number of lanes up to nine that divides
-``LANES``, so that synthesis can build one group and repeat it.
+``LANES``, so that synthesis can build one group and repeat it. Every build uses groups of nine
+lanes, 8 of them in the small build, 16 in the large build and 32 in the 200G build.
 
 The lane groups (``arx_ffe_group``) hold the products, the tree and the output data of their lanes.
 The registers that serve the whole word are kept in one module beside them (``arx_ffe_word``): the
 active coefficients with their Booth digits and correction copies, the recoding and negate-flag tree
 of the shadow set, the history, the two valid flags and the version with its two delay bits. The
-word module depends on ``LANES`` only through the number of correction copies (eight at 72 lanes),
-so it is small enough to be laid out on its own at the size of a build.
+word module depends on ``LANES`` only through the number of correction copies, one per group, so it
+is small enough to be laid out on its own at the size of a build.
 
 Slicer
 ------
@@ -199,8 +200,32 @@ transition count and the error sum come one stage later, so in any cycle they de
 was on ``m_dec`` in the cycle before.
 
 The decision d counts the thresholds that lie below y, which defines it for targets in any order. The
-magnitude abs(e) of an error of -128 is 128. The sums are exact: ``m_trans`` (9 bits) reaches at most
-``LANES`` and ``m_err_sum`` (16 bits) at most 128 ``LANES``, which is 18,432 in the large build.
+magnitude abs(e) of an error of -128 is 128. The sums are exact, because ``m_trans`` (9 bits) reaches
+at most ``LANES`` and ``m_err_sum`` (16 bits) at most 128 ``LANES``.
+
+.. list-table:: Slicer figures that follow ``LANES``
+   :header-rows: 1
+
+   * - build
+     - ``LANES``
+     - prefix levels
+     - largest ``m_trans``
+     - largest ``m_err_sum``
+   * - small
+     - 72
+     - 7
+     - 72
+     - 9,216
+   * - large
+     - 144
+     - 8
+     - 144
+     - 18,432
+   * - 200G
+     - 288
+     - 9
+     - 288
+     - 36,864
 
 The rows below are for a word that the slicer samples at edge k.
 
@@ -224,14 +249,14 @@ Stage 1 selects the thresholds of the word's bank from ``threshold`` as presente
 the twelve compares of every lane against them and the count of their results. Each lane then
 carries a map from the previous symbol to its decision, four entries of two bits.
 
-Stage 2 resolves the chain with a Kogge-Stone prefix. At level s (counted from 0) the map of lane n is
-composed with the map of lane n - 2^s, and after ceil(log2 ``LANES``) levels lane n holds the map
-from the seed to d[n]. That is 8 levels of 4:1 multiplexers of 2-bit values in the large build and 7
-in the small build. The seed is lane ``LANES`` - 1 of the stage 2 decision register, and it selects
-one entry of every lane's map. In parallel with the prefix, every lane selects its four candidate
-expected values E[p][d_p] from ``expected`` as presented at edge k + 1, in the bank named by the
-stage 1 version. The resolved decision of the previous lane then selects one of them, and a single
-11-bit subtract and clamp per lane forms e.
+Stage 2 resolves the chain with a Kogge-Stone prefix. At level s (counted from 0) the map of lane n
+is composed with the map of lane n - 2^s, and after ceil(log2 ``LANES``) levels lane n holds the map
+from the seed to d[n]. Each level is a 4:1 multiplexer of 2-bit values per lane, and the number of
+levels per build is given in the table above. The seed is lane ``LANES`` - 1 of the stage 2 decision
+register, and it selects one entry of every lane's map. In parallel with the prefix, every lane
+selects its four candidate expected values E[p][d_p] from ``expected`` as presented at edge k + 1,
+in the bank named by the stage 1 version. The resolved decision of the previous lane then selects
+one of them, and a single 11-bit subtract and clamp per lane forms e.
 
 Stage 3 sums the transition flags and the error magnitudes in balanced adder trees. The magnitude
 is summed as the low seven bits of e, inverted when e is negative, and the count of negative lanes is
@@ -1098,7 +1123,8 @@ edge f + 7. The valid flag and the version travel with the samples.
 
 The reset values are g = round(133 x 144 / ``LANES``), limited to 1023 for reduced sizes below 19
 lanes, and s = 15, from a detector gain of about
-21,000 per UI per word in the large build on the flat channel (about 330 per code).
+21,000 per UI per word in the large build on the flat channel (about 330 per code). The gain resets
+to 266 in the small build, 133 in the large build and 67 in the 200G build, where 66.5 rounds up.
 
 Word w uses the targets T of the bank named by its own version, and ``enable`` and ``cfg_shift``,
 all as presented at edge f + 4, the edge that samples TED(w + 1). The scaled gain h of each bank is
@@ -1252,12 +1278,13 @@ monitors), and the timing correction and the detector pick their bank by the wor
 Sequence detector
 -----------------
 
-The detector (arx_mlse) runs ``LANES``/18 sliding-block Viterbi decoders over the corrected word. It
-has four states, the previous symbol, and sixteen branches. Decoder k of word w decodes lanes 18k to
-18k + 17 from a window of 42 symbols, lanes 18k - 12 to 18k + 29. Lanes below 0 are the last lanes
-of word w - 1 and lanes from ``LANES`` up are the first lanes of word w + 1, so the detector waits
-for one word of look-ahead. Steps t = 0 to 41 of the window take the symbol of lane n = 18k - 12 + t.
-The first 12 steps acquire, steps 12 to 29 decide, and the last 12 truncate.
+The detector (arx_mlse) runs ``LANES``/18 sliding-block Viterbi decoders over the corrected word, 4
+in the small build, 8 in the large build and 16 in the 200G build. It has four states, the previous
+symbol, and sixteen branches. Decoder k of word w decodes lanes 18k to 18k + 17 from a window of 42
+symbols, lanes 18k - 12 to 18k + 29. Lanes below 0 are the last lanes of word w - 1 and lanes from
+``LANES`` up are the first lanes of word w + 1, so the detector waits for one word of look-ahead.
+Steps t = 0 to 41 of the window take the symbol of lane n = 18k - 12 + t. The first 12 steps
+acquire, steps 12 to 29 decide, and the last 12 truncate.
 
 The branch metric of step t from state i (the symbol before) to state j (this symbol) is:
 
@@ -1479,14 +1506,15 @@ Branch-metric scale
 The clip of D at 63 and the shift of 4 in the branch metric stay absolute, unlike the reliability
 thresholds. At a scale of 96 the level spacing is 64, so the clip lies at one spacing. A clip
 relative to the scale would need a 7-bit magnitude and square in each of the 16 x ``LANES`` branch
-units (2,304 in the large build) for scales above 96, and keeping the metric within 8 bits, as the
-modulo compare of 10-bit path metrics requires, needs a shift chosen per bank. That shift moves the
-metric scale in steps of 2, and the margin rule with it. Keeping the scale exact takes a multiply per
-branch, which is larger still. The branch units form the metrics before the metric lines, so a wider square would
-lengthen the metric-forming stage and not the decoders' compare path. The change was not built,
-because its area and an accuracy sweep of it have not been assessed. With the clip fixed, a scale
-above about 95 clips the metric of a branch one spacing away, and the margins there grow less than
-the square of the scale, so the grades at such a scale are lower than the square rule intends.
+units (2,304 in the large build and 4,608 in the 200G build) for scales above 96, and keeping the
+metric within 8 bits, as the modulo compare of 10-bit path metrics requires, needs a shift chosen
+per bank. That shift moves the metric scale in steps of 2, and the margin rule with it. Keeping the
+scale exact takes a multiply per branch, which is larger still. The branch units form the metrics
+before the metric lines, so a wider square would lengthen the metric-forming stage and not the
+decoders' compare path. The change was not built, because its area and an accuracy sweep of it have
+not been assessed. With the clip fixed, a scale above about 95 clips the metric of a branch one
+spacing away, and the margins there grow less than the square of the scale, so the grades at such a
+scale are lower than the square rule intends.
 
 Adaptation
 ----------
@@ -1512,8 +1540,11 @@ lane register loads
    L = (r LANES) >> 16                  (r = s[15:0] of the state before the edge)
 
 so every lane is drawn with a probability within 0.3 percent of 1/``LANES`` and the 16 bits of
-successive draws do not overlap. L held in the cycle that ends with edge a is the lane of the word
-that the unit samples on ``s_data`` at edge a.
+successive draws do not overlap. Because x^31 + x^28 + 1 is primitive and 16 and 2^31 - 1 are
+coprime, the state steps through every nonzero value, and r takes every 16-bit value. The largest
+deviation from 1/``LANES`` is then 0.09 percent at 72 lanes, 0.20 percent at 144 lanes and 0.24
+percent at 288 lanes. L held in the cycle that ends with edge a is the lane of the word that the
+unit samples on ``s_data`` at edge a.
 
 For that word the unit captures the signs of the 16 input samples x[L - 15] to x[L] at edge a, where
 an index below 0 is a sample of the word sampled at edge a - 1. With the lane convention of the
@@ -2043,7 +2074,9 @@ of its error or less in one window and does not ring. The tracking shifts are th
 leave a jitter of well under one LSB. The saturation sum of the postcursor channel at unit gain is
 about 13 percent of the samples, 9,800 per window in the large build. The reset limit of 16,384 is
 22 percent of the samples of a large-build window and 44 percent in the small build, so it passes
-that channel. A test of saturation bursts on the flat channel can set a lower limit.
+that channel. In the 200G build a window holds 147,456 samples, the channel sums 16,800 to 19,600
+and the reset limit is 11 percent of a window, so it discards nearly every window of that channel. A
+test of saturation bursts on the flat channel can set a lower limit.
 
 The blind phase of 8 windows at a shift of 5 is about 2.5 time constants, so rho ends it close to
 the blind value from any start. On the strong-postcursor channel that leaves a residual ISI well
@@ -2057,8 +2090,8 @@ Interleave calibration
 arx_tical estimates the offset, gain and timing skew of each of the 36 ADC slices in the background.
 It drives the ingress offsets and gains and the skew trims ``m_skew_trim``. Lane n of the ingress
 output word belongs to slice n mod 36, so a slice contributes P = ``LANES``/36 samples to every word
-(4 in the large build, 2 in the small build). P is taken as a power of two, and other multiples of 36
-scale the loop gains.
+(2 in the small build, 4 in the large build and 8 in the 200G build). P is taken as a power of two,
+and other multiples of 36 scale the loop gains.
 
 Every slice has its own module (``arx_tical_slice``), which holds the window sums, estimates and
 corrections of that slice, and the skew trims are kept in the skew estimator (``arx_tical_skew``).
@@ -2144,8 +2177,9 @@ qualifies, so the levels stay in their bins and later windows qualify again.
 
 The data pattern dominates the noise of the estimates. With equiprobable PAM4 data at a mean
 magnitude of 64, the window mean of one slice has a standard deviation of about 72/sqrt(2^n) LSB,
-1.6 LSB for the 2,048 samples of the reset window in the large build. The tracking shift a of 2 lowers
-the loop gains once the first convergence is over.
+1.6 LSB for the 2,048 samples of the reset window in the large build and 1.1 LSB for the 4,096
+samples of the 200G build. The tracking shift a of 2 lowers the loop gains once the first
+convergence is over.
 
 Common gain
 ~~~~~~~~~~~
@@ -2284,7 +2318,9 @@ the last change, and never falls in the same cycle as a step, so a trim changes 
 any cycle and takes at most one step per interval.
 
 The reset shift of 14 puts the dead zone near 0.7 trim code for one 512-cycle window in the large
-build, from a detector gain of about 0.31 per sample and trim code on the flat channel.
+build, from a detector gain of about 0.31 per sample and trim code on the flat channel. The 200G
+build takes twice the samples per slice and word, so the same shift puts the dead zone near 0.36
+trim code.
 ``skew_enable`` low holds the trims, stops a walk in progress and starts a new interval, so an
 interval whose judging walk has not ended takes no step. ``restart`` also stops the walk and starts a
 new interval. ``cfg_freeze[1]`` holds the trims, re-centring included, and a step that falls due
@@ -2365,10 +2401,10 @@ the same names. Window sums, estimates and snapshots are datapath registers with
      - 5 (512 cycles)
    * - ``cfg_level_min_next``
      - least samples per bin and slice in a window, 16 bits
-     - 96 x ``LANES``/72 (192 in the large build)
+     - 96 x ``LANES``/72 (192 in the large build, 384 in the 200G build)
    * - ``cfg_sat_max``
      - most saturated samples in a window, 16 bits
-     - 8,192 x ``LANES``/72 (16,384 in the large build)
+     - 8,192 x ``LANES``/72 (16,384 in the large build, 32,768 in the 200G build)
    * - ``cfg_peak_target``
      - peak target T, LSB, 8 bits, below 128
      - 124
@@ -2389,14 +2425,15 @@ the same names. Window sums, estimates and snapshots are datapath registers with
      - 0
 
 The reset bin minimum is 3/8 of the expected share of a bin (256 samples in the small build, 512 in
-the large), because the register file scales it with ``LANES``. The reset saturation limit is 22
-percent of the samples of a window in both builds, scaled in the same way. Calibration starts before
-the clock loop and at unit gain, so the limit must pass what a channel clips before the gain loop has
-run. A raised-cosine signal at levels of 32 and 96 LSB sampled at a drifting phase clips in 2 to 5
-percent of its samples, and the strong-postcursor channel in about 11.4 percent (11.1 to 11.7 percent
-over 250-cycle spans with the ADC offsets and gain spread of the cold-start tests). A limit of 11
-percent would discard nearly every window on that channel, so the gain could never come down and
-calibration would time out again and again. The limit therefore only rejects gross overload.
+the large and 1,024 in the 200G build), because the register file scales it with ``LANES``. The
+reset saturation limit is 22 percent of the samples of a window in every build, scaled in the same
+way. Calibration starts before the clock loop and at unit gain, so the limit must pass what a
+channel clips before the gain loop has run. A raised-cosine signal at levels of 32 and 96 LSB
+sampled at a drifting phase clips in 2 to 5 percent of its samples, and the strong-postcursor
+channel in about 11.4 percent (11.1 to 11.7 percent over 250-cycle spans with the ADC offsets and
+gain spread of the cold-start tests). A limit of 11 percent would discard nearly every window on
+that channel, so the gain could never come down and calibration would time out again and again. The
+limit therefore only rejects gross overload.
 
 Loop latency
 ------------
@@ -2508,8 +2545,9 @@ the word.
    * - pseudo-errors, after the flag register
      - 25
 
-The lines are datapath registers and are not reset. They refill long before a word can be counted
-again, because ``m_rx_valid`` stays low for thousands of cycles after a reset.
+A count of a word is at most ``LANES``, which 9 bits hold in every build. The lines are datapath
+registers and are not reset. They refill long before a word can be counted again, because
+``m_rx_valid`` stays low for thousands of cycles after a reset.
 
 A lane counts as a pseudo-error when its final-slicer error has abs(e) >= P, with P relative to the
 signal scale ``s_outer`` of the newest bank:
@@ -2526,9 +2564,39 @@ applies at the second edge after the commit's capture edge. The reset 32 applies
 
 The PRBS checker forms the flags of a word in one XOR level from the word and the last 31 bits of
 the previous valid word, and counts them with the shared flag-count cell (``arx_count``), as the
-pseudo-error count does. The word count is delayed to the edge of the flag count, so the two
-counters hold the same words at every edge. Every counter is a 32-bit saturating counter with a clear
-(``arx_mon_counter``).
+pseudo-error count does. The flag count of a word has ceil(log2(2 ``LANES``)) + 1 bits, which is 11
+bits for the 576 bits of the 200G build. The word count is delayed to the edge of the flag count, so
+the two counters hold the same words at every edge. Every counter is a 32-bit saturating counter
+with a clear (``arx_mon_counter``).
+
+The lane that the histograms and the SNR window take from the corrected word is drawn in every
+cycle by a 16-bit Galois LFSR with the taps 0xB400, which steps once per cycle from 0xACE1 after
+reset. With r the top w bits of the state, the lane is
+
+.. code-block:: text
+
+   L = (r LANES) >> w
+
+A draw of 8 bits reaches every lane only while ``LANES`` is at most 256. At 288 lanes it never
+draws lanes 9i + 8, whose samples come from slices 4, 13, 22 and 31, so w is 16 above 256 lanes.
+The small and large builds keep w = 8 and the lane order that goes with it. Over one period of the
+LFSR (65,535 cycles) every lane is drawn as below.
+
+.. list-table:: Monitor lane draw
+   :header-rows: 1
+
+   * - build
+     - w
+     - draws of one lane per period
+   * - small
+     - 8
+     - 768 to 1,024
+   * - large
+     - 8
+     - 256 to 512
+   * - 200G
+     - 16
+     - 227 to 228
 
 Each histogram is a 256 x 32 one-port RAM behind ``arx_ram_sp``, which maps to the ASAP7 macro
 ``fakeram7_256x32`` in synthesis and is a behavioural model in simulation. An update reads its bin in
