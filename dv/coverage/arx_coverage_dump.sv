@@ -12,12 +12,14 @@ endmodule
 
 // tops of the top-level and unit testbenches
 bind arx_top arx_coverage_dump u_arx_coverage_dump ();
+bind arx_adapt arx_coverage_dump u_arx_coverage_dump ();
 bind arx_cdr arx_coverage_dump u_arx_coverage_dump ();
 bind arx_csr arx_coverage_dump u_arx_coverage_dump ();
 bind arx_decode arx_coverage_dump u_arx_coverage_dump ();
 bind arx_ffe arx_coverage_dump u_arx_coverage_dump ();
 bind arx_ingress arx_coverage_dump u_arx_coverage_dump ();
 bind arx_mlse arx_coverage_dump u_arx_coverage_dump ();
+bind arx_mon arx_coverage_dump u_arx_coverage_dump ();
 bind arx_retime arx_coverage_dump u_arx_coverage_dump ();
 bind arx_seq arx_coverage_dump u_arx_coverage_dump ();
 bind arx_slicer arx_coverage_dump u_arx_coverage_dump ();
