@@ -99,8 +99,8 @@ module arx_cdr_sva #(
   assign moved = prev_enable_reg && !prev_restart_reg;
   assign demand_high = $signed(prev_demand_reg) >= DEMAND_UP;
   assign demand_low = $signed(prev_demand_reg) <= -DEMAND_UP;
-  assign step_at_limit = !moved || (!demand_high || step == STEP_UP) &&
-      (!demand_low || step == STEP_DOWN);
+  assign step_at_limit = !moved || ((!demand_high || step == STEP_UP) &&
+      (!demand_low || step == STEP_DOWN));
   assign mean_restart = prev_enable_reg && !prev_restart_reg &&
       (!prev_track_reg || (prev_settled_reg && !prev_settled_seen_reg));
   assign idle_tracking = prev_enable_reg && !prev_restart_reg && prev_track_reg && !prev_update_reg &&
