@@ -334,3 +334,63 @@ whether that test or run has been done on the design as it stands.
        ``cal_hold_burst``, ``snapshot_counts`` and the random bursts
      - run: every case passes in both builds in the CI run of revision 38714b8, and the 48 long
        random seeds pass in the small build on revision 3fd2891
+
+The 200G build (288 lanes, 106.25 GBd) was reviewed against the requirements, the plan and the
+specification in the same way. Its findings are below.
+
+.. list-table:: Findings of the 200G build
+   :header-rows: 1
+   :widths: 5 30 7 28 18 12
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+     - status
+   * - U1
+     - The code step of ``arx_cdr`` is 4 bits. With the slew limit raised to 8 codes for 288 lanes, a
+       demand of 8 gives 4'b1000, which is -8, so the code runs backwards at the limit while the
+       harness's slew check still passes.
+     - high
+     - The slew limit is the parameter ``SLEW_LIMIT`` of ``arx_cdr`` (8 above 144 lanes, 4 at 72 and
+       144), and the step, the frequency-lock window advance and the harness's slew checks are sized
+       from it.
+     - the clock-loop testbench at 288 lanes, whose case holds the demand at the limit and beyond in
+       both directions, and the checker ``slew_at_limit``; 200G cold starts at +150 and -150 ppm
+     - run: the testbench passes at 72, 144 and 288 lanes (seeds 1 to 3). On the RTL before the
+       change its case fails at cycle 6 (step 4 where 8 is expected), and with only the clamp raised
+       to 8 it sees -8. The 200G cold starts have not been run
+   * - U2
+     - The adaptation's saturation limit resets to 16,384 in every build, so on the strong-postcursor
+       channel nearly every 512-cycle window at 288 lanes (16,800 to 19,600 clipped samples) is
+       discarded and the adaptation stage times out.
+     - high
+     - ``ADAPT_SAT.SAT_MAX`` resets to 32,768 at 288 lanes and stays 16,384 at 72 and 144. Every
+       reset of the register map can hold a 200G value beside the large and small ones.
+     - the adaptation testbench compares the map's reset with the specification's value for the
+       lane count; 200G cold starts on the strong-postcursor channel at both signs of ppm
+     - run: the testbench passes at 72, 144 and 288 lanes. The 200G cold starts have not been run
+   * - U3
+     - ``BUILD.DECODERS`` is 4 bits, so 16 decoders read as 0.
+     - low
+     - The field is 5 bits (16:12).
+     - register-file testbench at 288 lanes; ``build_read`` of the 200G suite
+     - run: the register-file testbench passes at 72, 144 and 288 lanes. ``build_read`` has not been
+       run
+   * - U4
+     - The monitor draws its lane as (r x ``LANES``) >> 8 from 8 bits of its generator, so at 288
+       lanes it never reaches the lanes of slices 4, 13, 22 and 31.
+     - low
+     - Above 256 lanes the draw takes 16 bits. The 8-bit draw stays at 72 and 144 lanes, so those
+       builds sample the same lanes as before.
+     - monitor testbench at 288 lanes: every lane drawn for the histograms and for the SNR
+     - run: passes at 72, 144 and 288 lanes. With the 8-bit draw at 288 lanes it fails (lane 8 never
+       drawn)
+   * - U5
+     - CI would run no check at 288 lanes, so faults like U1, U3 and U4 would land with CI green.
+     - medium
+     - CI lints and elaborates the 200G build and runs the clock-loop, register-file, slicer,
+       adaptation and monitor testbenches at 288 lanes (``make test-unit BUILD=200g``).
+     - CI log
+     - run: see the build document (Continuous integration)
