@@ -18,6 +18,23 @@ Features not yet built
        but never in one ``make pnr`` call, because the host's memory holds two large routers beside
        other work and the units take about ten hours one after another (build document, Layout
        results).
+   * - 200G suite and targets
+     - The 200G build (``BUILD=200g``, 288 lanes) lints, elaborates and passes its unit testbenches at
+       288 lanes, but ``make test BUILD=200g`` (the directed list ``top_200g.txt`` and the random
+       list ``random_200g.txt``) has not been run on the RTL with the 200G changes, so none of its
+       throughput, accuracy, acquisition or jitter targets has been measured.
+   * - ``make synth BUILD=200g``
+     - Not built. The 200G build has not been synthesized or timed.
+   * - 200G jitter target in the float model
+     - At the chosen 200G loop gains (tracking shifts 12 and 21) the float model's jitter study gives
+       SER ratios of 1.88, 2.28 and 2.28 on the flat, optical and strong-postcursor channels, above
+       the required 2 on two of them, because the timing correction's slope uses only the two
+       neighbouring decisions. With an ideal slope over three symbols each side the study gives 1.21
+       to 1.32 (float model, 200G build). A change of ``arx_retime`` is not built.
+   * - CI time on two cores with the 200G checks
+     - The lint, elaboration (7.4 GB, about 5 minutes) and unit runs at 288 lanes were added to CI
+       after the two-core run of revision 685ce77 (86 minutes), and the two-core time has not been
+       measured again.
    * - relative branch-metric scale
      - The detector's branch-metric clip (63) and shift (4) are absolute (microarchitecture,
        Branch-metric scale), so above a signal scale of about 95 the reliability grades are lower
