@@ -1477,6 +1477,23 @@ reason, in the known-failing list of the harness. It still runs, its result is r
 it does not fail the target. A listed test that passes is reported as XPASS so that its entry can be
 removed.
 
+The 200G build
+~~~~~~~~~~~~~~
+
+``make test BUILD=200g`` runs the unit testbenches whose logic depends on ``LANES`` (clock loop,
+register file, slicer, adaptation and monitors) at 288 lanes, the directed list
+``dv/tests/cases/top_200g.txt`` and the 16 random seeds of ``dv/tests/cases/random_200g.txt``. The
+directed list names cases of ``top_tests.txt`` (cold starts and jitter cases on the three channels,
+commits and register writes in traffic, resets of each domain alone, saturation bursts, signal loss
+and relock, phase wraps on a commit edge, the model comparison and the eye histogram) and adds three
+of its own: ``jitter_postcursor_minus`` (the strong-postcursor channel under the tone at -150 ppm),
+``model_match_frozen`` (the model comparison with adaptation frozen) and ``build_read``, which
+requires ``BUILD.LANES`` to read 288 and ``BUILD.DECODERS`` 16. The harness takes the 200G reset of
+a register from the header's ``<NAME>_RST_200G`` where the map gives one and stops with "cannot run"
+where a field's large and small resets differ and no 200G value is given. CI runs only the unit
+testbenches at 288 lanes (``make test-unit BUILD=200g``), because a verilated 288-lane top is beyond
+a CI run.
+
 Random top-level tests
 ----------------------
 
