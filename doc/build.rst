@@ -473,20 +473,22 @@ limits, for example), so it times paths that the flat run drops.
 Results
 -------
 
-``make synth`` on revision 691fafe, whose RTL is that of the present revision apart from the
-alignment of blank space in two files, signs off the large build with a worst setup slack of +476 ps
-at the slow corner (``u_cdr``, the tentative slicer's decisions into the timing detector's word
-total), 3,273,013 cells. Its per-unit figures are in the README (Synthesis). The run took 45
-minutes to the netlist and 19 minutes of hierarchical timing, at a peak of 4.2 GB, beside three
-layouts, the gate-level netlist and the top-level suites. Its slew check finds no model pin over
-the libraries' 320 ps limit and no driver over its capacitance limit outside the reset nets. On the
-reset nets, which layout buffers, 53 model pins are over the slew limit (462.9 ps at the worst, on
-the reset of the 15 free tap integrators, the 36 calibration slices and two slicer pins), and one
-driver is over its capacitance limit (128.4 on ``u_adapt/rst_n``). Against the run of revision
-368b7d2 below, the detector grew from 1,681,910 to 1,780,376 cells with the clip flags that travel
-in its sample lines and the one-sided branch metric (each decoder from 106,192 to 112,177 cells),
-and the calibration fell from 223,293 to 170,514 cells with the skew estimator's walk over the
-slices (the estimator from 66,905 to 23,561 cells).
+``make synth`` on revision 5e249d8, whose RTL is that of the release, signs off the large build with
+a worst setup slack of +476 ps at the slow corner (``u_cdr``, the tentative slicer's decisions into
+the timing detector's word total), 3,280,446 cells. Its per-unit figures are in the README
+(Synthesis). The run took 58 minutes to the netlist and about 20 minutes of hierarchical timing, at
+a peak of 4.0 GB, on two cores beside four layouts, a CI run and the gate-level netlist. Its slew
+check finds no model pin over the libraries' 320 ps limit and no driver over its capacitance limit
+outside the reset nets. On the reset nets, which layout buffers, 53 model pins are over the slew
+limit (462.0 ps at the worst, on the reset of the 15 free tap integrators, the 36 calibration slices
+and two slicer pins), and one driver is over its capacitance limit (128.2 on ``u_adapt/rst_n``).
+Against the run of revision 368b7d2 below, the detector grew from 1,681,910 to 1,780,376 cells with
+the clip flags that travel in its sample lines and the one-sided branch metric (each decoder from
+106,192 to 112,177 cells), and the calibration fell from 223,293 to 177,858 cells with the skew
+estimator's walk over the slices (the estimator from 66,905 to 23,561 cells). A run of the same
+detector and skew estimator on a revision that is not in this history counted 170,514 cells for
+the calibration, with slices of 3,753 cells against 3,957 here, although the slice's RTL was the
+same. The cause has not been looked into.
 
 ``make synth`` on revision 368b7d2, before the one-sided branch metric and the skew walk, signed off
 the large build with a worst setup slack of +471 ps (``u_cdr``) and 3,222,622 cells, in 57 minutes
@@ -1255,11 +1257,11 @@ every bit of ``m_rx_valid``, ``irq``, ``m_pi_code``, ``m_skew_trim``, ``s_apb_pr
 ``s_apb_pslverr`` known after reset. On the netlist of revision 1e04409 ``make gate-reset-logic``
 was started and stopped while Icarus compiled the netlist (4.8 GB at that point).
 
-On revision 691fafe, whose RTL is that of the present revision apart from blank space in two files,
-``make gate-synth GATE_LANES=36`` wrote the netlist in 22 min at a peak of 1.4 GB, and ``make
-gate-reset`` passed on it in 3 min 21 s at a peak of 10.2 GB with every bit of ``m_rx_valid``,
-``irq``, ``m_pi_code``, ``m_skew_trim``, ``s_apb_pready`` and ``s_apb_pslverr`` known (all 0) after
-reset. ``make gate-sim`` passed on the same netlist in 17 min at a peak of 6.8 GB: data valid came
+On revision 5e249d8, whose RTL is that of the release, ``make gate-synth GATE_LANES=36`` wrote the
+netlist in 25 min at a peak of 1.4 GB, and ``make gate-reset`` passed on it in about 3 min with
+every bit of ``m_rx_valid``, ``irq``, ``m_pi_code``, ``m_skew_trim``, ``s_apb_pready`` and
+``s_apb_pslverr`` known (all 0) after reset. ``make gate-sim`` passed on the same netlist in 36 min,
+beside the layouts and a CI run, with no peak memory recorded: data valid came
 at cycle 25,461, and the 347,580 symbols after it had no slicer, tentative or detector error, with
 72 bits delivered in every one of the 8,004 cycles and 52 phase wraps while valid. The runs went
 beside ``make synth``, the layouts of the release RTL and the top-level suites.
@@ -1503,20 +1505,21 @@ The rows below are the latest run of each unit of ``make pnr``, each made with `
 PNR_THREADS=2`` (``PNR_THREADS=4`` for ``arx_cdr``) on the 8-core host, up to four flow runs side by
 side beside CI runs and the whole-block synthesis, and each checked by ``syn/pnr/check_layout.py``
 as ``make pnr-check`` runs it. The revision column gives the RTL and flow settings of each row. The
-RTL of every unit in the table is that of the present revision: ``git diff -w`` between a row's
-revision and the present one is empty for the unit's own files, and the shared include file has
+RTL of every unit in the table but ``arx_mlse`` is that of the release: ``git diff -w`` between a
+row's revision and the release is empty for the unit's own files, and the shared include file has
 changed since the earlier rows only in definitions that those units do not use. The units were not
 run in one ``make pnr`` call, because the host's memory holds two large routers beside other work
 but not sixteen.
 
-The rows of ``arx_seq``, ``arx_adapt``, ``arx_csr``, ``arx_retime``, ``arx_tical_common`` and
-``arx_mlse`` were run again on the release RTL, up to five flow runs at once beside ``make synth``,
-the gate-level netlist and CI runs. Their earlier rows (revisions 94be129, 38714b8, 45d2275 and
-85a52d4) were of RTL that has since changed: a reset-request output of the sequencer, the registered
-tap-load copies of the adaptation, the register file's shadow table in its own file, the clip flags
-of the timing correction and the detector, and a port name of the calibration's common logic. The
-first run of ``arx_csr`` on the release RTL was stopped in detailed routing when the host's disk
-filled, and its row is of the second run.
+The rows of ``arx_seq`` (revision 9b8cb11) and of ``arx_csr``, ``arx_tical_common``,
+``arx_tical_skew``, ``arx_adapt`` and ``arx_retime`` (revision 5e249d8) were run on the release
+RTL, up to three flow runs at once beside ``make synth``, the gate-level netlist and CI runs. The
+rows of ``arx_seq``, ``arx_csr``, ``arx_tical_common``, ``arx_tical_skew`` and ``arx_retime`` repeat,
+figure for figure, runs of the same RTL on a revision that is not in this history, and the row of
+``arx_adapt`` is of the window count of taken samples that revision 5e249d8 added. The layout of ``arx_mlse`` on the release RTL was
+started twice and both runs were stopped in detailed routing by the host's out-of-memory killer, at
+7.4 GB and at 10.5 GB after 53 minutes, when CI builds ran beside it. Its row is therefore that of
+revision 45d2275, before the clip flags of the timing correction and the detector (known issues).
 
 Before revision 60fa3a2 the corner step read the extracted parasitics for WC only. On
 ``arx_decode`` the parasitics lowered the BC hold slack from +74.3 to +68.4 ps and the BC setup
@@ -1549,9 +1552,9 @@ includes them.
      - +1,246.5
      - +47.1
      - 5,344, 0, 0
-     - 9 min
-     - 2.1 GB
-     - db14ced
+     - 16 min
+     - 2.0 GB
+     - 9b8cb11
    * - ``arx_decode``
      - whole
      - 2,104
@@ -1614,16 +1617,16 @@ includes them.
      - 3fd2891
    * - ``arx_adapt``
      - whole
-     - 24,342
-     - 2,988.2
-     - +687.2
-     - +40.7
-     - +1,210.3
-     - +29.2
-     - 26,194, 0, 0
-     - 42 min
+     - 23,907
+     - 2,956.8
+     - +657.6
+     - +32.1
+     - +1,250.3
+     - +33.7
+     - 25,754, 0, 0
+     - 36 min
      - 6.8 GB
-     - db14ced
+     - 5e249d8
    * - ``arx_csr``
      - whole
      - 18,416
@@ -1633,9 +1636,9 @@ includes them.
      - +1,149.6
      - +28.9
      - 19,819, 0, 0
-     - 44 min
-     - 6.1 GB
-     - 8961eb0
+     - 84 min
+     - 5.9 GB
+     - 5e249d8
    * - ``arx_cdr``
      - whole
      - 28,895
@@ -1657,9 +1660,9 @@ includes them.
      - +1,586.1
      - +22.4
      - 22,640, 0, 0
-     - 34 min
-     - 6.5 GB
-     - 6590d09
+     - 33 min
+     - 6.4 GB
+     - 5e249d8
    * - ``arx_tical_slice``
      - ``PER_SLICE 2 PER_LOG 1``
      - 3,510
@@ -1681,9 +1684,9 @@ includes them.
      - +1,429.8
      - +29.2
      - 12,695, 0, 0
-     - 18 min
-     - 3.9 GB
-     - 6590d09
+     - 48 min
+     - 3.8 GB
+     - 5e249d8
    * - ``arx_tical_skew``
      - whole
      - 24,934
@@ -1693,9 +1696,9 @@ includes them.
      - +1,698.4
      - +38.9
      - 25,226, 0, 0
-     - 41 min
+     - 45 min
      - 7.9 GB
-     - bd74a45
+     - 5e249d8
    * - ``arx_ffe_group``
      - ``GROUP_LANES 3``
      - 12,976
@@ -1722,16 +1725,16 @@ includes them.
      - c3b962a
    * - ``arx_mlse``
      - ``LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1``
-     - 34,833
-     - 4,512.7
-     - +802.7
-     - +58.0
-     - +1,575.2
-     - +25.2
-     - 35,188, 0, 0
-     - 65 min
-     - 9.9 GB
-     - 691fafe
+     - 34,254
+     - 4,438.6
+     - +713.0
+     - +54.4
+     - +1,516.6
+     - +23.2
+     - 34,596, 0, 0
+     - 64 min
+     - 9.7 GB
+     - 45d2275
 
 ``arx_tical_slice`` and ``arx_tical_common`` stand in for the calibration (Sizes). The common
 module holds all of the calibration's own logic and is laid out whole. The skew estimator
@@ -1758,18 +1761,66 @@ stopped by the host's out-of-memory killer at 8.1 GB, with two other routers and
 synthesis beside it, and the run was resumed from its global route. On revision 15ddeaa the whole
 run of ``make pnr-arx_cdr PNR_THREADS=4`` passed the layout check at a peak of 8.5 GB.
 
+200G build
+----------
+
+The 200G build is selected with ``BUILD=200g`` (``LANES`` = 288). Its RTL is that of the other builds,
+with parameters that take their present value at 72 and 144 lanes. Each unit whose RTL changed for
+it was compared with the release RTL (revision e74134f, whose RTL of these units is that of the release) at 72 and
+144 lanes. The checks below were run on the unit as it was changed, before the other changes of the
+200G build were merged, and none was run again after the merge.
+
+.. list-table:: Equivalence at 72 and 144 lanes against the release RTL
+   :header-rows: 1
+
+   * - unit
+     - method
+     - result
+   * - ``arx_cdr`` with its detector, flattened
+     - Yosys ``equiv_make``, ``equiv_simple -seq 5``, ``equiv_induct -seq 5``, ``equiv_status -assert``
+     - every cell proven (50,538 at 72 lanes, 79,554 at 144)
+   * - ``arx_csr``
+     - Yosys ``equiv_make``, ``equiv_struct``, ``equiv_simple``, ``equiv_induct``, ``equiv_status
+       -assert``, registers matched by name
+     - every cell proven (12,325 at each size), before the 200G loop-gain resets were set, which
+       change only the 288-lane values
+   * - ``arx_mon``
+     - Yosys ``equiv_make``, ``equiv_simple -seq 5``, ``equiv_induct -seq 5``
+     - every cell proven (40,607 at 72 lanes, 45,389 at 144)
+   * - ``arx_count``
+     - eqy, ``sat`` strategy at depth 10
+     - equivalent at the widths of 72 and 144 lanes (and 18)
+   * - ``arx_top``
+     - not compared; the change is the slew-limit parameter of the ``arx_cdr`` instance, 4 at 72 and 144
+       lanes
+     - lint only
+
+A change of the detector's tap functions that would have kept slang's default constant-evaluation
+limit at 288 lanes was proven equivalent at 72 lanes but was undecided at 144 lanes, so it was not
+merged. Lint and elaboration raise the limit instead (``--max-constexpr-steps``).
+
+``make elab`` reads the 200G build alone after the other two, because it takes 5 minutes at a peak of
+7.4 GB. A testbench at 288 lanes compiles in under a minute (``-j2``, without the compiler cache),
+and a verilated 288-lane top took 9 min 40 s to verilate at a peak of 6.0 GB and 26 minutes to
+compile with three jobs, which is why CI runs only the unit testbenches at 288 lanes.
+
+The 200G loop gains come from the float model's loop-gain study (float model, Loop-gain study):
+acquisition one shift more in both paths (13 and 19), tracking shifts 12 and 21. The study refutes
+the plan's figure that one shift less passes about 0.7 of the tone. It passes 0.79 to 0.90, and the
+timing correction takes out about 0.08 UI and leaves 0.015 to 0.022 UI rms.
+
 Top-level measurements
 ----------------------
 
-The figures of ``make test`` below were taken by ``bash .ci/run`` of the release revision 22ad7ab
-in a clean clone with an empty ``HOME`` (Continuous integration). ``make test`` runs the directed
+The figures of ``make test`` below were taken by ``bash .ci/run`` of revision 5e249d8, whose RTL,
+harness and models are those of the release revision 61e3a77, in a clean clone with an empty ``HOME`` (Continuous integration). ``make test`` runs the directed
 cases and the random seeds of ``dv/tests/cases/random_<build>.txt`` together, and every delivered
 word is PRBS-checked. A random case draws its link and its events in traffic from the seed (signal
 loss, saturation bursts, resets of either domain, register writes and commits, freeze, force and
 snapshots). In that run no ingress output sample of ``rails_optical`` was at the rails in either
 build, and ``cal_gain_write`` and ``snapshot_counts`` passed in both builds.
 
-.. list-table:: ``make test``, revision 22ad7ab
+.. list-table:: ``make test``, revision 5e249d8
    :header-rows: 1
 
    * - build
@@ -1792,16 +1843,18 @@ SER
 ~~~
 
 The SNR at SER 2e-4 is read from the points of ``make sweep`` around 2e-4, that is from
-``build/<build>/arx_sim --sweep snr=17.5:19.5:0.5 --channel flat --seed 1``, and on the optical
-channel from the same sweep with ``--channel optical`` (``make sweep CHANNEL=optical``). Every point
-used holds 400 errors, and every optical figure lies between the points at 18.5 and 19.0 dB. The
-flat channel is compared with theory, 0.75 erfc(sqrt(SNR/10)) = 18.225 dB. The optical channel is
-compared with the float model with one lane in 72 sampled for the small build and one in 144 for
-the large build (revision f07f5d7). The sweeps below were run on revision 691fafe, whose detector
-has the one-sided branch metric at clipped samples. On revision 3fd2891, before it, they gave 18.370,
-18.317, 18.934 and 18.876 dB in the order of the table.
+``build/<build>/arx_sim --sweep snr=15:22:0.5 --channel flat --seed 1``, and on the optical channel
+from the same sweep with ``--channel optical`` (``make sweep CHANNEL=optical``). Every point used
+holds 400 errors. The flat channel is compared with theory, 0.75 erfc(sqrt(SNR/10)) = 18.225 dB.
+The optical channel is compared with the float model with one lane in 72 sampled for the small
+build and one in 144 for the large build (revision f07f5d7). ``make sweep`` judges every channel
+against theory, so with ``CHANNEL=optical`` it reports the 0.2 dB target as missed and exits with an
+error, and the optical row is judged against the float model by hand. The sweeps below were run on
+revision 61e3a77. Earlier figures of the same RTL (18.370, 18.312, 18.913 and 18.839 dB, on a
+revision that is not in this history) were read from sweeps over 17.5 to 19.5 dB, whose points draw
+other noise.
 
-.. list-table:: SNR at SER 2e-4, ``make sweep``, revision 691fafe
+.. list-table:: SNR at SER 2e-4, ``make sweep``, revision 61e3a77
    :header-rows: 1
 
    * - channel
@@ -1812,23 +1865,23 @@ has the one-sided branch metric at clipped samples. On revision 3fd2891, before 
    * - flat
      - small
      - 18.225
-     - 18.370
-     - +0.145
+     - 18.345
+     - +0.120
    * - flat
      - large
      - 18.225
-     - 18.312
-     - +0.087
+     - 18.297
+     - +0.072
    * - optical
      - small
      - 18.710
-     - 18.913
-     - +0.203
+     - 18.915
+     - +0.205
    * - optical
      - large
      - 18.692
-     - 18.839
-     - +0.147
+     - 18.818
+     - +0.126
 
 ``make float-sweep CHANNEL=<channel>`` gives the float model's SNR at SER 2e-4 with adaptation and
 the detector. The sweeps were stopped once the points on both sides of 2e-4 had 400 errors, at
@@ -1850,10 +1903,10 @@ the detector. The sweeps were stopped once the points on both sides of 2e-4 had 
 and 150 ppm against the SER without jitter, over 3 million symbols with at least 526 errors per
 point. ``make jitter BUILD=small`` and ``BUILD=large`` run the flat channel, and the same runs with
 ``--channel`` and ``--snr 19.0`` give the other two channels. The runs below were made on revision
-691fafe. On revision 3fd2891, before the one-sided branch metric, the ratios were 1.09, 1.15 and
+61e3a77. On revision 3fd2891, before the one-sided branch metric, the ratios were 1.09, 1.15 and
 0.80 in the small build and 1.15, 1.11 and 0.99 in the large build, in the order of the table.
 
-.. list-table:: SER with jitter against SER without, ``make jitter``, revision 691fafe
+.. list-table:: SER with jitter against SER without, ``make jitter``, revision 61e3a77
    :header-rows: 1
 
    * - channel
@@ -1873,7 +1926,7 @@ point. ``make jitter BUILD=small`` and ``BUILD=large`` run the flat channel, and
      - 1.14
      - 1.08
 
-``make invariant`` (revision 8381fc1) found no disagreement between the sliding-block decisions and
+``make invariant`` (revision 61e3a77) found no disagreement between the sliding-block decisions and
 a full-length Viterbi on the model in 10 million symbols on each of its cases: flat, postcursor,
 optical, postcursor with rho at its cap, and optical at 1.2 times the gain with 14.5 percent of the
 samples clipped.
@@ -1890,9 +1943,11 @@ gain and offset put the peak at 153 to 155 LSB, up to 20 codes short of the expe
 the skew estimator's walk changed the calibration's trajectory.
 
 The rule costs SER where the clipping is mild. On the same samples of ``make invariant`` (10 million
-symbols per case, the full-length Viterbi given the clip sides or not):
+symbols per case), the one-sided column comes from revision 61e3a77 and the two-sided column from
+``make invariant`` on revision ab50e66, before the clip sides reached the model. That revision has no
+``optical_clip`` case, whose two-sided figure was not measured on a revision in this history.
 
-.. list-table:: Detector SER, two-sided and one-sided metric, ``make invariant``, revision 8381fc1
+.. list-table:: Detector SER, two-sided and one-sided metric, ``make invariant``, revisions ab50e66 and 61e3a77
    :header-rows: 1
 
    * - case
@@ -1909,13 +1964,13 @@ symbols per case, the full-length Viterbi given the clip sides or not):
      - 8.391e-4
    * - optical_clip
      - 14.5 percent
-     - 7.852e-4
+     - not run
      - 8.089e-4
 
 At the top level the change lay within the spread between runs. ``arx_sim --channel postcursor
 --snr 19.0 --ppm 150 --pattern prbs31 --symbols 3000000 --seed 11 --eye off``, with 12.6 percent of
 the ADC samples at the rails, gave a detector SER of 6.736e-4 (small) and 6.858e-4 (large) on
-revision 4131317 and 6.572e-4 and 6.905e-4 on revision 691fafe, whose calibration also has the skew
+revision 4131317 and 6.572e-4 and 6.905e-4 on revision 61e3a77, whose calibration also has the skew
 walk.
 
 Cold start to data valid
@@ -1924,7 +1979,7 @@ Cold start to data valid
 Every cold start begins at a random phase, with offsets up to 6 LSB, a gain spread and
 skews up to 0.05 UI. The table gives the range
 over the ``cold_*``, ``flock_tone_*`` and ``jitter_*`` cases of each condition, with the detector on
-unless stated, on revision 4131317. On the release revision 22ad7ab the latest data valid over the
+unless stated, on revision 4131317. On revision 5e249d8 the latest data valid over the
 same cases came at 34,022 cycles in the small build (``flock_tone_postcursor_plus_det_off``) and at
 31,095 in the large build (``cold_gain_half_postcursor``, half the analog gain), and the table was
 not drawn up again.
@@ -2139,7 +2194,7 @@ flight. Five snapshots in traffic were compared in each build, and every one and
 end of the run were exact (revision 94be129). The counts are also exact in every case run with the
 model.
 
-``single_level_long`` (``make test-top-long``, revision 691fafe) runs 60,000 cycles of a single
+``single_level_long`` (``make test-top-long``, revision 61e3a77) runs 60,000 cycles of a single
 level on the flat channel at +150 ppm with the case's own seed. The phase drifted by 0.0156 UI in
 the small build and by less than 0.0001 UI in the large build, with no error or slip (0.0156 UI in
 both builds on revision 0e2a630). The other three cases of ``make test-top-long``
@@ -2161,11 +2216,11 @@ takes the window peak to the rails and the step would take back the written gain
 the flat run after the write ended at a signal scale of 92 in the small build (revision 94be129), so
 it no longer measured the higher scale. The signal scale in the tables is that of the targets read
 at the end of each run, half the sum of the outer targets' magnitudes. The runs of both builds were
-made with the command lines of ``make grades`` on the simulators of revision 691fafe, all eight at
-once on the shared host, and took under 15 minutes. The runs of revision 658b24e, before the one-sided
+made with ``make grades`` on revision 61e3a77, four runs at a time in each build on the shared host,
+and took under 3 minutes per build. The runs of revision 658b24e, before the one-sided
 branch metric, met the order too.
 
-.. list-table:: ``make grades BUILD=small``, revision 691fafe
+.. list-table:: ``make grades BUILD=small``, revision 61e3a77
    :header-rows: 1
 
    * - channel
@@ -2288,7 +2343,7 @@ branch metric, met the order too.
      - 8,369
      - 4.79e-4
 
-.. list-table:: ``make grades BUILD=large``, revision 691fafe
+.. list-table:: ``make grades BUILD=large``, revision 61e3a77
    :header-rows: 1
 
    * - channel
@@ -2484,16 +2539,22 @@ ccache with paths taken relative to the tree, in ``build/.ccache``, so a mutant 
 object that its change leaves alone from the clean build. Each step prints
 its own time, and the run fails at the first step that fails.
 
-A run of revision 739e2ad, whose code is that of the release revision 22ad7ab and of the present
-revision, in a clean clone with an empty ``HOME`` on the eight cores (``nproc`` gave 8), beside a
-layout and ``make test-random-long``, passed every step in 2,170 s: lint 392 s, with ``make
-test-build-all`` beside it ending 629 s after the start, test of the small build 258 s (119 of 119
-cases), test of the large build 281 s (111 of 111), elab 134 s, formal 23 s, model-checks 14 s,
-coverage-build 230 s, coverage 189 s (100.0 percent of 1,711 lines, 99.3 percent of 716 branches, 40
-of 40 cover points) and mutants 583 s (34 of 35 rows killed, M22 waived as equivalent). A first run
-of the same code (revision 22ad7ab) passed lint, both test steps, elab, formal and model-checks and
-stopped at coverage-build, because the host's disk had filled with the build folders of earlier
-runs. It was not a failure of the code, and the run above was made after the disk was cleared.
+A run of revision 2ae0807, which adds the 200G build to the release, in a clean clone with an empty
+``HOME`` on the eight cores (``nproc`` gave 8), beside three layouts, passed every step in 2,605 s:
+lint 849 s (the three builds), with ``make test-build-all`` beside it ending at the same time, test of
+the small build 155 s (119 of 119 cases), test of the large build 327 s (111 of 111), the unit
+testbenches at 288 lanes 4 s (15 of 15 runs, built during lint), elab 335 s, formal 22 s,
+model-checks 9 s, coverage-build 366 s, coverage 278 s (100.0 percent of 1,712 lines, 99.3 percent of
+718 branches, 40 of 40 cover points) and mutants 626 s (34 of 35 rows killed, M22 waived as
+equivalent).
+
+A run of revision 5e249d8, the RTL of the release, in a clean clone with an empty ``HOME``, pinned
+to four cores (``nproc`` gave 4) beside the whole-block synthesis, four layouts and the gate-level
+runs, passed lint, both test steps (119 of 119 and 111 of 111), elab, formal and model-checks, and
+stopped in coverage, because the adaptation and monitor testbenches, new in that revision, wrote no
+coverage data and the count of data files fell short. Revision 61e3a77 binds the coverage writer to
+both, and its ``make coverage`` and ``make mutants`` in the same clone passed (100.0 percent of
+lines, 99.3 percent of branches, 40 of 40 cover points; 34 of 35 mutants killed, M22 waived).
 
 A run of revision 4131317 in a clean clone with an
 empty ``HOME`` and no standard input, on six of the eight cores (``nproc`` gave 6) beside the

@@ -303,7 +303,7 @@ whether that test or run has been done on the design as it stands.
        test-random-long`` and the drift phases of the clock-loop testbench
      - run (revision 3fd2891): the twelve cold starts reach data valid in 20,341 to 34,022 cycles in
        the small build and 21,365 to 27,509 in the large build, and ``make test-random-long
-       BUILD=small`` passes all 48 seeds, ``random_long_04`` among them. On revision 22ad7ab the
+       BUILD=small`` passes all 48 seeds, ``random_long_04`` among them. On revision 61e3a77 the
        long list passes all 48 seeds in both builds. A lock at a steady wrong rate is still
        accepted (known issues)
    * - T9

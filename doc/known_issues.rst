@@ -14,8 +14,8 @@ Features not yet built
    * - item
      - reason and effect
    * - ``make pnr`` passing
-     - Every unit has passed its own ``make pnr-<unit>`` and the layout check on the release RTL,
-       but never in one ``make pnr`` call, because the host's memory holds two large routers beside
+     - Every unit but ``arx_mlse`` has passed its own ``make pnr-<unit>`` and the layout check on the
+       release RTL, but never in one ``make pnr`` call, because the host's memory holds two large routers beside
        other work and the units take about ten hours one after another (build document, Layout
        results).
    * - 200G suite and targets
@@ -35,6 +35,11 @@ Features not yet built
      - The lint, elaboration (7.4 GB, about 5 minutes) and unit runs at 288 lanes were added to CI
        after the two-core run of revision 685ce77 (86 minutes), and the two-core time has not been
        measured again.
+   * - layout of ``arx_mlse`` on the release RTL
+     - Both runs of ``make pnr-arx_mlse`` on the release RTL were stopped in detailed routing by the
+       host's out-of-memory killer while CI builds ran beside them. The table's row is of revision
+       45d2275, before the clip flags in the sample lines and the one-sided branch metric, which
+       added about 6 percent to each decoder in ``make synth`` (build document, Layout results).
    * - relative branch-metric scale
      - The detector's branch-metric clip (63) and shift (4) are absolute (microarchitecture,
        Branch-metric scale), so above a signal scale of about 95 the reliability grades are lower
@@ -95,19 +100,19 @@ Targets and tests
        background gain step's window count at its top value and the calibration's mean magnitude at
        255 (verification plan, Code coverage).
    * - detector area
-     - 1,780,376 cells at 144 lanes (``make synth``, revision 691fafe), above the plan's 0.6 to
+     - 1,780,376 cells at 144 lanes (``make synth``, revision 5e249d8), above the plan's 0.6 to
        1.5 M, mostly because the hierarchical flow keeps the add-compare-select steps as modules
        (build document, Detector area). The clip flags in the sample lines and the one-sided branch
        metric added 98,466 cells. A flow that keeps only the decoder would need its own
        timing run, which has not been made.
    * - equalizer area
-     - 624,546 cells at 144 lanes (``make synth``, revision 691fafe), about 174,500 above the plan's
+     - 624,546 cells at 144 lanes (``make synth``, revision 5e249d8), about 174,500 above the plan's
        0.25 to 0.45 M, because a full adder maps to three cells with the flow's adder map off (build
        document, Equalizer area).
    * - calibration area
-     - ``arx_tical`` is 170,514 cells at 144 lanes (``make synth``, revision 691fafe), with the
+     - ``arx_tical`` is 177,858 cells at 144 lanes (``make synth``, revision 5e249d8), with the
        peak-target common gain and the copies of its settings per group of slices. The units other
-       than the detector and the equalizer come to 867,824 cells against the plan's 0.2 M, the two
+       than the detector and the equalizer come to 875,524 cells against the plan's 0.2 M, the two
        slicers (2 x 170,696) and the ingress (142,134) being the largest.
    * - 144-lane detector testbench
      - Not in CI, because it takes about half an hour to compile. The detector testbench runs at 72
@@ -121,7 +126,7 @@ Targets and tests
      - The proof covers the step at two states, as the requirements ask. The four-state step was
        undecided after ten minutes and is not in the target.
    * - slew and capacitance limits at block inputs
-     - ``make synth`` (revision 691fafe) finds no pin over the 320 ps slew limit and no driver over
+     - ``make synth`` (revision 5e249d8) finds no pin over the 320 ps slew limit and no driver over
        its capacitance limit except on the reset nets, which are waived from both limits because
        synthesis leaves them unbuffered and layout buffers them (build document, Results).
    * - pessimism of hierarchical timing

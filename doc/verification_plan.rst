@@ -1684,11 +1684,11 @@ random test stays in its list and is named in the known-failing list like a dire
    * - ``make test-random-long BUILD=small`` and ``BUILD=large``
      - 48 (3001 to 3048)
      - 2,000,000
-     - all 48 pass in both builds on revision 22ad7ab, ``random_long_04`` among them, two at a
-       time beside a CI run and a layout (the case lines of ``make test-random-long`` run by its
-       script on the simulators of that revision). On revision 691fafe ``random_long_29`` failed in
-       the large build, because the harness took a ``CTRL`` read that the next ``presetn`` pulse
-       abandoned as a read of 0 (Random top-level tests, ``reset-p``).
+     - all 48 pass in both builds on revision 61e3a77, ``random_long_04`` among them, two at a
+       time beside a CI run and the layouts (``make test-random-long TOP_JOBS=2``). Before the
+       harness fix of revision 3e3762b ``random_long_29`` failed in the large build, because the
+       harness took a ``CTRL`` read that the next ``presetn`` pulse abandoned as a read of 0
+       (Random top-level tests, ``reset-p``).
 
 Cover points
 ------------
@@ -1844,7 +1844,7 @@ exclusion with its reason.
 The coverage data holds no cover point of the test plan, because the checkers have no ``cover
 property`` and no covergroup, so the cover points are checked from the logs as described above.
 
-.. list-table:: ``make coverage`` of revision 22ad7ab, 33 unit testbench runs and the 119 top-level cases of the small build
+.. list-table:: ``make coverage`` of revision 61e3a77, 39 unit testbench runs and the 119 top-level cases of the small build
    :header-rows: 1
    :widths: 20 40 40
 
@@ -1852,8 +1852,8 @@ property`` and no covergroup, so the cover points are checked from the logs as d
      - lines
      - branches
    * - ``adapt``
-     - 250 of 250
-     - 111 of 112
+     - 251 of 251
+     - 113 of 114
    * - ``mon``
      - 158 of 158
      - 73 of 76
@@ -1864,8 +1864,8 @@ property`` and no covergroup, so the cover points are checked from the logs as d
      - all
      - all
    * - whole design
-     - 1,711 of 1,711 (100.0 percent)
-     - 711 of 716 (99.3 percent)
+     - 1,712 of 1,712 (100.0 percent)
+     - 713 of 718 (99.3 percent)
 
 All 40 cover point rows are hit.
 

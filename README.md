@@ -36,6 +36,7 @@ with a C++ Verilator testbench, a bit-exact C++ model and a NumPy/SciPy floating
 | PRBS7/15/31 checkers, histograms, SNR, pseudo-error, disagreement and saturation counts (arx_mon) | built |
 | APB4 register file with shadow sets, snapshots, indirect reads, interrupts and per-domain resets (arx_csr) | built |
 | C register header `sw/arx_rx_regs.h`, generated from `sw/regmap.tsv` by `sw/gen_regs.py` | built |
+| 200G build of 288 lanes (`BUILD=200g`): slew limit, resets and lane draws for 288 lanes, lint, elaboration and unit testbenches | partly built, top-level suite and timing not yet run |
 
 The known-issues list (`doc/known_issues.rst`) has every missing feature, failing test and missed
 target.
@@ -43,51 +44,51 @@ target.
 ## Measured results
 
 SER is that of the delivered data (`m_rx_data`, decided by the sequence detector) against the
-transmitted symbols. Each row names the revision it was measured on. The rows of `make test` come from
-the run of `bash .ci/run` on the release revision (22ad7ab), and the RTL of revision 691fafe is that of
-the release apart from blank space in two files. The build document gives the figures behind each
-row (Top-level measurements, SER, Reliability grades and Continuous integration).
+transmitted symbols. Each row names the revision it was measured on. Revisions 5e249d8 and the
+release revision 61e3a77 hold the same RTL, harness and models, and 61e3a77 adds the coverage data
+of two unit testbenches. The build document gives the figures behind each row (Top-level
+measurements, SER, Reliability grades and Continuous integration).
 
 | target | required | measured | make target | revision |
 |---|---|---|---|---|
-| SNR at SER 2e-4, flat channel, small build | within 0.2 dB of theory, 18.225 dB | 18.370 dB | `make sweep BUILD=small` | 691fafe |
-| SNR at SER 2e-4, flat channel, large build | within 0.2 dB of theory, 18.225 dB | 18.312 dB | `make sweep BUILD=large` | 691fafe |
-| SNR at SER 2e-4, optical channel, small build | within 0.3 dB of the float model, 18.710 dB | 18.913 dB | `make sweep BUILD=small CHANNEL=optical` | 691fafe |
-| SNR at SER 2e-4, optical channel, large build | within 0.3 dB of the float model, 18.692 dB | 18.839 dB | `make sweep BUILD=large CHANNEL=optical` | 691fafe |
-| SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm against no jitter, worst of the flat, optical and strong-postcursor channels, small build | at most 2 | 1.15 | `make jitter BUILD=small` and its `--channel` runs | 691fafe |
-| SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm against no jitter, worst of the flat, optical and strong-postcursor channels, large build | at most 2 | 1.15 | `make jitter BUILD=large` and its `--channel` runs | 691fafe |
-| cold start to data valid, worst case, small build | within 60,000 cycles | 34,022 cycles | `make test BUILD=small` (`cold_*`, `flock_tone_*`, `jitter_*`) | 22ad7ab |
-| cold start to data valid, worst case, large build | within 60,000 cycles | 31,095 cycles | `make test BUILD=large` (`cold_*`, `flock_tone_*`, `jitter_*`) | 22ad7ab |
-| bits per cycle from data valid on, no gap, loss or duplicate, small build | 144 | met | `make test BUILD=small` (`prbs_wraps`, `commit_*`) | 22ad7ab |
-| bits per cycle from data valid on, no gap, loss or duplicate, large build | 288 | met | `make test BUILD=large` (`prbs_wraps`, `commit_*`) | 22ad7ab |
-| directed and random top-level cases, small build | every case passes | 119 of 119 | `make test BUILD=small` | 22ad7ab |
-| directed and random top-level cases, large build | every case passes | 111 of 111 | `make test BUILD=large` | 22ad7ab |
-| equalizer, corrected word, detector output, reliability and decoded bits against the bit-exact model | exact | exact | `make test` (`model_match`, `commit_traffic`, unit testbenches) | 22ad7ab |
-| sliding-block decisions against a full-length Viterbi, 10 million symbols per case | under 1e-5 | 0 | `make invariant` | 8381fc1 |
-| phase drift over a 60,000-cycle single-level run, flat channel, +150 ppm, worst build | clock loop holds, no error | 0.0156 UI | `make test-top-long` (`single_level_long`) | 691fafe |
-| register writes, commits, forces and resets of either domain in traffic | no gap, loss or duplicate | met in both builds | `make test` (`reg_traffic`, `commit_fields`, `commit_data_fields`, `force_*_traffic`, `reset_*`) | 22ad7ab |
-| the block's PRBS error count against the harness count | equal | equal | `make test` (`prbs_noise`) | 22ad7ab |
-| samples at the 8-bit rails, ingress output against the ADC, optical channel | no higher | none at the ingress in both builds | `make test` (`rails_optical`) | 22ad7ab |
-| samples at the rails at half the analog gain, from 10,240 cycles after a fall of the SNR or a rise of the gain | no higher | none in both builds, with a gain step after the fall | `make test` (`rails_optical_half_low_snr`, `rails_optical_ramp`) | 22ad7ab |
-| a gain of 1.25 written in traffic (`CAL_SCALE.FACTOR` 320, `COMMAND.GAIN_WRITE`) | exact, no error, gap or slip | met in both builds | `make test` (`cal_gain_write`, `cal_gain_refused`) | 22ad7ab |
-| monitor counters in a snapshot against the testbench's counts | exact | exact in both builds | `make test` (`snapshot_counts`) | 22ad7ab |
-| line coverage of the RTL, small build | 90 percent | 100.0 percent | `make coverage` | 22ad7ab |
-| branch coverage of the RTL, small build | 90 percent | 99.3 percent | `make coverage` | 22ad7ab |
-| cover points of the verification plan | every cover point | 40 of 40 | `make coverage` | 22ad7ab |
-| SER per reliability grade (`m_rx_rel`), flat channel at 16.0 dB and optical at 16.5 dB, nominal gain and after a gain write of 1.25 | a higher grade never has a higher SER | met in both builds | `make grades` | 691fafe |
+| SNR at SER 2e-4, flat channel, small build | within 0.2 dB of theory, 18.225 dB | 18.345 dB | `make sweep BUILD=small` | 61e3a77 |
+| SNR at SER 2e-4, flat channel, large build | within 0.2 dB of theory, 18.225 dB | 18.297 dB | `make sweep BUILD=large` | 61e3a77 |
+| SNR at SER 2e-4, optical channel, small build | within 0.3 dB of the float model, 18.710 dB | 18.915 dB | `make sweep BUILD=small CHANNEL=optical` | 61e3a77 |
+| SNR at SER 2e-4, optical channel, large build | within 0.3 dB of the float model, 18.692 dB | 18.818 dB | `make sweep BUILD=large CHANNEL=optical` | 61e3a77 |
+| SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm against no jitter, worst of the flat, optical and strong-postcursor channels, small build | at most 2 | 1.15 | `make jitter BUILD=small` and its `--channel` runs | 61e3a77 |
+| SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm against no jitter, worst of the flat, optical and strong-postcursor channels, large build | at most 2 | 1.15 | `make jitter BUILD=large` and its `--channel` runs | 61e3a77 |
+| cold start to data valid, worst case, small build | within 60,000 cycles | 34,022 cycles | `make test BUILD=small` (`cold_*`, `flock_tone_*`, `jitter_*`) | 5e249d8 |
+| cold start to data valid, worst case, large build | within 60,000 cycles | 31,095 cycles | `make test BUILD=large` (`cold_*`, `flock_tone_*`, `jitter_*`) | 5e249d8 |
+| bits per cycle from data valid on, no gap, loss or duplicate, small build | 144 | met | `make test BUILD=small` (`prbs_wraps`, `commit_*`) | 5e249d8 |
+| bits per cycle from data valid on, no gap, loss or duplicate, large build | 288 | met | `make test BUILD=large` (`prbs_wraps`, `commit_*`) | 5e249d8 |
+| directed and random top-level cases, small build | every case passes | 119 of 119 | `make test BUILD=small` | 5e249d8 |
+| directed and random top-level cases, large build | every case passes | 111 of 111 | `make test BUILD=large` | 5e249d8 |
+| equalizer, corrected word, detector output, reliability and decoded bits against the bit-exact model | exact | exact | `make test` (`model_match`, `commit_traffic`, unit testbenches) | 5e249d8 |
+| sliding-block decisions against a full-length Viterbi, 10 million symbols per case | under 1e-5 | 0 | `make invariant` | 61e3a77 |
+| phase drift over a 60,000-cycle single-level run, flat channel, +150 ppm, worst build | clock loop holds, no error | 0.0156 UI | `make test-top-long` (`single_level_long`) | 5e249d8 |
+| register writes, commits, forces and resets of either domain in traffic | no gap, loss or duplicate | met in both builds | `make test` (`reg_traffic`, `commit_fields`, `commit_data_fields`, `force_*_traffic`, `reset_*`) | 5e249d8 |
+| the block's PRBS error count against the harness count | equal | equal | `make test` (`prbs_noise`) | 5e249d8 |
+| samples at the 8-bit rails, ingress output against the ADC, optical channel | no higher | none at the ingress in both builds | `make test` (`rails_optical`) | 5e249d8 |
+| samples at the rails at half the analog gain, from 10,240 cycles after a fall of the SNR or a rise of the gain | no higher | none in both builds, with a gain step after the fall | `make test` (`rails_optical_half_low_snr`, `rails_optical_ramp`) | 5e249d8 |
+| a gain of 1.25 written in traffic (`CAL_SCALE.FACTOR` 320, `COMMAND.GAIN_WRITE`) | exact, no error, gap or slip | met in both builds | `make test` (`cal_gain_write`, `cal_gain_refused`) | 5e249d8 |
+| monitor counters in a snapshot against the testbench's counts | exact | exact in both builds | `make test` (`snapshot_counts`) | 5e249d8 |
+| line coverage of the RTL, small build | 90 percent | 100.0 percent | `make coverage` | 61e3a77 |
+| branch coverage of the RTL, small build | 90 percent | 99.3 percent | `make coverage` | 61e3a77 |
+| cover points of the verification plan | every cover point | 40 of 40 | `make coverage` | 61e3a77 |
+| SER per reliability grade (`m_rx_rel`), flat channel at 16.0 dB and optical at 16.5 dB, nominal gain and after a gain write of 1.25 | a higher grade never has a higher SER | met in both builds | `make grades` | 61e3a77 |
 
 ## Synthesis
 
 | unit of arx_top, large build, slow corner (ASAP7 WC, 2,711 ps) | cells | worst setup slack, ps | make target |
 |---|---|---|---|
-| arx_top, whole block, hierarchical timing | 3,273,013 | +476 | `make synth` |
-| u_adapt (arx_adapt) | 38,177 | +1,046 | `make synth` |
+| arx_top, whole block, hierarchical timing | 3,280,446 | +476 | `make synth` |
+| u_adapt (arx_adapt) | 38,266 | +1,065 | `make synth` |
 | u_cdr (arx_cdr) | 44,702 | +476 | `make synth` |
 | u_csr.u_apb (arx_csr_apb) | 12,746 | +7,471 | `make synth` |
-| u_csr.u_rx (arx_csr_rx) | 11,876 | +2,076 | `make synth` |
+| u_csr.u_rx (arx_csr_rx) | 11,876 | +2,106 | `make synth` |
 | u_decode (arx_decode) | 3,171 | +2,345 | `make synth` |
 | u_ffe (arx_ffe) | 624,546 | +1,290 | `make synth` |
-| u_ingress (arx_ingress) | 142,134 | +1,104 | `make synth` |
+| u_ingress (arx_ingress) | 142,134 | +1,103 | `make synth` |
 | u_mlse (arx_mlse) | 1,780,376 | +916 | `make synth` |
 | u_mon (arx_mon) | 20,901 | +1,465 | `make synth` |
 | u_retime (arx_retime) | 67,792 | +1,173 | `make synth` |
@@ -95,10 +96,10 @@ row (Top-level measurements, SER, Reliability grades and Continuous integration)
 | u_slicer (arx_slicer) | 170,696 | +852 | `make synth` |
 | u_slicer_final (arx_slicer) | 170,696 | +852 | `make synth` |
 | u_table (arx_table) | 9,366 | +1,383 | `make synth` |
-| u_tical (arx_tical) | 170,514 | +1,236 | `make synth` |
+| u_tical (arx_tical) | 177,858 | +1,236 | `make synth` |
 
-Every row comes from one run of `make synth` on revision 691fafe, whose RTL is that of the present
-revision apart from blank space in two files. `make synth` checks setup only, and times every
+Every row comes from one run of `make synth` on revision 5e249d8, whose RTL is that of the release.
+`make synth` checks setup only, and times every
 repeated block alone against its timing model at the top. The slack of a unit is the worse of its
 paths at the top and inside its repeated blocks. `u_ffe` counts its 16 lane groups and its word
 module, and `u_tical` its 36 slices, its common logic and its skew estimator. No model pin is over
@@ -110,56 +111,78 @@ the figures of earlier runs.
 
 The table gives the layout of the small build, unit by unit. A unit is laid out whole (72 lanes)
 unless the size column says otherwise. Slack is in ps at the slow (WC) and fast (BC) corners, with
-2,711 ps on `clk`. The revision column gives the RTL and flow settings of each row, and the RTL of
-every unit in the table is that of the present revision.
+2,711 ps on `clk`. The revision column gives the RTL and flow settings of each row. The RTL of every
+unit in the table is that of the release, except `arx_mlse`, whose row is of the RTL before the clip
+flags (known issues).
 
 | unit | size | cells | area, um2 | setup WC | hold WC | setup BC | hold BC | routed, DRC | revision | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
-| arx_seq | whole | 5,113 | 627.0 | +832.5 | +21.0 | +1,246.5 | +47.1 | every net, 0 | db14ced | `make pnr-arx_seq` |
+| arx_seq | whole | 5,113 | 627.0 | +832.5 | +21.0 | +1,246.5 | +47.1 | every net, 0 | 9b8cb11 | `make pnr-arx_seq` |
 | arx_decode | whole | 2,104 | 282.3 | +1,762.6 | +9.6 | +1,939.4 | +68.4 | every net, 0 | fb03068, corner step of 60fa3a2 | `make pnr-arx_decode` |
 | arx_ingress | `LANES 4` | 4,772 | 541.1 | +762.4 | +42.9 | +1,503.7 | +49.9 | every net, 0 | dd572d0 | `make pnr-arx_ingress` |
 | arx_slicer | `LANES 8` | 8,588 | 995.7 | +1,073.5 | +38.1 | +1,617.1 | +43.9 | every net, 0 | dd572d0 | `make pnr-arx_slicer` |
 | arx_table | whole | 9,854 | 1,306.8 | +1,056.7 | +60.4 | +1,908.3 | +55.7 | every net, 0 | 94be129 | `make pnr-arx_table` |
 | arx_mon | whole | 14,496 | 3,180.9 | +1,203.3 | +46.8 | +1,813.8 | +17.3 | every net, 0 | 3fd2891 | `make pnr-arx_mon` |
-| arx_adapt | whole | 24,342 | 2,988.2 | +687.2 | +40.7 | +1,210.3 | +29.2 | every net, 0 | db14ced | `make pnr-arx_adapt` |
-| arx_csr | whole | 18,416 | 2,511.1 | +769.0 | +13.3 | +1,149.6 | +28.9 | every net, 0 | 8961eb0 | `make pnr-arx_csr` |
+| arx_adapt | whole | 23,907 | 2,956.8 | +657.6 | +32.1 | +1,250.3 | +33.7 | every net, 0 | 5e249d8 | `make pnr-arx_adapt` |
+| arx_csr | whole | 18,416 | 2,511.1 | +769.0 | +13.3 | +1,149.6 | +28.9 | every net, 0 | 5e249d8 | `make pnr-arx_csr` |
 | arx_cdr | whole | 28,895 | 3,429.4 | +185.6 | +44.3 | +1,239.1 | +44.3 | every net, 0 | 15ddeaa | `make pnr-arx_cdr` |
-| arx_retime | `LANES 8` | 22,459 | 2,882.3 | +880.2 | +28.7 | +1,586.1 | +22.4 | every net, 0 | 6590d09 | `make pnr-arx_retime` |
+| arx_retime | `LANES 8` | 22,459 | 2,882.3 | +880.2 | +28.7 | +1,586.1 | +22.4 | every net, 0 | 5e249d8 | `make pnr-arx_retime` |
 | arx_tical_slice | `PER_SLICE 2 PER_LOG 1` | 3,510 | 449.5 | +968.3 | +17.2 | +1,293.6 | +51.4 | every net, 0 | 8b4a86e | `make pnr-arx_tical_slice` |
-| arx_tical_common | `LANES 72 PER_LOG 1` | 11,569 | 1,552.4 | +775.5 | +28.3 | +1,429.8 | +29.2 | every net, 0 | 6590d09 | `make pnr-arx_tical_common` |
-| arx_tical_skew | whole | 24,934 | 3,719.1 | +1,115.0 | +50.7 | +1,698.4 | +38.9 | every net, 0 | bd74a45 | `make pnr-arx_tical_skew` |
+| arx_tical_common | `LANES 72 PER_LOG 1` | 11,569 | 1,552.4 | +775.5 | +28.3 | +1,429.8 | +29.2 | every net, 0 | 5e249d8 | `make pnr-arx_tical_common` |
+| arx_tical_skew | whole | 24,934 | 3,719.1 | +1,115.0 | +50.7 | +1,698.4 | +38.9 | every net, 0 | 5e249d8 | `make pnr-arx_tical_skew` |
 | arx_ffe_group | `GROUP_LANES 3` | 12,976 | 1,841.7 | +1,260.0 | +19.9 | +1,740.7 | +69.2 | every net, 0 | d45b5f9, corner step of 60fa3a2 | `make pnr-arx_ffe_group` |
 | arx_ffe_word | `LANES 72 GROUP_LANES 9` | 3,749 | 513.4 | +1,375.2 | +19.4 | +1,799.1 | +37.4 | every net, 0 | c3b962a | `make pnr-arx_ffe_word` |
-| arx_mlse | `LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1` | 34,833 | 4,512.7 | +802.7 | +58.0 | +1,575.2 | +25.2 | every net, 0 | 691fafe | `make pnr-arx_mlse` |
+| arx_mlse | `LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1` | 34,254 | 4,438.6 | +713.0 | +54.4 | +1,516.6 | +23.2 | every net, 0 | 45d2275, RTL before the clip flags | `make pnr-arx_mlse` |
 
-Every unit has passed its own target and `make pnr-check`, up to five units at a time and not in one
-`make pnr` call (known issues). The equalizer is laid out through its lane group and its word module,
-and the calibration through its repeated slice, its common logic and its skew estimator, which
-together hold all of their logic.
+Every unit has passed its own target and `make pnr-check`, up to three units at a time and not in
+one `make pnr` call (known issues). The equalizer is laid out through its lane group and its word
+module, and the calibration through its repeated slice, its common logic and its skew estimator,
+which together hold all of their logic.
 
 ## Release 1.0
 
-Release 1.0 is the RTL, testbench and scripts of revision 22ad7ab, and later revisions change documents
-only. The table lists what was run for it, and every run passed.
+Release 1.0 is the RTL, testbench and scripts of revision 61e3a77. Revision 5e249d8 holds the same
+RTL, harness and models, and 61e3a77 adds the coverage data of the adaptation and monitor
+testbenches. Later revisions add the 200G build, which leaves the logic of the small and large builds
+unchanged (200G build, below). The table lists what was run for the release.
 
 | run | revision | result |
 |---|---|---|
-| `bash .ci/run` in a clean clone with an empty `HOME`: lint, `make test` of both builds, elab, formal, model checks, coverage and mutants | 22ad7ab | passed in 36 minutes on eight cores |
-| `make synth`, large build, hierarchical timing at the slow corner | 691fafe | worst setup slack +476 ps, no slew or capacitance miss outside the reset nets |
-| `make pnr-<unit>` and `make pnr-check` for every unit of `make pnr` | table above | every net routed, no DRC violation, positive slack at both corners |
-| `make gate-synth`, `make gate-reset` and `make gate-sim` at 36 lanes | 691fafe | every control output known after reset, data valid at cycle 25,461 with no error |
-| `make sweep`, `make jitter`, `make grades` and `make test-top-long` in both builds | 691fafe | targets met |
-| `make test-random-long` in both builds | 22ad7ab | 48 of 48 seeds in each build |
-| `make invariant` and `make formal-equiv` | 8381fc1 and 8961eb0 | passed |
+| `bash .ci/run` in a clean clone with an empty `HOME`: lint, `make test` of both builds, elab, formal and model checks | 5e249d8 | passed; its coverage step stopped because the two new testbenches wrote no coverage data |
+| `make coverage` and `make mutants` in the same clone | 61e3a77 | 100.0 percent of lines, 99.3 percent of branches, 40 of 40 cover points; 34 of 35 mutants killed, M22 waived as equivalent |
+| `make synth`, large build, hierarchical timing at the slow corner | 5e249d8 | worst setup slack +476 ps, no slew or capacitance miss outside the reset nets |
+| `make pnr-<unit>` and `make pnr-check` for every unit of `make pnr` | table above | every net routed, no DRC violation and positive slack at both corners in every row; the row of `arx_mlse` is of the RTL before the clip flags |
+| `make gate-synth`, `make gate-reset` and `make gate-sim` at 36 lanes | 5e249d8 | every control output known after reset, data valid at cycle 25,461 with no error |
+| `make sweep`, `make jitter`, `make grades` and `make test-top-long` in both builds | 61e3a77 | targets met |
+| `make test-random-long` in both builds | 61e3a77 | 48 of 48 seeds in each build |
+| `make invariant` and `make formal-equiv` | 61e3a77 | no disagreement in 10 million symbols per case; M38 and M44 proved equivalent |
 
-The RTL of revision 691fafe is that of the release apart from blank space in `arx_top.v` and
-`arx_retime.v` (`git diff -w` shows no change), and the RTL of every unit in the layout table is that
-of the release. Not run for the release: one `make pnr` call over every unit (each unit was routed on
-its own, and in sequence they take about ten hours on this host), `bash .ci/run` pinned to two
-cores (86 minutes on revision 685ce77, with three large-build cases fewer), gate-level runs at 72 or
-144 lanes (beyond the host's memory) and the 144-lane detector testbench (outside CI). The
-known-issues list names every miss, and none of its items is a corruption of delivered data or a
-hang.
+Not run for the release: one `make pnr` call over every unit (each unit was routed on its own, and
+in sequence they take about ten hours on this host), `bash .ci/run` pinned to two cores (86 minutes
+on revision 685ce77), gate-level runs at 72 or 144 lanes (beyond the host's memory) and the
+144-lane detector testbench (outside CI). The CI run of revision 5e249d8 shared the host with the
+layouts and the synthesis and gives no CI time. The layout of `arx_mlse` on the release RTL did not finish (known issues). The known-issues list names every miss, and none
+of its items is a corruption of delivered data or a hang.
+
+## 200G build
+
+`BUILD=200g` selects a third build of the same RTL: 288 lanes at 106.25 GBd, 576 bits per cycle and
+16 decoders, with rx_clk unchanged. What only the 200G build needs takes its present value at 72 and
+144 lanes: the phase-code slew limit (8 codes per cycle at 288 lanes, 4 below), the monitor's 16-bit
+lane draw and the 200G resets of the register map. The changed units (clock loop, register file,
+monitors and the flag count) were checked equivalent to the release RTL at 72 and 144 lanes with
+Yosys's equivalence flow or eqy, and the top's one change, the slew-limit parameter of the clock
+loop's instance, by lint only (build document, 200G build). The build is not yet complete, and the
+known-issues list gives what is missing.
+
+| check | result | make target | revision |
+|---|---|---|---|
+| lint and elaboration at 288 lanes | pass | `make lint`, `make elab` | 2ae0807 |
+| clock-loop, register-file, slicer, adaptation and monitor testbenches at 288 lanes | 15 of 15 runs pass | `make test-unit BUILD=200g` | 2ae0807 |
+| float model, SNR at SER 2e-4, flat and optical channels | 18.257 and 18.737 dB | the command of `make float-sweep BUILD=200g` | bcff909 |
+| float model, jitter ratio at the 200G loop gains, flat, optical and strong postcursor | 1.88, 2.28 and 2.28 (required at most 2) | the command of `make jitter-study BUILD=200g`, one channel per run | bcff909 |
+| top-level suite (`top_200g.txt`, `random_200g.txt`) and the targets at 288 lanes | not run | `make test BUILD=200g` | - |
+| synthesis and timing of the 200G build | not built | - | - |
 
 ## Running
 
@@ -174,9 +197,11 @@ make -j"$jobs" lint && make -j"$jobs" test BUILD=small && make -j"$jobs" test BU
   && make -j"$jobs" coverage && make mutants MUTANT_JOBS="$jobs"
 ```
 
-`bash .ci/run` of the release revision 22ad7ab passed every step in 36 minutes on eight cores beside a
-layout. Pinned to two cores, the run of revision 685ce77, three large-build cases shorter, took 86
+`bash .ci/run` of revision 2ae0807 passed every step in 43 minutes on eight cores beside three
+layouts. Pinned to two cores, the run of revision 685ce77, with fewer cases and testbenches, took 86
 minutes (build document, Continuous integration).
+
+`make test BUILD=200g` builds the 288-lane simulator and runs the 200G suite outside CI.
 
 The simulator built by `make test` runs one link from cold start:
 
@@ -202,8 +227,8 @@ option line that repeats it.
 | `make pnr-<unit>`, `make pnr-check` | layout of one unit of the small build and the check of its reports |
 | `make gate-synth`, `make gate-sim`, `make gate-sim-rtl`, `make gate-reset`, `make gate-reset-logic`, `make gate-reset-yosys` | gate-level runs at 36 lanes |
 
-Layout and the gate-level runs are not part of CI. On revision 691fafe, whose RTL is that of the present
-revision, `make gate-sim` (a cold start of the 36-lane netlist to data valid with the PRBS checked)
+Layout and the gate-level runs are not part of CI. On revision 5e249d8, whose RTL is that of the
+release, `make gate-sim` (a cold start of the 36-lane netlist to data valid with the PRBS checked)
 and `make gate-reset` (the netlist from unknown state in Icarus, every control output known after
 reset) passed (build document, Gate-level runs). Tools: Verilator
 5.052, slang, Yosys with read_slang, SymbiYosys with Yices, Python 3 with NumPy and SciPy, and
