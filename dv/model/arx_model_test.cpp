@@ -466,7 +466,35 @@ struct Enumeration {
       if (k == steps) return;
     }
   }
+
+  // the path of least cost over every step, or none when another path ties with it
+  std::vector<int> unique_best() const {
+    long best = -1;
+    int ties = 0;
+    std::vector<int> best_path;
+    each([&](const std::vector<int>& path) {
+      const long c = cost(path, steps - 1);
+      if (best < 0 || c < best) {
+        best = c;
+        best_path = path;
+        ties = 0;
+      } else if (c == best) {
+        ++ties;
+      }
+    });
+    if (ties) best_path.clear();
+    return best_path;
+  }
 };
+
+// two expected-value tables of the nominal levels, each with its own drawn rho
+void nominal_tables(std::mt19937& rng, int16_t tables[2][16]) {
+  for (int b = 0; b < 2; ++b) {
+    int16_t level[4] = {-96, -32, 32, 96};
+    int16_t th[12];
+    arx::Model::expected_table(level, int16_t(int(rng() % 200) - 100), tables[b], th);
+  }
+}
 
 void test_branch_metric() {
   expect(arx::branch_metric(0, 0), 0, "bm 0");
@@ -587,20 +615,8 @@ void test_window_enumeration() {
     }
     uint8_t thr[3] = {uint8_t(rng() % 100), uint8_t(100 + rng() % 80), uint8_t(180 + rng() % 76)};
 
-    long best = -1;
-    int ties = 0;
-    std::vector<int> best_path;
-    e.each([&](const std::vector<int>& path) {
-      const long c = e.cost(path, steps - 1);
-      if (best < 0 || c < best) {
-        best = c;
-        best_path = path;
-        ties = 0;
-      } else if (c == best) {
-        ++ties;
-      }
-    });
-    if (ties) continue;
+    const std::vector<int> best_path = e.unique_best();
+    if (best_path.empty()) continue;
     ++unique;
 
     std::vector<int16_t> y16(e.y.begin(), e.y.end());
@@ -638,11 +654,7 @@ void test_viterbi_enumeration() {
   int unique = 0;
   for (int trial = 0; trial < 200; ++trial) {
     int16_t tables[2][16];
-    for (int b = 0; b < 2; ++b) {
-      int16_t level[4] = {-96, -32, 32, 96};
-      int16_t th[12];
-      arx::Model::expected_table(level, int16_t(int(rng() % 200) - 100), tables[b], th);
-    }
+    nominal_tables(rng, tables);
     Enumeration e{steps, std::vector<int>(steps), std::vector<const int16_t*>(steps)};
     std::vector<uint8_t> bank(steps);
     std::vector<int16_t> y16(steps);
@@ -652,20 +664,8 @@ void test_viterbi_enumeration() {
       e.y[t] = e.table[t][rng() % 16] + int(rng() % 61) - 30;
       y16[t] = int16_t(e.y[t]);
     }
-    long best = -1;
-    int ties = 0;
-    std::vector<int> best_path;
-    e.each([&](const std::vector<int>& path) {
-      const long c = e.cost(path, steps - 1);
-      if (best < 0 || c < best) {
-        best = c;
-        best_path = path;
-        ties = 0;
-      } else if (c == best) {
-        ++ties;
-      }
-    });
-    if (ties) continue;
+    const std::vector<int> best_path = e.unique_best();
+    if (best_path.empty()) continue;
     ++unique;
     const std::vector<uint8_t> dec = arx::viterbi_full(y16.data(), bank.data(), tables, steps);
     for (int t = 0; t < steps; ++t) expect(dec[t], best_path[t], "viterbi decision", t);
@@ -681,11 +681,7 @@ void test_viterbi_clipped() {
   int changed = 0;
   for (int trial = 0; trial < 300; ++trial) {
     int16_t tables[2][16];
-    for (int b = 0; b < 2; ++b) {
-      int16_t level[4] = {-96, -32, 32, 96};
-      int16_t th[12];
-      arx::Model::expected_table(level, int16_t(int(rng() % 200) - 100), tables[b], th);
-    }
+    nominal_tables(rng, tables);
     Enumeration e{steps, std::vector<int>(steps), std::vector<const int16_t*>(steps),
                   std::vector<int>(steps)};
     std::vector<uint8_t> bank(steps);
@@ -704,20 +700,8 @@ void test_viterbi_clipped() {
       y16[t] = int16_t(e.y[t]);
       clip[t] = int8_t(e.clip[t]);
     }
-    long best = -1;
-    int ties = 0;
-    std::vector<int> best_path;
-    e.each([&](const std::vector<int>& path) {
-      const long c = e.cost(path, steps - 1);
-      if (best < 0 || c < best) {
-        best = c;
-        best_path = path;
-        ties = 0;
-      } else if (c == best) {
-        ++ties;
-      }
-    });
-    if (ties) continue;
+    const std::vector<int> best_path = e.unique_best();
+    if (best_path.empty()) continue;
     ++unique;
     const std::vector<uint8_t> dec =
         arx::viterbi_full(y16.data(), bank.data(), tables, steps, clip.data());
