@@ -58,7 +58,7 @@ TEST_BUILDS = test-build-large test-build-small
 UNIT_BUILDS = unit-build-200g
 .PHONY: test-build test-build-all $(TEST_BUILDS) $(UNIT_BUILDS)
 
-test-build: $(BUILD_DIR)/arx_sim $(UNIT_DIR)/arx_model_test $(UNIT_BINARIES)
+test-build: $(BUILD_DIR)/arx_sim unit-build
 
 test-build-all: $(TEST_BUILDS) $(UNIT_BUILDS)
 
