@@ -159,8 +159,11 @@ syn_variable = $(SYN_FLOW) -s print-$(1) | sed -n 's/^$(1): //p'
 SYN_STA_ENV = $(TOOL_ENV) ARX_UNBUFFERED_RESET=1
 .PHONY: synth-hier synth-netlist synth-timing synth-compare synth-flow-check synth-arcs
 
+# the large build, or the build named on the command line
+SYNTH_LANES = $(if $(filter command line environment,$(origin BUILD)),$(LANES),144)
+
 synth:
-	$(MAKE) synth-hier UNIT=arx_top UNIT_LANES=144
+	$(MAKE) synth-hier UNIT=arx_top UNIT_LANES=$(SYNTH_LANES)
 
 synth-hier:
 	$(MAKE) synth-netlist
