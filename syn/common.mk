@@ -19,8 +19,9 @@ export VERILOG_INCLUDE_DIRS = $(ARX_ROOT)/rtl/include
 export SDC_FILE = $(ARX_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
-# the equalizer unrolls its partial products in procedural loops, past the frontend's default limit
-export SYNTH_SLANG_ARGS = --unroll-limit=1000000
+# the equalizer unrolls its partial products in procedural loops, and at 288 lanes the detector's
+# constant tap functions take more steps, both past the frontend's default limits
+export SYNTH_SLANG_ARGS = --unroll-limit=1000000 --max-constexpr-steps 10000000
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 # instances of one module and parameter set share one synthesized body
