@@ -89,6 +89,15 @@
 `define ARX_RETIME_GAIN_W 10
 `define ARX_RETIME_SHIFT_RST 5'd15
 
+// slope of the timing correction over 2 x reach + 1 decisions, seven weights in the 200G build
+`define ARX_SLOPE_REACH_WIDE 3
+`define ARX_SLOPE_WIDE_LANES 288
+`define ARX_SLOPE_WEIGHTS 7
+`define ARX_SLOPE_WEIGHT_W 8
+`define ARX_SLOPE_WEIGHT_FRAC 6
+`define ARX_SLOPE_ENTRY_W 10
+`define ARX_SLOPE_ENTRY_FRAC 2
+
 // shared table stage, both banks of level targets and derived tables
 `define ARX_THRESH_W 11
 `define ARX_BANKS 2

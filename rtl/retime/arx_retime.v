@@ -2,7 +2,8 @@
 
 module arx_retime #(
     parameter integer LANES       = 144,
-    parameter integer SAT_LATENCY = 2
+    parameter integer SAT_LATENCY = 2,
+    parameter integer SLOPE_REACH = 1
 ) (
     input  wire                                           clk,
     input  wire                                           rst_n,
@@ -18,6 +19,7 @@ module arx_retime #(
     input  wire                                           enable,
     input  wire [                 `ARX_RETIME_GAIN_W-1:0] cfg_gain,
     input  wire [                       `ARX_SHIFT_W-1:0] cfg_shift,
+    input  wire [`ARX_SLOPE_WEIGHTS*`ARX_SLOPE_WEIGHT_W-1:0] cfg_weight,
     output wire [                     LANES*`ARX_Y_W-1:0] m_data,
     output wire                                           m_valid,
     output wire                                           m_version,

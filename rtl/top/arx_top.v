@@ -70,6 +70,7 @@ module arx_top #(
   wire cfg_retime_enable_next;
   wire [`ARX_RETIME_GAIN_W-1:0] cfg_retime_gain_next;
   wire [`ARX_SHIFT_W-1:0] cfg_retime_shift_next;
+  wire [`ARX_SLOPE_WEIGHTS*`ARX_SLOPE_WEIGHT_W-1:0] cfg_retime_weight_next;
   wire [3*`ARX_MARGIN_W-1:0] cfg_rel_thr_next;
   wire [3*`ARX_MARGIN_W-1:0] cfg_slicer_rel_thr_next;
   wire [`ARX_SHIFT_W-1:0] cfg_kp_acq;
@@ -497,6 +498,7 @@ module arx_top #(
   wire [`ARX_FREQ_W-1:0] cdr_freq;
 
   localparam integer CDR_SLEW_LIMIT = LANES > 144 ? 8 : 4;
+  localparam integer SLOPE_REACH = LANES >= `ARX_SLOPE_WIDE_LANES ? `ARX_SLOPE_REACH_WIDE : 1;
 
   // the saturation count of a word leads its detector sum by the equalizer and the slicer
   arx_cdr #(
@@ -549,7 +551,8 @@ module arx_top #(
   // the ingress flags of a word lead its equalized samples by the equalizer
   arx_retime #(
       .LANES      (LANES),
-      .SAT_LATENCY(`ARX_FFE_LATENCY)
+      .SAT_LATENCY(`ARX_FFE_LATENCY),
+      .SLOPE_REACH(SLOPE_REACH)
   ) u_retime (
       .clk       (rx_clk),
       .rst_n     (rx_rst_sync_n),
@@ -565,6 +568,7 @@ module arx_top #(
       .enable    (cfg_retime_enable_next),
       .cfg_gain  (cfg_retime_gain_next),
       .cfg_shift (cfg_retime_shift_next),
+      .cfg_weight(cfg_retime_weight_next),
       .m_data    (retime_y),
       .m_valid   (retime_valid),
       .m_version (retime_version),
@@ -777,6 +781,7 @@ module arx_top #(
       .cfg_retime_enable_next  (cfg_retime_enable_next),
       .cfg_retime_gain_next    (cfg_retime_gain_next),
       .cfg_retime_shift_next   (cfg_retime_shift_next),
+      .cfg_retime_weight_next  (cfg_retime_weight_next),
       .cfg_rel_thr_next        (cfg_rel_thr_next),
       .cfg_slicer_rel_thr_next (cfg_slicer_rel_thr_next),
       .cfg_kp_acq              (cfg_kp_acq),
