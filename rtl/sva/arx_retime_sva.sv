@@ -3,34 +3,37 @@
 module arx_retime_sva #(
     parameter int LANES = 144,
     parameter int SAT_LATENCY = 2,
+    parameter int SLOPE_REACH = 1,
     parameter int ESTIMATE_W = 16,
     parameter int CORR_W = 8,
+    parameter int TABLE_W = `ARX_LEVELS * `ARX_LEVELS * CORR_W,
     parameter int SCALED_GAIN_W = `ARX_RETIME_GAIN_W + `ARX_RECIP_W - `ARX_RECIP_FRAC
 ) (
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input logic [                     LANES*`ARX_Y_W-1:0] s_data,
-    input logic                                           s_valid,
-    input logic                                           s_version,
-    input logic [                              LANES-1:0] s_sat,
-    input logic [                              LANES-1:0] s_sat_sign,
-    input logic [                   LANES*`ARX_SYM_W-1:0] s_dec,
-    input logic [                         `ARX_TED_W-1:0] s_ted,
-    input logic [`ARX_BANKS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] level,
-    input logic [            `ARX_BANKS*`ARX_RECIP_W-1:0] recip,
-    input logic                                           enable,
-    input logic [                 `ARX_RETIME_GAIN_W-1:0] cfg_gain,
-    input logic [                       `ARX_SHIFT_W-1:0] cfg_shift,
-    input logic [                     LANES*`ARX_Y_W-1:0] m_data,
-    input logic                                           m_valid,
-    input logic                                           m_version,
-    input logic [                              LANES-1:0] m_sat_high,
-    input logic [                              LANES-1:0] m_sat_low,
-    input logic [                         ESTIMATE_W-1:0] estimate_reg,
-    input logic [     `ARX_LEVELS*`ARX_LEVELS*CORR_W-1:0] correction_reg,
-    input logic [           `ARX_BANKS*SCALED_GAIN_W-1:0] scaled_gain_copy,
-    input logic [                       `ARX_SHIFT_W-1:0] shift_copy,
-    input logic                                           enable_copy
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic [                        LANES*`ARX_Y_W-1:0] s_data,
+    input logic                                              s_valid,
+    input logic                                              s_version,
+    input logic [                                 LANES-1:0] s_sat,
+    input logic [                                 LANES-1:0] s_sat_sign,
+    input logic [                      LANES*`ARX_SYM_W-1:0] s_dec,
+    input logic [                            `ARX_TED_W-1:0] s_ted,
+    input logic [   `ARX_BANKS*`ARX_LEVELS*`ARX_LEVEL_W-1:0] level,
+    input logic [               `ARX_BANKS*`ARX_RECIP_W-1:0] recip,
+    input logic                                              enable,
+    input logic [                    `ARX_RETIME_GAIN_W-1:0] cfg_gain,
+    input logic [                          `ARX_SHIFT_W-1:0] cfg_shift,
+    input logic [`ARX_SLOPE_WEIGHTS*`ARX_SLOPE_WEIGHT_W-1:0] cfg_weight,
+    input logic [                        LANES*`ARX_Y_W-1:0] m_data,
+    input logic                                              m_valid,
+    input logic                                              m_version,
+    input logic [                                 LANES-1:0] m_sat_high,
+    input logic [                                 LANES-1:0] m_sat_low,
+    input logic [                            ESTIMATE_W-1:0] estimate_reg,
+    input logic [                               TABLE_W-1:0] correction_reg,
+    input logic [              `ARX_BANKS*SCALED_GAIN_W-1:0] scaled_gain_copy,
+    input logic [                          `ARX_SHIFT_W-1:0] shift_copy,
+    input logic                                              enable_copy
 );
 
   // checks start at the first reset, because the state before it is arbitrary
@@ -51,12 +54,18 @@ module arx_retime_sva #(
   localparam int LEVEL_W = `ARX_LEVEL_W;
   localparam int SET_W = LEVELS * LEVEL_W;
   localparam int BANKS = `ARX_BANKS;
-  localparam int TABLE_W = LEVELS * LEVELS * CORR_W;
   localparam int WORD_W = LANES * Y_W;
   localparam int DEC_WORD_W = LANES * SYM_W;
-  localparam int LATENCY = 8;
+  localparam int WIDE = SLOPE_REACH > 1 ? 1 : 0;
+  localparam int LATENCY = 8 + WIDE;
   localparam int SETTING_AGE = 4;
-  localparam int LAST = LANES - 1;
+  localparam int ENABLE_AGE = SETTING_AGE + WIDE;
+  localparam int TABLE_AGE = LATENCY - 1;
+  localparam int WEIGHTS = `ARX_SLOPE_WEIGHTS;
+  localparam int WEIGHT_W = `ARX_SLOPE_WEIGHT_W;
+  localparam int ENTRY_W = `ARX_SLOPE_ENTRY_W;
+  localparam int ENTRY_SHIFT = `ARX_SLOPE_WEIGHT_FRAC + 8 - `ARX_SLOPE_ENTRY_FRAC;
+  localparam longint ENTRY_ROUND = 64'sd1 <<< (ENTRY_SHIFT - 1);
   localparam int MAIN = `ARX_MAIN_TAP;
   localparam int SAT_AGE = LATENCY + SAT_LATENCY;
 
@@ -74,7 +83,7 @@ module arx_retime_sva #(
   logic [LATENCY-1:0] rst_history_reg;
   logic [LATENCY-1:0] valid_history_reg;
   logic [LATENCY-1:0] version_history_reg;
-  logic [SETTING_AGE-1:0] enable_history_reg;
+  logic [ENABLE_AGE-1:0] enable_history_reg;
   logic [WORD_W-1:0] data_history_reg[LATENCY];
   logic [DEC_WORD_W-1:0] dec_history_reg[LATENCY-1];
   logic [LANES-1:0] sat_history_reg[SAT_AGE+1];
@@ -83,15 +92,16 @@ module arx_retime_sva #(
   logic [`ARX_RETIME_GAIN_W-1:0] gain_history_reg[3];
   logic [`ARX_BANKS*`ARX_RECIP_W-1:0] recip_history_reg[3];
   logic [`ARX_SHIFT_W-1:0] shift_history_reg[2];
-  logic [BANKS*SET_W-1:0] level_history_reg[3];
-  logic [ESTIMATE_W-1:0] estimate_past_reg;
+  logic [BANKS*SET_W-1:0] level_history_reg[TABLE_AGE-4];
+  logic [WEIGHTS*WEIGHT_W-1:0] weight_history_reg[TABLE_AGE-4];
+  logic [ESTIMATE_W-1:0] estimate_history_reg[TABLE_AGE-6];
   logic [TABLE_W-1:0] correction_past_reg;
 
   always_ff @(posedge clk) begin
     rst_history_reg <= {rst_history_reg[LATENCY-2:0], rst_n};
     valid_history_reg <= {valid_history_reg[LATENCY-2:0], s_valid};
     version_history_reg <= {version_history_reg[LATENCY-2:0], s_version};
-    enable_history_reg <= {enable_history_reg[SETTING_AGE-2:0], enable};
+    enable_history_reg <= {enable_history_reg[ENABLE_AGE-2:0], enable};
     data_history_reg <= {s_data, data_history_reg[0:LATENCY-2]};
     dec_history_reg <= {s_dec, dec_history_reg[0:LATENCY-3]};
     sat_history_reg <= {s_sat, sat_history_reg[0:SAT_AGE-1]};
@@ -100,8 +110,12 @@ module arx_retime_sva #(
     gain_history_reg <= {cfg_gain, gain_history_reg[0:1]};
     recip_history_reg <= {recip, recip_history_reg[0:1]};
     shift_history_reg <= {cfg_shift, shift_history_reg[0]};
-    level_history_reg <= {level, level_history_reg[0:1]};
-    estimate_past_reg <= estimate_reg;
+    level_history_reg <= {level, level_history_reg[0:TABLE_AGE-6]};
+    weight_history_reg <= {cfg_weight, weight_history_reg[0:TABLE_AGE-6]};
+    estimate_history_reg[0] <= estimate_reg;
+    for (int age = 1; age < TABLE_AGE - 6; age++) begin
+      estimate_history_reg[age] <= estimate_history_reg[age-1];
+    end
     correction_past_reg <= correction_reg;
   end
 
@@ -129,17 +143,26 @@ module arx_retime_sva #(
   logic [SET_W-1:0] level_word;
 
   // word w takes the targets of the bank named by its own version
-  assign level_word = level_history_reg[2][version_history_reg[LATENCY-2]*SET_W+:SET_W];
+  assign level_word = level_history_reg[TABLE_AGE-5][version_history_reg[TABLE_AGE-1]*SET_W+:SET_W];
+
+  // decision of lane n of word w at the output edge, lanes outside the word from its neighbours
+  function automatic int decision(input int n);
+    if (n < 0) decision = int'(dec_history_reg[LATENCY-2][(LANES+n)*SYM_W+:SYM_W]);
+    else if (n >= LANES) decision = int'(dec_history_reg[LATENCY-4][(n-LANES)*SYM_W+:SYM_W]);
+    else decision = int'(dec_history_reg[LATENCY-3][n*SYM_W+:SYM_W]);
+  endfunction
 
   always_comb begin
     longint sum;
     longint gain;
     longint estimate;
     longint scaled;
+    longint weight;
     int correction;
-    int previous;
-    int following;
+    int select;
     int y;
+    int total;
+    int corrected;
     int expected;
     logic clipped;
     logic low;
@@ -154,32 +177,53 @@ module arx_retime_sva #(
     estimate = clamp((sum * gain) >>> shift_history_reg[1], ESTIMATE_W);
     estimate_ok = longint'($signed(estimate_reg)) == estimate;
 
-    // table of word w at edge f + 7, targets sampled at f + 4
+    // table of word w at edge f + 7, or entries at f + 8 in the wide form, from t(w) of edge f + 6
+    // and the targets and weights sampled at f + 4
     table_ok = 1'b1;
-    for (int i = 0; i < LEVELS; i++) begin
-      for (int j = 0; j < LEVELS; j++) begin
-        scaled = longint'($signed(estimate_past_reg)) *
-            (longint'(target(level_word, j)) - longint'(target(level_word, i)));
-        correction = int'($signed(correction_reg[(i*LEVELS+j)*CORR_W+:CORR_W]));
-        if (longint'(correction) != clamp(scaled >>> 8, CORR_W)) table_ok = 1'b0;
+    if (WIDE == 0) begin
+      for (int i = 0; i < LEVELS; i++) begin
+        for (int j = 0; j < LEVELS; j++) begin
+          scaled = longint'($signed(estimate_history_reg[TABLE_AGE-7])) *
+              (longint'(target(level_word, j)) - longint'(target(level_word, i)));
+          correction = int'($signed(correction_reg[(i*LEVELS+j)*CORR_W+:CORR_W]));
+          if (longint'(correction) != clamp(scaled >>> 8, CORR_W)) table_ok = 1'b0;
+        end
+      end
+    end else begin
+      for (int k = 0; k < WEIGHTS; k++) begin
+        weight = longint'($signed(weight_history_reg[TABLE_AGE-5][k*WEIGHT_W+:WEIGHT_W]));
+        for (int j = 0; j < LEVELS; j++) begin
+          scaled = longint'($signed(estimate_history_reg[TABLE_AGE-7])) * weight *
+              longint'(target(level_word, j));
+          correction = int'($signed(correction_reg[(k*LEVELS+j)*ENTRY_W+:ENTRY_W]));
+          if (longint'(correction) != clamp((scaled + ENTRY_ROUND) >>> ENTRY_SHIFT, ENTRY_W))
+            table_ok = 1'b0;
+        end
       end
     end
 
-    // output word w at edge f + 8
+    // output word w at edge f + 8, f + 9 in the wide form
     data_ok  = 1'b1;
     flags_ok = 1'b1;
     for (int n = 0; n < LANES; n++) begin
-      previous = n == 0 ? int'(dec_history_reg[6][LAST*SYM_W+:SYM_W]) :
-          int'(dec_history_reg[5][(n-1)*SYM_W+:SYM_W]);
-      following = n == LAST ? int'(dec_history_reg[4][SYM_W-1:0]) :
-          int'(dec_history_reg[5][(n+1)*SYM_W+:SYM_W]);
       y = int'($signed(data_history_reg[LATENCY-1][n*Y_W+:Y_W]));
+      if (WIDE == 0) begin
+        select = decision(n - 1) * LEVELS + decision(n + 1);
+        correction = int'($signed(correction_past_reg[select*CORR_W+:CORR_W]));
+        corrected = int'(clamp(longint'(y) + longint'(correction), Y_W));
+      end else begin
+        total = 4 * y + 2;
+        for (int k = -SLOPE_REACH; k <= SLOPE_REACH; k++) begin
+          select = (k + SLOPE_REACH) * LEVELS + decision(n + k);
+          total += int'($signed(correction_past_reg[select*ENTRY_W+:ENTRY_W]));
+        end
+        corrected = int'(clamp(longint'(total) >>> 2, Y_W));
+      end
+
       // the lane of a sample saturated at the ingress keeps y, its main-tap sample is n - MAIN
       clipped = n >= MAIN ? sat_history_reg[SAT_AGE-1][n-MAIN] :
           sat_history_reg[SAT_AGE][LANES-MAIN+n];
-      correction = int'($signed(correction_past_reg[(previous*LEVELS+following)*CORR_W+:CORR_W]));
-      expected = enable_history_reg[SETTING_AGE-1] && !clipped ?
-          int'(clamp(longint'(y) + longint'(correction), Y_W)) : y;
+      expected = enable_history_reg[ENABLE_AGE-1] && !clipped ? corrected : y;
       if (int'($signed(m_data[n*Y_W+:Y_W])) != expected) data_ok = 1'b0;
 
       // clip side of the same main-tap sample for the detector
@@ -188,6 +232,11 @@ module arx_retime_sva #(
       if (m_sat_high[n] != (clipped & ~low) || m_sat_low[n] != (clipped & low)) flags_ok = 1'b0;
     end
   end
+
+  // an all-zero table passes every lane unchanged
+  logic zero_table_ok;
+
+  assign zero_table_ok = |correction_past_reg || m_data == data_history_reg[LATENCY-1];
 
 `ifdef FORMAL
   // the solver starts from arbitrary state, so every check waits for a full history
@@ -202,7 +251,7 @@ module arx_retime_sva #(
   end
 
   assign settled   = formal_age_reg[LATENCY-1];
-  assign bypass_ok = enable_history_reg[SETTING_AGE-1] || m_data == data_history_reg[LATENCY-1];
+  assign bypass_ok = enable_history_reg[ENABLE_AGE-1] || m_data == data_history_reg[LATENCY-1];
 
   f_valid_latency :
   assert property (@(posedge clk) !settled || !rst_n || (m_valid == valid_expected));
@@ -220,6 +269,8 @@ module arx_retime_sva #(
   assert property (@(posedge clk) !settled || !armed || data_ok);
   f_flags :
   assert property (@(posedge clk) !settled || !armed || flags_ok);
+  f_zero_table :
+  assert property (@(posedge clk) !settled || !armed || zero_table_ok);
 `else
   a_valid_latency :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_reg) m_valid == valid_expected);
@@ -229,7 +280,7 @@ module arx_retime_sva #(
 
   a_bypass :
   assert property (@(posedge clk) disable iff (!armed) !$past(
-      enable, SETTING_AGE
+      enable, ENABLE_AGE
   ) |-> m_data == $past(
       s_data, LATENCY
   ));
@@ -248,6 +299,9 @@ module arx_retime_sva #(
 
   a_flags :
   assert property (@(posedge clk) disable iff (!armed) flags_ok);
+
+  a_zero_table :
+  assert property (@(posedge clk) disable iff (!armed) zero_table_ok);
 `endif
 
   // The gain, shift and enable inputs carry the setting in force after the edge, so each copy
@@ -281,8 +335,10 @@ endmodule
 bind arx_retime arx_retime_sva #(
     .LANES        (LANES),
     .SAT_LATENCY  (SAT_LATENCY),
+    .SLOPE_REACH  (SLOPE_REACH),
     .ESTIMATE_W   (ESTIMATE_W),
     .CORR_W       (CORR_W),
+    .TABLE_W      (TABLE_W),
     .SCALED_GAIN_W(SCALED_GAIN_W)
 ) u_arx_retime_sva (
     .clk             (clk),
@@ -299,6 +355,7 @@ bind arx_retime arx_retime_sva #(
     .enable          (enable),
     .cfg_gain        (cfg_gain),
     .cfg_shift       (cfg_shift),
+    .cfg_weight      (cfg_weight),
     .m_data          (m_data),
     .m_valid         (m_valid),
     .m_version       (m_version),
