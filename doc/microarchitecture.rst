@@ -1192,6 +1192,125 @@ arithmetic stages and ``m_data`` load in every cycle, in reset too. The data of 
 inputs presented at edges f - ``SAT_LATENCY`` - 1 to f + 4, so a word that leaves with ``m_valid``
 high never depends on state from before a reset.
 
+Seven-weight slope
+~~~~~~~~~~~~~~~~~~
+
+With the two-neighbour slope the 200G build misses its jitter target on the optical and
+strong-postcursor channels in the float model, while the model's correction with slopes at offsets
+-3 to +3 meets it (float model, Loop-gain study). arx_top therefore sets ``SLOPE_REACH`` to 3 from
+288 lanes, and the slope of lane n is formed from the decisions of lanes n - 3 to n + 3 with seven
+programmed weights w[k]. At ``SLOPE_REACH`` = 1, the default and the setting of the small and large
+builds, the unit is the one described above and ``cfg_weight`` is not used.
+
+.. code-block:: text
+
+   p[k]    = t(w) w[k]                                         (24 bits, exact, k = -3 .. 3)
+   e[k][j] = sat_10((p[k] T[j] + 2^11) >>> 12)                 (1/4 LSB, j = 0 .. 3)
+   S[n]    = 4 y[n] + e[-3][d[n-3]] + ... + e[3][d[n+3]] + 2    (14 bits, exact)
+   y'[n]   = sat_10(S[n] >>> 2)                                if x[n-4] is not saturated
+   y'[n]   = y[n]                                              if x[n-4] is saturated
+
+w[k] is 8-bit two's complement with LSB 1/64, taken from bits 8(k + 3) to 8(k + 3) + 7 of
+``cfg_weight``, so w[-3] is the lowest byte. T are the targets of the word's own bank. For n + k < 0,
+d[n+k] is lane ``LANES`` + n + k of word w - 1, and for n + k >= ``LANES`` it is lane n + k - ``LANES``
+of word w + 1. With ``enable`` low, y' = y, as in the other builds.
+
+The weights w[-1] = -64 and w[1] = 64, with the others 0, give the two-neighbour slope at the scale
+of the other builds, since e[1][j] is then t T[j] / 256 LSB. The result is not the same bit for bit,
+because every entry is rounded to a quarter LSB and clamped on its own, and S is rounded to the
+nearest LSB, where the other builds truncate c.
+
+The weights are taken, like ``cfg_shift``, as presented at edge f + 4, and the targets at the same
+edge as in the other builds, so every word sees one set of weights. Both are copied forward to the
+stage that uses them. The product of t and the weights has a stage of its own, because the two
+multiplies in series do not fit one cycle, so y' of word w is in the output register after edge
+f + 8, one edge later than in the other builds. ``m_valid``, ``m_version``, ``m_sat_high`` and
+``m_sat_low`` are delayed by the same edge. The rows below replace those of the same name in the
+table above. The other rows are unchanged, and the slope register is not built.
+
+.. list-table:: Timing correction registers with the seven-weight slope
+   :header-rows: 1
+
+   * - register
+     - loaded at
+     - contents
+   * - y delay line
+     - edges f to f + 7
+     - y and its version, eight words deep
+   * - decision delay line
+     - edges f + 2 to f + 7
+     - d, six words deep, and lanes ``LANES`` - 3 to ``LANES`` - 1 of word w - 1 at edge f + 7
+   * - flag delay line
+     - edges f - ``SAT_LATENCY`` to f + 7
+     - the ingress flags and their signs, ``SAT_LATENCY`` + 8 words deep, and the last four of each
+       of word w - 1 at edge f + 7
+   * - weights
+     - edges f + 4 and f + 5
+     - w[-3] to w[3] (56 bits), with the targets of the word's bank copied at f + 5 and f + 6
+   * - weight products
+     - edge f + 6
+     - p[-3] to p[3] (7 x 24 bits)
+   * - entry table
+     - edge f + 7
+     - e (28 x 10 bits), e[k][j] at element 4(k + 3) + j
+   * - output
+     - edge f + 8
+     - ``m_data``, ``m_valid`` (nine valid flags, reset to 0), ``m_version``, ``m_sat_high`` and
+       ``m_sat_low``
+
+The weight-product stage holds seven 16 x 8-bit multiplies, and the entry stage 28 24 x 10-bit
+multiplies with the rounding add and the clamp. The output stage holds, per lane, seven 4:1 selects
+of the entry rows by d[n-3] to d[n+3], a carry-save tree of eight rows in four full-adder levels, one
+14-bit add and the clamp. The constant 2 fills the two bits below y in the row of 4 y, so it costs
+no row. The bypass is the same as in the other builds. At 288 lanes that is 2,016 selects of 10 bits
+and 288 trees per word, and the unit has 36,571 flip-flops against 32,120 for the two-neighbour form
+at the same size.
+
+``make synth-unit`` passes only ``LANES`` to the flow, so the unit was synthesized with the same flow
+and ``VERILOG_TOP_PARAMS`` set to ``LANES`` and ``SLOPE_REACH`` on the command line of the flow's
+make (revision a10d173). The table gives the worst setup slack at the slow corner into each stage.
+
+.. list-table:: Synthesis of arx_retime, slow corner, 2,711 ps
+   :header-rows: 1
+
+   * - stage
+     - 16 lanes, reach 1
+     - 16 lanes, reach 3
+     - 72 lanes, reach 3
+   * - products
+     - 940.0 ps
+     - 902.6 ps
+     - 938.2 ps
+   * - estimate
+     - 1,323.5 ps
+     - 1,210.3 ps
+     - 1,227.1 ps
+   * - weight products
+     - not built
+     - 1,215.8 ps
+     - 1,188.2 ps
+   * - correction table or entry table
+     - 1,265.6 ps
+     - 1,161.0 ps
+     - 1,161.5 ps
+   * - output
+     - 1,638.9 ps
+     - 1,216.2 ps
+     - 1,183.0 ps
+   * - worst path of the unit
+     - 940.0 ps, ``s_ted`` to the products
+     - 902.6 ps, ``s_ted`` to the products
+     - 914.6 ps, ``recip`` to the scaled gains
+   * - cells
+     - 24,712
+     - 66,426
+     - 118,595
+
+The worst path into the entry table runs from a target copy through its fan-out to the 28
+multiplies, and the worst path into the output register from a decision through its fan-out to the
+selects of seven lanes. An entry drives the select of every lane, so the fan-out of the entry
+table grows with ``LANES``.
+
 Table stage and settings versions
 ---------------------------------
 
