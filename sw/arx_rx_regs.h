@@ -167,6 +167,44 @@
 #define ARX_SREL_THR_THR2_MASK 0x00ff0000u
 #define ARX_SREL_THR_THR2_RST 0x25u
 
+#define ARX_RETIME_SLOPE0_ADDR 0x050u
+#define ARX_RETIME_SLOPE0_SET ARX_SET_CTRL
+/* RETIME_SLOPE0 is in the 200G build only, the other builds have no register here. */
+#define ARX_RETIME_SLOPE0_MIN_LANES 288u
+#define ARX_RETIME_SLOPE0_W_M3_LSB 0u
+#define ARX_RETIME_SLOPE0_W_M3_WIDTH 8u
+#define ARX_RETIME_SLOPE0_W_M3_MASK 0x000000ffu
+#define ARX_RETIME_SLOPE0_W_M3_RST 0xebu
+#define ARX_RETIME_SLOPE0_W_M2_LSB 8u
+#define ARX_RETIME_SLOPE0_W_M2_WIDTH 8u
+#define ARX_RETIME_SLOPE0_W_M2_MASK 0x0000ff00u
+#define ARX_RETIME_SLOPE0_W_M2_RST 0x20u
+#define ARX_RETIME_SLOPE0_W_M1_LSB 16u
+#define ARX_RETIME_SLOPE0_W_M1_WIDTH 8u
+#define ARX_RETIME_SLOPE0_W_M1_MASK 0x00ff0000u
+#define ARX_RETIME_SLOPE0_W_M1_RST 0xc0u
+#define ARX_RETIME_SLOPE0_W_0_LSB 24u
+#define ARX_RETIME_SLOPE0_W_0_WIDTH 8u
+#define ARX_RETIME_SLOPE0_W_0_MASK 0xff000000u
+#define ARX_RETIME_SLOPE0_W_0_RST 0x0u
+
+#define ARX_RETIME_SLOPE1_ADDR 0x054u
+#define ARX_RETIME_SLOPE1_SET ARX_SET_CTRL
+/* RETIME_SLOPE1 is in the 200G build only, the other builds have no register here. */
+#define ARX_RETIME_SLOPE1_MIN_LANES 288u
+#define ARX_RETIME_SLOPE1_W_P1_LSB 0u
+#define ARX_RETIME_SLOPE1_W_P1_WIDTH 8u
+#define ARX_RETIME_SLOPE1_W_P1_MASK 0x000000ffu
+#define ARX_RETIME_SLOPE1_W_P1_RST 0x40u
+#define ARX_RETIME_SLOPE1_W_P2_LSB 8u
+#define ARX_RETIME_SLOPE1_W_P2_WIDTH 8u
+#define ARX_RETIME_SLOPE1_W_P2_MASK 0x0000ff00u
+#define ARX_RETIME_SLOPE1_W_P2_RST 0xe0u
+#define ARX_RETIME_SLOPE1_W_P3_LSB 16u
+#define ARX_RETIME_SLOPE1_W_P3_WIDTH 8u
+#define ARX_RETIME_SLOPE1_W_P3_MASK 0x00ff0000u
+#define ARX_RETIME_SLOPE1_W_P3_RST 0x15u
+
 #define ARX_CDR_GAIN_ADDR 0x060u
 #define ARX_CDR_GAIN_SET ARX_SET_CDR
 #define ARX_CDR_GAIN_KP_ACQ_LSB 0u
@@ -669,7 +707,10 @@
    in address order, as X(register, address, set, access, snapshot, field, lsb, width, mask,
    reset_large, reset_small). ARX_FIELD_LIST_BUILDS(X) takes the resets of the three builds
    instead, as X(..., mask, reset_200g, reset_large, reset_small). A reset is the field value
-   before the shift. snapshot is 1 for the registers read from the last snapshot. */
+   before the shift. snapshot is 1 for the registers read from the last snapshot. Both lists
+   hold the registers of every build. ARX_FIELD_LIST_200G(X) lists the registers of the 200G
+   build only in the form of ARX_FIELD_LIST_BUILDS, with reset 0 for the builds that have no
+   register at their addresses. */
 #define ARX_ACCESS_RO 0u
 #define ARX_ACCESS_WO 1u
 #define ARX_ACCESS_RW 2u
@@ -991,5 +1032,17 @@
   X("CNT_DISAGREE", 0x27cu, ARX_SET_NONE, ARX_ACCESS_RO, 1, "VALUE", 0u, 32u, 0xffffffffu, 0x0u, 0x0u, 0x0u) \
   X("CNT_PSEUDO_ERR", 0x280u, ARX_SET_NONE, ARX_ACCESS_RO, 1, "VALUE", 0u, 32u, 0xffffffffu, 0x0u, 0x0u, 0x0u) \
   X("SNR_SUM", 0x284u, ARX_SET_NONE, ARX_ACCESS_RO, 1, "VALUE", 0u, 32u, 0xffffffffu, 0x0u, 0x0u, 0x0u)
+
+#define ARX_FIELD_LIST_200G(X) \
+  X("RETIME_SLOPE0", 0x050u, ARX_SET_CTRL, ARX_ACCESS_RW, 0, "W_M3", 0u, 8u, 0x000000ffu, 0xebu, 0x0u, 0x0u) \
+  X("RETIME_SLOPE0", 0x050u, ARX_SET_CTRL, ARX_ACCESS_RW, 0, "W_M2", 8u, 8u, 0x0000ff00u, 0x20u, 0x0u, 0x0u) \
+  X("RETIME_SLOPE0", 0x050u, ARX_SET_CTRL, ARX_ACCESS_RW, 0, "W_M1", 16u, 8u, 0x00ff0000u, 0xc0u, 0x0u, 0x0u) \
+  X("RETIME_SLOPE0", 0x050u, ARX_SET_CTRL, ARX_ACCESS_RW, 0, "W_0", 24u, 8u, 0xff000000u, 0x0u, 0x0u, 0x0u) \
+  X("RETIME_SLOPE1", 0x054u, ARX_SET_CTRL, ARX_ACCESS_RW, 0, "W_P1", 0u, 8u, 0x000000ffu, 0x40u, 0x0u, 0x0u) \
+  X("RETIME_SLOPE1", 0x054u, ARX_SET_CTRL, ARX_ACCESS_RW, 0, "W_P2", 8u, 8u, 0x0000ff00u, 0xe0u, 0x0u, 0x0u) \
+  X("RETIME_SLOPE1", 0x054u, ARX_SET_CTRL, ARX_ACCESS_RW, 0, "W_P3", 16u, 8u, 0x00ff0000u, 0x15u, 0x0u, 0x0u)
+
+/* ARX_REG_PRESENT is 1 when a build of the given BUILD.LANES has a register at the address. */
+#define ARX_REG_PRESENT(address, lanes) ((lanes) >= 288u || ((address) != 0x050u && (address) != 0x054u))
 
 #endif

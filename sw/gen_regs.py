@@ -5,7 +5,10 @@ sw/regmap.tsv. It checks that every reset fits its field and that the reset defi
 rtl/include/arx_defs.vh that the table names hold its reset values.
 
 A reset that differs between builds is given as 200G/large/small (288/144/72). The large/small
-form is still read, but the header's list of three builds cannot be written from it.
+form is still read, but the header's list of three builds cannot be written from it. A register
+that only the 200G build has gives its resets as value/-/-, and every field of it must do so. The
+other builds have no register at its address, so the header lists it apart from the others and
+says where it is present.
 
     python3 sw/gen_regs.py          rewrite the three outputs
     python3 sw/gen_regs.py --check  fail if any output differs from the table
@@ -48,6 +51,10 @@ class Field:
         (self.reg, offset, count, self.set, self.name, bits, self.access, self.reset, define,
          self.meaning) = cols
         self.defines = [] if define == "-" else define.split("/")
+        values = self.reset.split("/")
+        self.only_200g = len(values) == 3 and values[1:] == ["-", "-"]
+        if "-" in values and not (self.only_200g and values[0] != "-"):
+            sys.exit(f"{TABLE.name}:{line}: a build without the register is marked only as value/-/-")
         self.offset = int(offset, 16)
         self.count = int(count)
         msb, _, lsb = bits.partition(":")
@@ -61,7 +68,9 @@ class Field:
 
     def resets(self):
         """Reset values: one per element of an array, else one per build (200G, large, small or
-        large, small) or one for every build."""
+        large, small) or one for every build. A field of the 200G build only has its one reset."""
+        if self.only_200g:
+            return {"200g": int(self.reset.split("/")[0], 0)}
         values = [int(v, 0) for v in self.reset.split("/")]
         if self.count > 1 and len(values) == self.count:
             return {"element": values}
@@ -75,8 +84,11 @@ class Field:
 
     def element_resets(self, index):
         """Reset value of element index for the 200G, the large and the small build. A reset given
-        for the large and the small build alone has no 200G value (None)."""
+        for the large and the small build alone has no 200G value (None), and a build without the
+        register reads 0."""
         resets = self.resets()
+        if self.only_200g:
+            return resets["200g"], 0, 0
         if "element" in resets:
             value = resets["element"][index]
             return value, value, value
@@ -97,6 +109,8 @@ def read_table():
     for name, group in registers.items():
         if len({(f.offset, f.count, f.set) for f in group}) != 1:
             sys.exit(f"{TABLE.name}: fields of {name} disagree on offset, count or set")
+        if len({f.only_200g for f in group}) != 1:
+            sys.exit(f"{TABLE.name}: fields of {name} disagree on the builds that have it")
         used = 0
         for field in group:
             mask = ((1 << field.width) - 1) << field.lsb
@@ -110,6 +124,14 @@ def read_table():
     return registers
 
 
+def lanes_200g(registers):
+    return next(f for f in registers["BUILD"] if f.name == "LANES").resets()["200g"]
+
+
+def only_200g(registers):
+    return [group[0] for group in registers.values() if group[0].only_200g]
+
+
 def two(value, width):
     return value & ((1 << width) - 1)
 
@@ -120,10 +142,12 @@ def element_names(first):
     return [f"{first.reg}{index}" for index in range(first.count)]
 
 
-def field_rows(registers, builds):
+def field_rows(registers, builds, wide=False):
     rows = []
     for group in registers.values():
         first = group[0]
+        if first.only_200g != wide:
+            continue
         snapshot = int(SNAPSHOT_START <= first.offset < SNAPSHOT_END)
         owner = "ARX_SET_NONE" if first.set == "-" else f"ARX_SET_{SETS[int(first.set)]}"
         for index, name in enumerate(element_names(first)):
@@ -149,7 +173,10 @@ def field_list(registers):
         "   in address order, as X(register, address, set, access, snapshot, field, lsb, width, mask,",
         "   reset_large, reset_small). ARX_FIELD_LIST_BUILDS(X) takes the resets of the three builds",
         "   instead, as X(..., mask, reset_200g, reset_large, reset_small). A reset is the field value",
-        "   before the shift. snapshot is 1 for the registers read from the last snapshot. */",
+        "   before the shift. snapshot is 1 for the registers read from the last snapshot. Both lists",
+        "   hold the registers of every build. ARX_FIELD_LIST_200G(X) lists the registers of the 200G",
+        "   build only in the form of ARX_FIELD_LIST_BUILDS, with reset 0 for the builds that have no",
+        "   register at their addresses. */",
         "#define ARX_ACCESS_RO 0u",
         "#define ARX_ACCESS_WO 1u",
         "#define ARX_ACCESS_RW 2u",
@@ -161,6 +188,17 @@ def field_list(registers):
     out += field_rows(registers, 2)
     out += ["", "#define ARX_FIELD_LIST_BUILDS(X) \\"]
     out += field_rows(registers, 3)
+    absent = only_200g(registers)
+    if absent:
+        lanes = lanes_200g(registers)
+        addresses = " && ".join(f"(address) != 0x{first.offset:03x}u" for first in absent)
+        out += ["", "#define ARX_FIELD_LIST_200G(X) \\"]
+        out += field_rows(registers, 3, wide=True)
+        out += [
+            "",
+            "/* ARX_REG_PRESENT is 1 when a build of the given BUILD.LANES has a register at the address. */",
+            f"#define ARX_REG_PRESENT(address, lanes) ((lanes) >= {lanes}u || ({addresses}))",
+        ]
     return out
 
 
@@ -184,6 +222,9 @@ def header(registers):
             out.append(f"#define ARX_{name}_ADDR 0x{first.offset:03x}u")
         if first.set != "-":
             out.append(f"#define ARX_{name}_SET ARX_SET_{SETS[int(first.set)]}")
+        if first.only_200g:
+            out.append(f"/* {name} is in the 200G build only, the other builds have no register here. */")
+            out.append(f"#define ARX_{name}_MIN_LANES {lanes_200g(registers)}u")
         for field in group:
             stem = f"ARX_{name}_{field.name}"
             out.append(f"#define {stem}_LSB {field.lsb}u")
@@ -192,6 +233,8 @@ def header(registers):
             resets = field.resets()
             if "all" in resets:
                 out.append(f"#define {stem}_RST 0x{two(resets['all'], field.width):x}u")
+            elif field.only_200g:
+                out.append(f"#define {stem}_RST 0x{two(resets['200g'], field.width):x}u")
             elif "large" in resets:
                 if "200g" in resets:
                     out.append(f"#define {stem}_RST_200G 0x{two(resets['200g'], field.width):x}u")
@@ -221,12 +264,16 @@ def verilog(registers):
         out.append(f"`define ARX_REG_{name} 12'h{first.offset:03x}")
         if first.count > 1:
             out.append(f"`define ARX_REG_{name}_COUNT {first.count}")
+        if first.only_200g:
+            out.append(f"`define ARX_REG_{name}_MIN_LANES {lanes_200g(registers)}")
         for field in group:
             stem = f"ARX_F_{name}_{field.name}"
             out.append(f"`define {stem}_LSB {field.lsb}")
             out.append(f"`define {stem}_W {field.width}")
             resets = field.resets()
-            if "200g" in resets:
+            if field.only_200g:
+                out.append(f"`define {stem}_RST {resets['200g']}")
+            elif "200g" in resets:
                 for build in ("200g", "large", "small"):
                     out.append(f"`define {stem}_RST_{build.upper()} {resets[build]}")
     out += ["", "`endif", ""]
@@ -235,6 +282,8 @@ def verilog(registers):
 
 def reset_text(field):
     resets = field.resets()
+    if field.only_200g:
+        return str(resets["200g"])
     if "all" in resets:
         value = resets["all"]
         return f"0x{value:x}" if field.width >= 16 and value > 255 and field.access == "RO" else str(value)
@@ -273,6 +322,8 @@ def doc_tables(registers):
             else:
                 address = f"0x{first.offset:03X}"
                 register = f"``{first.reg}``"
+            if first.only_200g:
+                register += " (200G build only)"
             for index, field in enumerate(group):
                 bits = f"{field.msb}:{field.lsb}" if field.width > 1 else f"{field.lsb}"
                 out += [
@@ -335,7 +386,8 @@ def check_defines(registers):
             if "large" in resets:
                 faults.append(f"{field.reg}.{field.name} has a reset per build, so no one define")
                 continue
-            expected = resets["element"] if "element" in resets else [resets["all"]]
+            expected = (resets["element"] if "element" in resets else
+                        [resets["200g"]] if field.only_200g else [resets["all"]])
             if len(field.defines) != len(expected):
                 faults.append(f"{field.reg}.{field.name} names {len(field.defines)} defines for "
                               f"{len(expected)} reset values")
