@@ -31,6 +31,7 @@ module arx_csr #(
     output wire                                 cfg_retime_enable_next,
     output wire        [`ARX_RETIME_GAIN_W-1:0] cfg_retime_gain_next,
     output wire              [`ARX_SHIFT_W-1:0] cfg_retime_shift_next,
+    output wire [`ARX_SLOPE_WEIGHTS*`ARX_SLOPE_WEIGHT_W-1:0] cfg_retime_weight_next,
     output wire           [3*`ARX_MARGIN_W-1:0] cfg_rel_thr_next,
     output wire           [3*`ARX_MARGIN_W-1:0] cfg_slicer_rel_thr_next,
     output wire              [`ARX_SHIFT_W-1:0] cfg_kp_acq,
@@ -431,6 +432,24 @@ module arx_csr #(
       setting_next[RETIME][`ARX_F_RETIME_GAIN_LSB+:`ARX_F_RETIME_GAIN_W];
   assign cfg_retime_shift_next =
       setting_next[RETIME][`ARX_F_RETIME_SHIFT_LSB+:`ARX_F_RETIME_SHIFT_W];
+
+  // slope weights, w[-3] in the low byte
+  generate
+    if (SLOPE_SHADOWS > 0) begin : slope_weights
+      assign cfg_retime_weight_next = {
+        setting_next[RETIME_SLOPE1][`ARX_F_RETIME_SLOPE1_W_P3_LSB+:`ARX_F_RETIME_SLOPE1_W_P3_W],
+        setting_next[RETIME_SLOPE1][`ARX_F_RETIME_SLOPE1_W_P2_LSB+:`ARX_F_RETIME_SLOPE1_W_P2_W],
+        setting_next[RETIME_SLOPE1][`ARX_F_RETIME_SLOPE1_W_P1_LSB+:`ARX_F_RETIME_SLOPE1_W_P1_W],
+        setting_next[RETIME_SLOPE0][`ARX_F_RETIME_SLOPE0_W_0_LSB+:`ARX_F_RETIME_SLOPE0_W_0_W],
+        setting_next[RETIME_SLOPE0][`ARX_F_RETIME_SLOPE0_W_M1_LSB+:`ARX_F_RETIME_SLOPE0_W_M1_W],
+        setting_next[RETIME_SLOPE0][`ARX_F_RETIME_SLOPE0_W_M2_LSB+:`ARX_F_RETIME_SLOPE0_W_M2_W],
+        setting_next[RETIME_SLOPE0][`ARX_F_RETIME_SLOPE0_W_M3_LSB+:`ARX_F_RETIME_SLOPE0_W_M3_W]
+      };
+    end else begin : no_slope_weights
+      assign cfg_retime_weight_next = {`ARX_SLOPE_WEIGHTS * `ARX_SLOPE_WEIGHT_W{1'b0}};
+    end
+  endgenerate
+
   assign cfg_rel_thr_next = {
     setting_next[REL_THR][`ARX_F_REL_THR_THR2_LSB+:`ARX_F_REL_THR_THR2_W],
     setting_next[REL_THR][`ARX_F_REL_THR_THR1_LSB+:`ARX_F_REL_THR_THR1_W],

@@ -117,7 +117,13 @@ localparam integer CAL_SKEW = CAL_CTRL + 3;
 localparam integer CAL_SCALE = CAL_CTRL + 4;
 localparam integer MON_CTRL = CAL_CTRL + 5;
 localparam integer MON_THR = CAL_CTRL + 6;
-localparam integer SHADOWS = MON_THR + 1;
+
+// The slope weights come last, so every other register keeps its place in the small and large
+// builds, which have no slope registers.
+localparam integer SLOPE_SHADOWS = (LANES >= `ARX_SLOPE_WIDE_LANES) ? 2 : 0;
+localparam integer RETIME_SLOPE0 = MON_THR + 1;
+localparam integer RETIME_SLOPE1 = MON_THR + 2;
+localparam integer SHADOWS = MON_THR + 1 + SLOPE_SHADOWS;
 
 // coverage is off here, because these functions only compute parameters during elaboration
 /* verilator coverage_off */
@@ -400,6 +406,28 @@ function [78:0] shadow_entry;
               field(0, `ARX_F_MON_CTRL_HIST_FREEZE_LSB, `ARX_F_MON_CTRL_HIST_FREEZE_W) |
               field(MON_SNR_WINDOW_RST, `ARX_F_MON_CTRL_SNR_WINDOW_LSB,
                     `ARX_F_MON_CTRL_SNR_WINDOW_W);
+        end
+        RETIME_SLOPE0: begin
+          address = `ARX_REG_RETIME_SLOPE0;
+          set = `ARX_SET_CTRL;
+          bits = field(`ARX_F_RETIME_SLOPE0_W_M3_RST, `ARX_F_RETIME_SLOPE0_W_M3_LSB,
+                       `ARX_F_RETIME_SLOPE0_W_M3_W) |
+              field(`ARX_F_RETIME_SLOPE0_W_M2_RST, `ARX_F_RETIME_SLOPE0_W_M2_LSB,
+                    `ARX_F_RETIME_SLOPE0_W_M2_W) |
+              field(`ARX_F_RETIME_SLOPE0_W_M1_RST, `ARX_F_RETIME_SLOPE0_W_M1_LSB,
+                    `ARX_F_RETIME_SLOPE0_W_M1_W) |
+              field(`ARX_F_RETIME_SLOPE0_W_0_RST, `ARX_F_RETIME_SLOPE0_W_0_LSB,
+                    `ARX_F_RETIME_SLOPE0_W_0_W);
+        end
+        RETIME_SLOPE1: begin
+          address = `ARX_REG_RETIME_SLOPE1;
+          set = `ARX_SET_CTRL;
+          bits = field(`ARX_F_RETIME_SLOPE1_W_P1_RST, `ARX_F_RETIME_SLOPE1_W_P1_LSB,
+                       `ARX_F_RETIME_SLOPE1_W_P1_W) |
+              field(`ARX_F_RETIME_SLOPE1_W_P2_RST, `ARX_F_RETIME_SLOPE1_W_P2_LSB,
+                    `ARX_F_RETIME_SLOPE1_W_P2_W) |
+              field(`ARX_F_RETIME_SLOPE1_W_P3_RST, `ARX_F_RETIME_SLOPE1_W_P3_LSB,
+                    `ARX_F_RETIME_SLOPE1_W_P3_W);
         end
         default: begin
           address = `ARX_REG_MON_THR;
