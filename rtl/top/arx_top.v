@@ -711,6 +711,24 @@ module arx_top #(
   wire mon_sat_event;
   wire mon_hist_busy;
 
+  // The timing correction holds a word one edge longer in the 200G build, so the saturation count
+  // takes one more register there to meet its word on m_rx_data.
+  wire [`ARX_COUNT_W-1:0] aligned_sat_count;
+
+  generate
+    if (SLOPE_REACH > 1) begin : g_mon_sat_delay
+      reg [`ARX_COUNT_W-1:0] sat_count_reg;
+
+      always @(posedge rx_clk) begin
+        sat_count_reg <= ingress_sat_count;
+      end
+
+      assign aligned_sat_count = sat_count_reg;
+    end else begin : g_mon_sat_direct
+      assign aligned_sat_count = ingress_sat_count;
+    end
+  endgenerate
+
   arx_mon #(
       .LANES(LANES)
   ) u_mon (
@@ -723,7 +741,7 @@ module arx_top #(
       .s_dec           (final_dec),
       .s_err           (final_err),
       .s_dec_valid     (final_valid),
-      .s_sat_count     (ingress_sat_count),
+      .s_sat_count     (aligned_sat_count),
       .s_disagree      (mlse_disagree),
       .s_outer         (scale_outer),
       .cfg_bit_swap    (cfg_bit_swap),
