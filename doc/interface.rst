@@ -262,7 +262,7 @@ Latency
      - 2
    * - equalizer output word
      - corrected word in its register
-     - 8
+     - 8, or 9 in the 200G build
    * - corrected word
      - final slicer decisions in their register
      - 2
@@ -273,10 +273,58 @@ Latency
      - ``m_rx_data`` after decoding
      - 1
    * - ``s_adc_data`` sampled at edge k
-     - ``m_rx_data`` after edge k + 37
-     - 37
+     - ``m_rx_data`` after edge k + 37, or k + 38 in the 200G build
+     - 37, or 38 in the 200G build
 
-The latency is the same whether the detector or the final slicer delivers the word.
+The latency is the same whether the detector or the final slicer delivers the word. The timing
+correction of the 200G build holds every word one cycle longer than in the other builds, and every
+later stage keeps its latency.
+
+Timing correction in the 200G build
+-----------------------------------
+
+Every equalized word is corrected for its own sampling error before the final slicer and the
+detector take it. The error t of word w is a 16-bit two's complement estimate in units of about
+1/256 UI, formed from the timing detector sums of words w - 1 to w + 1 with ``RETIME.GAIN`` and
+``RETIME.SHIFT`` in every build alike. The small and large builds take the slope of the signal at
+lane n from its two neighbours, T[d[n+1]] - T[d[n-1]]. The 200G build takes it over seven
+decisions:
+
+.. code-block:: text
+
+   slope[n] = sum over k = -3 .. 3 of w[k] T[d[n+k]]
+
+The weights w[-3] to w[+3] are the fields ``W_M3`` to ``W_P3`` of ``RETIME_SLOPE0`` and
+``RETIME_SLOPE1``, each 8-bit two's complement with LSB 1/64 (64 is 1.0). For word w, T[0] to T[3]
+are the 10-bit level targets of the bank named by the word's version, d are the tentative decisions
+of the first slicer and y the 10-bit equalized samples. The corrected sample y' is exactly:
+
+.. code-block:: text
+
+   p[k]    = t x w[k]                                   k = -3 .. 3, 24-bit signed, exact
+   e[k][j] = sat_10((p[k] x T[j] + 2^11) >>> 12)        j = 0 .. 3, LSB 1/4
+   S[n]    = 4 y[n] + (sum over k of e[k][d[n+k]]) + 2  exact
+   y'[n]   = sat_10(S[n] >>> 2)
+
+Here >>> is an arithmetic shift right, which rounds towards minus infinity, and sat_10 clamps to -512
+to 511, so y'[n] is floor(S[n] / 4) clamped to 10 bits. The p[k] and the 28 entries e[k][j] are
+formed once per word. A decision outside the word is taken from its neighbour: d[n+k] for
+n + k < 0 is lane ``LANES`` + n + k of word w - 1, and for n + k >= ``LANES`` it is lane
+n + k - ``LANES`` of word w + 1.
+
+Lane n is passed on uncorrected, y'[n] = y[n], when ``CTRL.RETIME_ENABLE`` is 0 or when the ingress
+sample at its main tap is saturated. That sample is ingress lane n - 4 of word w, or lane
+``LANES`` + n - 4 of word w - 1 for n < 4.
+
+The scale is that of the other builds. With w[+1] = 64, e[+1][j] is t T[j] / 64 in quarter LSB, that
+is t T[j] / 256 LSB. The weights w[-1] = -64 and w[+1] = 64 with the others 0 give the two-neighbour
+slope, but not its rounding or its clamp of the correction to 8 bits, so they do not reproduce the
+other builds bit for bit. The reset weights are the band-limited derivative -21, 32, -64, 0, 64, -32
+and 21.
+
+Every word is corrected with one set of weights. When the ADC word is sampled at edge k, its weights
+are those in force after edge k + 8, so a commit of ``RETIME_SLOPE0`` or ``RETIME_SLOPE1`` taken at
+edge N applies first to the ADC word sampled at edge N - 8, which is delivered after edge N + 30.
 
 Input range
 -----------
@@ -313,9 +361,9 @@ return.
 A saturation burst is a run of ADC words whose samples are held at the rails, as an overload of the
 front end gives. It leaves the corrections and the loops as they were (`Settings and calibration in
 traffic`_), but the delivered words that are formed from its samples can carry errors. Delivered
-word w is the word on ``m_rx_data`` after edge k + 37, where k is the edge that sampled ADC word
-w, so its symbol n is that of ADC sample n - 4 of word w. It is formed from these ADC samples,
-counted from sample 0 of word w:
+word w is the word on ``m_rx_data`` after edge k + 37 (k + 38 in the 200G build), where k is the
+edge that sampled ADC word w, so its symbol n is that of ADC sample n - 4 of word w. It is formed
+from these ADC samples, counted from sample 0 of word w, in every build:
 
 .. list-table:: ADC samples that form delivered word w
    :header-rows: 1
@@ -332,6 +380,9 @@ counted from sample 0 of word w:
    * - sequence detector (12 lanes into the corrected words on either side)
      - -2 x ``LANES`` - 17
      - 3 x ``LANES`` - 1
+
+The seven-decision slope of the 200G build reaches three lanes into words w - 1 and w + 1, which
+needs ADC samples -18 to ``LANES`` + 2 and so stays inside the timing correction's row.
 
 A delivered word may carry errors from a burst only when one of its samples in the last row that
 applies (the detector's row when the detector delivers, the timing correction's row when the final
@@ -633,8 +684,8 @@ it. The figures of a word are these:
    * - ``CNT_PRBS_ERR``
      - the flags of the word, when the checker was locked at its start
    * - ``CNT_SAT``
-     - the saturated samples of the ingress word that became it (the ADC word 37 cycles earlier),
-       that is, ADC samples at a rail and corrected samples clamped to 8 bits
+     - the saturated samples of the ingress word that became it (the ADC word 37 cycles earlier, 38
+       in the 200G build), that is, ADC samples at a rail and corrected samples clamped to 8 bits
    * - ``CNT_DISAGREE``
      - the lanes whose detector decision differs from the final slicer's decision
    * - ``CNT_PSEUDO_ERR``
