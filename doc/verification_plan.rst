@@ -32,8 +32,11 @@ its results by the documented latencies.
      - ``ted``: word total and the 36 per-slice sums
      - decisions and errors of the previous word
    * - timing correction
-     - ``retime_estimate``, ``retime_table`` and ``retime_word``
-     - detector sums of both neighbours, last decision of the word before
+     - ``retime_estimate``, ``retime_table`` and ``retime_word`` below 288 lanes.
+       ``slope_table`` (the 28 entries e[k][j]) and ``slope_word`` (per-lane sum of seven entries,
+       rounding and ``sat_10``) from 288 lanes on
+     - detector sums of both neighbours, last decision of the word before, or its last three
+       decisions from 288 lanes on
    * - final slicer
      - ``Slicer`` on the corrected word with the same table
      - its own last decision
@@ -129,6 +132,18 @@ is built and run first by ``make test-unit``.
      - rounding and clamp of the estimate, clamp and floor of the correction table, the neighbours
        of lanes 0 and ``LANES`` - 1, a clean signal left unchanged, and the word that ``finished``
        returns
+   * - seven-weight correction
+     - the reset weights, entries rounding half up on both sides of zero, the entry clamp at 511
+       and -512 with the values one beyond, the largest estimate and slope clamping every entry and
+       then the sum at lane 0 and at the last lane, the sum of quarter LSB rounded at one half. Each
+       weight alone at 1.0 with t = 256 gives y + T[d[n + k]], worked by hand for k = -3 and k = +3
+       across both word edges and checked for every k and lane of a random word, with and without
+       neighbouring words and with saturated main-tap samples. 400 words of 288 lanes with random
+       or extreme weights, estimates and targets agree with the formula evaluated in floating
+       point, and with w[-1] = -64 and w[+1] = 64 every lane without a clamp is the two-neighbour
+       result or one LSB above it. ``finished`` applies the weights of the word's own settings at
+       288 lanes, and at 144 lanes the same weights leave the two-neighbour result unchanged. New
+       weights keep the version bit.
    * - chain
      - the path with reset settings is an identity with the four-lane shift, and a new setting takes
        effect from the next step

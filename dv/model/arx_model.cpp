@@ -130,15 +130,62 @@ void retime_table(int timing, const int16_t level[kLevels], int16_t correction[1
 // microarchitecture, Timing correction: lane n is left as y[n] when its main-tap sample x[n-4] is
 // saturated, which is ingress lane n - 4 of the word or, for n < 4, lane LANES + n - 4 of the word
 // before
+static bool main_tap_clipped(int lanes, int n, const uint8_t* sat, const uint8_t* sat_before) {
+  const int sample = n - kMainTap;
+  return sample >= 0 ? sat && sat[sample] : sat_before && sat_before[lanes + sample];
+}
+
 void retime_word(int lanes, const int16_t* y, const uint8_t* dec, int dec_before, int dec_after,
                  const uint8_t* sat, const uint8_t* sat_before, const int16_t correction[16],
                  int16_t* out) {
   for (int n = 0; n < lanes; ++n) {
     const int before = n == 0 ? dec_before : dec[n - 1];
     const int after = n == lanes - 1 ? dec_after : dec[n + 1];
-    const int sample = n - kMainTap;
-    const bool clipped = sample >= 0 ? sat && sat[sample] : sat_before && sat_before[lanes + sample];
+    const bool clipped = main_tap_clipped(lanes, n, sat, sat_before);
     out[n] = clipped ? y[n] : int16_t(saturate(int64_t(y[n]) + correction[4 * before + after], 10));
+  }
+}
+
+bool slope_wide(int lanes) { return lanes >= kSlopeWideLanes; }
+
+int slope_entry(int timing, int weight, int level) {
+  const int64_t product = int64_t(timing) * weight;
+  return int(saturate(shift_right(product * level + 2048, 12), kSlopeEntryBits));
+}
+
+void slope_table(int timing, const int8_t weight[kSlopeWeights], const int16_t level[kLevels],
+                 int16_t entry[kSlopeWeights * kLevels]) {
+  for (int k = 0; k < kSlopeWeights; ++k)
+    for (int j = 0; j < kLevels; ++j)
+      entry[kLevels * k + j] = int16_t(slope_entry(timing, weight[k], level[j]));
+}
+
+int slope_lane(int y, const int16_t entry[kSlopeWeights * kLevels],
+               const int decision[kSlopeWeights]) {
+  int64_t sum = (int64_t(y) << kSlopeEntryFrac) + (1 << (kSlopeEntryFrac - 1));
+  for (int k = 0; k < kSlopeWeights; ++k) sum += entry[kLevels * k + decision[k]];
+  return int(saturate(shift_right(sum, kSlopeEntryFrac), 10));
+}
+
+void slope_word(int lanes, const int16_t* y, const uint8_t* dec, const uint8_t* dec_before,
+                const uint8_t* dec_after, const uint8_t* sat, const uint8_t* sat_before,
+                const int16_t entry[kSlopeWeights * kLevels], int16_t* out) {
+  for (int n = 0; n < lanes; ++n) {
+    if (main_tap_clipped(lanes, n, sat, sat_before)) {
+      out[n] = y[n];
+      continue;
+    }
+
+    // lanes beyond the word are taken from its neighbours
+    int decision[kSlopeWeights];
+    for (int k = -kSlopeReach; k <= kSlopeReach; ++k) {
+      const int m = n + k;
+      const int d = m < 0         ? (dec_before ? dec_before[lanes + m] : 0)
+                    : m >= lanes ? (dec_after ? dec_after[m - lanes] : 0)
+                                 : dec[m];
+      decision[k + kSlopeReach] = d;
+    }
+    out[n] = int16_t(slope_lane(y[n], entry, decision));
   }
 }
 
@@ -397,6 +444,7 @@ Model::Model(int lanes)
       shape_(MlseShape::shipped(lanes)) {
   prior_.dec.assign(lanes, 0);
   prior_.err.assign(lanes, 0);
+  dec_older_.assign(lanes, 0);
   int16_t th[12];
   detect_before_.y_corrected.assign(lanes, 0);
   expected_table(settings_.level, settings_.rho, detect_before_.expected, th);
@@ -474,12 +522,17 @@ void Model::step(const int8_t* adc, Word& out) {
     const int scaled_gain = (ws.retime_gain * signal_recip(ws.level)) >> 6;
     word.timing = retime_estimate(ted_older_, word.ted, out.ted, scaled_gain, ws.retime_shift);
     word.y_corrected = word.y;
-    if (ws.retime_enable) {
+    const uint8_t* sat_before = sat_older_.empty() ? nullptr : sat_older_.data();
+    if (ws.retime_enable && slope_wide(lanes_)) {
+      int16_t entry[kSlopeWeights * kLevels];
+      slope_table(word.timing, ws.slope_weight, ws.level, entry);
+      slope_word(lanes_, word.y.data(), word.dec.data(), dec_older_.data(), out.dec.data(),
+                 word.sat.data(), sat_before, entry, word.y_corrected.data());
+    } else if (ws.retime_enable) {
       int16_t correction[16];
       retime_table(word.timing, ws.level, correction);
-      retime_word(lanes_, word.y.data(), word.dec.data(), dec_older_, out.dec[0], word.sat.data(),
-                  sat_older_.empty() ? nullptr : sat_older_.data(), correction,
-                  word.y_corrected.data());
+      retime_word(lanes_, word.y.data(), word.dec.data(), dec_older_.back(), out.dec[0],
+                  word.sat.data(), sat_before, correction, word.y_corrected.data());
     }
     word.clip.assign(lanes_, 0);
     retime_clip(lanes_, word.sat.data(), word.ingress.data(),
@@ -495,7 +548,7 @@ void Model::step(const int8_t* adc, Word& out) {
     decoder_.step(word.final_dec.data(), ws.precode, ws.bit_swap, word.bits.data());
     finished_ = word;
     ted_older_ = word.ted;
-    dec_older_ = word.dec.back();
+    dec_older_ = word.dec;
     sat_older_ = word.sat;
     ingress_older_ = word.ingress;
   }

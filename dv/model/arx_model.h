@@ -28,6 +28,13 @@ constexpr int kOuterRef = 96;
 constexpr int kRelativeFrac = 7;
 constexpr int kSquareFrac = 13;
 
+// slope of the timing correction over the decisions n - 3 to n + 3, from 288 lanes on
+constexpr int kSlopeReach = 3;
+constexpr int kSlopeWeights = 2 * kSlopeReach + 1;
+constexpr int kSlopeWideLanes = 288;
+constexpr int kSlopeEntryBits = 10;
+constexpr int kSlopeEntryFrac = 2;
+
 // fixed-point helpers
 int64_t saturate(int64_t value, int bits);
 int64_t shift_right(int64_t value, int bits);
@@ -44,6 +51,8 @@ struct Settings {
   bool retime_enable = true;
   uint16_t retime_gain = 133;
   uint8_t retime_shift = 15;
+  // weight k at index k + 3, LSB 1/64, used from 288 lanes on
+  int8_t slope_weight[kSlopeWeights] = {-21, 32, -64, 0, 64, -32, 21};
   bool det_enable = true;
   // relative settings, applied with the signal scale of each word's own bank
   uint8_t rel_thr[3] = {28, 71, 128};
@@ -128,6 +137,19 @@ void retime_table(int timing, const int16_t level[kLevels], int16_t correction[1
 void retime_word(int lanes, const int16_t* y, const uint8_t* dec, int dec_before, int dec_after,
                  const uint8_t* sat, const uint8_t* sat_before, const int16_t correction[16],
                  int16_t* out);
+
+// Seven-weight correction, used instead of the table and the two neighbours from 288 lanes on.
+// entry[4 * (k + 3) + j] is e[k][j] in quarter LSB. The decisions of the neighbouring words may be
+// null for all 0.
+bool slope_wide(int lanes);
+int slope_entry(int timing, int weight, int level);
+void slope_table(int timing, const int8_t weight[kSlopeWeights], const int16_t level[kLevels],
+                 int16_t entry[kSlopeWeights * kLevels]);
+int slope_lane(int y, const int16_t entry[kSlopeWeights * kLevels],
+               const int decision[kSlopeWeights]);
+void slope_word(int lanes, const int16_t* y, const uint8_t* dec, const uint8_t* dec_before,
+                const uint8_t* dec_after, const uint8_t* sat, const uint8_t* sat_before,
+                const int16_t entry[kSlopeWeights * kLevels], int16_t* out);
 
 // clip side of the main-tap sample of every lane, from the ingress flags and samples of the word
 // and of the word before (null for none clipped)
@@ -277,7 +299,7 @@ class Model {
   Decoder delivery_decoder_;
   MlseShape shape_;
   int ted_older_ = 0;
-  int dec_older_ = 0;
+  std::vector<uint8_t> dec_older_;
   std::vector<uint8_t> sat_older_;
   std::vector<int16_t> ingress_older_;
   long words_ = 0;

@@ -1,5 +1,6 @@
 #include <cstdio>
 #include <algorithm>
+#include <cmath>
 #include <cstdlib>
 #include <random>
 #include <vector>
@@ -404,6 +405,290 @@ void test_model_retime() {
   }
   int slice[arx::kSlices];
   expect(words[2].ted, arx::ted(words[1], words[2], slice), "word ted");
+}
+
+// the seven-weight formula lane by lane, in floating point, without the model's helpers
+int direct_slope(int y, int timing, const int8_t weight[arx::kSlopeWeights],
+                 const int16_t level[arx::kLevels], const int decision[arx::kSlopeWeights]) {
+  auto clamp = [](double value) { return std::min(511.0, std::max(-512.0, value)); };
+  double sum = 4.0 * y + 2.0;
+  for (int k = 0; k < arx::kSlopeWeights; ++k) {
+    const double product = double(timing) * weight[k];
+    sum += clamp(std::floor((product * level[decision[k]] + 2048.0) / 4096.0));
+  }
+  return int(clamp(std::floor(sum / 4.0)));
+}
+
+// decisions n - 3 to n + 3 of lane n, taken from the neighbouring words at the edges
+void slope_decisions(int lanes, int n, const uint8_t* dec, const uint8_t* before,
+                     const uint8_t* after, int decision[arx::kSlopeWeights]) {
+  for (int k = -arx::kSlopeReach; k <= arx::kSlopeReach; ++k) {
+    const int m = n + k;
+    decision[k + arx::kSlopeReach] =
+        m < 0 ? before[lanes + m] : m >= lanes ? after[m - lanes] : dec[m];
+  }
+}
+
+void test_slope() {
+  const arx::Settings d = arx::Settings::defaults(288);
+  const int derivative[arx::kSlopeWeights] = {-21, 32, -64, 0, 64, -32, 21};
+  for (int k = 0; k < arx::kSlopeWeights; ++k)
+    expect(d.slope_weight[k], derivative[k], "reset weight", k - arx::kSlopeReach);
+  expect(arx::slope_wide(144), 0, "two neighbours at 144 lanes");
+  expect(arx::slope_wide(288), 1, "seven weights at 288 lanes");
+
+  // entries round half up to quarter LSB
+  expect(arx::slope_entry(-1, 64, -32), 1, "entry +0.5 rounds up");
+  expect(arx::slope_entry(-1, 64, 32), 0, "entry -0.5 rounds up");
+  expect(arx::slope_entry(1, 64, -33), -1, "entry -0.52");
+  expect(arx::slope_entry(-5, -21, 96), 2, "entry 2.46");
+  expect(arx::slope_entry(-5, 21, 96), -2, "entry -2.46");
+  expect(arx::slope_entry(100, 0, 511), 0, "zero weight");
+
+  // with w = 1 and T = 64 the entry is t, so the clamp shows at +-512
+  expect(arx::slope_entry(511, 64, 64), 511, "entry 511");
+  expect(arx::slope_entry(512, 64, 64), 511, "entry 512 clamps");
+  expect(arx::slope_entry(-512, 64, 64), -512, "entry -512");
+  expect(arx::slope_entry(-513, 64, 64), -512, "entry -513 clamps");
+  expect(arx::slope_entry(32767, 127, 511), 511, "largest entry clamps high");
+  expect(arx::slope_entry(32767, -128, -512), 511, "largest product of negatives");
+  expect(arx::slope_entry(-32768, -128, -512), -512, "p = 2^22 at T = -512");
+  expect(arx::slope_entry(-32768, 127, 511), -512, "entry clamps low");
+
+  int16_t entry[arx::kSlopeWeights * arx::kLevels];
+  arx::slope_table(-5, d.slope_weight, d.level, entry);
+  for (int k = 0; k < arx::kSlopeWeights; ++k)
+    for (int j = 0; j < arx::kLevels; ++j)
+      expect(entry[4 * k + j], arx::slope_entry(-5, d.slope_weight[k], d.level[j]), "table entry",
+             4 * k + j);
+  expect(entry[4 * 0 + 3], 2, "e[-3][3] of the reset weights");
+  expect(entry[4 * 6 + 3], -2, "e[+3][3] of the reset weights");
+
+  // the sum of quarter LSB floors after adding one half
+  int16_t quarter[arx::kSlopeWeights * arx::kLevels] = {};
+  quarter[4 * 3 + 1] = -2;
+  quarter[4 * 3 + 2] = -3;
+  quarter[4 * 3 + 3] = 5;
+  const int pick[3][arx::kSlopeWeights] = {{0, 0, 0, 1, 0, 0, 0}, {0, 0, 0, 2, 0, 0, 0},
+                                           {0, 0, 0, 3, 0, 0, 0}};
+  expect(arx::slope_lane(0, quarter, pick[0]), 0, "-2 quarters round to 0");
+  expect(arx::slope_lane(0, quarter, pick[1]), -1, "-3 quarters round to -1");
+  expect(arx::slope_lane(7, quarter, pick[2]), 8, "5 quarters round to 1");
+}
+
+// one weight at a time, w = 1 and t = 256, so lane n is y + T[d[n + k]]
+void test_slope_edges() {
+  const int lanes = 8;
+  const int16_t level[4] = {-96, -32, 32, 96};
+  const int16_t y[lanes] = {10, 10, 10, 10, 10, 10, 10, 10};
+  const uint8_t dec[lanes] = {1, 2, 3, 0, 1, 2, 3, 0};
+  const uint8_t before[lanes] = {0, 0, 0, 0, 0, 3, 1, 2};
+  const uint8_t after[lanes] = {2, 3, 1, 0, 0, 0, 0, 0};
+  int16_t entry[arx::kSlopeWeights * arx::kLevels];
+  int16_t out[lanes];
+
+  int8_t first[arx::kSlopeWeights] = {64, 0, 0, 0, 0, 0, 0};
+  arx::slope_table(256, first, level, entry);
+  expect(entry[3], 384, "e[-3][3] is 4 T");
+  arx::slope_word(lanes, y, dec, before, after, nullptr, nullptr, entry, out);
+  const int reach_back[lanes] = {106, -22, 42, -22, 42, 106, -86, -22};
+  for (int n = 0; n < lanes; ++n)
+    expect(out[n], reach_back[n], "k = -3 reaches the word before", n);
+
+  int8_t last[arx::kSlopeWeights] = {0, 0, 0, 0, 0, 0, 64};
+  arx::slope_table(256, last, level, entry);
+  arx::slope_word(lanes, y, dec, before, after, nullptr, nullptr, entry, out);
+  const int reach_ahead[lanes] = {-86, -22, 42, 106, -86, 42, 106, -22};
+  for (int n = 0; n < lanes; ++n)
+    expect(out[n], reach_ahead[n], "k = +3 reaches the word after", n);
+
+  // no neighbouring words, decisions of 0
+  arx::slope_word(lanes, y, dec, nullptr, nullptr, nullptr, nullptr, entry, out);
+  for (int n = lanes - 3; n < lanes; ++n) expect(out[n], -86, "no word after", n);
+
+  // every weight alone on every lane of a random word against the formula
+  std::mt19937 rng(21);
+  uint8_t random_dec[3][lanes];
+  for (auto& word : random_dec)
+    for (auto& symbol : word) symbol = uint8_t(rng() & 3);
+  for (int k = 0; k < arx::kSlopeWeights; ++k) {
+    int8_t alone[arx::kSlopeWeights] = {};
+    alone[k] = 64;
+    arx::slope_table(256, alone, level, entry);
+    arx::slope_word(lanes, y, random_dec[1], random_dec[0], random_dec[2], nullptr, nullptr, entry,
+                    out);
+    for (int n = 0; n < lanes; ++n) {
+      const int m = n + k - arx::kSlopeReach;
+      const int symbol = m < 0 ? random_dec[0][lanes + m]
+                         : m >= lanes ? random_dec[2][m - lanes] : random_dec[1][m];
+      expect(out[n], 10 + level[symbol], "single weight", 100 * k + n);
+    }
+  }
+
+  // a saturated main-tap sample keeps y, for n < 4 from the word before
+  const uint8_t sat[lanes] = {1, 0, 0, 1, 0, 0, 0, 1};
+  const uint8_t sat_before[lanes] = {1, 1, 1, 1, 0, 1, 0, 0};
+  arx::slope_table(256, last, level, entry);
+  arx::slope_word(lanes, y, dec, before, after, sat, sat_before, entry, out);
+  for (int n = 0; n < lanes; ++n) {
+    const bool clipped = n == 1 || n == 4 || n == 7;
+    expect(out[n], clipped ? 10 : reach_ahead[n], "saturated main-tap sample", n);
+  }
+}
+
+// the largest estimate and slope clamp every entry and then the sum, at lane 0 with decisions of
+// the word before and at the last lane with decisions of the word after
+void test_slope_clamps() {
+  const int lanes = 8;
+  const int16_t rails[4] = {-512, -171, 171, 511};
+  const int8_t steepest[arx::kSlopeWeights] = {-128, -128, -128, 127, 127, 127, 127};
+  const uint8_t low[lanes] = {0, 0, 0, 0, 0, 0, 0, 0};
+  const uint8_t high[lanes] = {3, 3, 3, 3, 3, 3, 3, 3};
+  const uint8_t dec[lanes] = {3, 3, 3, 3, 0, 0, 0, 3};
+  int16_t entry[arx::kSlopeWeights * arx::kLevels];
+  int16_t out[lanes];
+  struct Case {
+    int timing;
+    int16_t first;
+    int16_t last;
+    int first_out;
+    int last_out;
+    const char* what;
+  };
+  const Case cases[] = {
+      {32767, 511, -512, 511, 382, "7 x 511 on y = 511 clamps, on y = -512 not"},
+      {32767, 0, 0, 511, 511, "7 x 511 on y = 0 clamps"},
+      {-32768, 511, -512, -385, -512, "7 x -512 on y = 511, on y = -512 clamps"},
+      {-32768, 0, 0, -512, -512, "7 x -512 on y = 0 clamps"},
+  };
+  for (const Case& c : cases) {
+    arx::slope_table(c.timing, steepest, rails, entry);
+    const int rail = c.timing > 0 ? 511 : -512;
+    for (int k = 0; k < 3; ++k) expect(entry[4 * k + 0], rail, "entry on the low target", k);
+    for (int k = 3; k < 7; ++k) expect(entry[4 * k + 3], rail, "entry on the high target", k);
+    int16_t y[lanes] = {c.first, 0, 0, 0, 0, 0, 0, c.last};
+    arx::slope_word(lanes, y, dec, low, high, nullptr, nullptr, entry, out);
+    expect(out[0], c.first_out, c.what, 0);
+    expect(out[lanes - 1], c.last_out, c.what, lanes - 1);
+  }
+  const int full[arx::kSlopeWeights] = {0, 0, 0, 3, 3, 3, 3};
+  expect(direct_slope(511, -32768, steepest, rails, full), -385, "formula at the largest slope");
+}
+
+// seven weights against the formula, and the two-neighbour weights against the two-neighbour form
+void test_slope_formula() {
+  const int lanes = 288;
+  std::mt19937 rng(23);
+  std::vector<int16_t> y(lanes), out(lanes), two(lanes);
+  std::vector<uint8_t> dec[3], sat[2];
+  for (auto& word : dec) word.resize(lanes);
+  for (auto& word : sat) word.resize(lanes);
+  int16_t entry[arx::kSlopeWeights * arx::kLevels];
+  int16_t correction[16];
+  long compared = 0, neighbour_lanes = 0, clamped = 0, raised = 0;
+  for (int trial = 0; trial < 400; ++trial) {
+    const int mode = trial % 4;
+    int16_t level[4];
+    for (auto& value : level) value = int16_t(int(rng() % 1024) - 512);
+    if (mode == 0) std::sort(level, level + 4);
+    int8_t weight[arx::kSlopeWeights] = {0, 0, -64, 0, 64, 0, 0};
+    if (mode >= 2)
+      for (auto& value : weight) value = int8_t(int(rng() % 256) - 128);
+    const int timing = mode == 3 ? (rng() & 1 ? 32767 : -32768) : int(rng() % 65536) - 32768;
+    const int small_timing = int(rng() % 129) - 64;
+    const int used = mode == 1 ? small_timing : timing;
+    for (int n = 0; n < lanes; ++n) {
+      y[n] = int16_t(int(rng() % 1024) - 512);
+      for (auto& word : dec) word[n] = uint8_t(rng() & 3);
+      for (auto& word : sat) word[n] = uint8_t(rng() % 20 == 0);
+    }
+    arx::slope_table(used, weight, level, entry);
+    arx::slope_word(lanes, y.data(), dec[1].data(), dec[0].data(), dec[2].data(), sat[1].data(),
+                    sat[0].data(), entry, out.data());
+    for (int n = 0; n < lanes; ++n) {
+      const int sample = n - arx::kMainTap;
+      const bool clipped = sample >= 0 ? sat[1][sample] : sat[0][lanes + sample];
+      int decision[arx::kSlopeWeights];
+      slope_decisions(lanes, n, dec[1].data(), dec[0].data(), dec[2].data(), decision);
+      const int direct = clipped ? y[n] : direct_slope(y[n], used, weight, level, decision);
+      expect(out[n], direct, "seven weights against the formula", n);
+      clamped += !clipped && (out[n] == 511 || out[n] == -512);
+      ++compared;
+    }
+
+    // w[-1] = -64 and w[+1] = 64 give the two-neighbour correction or one LSB more, unless an
+    // entry or the correction clamps
+    if (mode != 0 && mode != 1) continue;
+    arx::retime_table(used, level, correction);
+    arx::retime_word(lanes, y.data(), dec[1].data(), dec[0][lanes - 1], dec[2][0], sat[1].data(),
+                     sat[0].data(), correction, two.data());
+    for (int n = 0; n < lanes; ++n) {
+      int decision[arx::kSlopeWeights];
+      slope_decisions(lanes, n, dec[1].data(), dec[0].data(), dec[2].data(), decision);
+      const int before = decision[2], after = decision[4];
+      const long exact = long(used) * (level[after] - level[before]);
+      const bool inside = std::abs(long(used) * level[before]) < 32704 &&
+                          std::abs(long(used) * level[after]) < 32704 && exact >= -128 * 256 &&
+                          exact < 128 * 256;
+      if (!inside) continue;
+      const int difference = out[n] - two[n];
+      expect(difference >= 0 && difference <= 1, 1, "two-neighbour weights match the old scale", n);
+      raised += difference;
+      ++neighbour_lanes;
+    }
+  }
+  expect(compared > 100000, 1, "lanes compared with the formula");
+  expect(clamped > 1000, 1, "clamped lanes compared with the formula");
+  expect(neighbour_lanes > 10000 && raised > 0, 1, "lanes compared with the two-neighbour form");
+}
+
+// word 2 of a noisy run is corrected with the weights of its own settings, from the decisions of
+// words 1 to 3, at 288 lanes, and the weights leave 144 lanes alone
+void test_model_slope() {
+  const int16_t levels[4] = {-96, -32, 32, 96};
+  for (const int lanes : {144, 288}) {
+    std::mt19937 rng(11);
+    std::vector<int8_t> adc(lanes);
+    arx::Model model(lanes);
+    arx::Settings s = arx::Settings::defaults(lanes);
+    const int8_t weights[arx::kSlopeWeights] = {5, -40, -90, 17, 100, -7, 60};
+    std::vector<arx::Word> words;
+    arx::Word word;
+    for (int w = 0; w < 4; ++w) {
+      if (w == 2) {
+        std::copy(weights, weights + arx::kSlopeWeights, s.slope_weight);
+        model.set(s);
+      }
+      for (int n = 0; n < lanes; ++n) adc[n] = int8_t(levels[rng() & 3] + int(rng() % 41) - 20);
+      model.step(adc.data(), word);
+      words.push_back(word);
+    }
+    expect(words[2].version, words[1].version, "new weights keep the version", lanes);
+    const arx::Word& done = model.finished();
+    const int scaled_gain = (s.retime_gain * arx::signal_recip(s.level)) >> 6;
+    const int timing =
+        arx::retime_estimate(words[1].ted, words[2].ted, words[3].ted, scaled_gain, 15);
+    expect(done.timing, timing, "timing of word 2", lanes);
+    int16_t c[16];
+    arx::retime_table(timing, s.level, c);
+    int changed = 0;
+    for (int n = 0; n < lanes; ++n) {
+      int expected = 0;
+      if (lanes >= 288) {
+        int decision[arx::kSlopeWeights];
+        slope_decisions(lanes, n, words[2].dec.data(), words[1].dec.data(), words[3].dec.data(),
+                        decision);
+        expected = direct_slope(words[2].y[n], timing, weights, s.level, decision);
+      } else {
+        const int before = n == 0 ? words[1].dec[lanes - 1] : words[2].dec[n - 1];
+        const int after = n == lanes - 1 ? words[3].dec[0] : words[2].dec[n + 1];
+        expected = std::max(-512, std::min(511, words[2].y[n] + c[4 * before + after]));
+      }
+      expect(done.y_corrected[n], expected, lanes >= 288 ? "seven weights" : "two neighbours", n);
+      changed += done.y_corrected[n] != words[2].y[n];
+    }
+    expect(changed > lanes / 4, 1, "lanes moved by the correction", lanes);
+  }
 }
 
 void test_model() {
@@ -1097,6 +1382,11 @@ int main() {
   test_retime();
   test_model();
   test_model_retime();
+  test_slope();
+  test_slope_edges();
+  test_slope_clamps();
+  test_slope_formula();
+  test_model_slope();
   test_branch_metric();
   test_relative();
   test_window_enumeration();
