@@ -168,7 +168,11 @@ equal the model's for one of the four seeds, and every seed that matches is carr
 word tells them apart. The specification does not say at which word a change of the timing-correction settings
 takes effect, or what a reset does to the words inside ``arx_retime``, so that bench compares a word
 only when its settings were steady from two words before it until its result and no reset fell in
-that span.
+that span. The slope weights are the exception. A word takes the weights presented at the edge that
+samples the detector sum of the word after it, so the bench changes them as often as every edge and
+compares every word with the weights of that one edge. The bench is built with ``SLOPE_REACH`` = 3
+from 288 lanes on, as ``arx_top`` sets it, and compares with ``slope_word`` there and with
+``retime_word`` below, where the weights are driven as well and must have no effect.
 
 The detector testbench compares ``m_dec``, ``m_rel`` and ``m_disagree`` of every word from the
 second on, valid or not and in reset too, because the delay lines, the metric pipeline and the output
@@ -322,11 +326,17 @@ moved, and commit_data_fields changes ``PRECODE`` and ``BIT_SWAP`` (Top-level te
      - the word sampled at edge t - 2
    * - ``arx_retime``
      - ``m_data``
-     - the word sampled at edge t - 7, corrected with the detector sums presented at edges t - 5,
-       t - 4 and t - 3 and the decisions presented at edges t - 6, t - 5 and t - 4
+     - below 288 lanes, the word sampled at edge t - 7, corrected with the detector sums presented
+       at edges t - 5, t - 4 and t - 3 and the decisions presented at edges t - 6, t - 5 and t - 4
+   * -
+     - ``m_data``, 288 lanes
+     - the word sampled at edge t - 8, corrected with the detector sums presented at edges t - 6,
+       t - 5 and t - 4, the decisions presented at edges t - 7, t - 6 and t - 5 and
+       ``cfg_weight`` presented at edge t - 4
    * -
      - ``m_valid``
-     - ``s_valid`` at edge t - 7, with ``rst_n`` high at every edge from t - 7 to t
+     - ``s_valid`` at edge t - 7 (t - 8 at 288 lanes), with ``rst_n`` high at every edge from then
+       to t. ``m_version``, ``m_sat_high`` and ``m_sat_low`` follow the same word.
    * - ``arx_mlse``
      - ``m_dec``, ``m_rel``
      - the word w sampled at edge t - 24, detected with the words sampled at edges t - 25 and
@@ -366,7 +376,11 @@ moved, and commit_data_fields changes ``PRECODE`` and ``BIT_SWAP`` (Top-level te
      - y uniform or rail-heavy, random decisions, detector sums within 20,000 of zero or at the
        18-bit extremes. Ingress flags on no sample, on 5 or 50 percent of the samples, or on every
        sample of a word. Targets, ``enable``, ``cfg_gain`` (0 to 1023) and ``cfg_shift`` (0 to 31)
-       change about every 150 cycles. Reset pulses as above.
+       change about every 150 cycles. Weights at reset, at the two-neighbour pair, all at -128 or
+       127, or uniform, redrawn with probability 0, 0.05, 0.3 or 1 per cycle. Every 400 to 900
+       cycles, 40 cycles at the largest estimate and slope: ``cfg_gain`` 1023, ``cfg_shift`` 0,
+       reciprocal 255, detector sums at one rail, targets -512, -171, 171 and 511 loaded by a
+       commit, every weight at 127 or at -128 and every decision 0 or 3. Reset pulses as above.
    * - ``arx_seq``
      - Phases of 120 to 250 cycles, taken in turn, that bring the link to data valid and leave it by
        lock loss (``err_sum`` above the unlock threshold or exactly on it, in most exits after 5 to
@@ -415,7 +429,9 @@ moved, and commit_data_fields changes ``PRECODE`` and ``BIT_SWAP`` (Top-level te
    * - ``arx_retime``
      - half of the words compared, corrected lanes and lanes clamped by the correction, a word with
        the correction disabled, 100 lanes kept from their correction by a saturated main-tap sample
-       and 10 of them in lanes 0 to 3, two reset pulses
+       and 10 of them in lanes 0 to 3, two reset pulses, 20 compared words whose weights differ from
+       those presented one edge before and one edge after their own, and at 288 lanes 1,000 lanes
+       whose seven entries all clamp on one side and whose sum clamps
    * - ``arx_seq``
      - every stage entered three times, a timeout in each of the five timed stages, two lock losses,
        a window in data valid above the unlock threshold that a word without ``ted_update`` keeps
@@ -1496,7 +1512,7 @@ The 200G build
 ~~~~~~~~~~~~~~
 
 ``make test BUILD=200g`` runs the unit testbenches whose logic depends on ``LANES`` (clock loop,
-register file, slicer, adaptation and monitors) at 288 lanes, the directed list
+register file, slicer, adaptation, monitors and timing correction) at 288 lanes, the directed list
 ``dv/tests/cases/top_200g.txt`` and the 16 random seeds of ``dv/tests/cases/random_200g.txt``. The
 directed list names cases of ``top_tests.txt`` (cold starts and jitter cases on the three channels,
 commits and register writes in traffic, resets of each domain alone, saturation bursts, signal loss

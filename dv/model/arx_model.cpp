@@ -146,8 +146,6 @@ void retime_word(int lanes, const int16_t* y, const uint8_t* dec, int dec_before
   }
 }
 
-bool slope_wide(int lanes) { return lanes >= kSlopeWideLanes; }
-
 int slope_entry(int timing, int weight, int level) {
   const int64_t product = int64_t(timing) * weight;
   return int(saturate(shift_right(product * level + 2048, 12), kSlopeEntryBits));

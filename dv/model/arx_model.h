@@ -141,7 +141,7 @@ void retime_word(int lanes, const int16_t* y, const uint8_t* dec, int dec_before
 // Seven-weight correction, used instead of the table and the two neighbours from 288 lanes on.
 // entry[4 * (k + 3) + j] is e[k][j] in quarter LSB. The decisions of the neighbouring words may be
 // null for all 0.
-bool slope_wide(int lanes);
+constexpr bool slope_wide(int lanes) { return lanes >= kSlopeWideLanes; }
 int slope_entry(int timing, int weight, int level);
 void slope_table(int timing, const int8_t weight[kSlopeWeights], const int16_t level[kLevels],
                  int16_t entry[kSlopeWeights * kLevels]);

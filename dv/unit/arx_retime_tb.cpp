@@ -21,11 +21,18 @@ constexpr int kTedW = 18;
 constexpr int kLevelW = 10;
 constexpr int kRecipW = 8;
 constexpr int kRecipFrac = 6;
+constexpr int kWeights = arx::kSlopeWeights;
+constexpr int kWeightW = 8;
+
+// seven weights from 288 lanes on, as arx_top sets SLOPE_REACH, and one more stage for them
+constexpr bool kWide = arx::slope_wide(kLanes);
 
 // edges after the sample edge at which the decisions, the detector sum and the result appear
 constexpr int kDecDelay = 2;
 constexpr int kTedDelay = 3;
-constexpr int kOutDelay = 7;
+constexpr int kOutDelay = kWide ? 8 : 7;
+// the weights of a word are those presented with the detector sum of the word after it
+constexpr int kWeightDelay = kTedDelay + 1;
 // edges before the sample edge at which the ingress flags of a word appear (SAT_LATENCY)
 constexpr int kSatLead = 2;
 
@@ -34,6 +41,9 @@ constexpr int kSatLead = 2;
 constexpr int kCommitGap = 5;
 
 using Targets = std::array<int16_t, 4>;
+using Weights = std::array<int8_t, kWeights>;
+
+const Targets kRails{-512, -171, 171, 511};
 
 struct Config {
   bool enable = true;
@@ -41,6 +51,33 @@ struct Config {
   int shift = 15;
   int serial = 0;
 };
+
+// phases at the largest estimate and slope, where every entry and the sum clamp
+struct Steep {
+  int first = 0;
+  int last = 0;
+  int symbol = 0;
+  int sign = 1;
+  Weights weights{};
+};
+
+Weights draw_weights(bench::Random& random) {
+  Weights weights{};
+  const int pick = random.range(0, 4);
+  const Weights derivative{-21, 32, -64, 0, 64, -32, 21};
+  const Weights neighbours{0, 0, -64, 0, 64, 0, 0};
+  if (pick == 0) return derivative;
+  if (pick == 1) return neighbours;
+  for (auto& w : weights)
+    w = int8_t(pick == 2 ? (random.chance(0.5) ? 127 : -128) : random.range(-128, 127));
+  return weights;
+}
+
+// the entry of a weight before its clamp, to tell a clamped entry from one at the limit
+bool entry_clamped(int timing, int weight, int level) {
+  const int64_t entry = arx::shift_right(int64_t(timing) * weight * level + 2048, 12);
+  return entry > 511 || entry < -512;
+}
 
 }  // namespace
 
@@ -51,10 +88,25 @@ int main(int argc, char** argv) {
   const bench::Report report{"arx_retime", kLanes, options.seed};
   auto dut = std::make_unique<Varx_retime>(context.get());
   bench::Random random(options.seed);
+  bench::Random weight_random(options.seed ^ 0x5bd1e995u);
 
   const int cycles = options.cycles;
   const int span = cycles + kOutDelay + 2;
   const std::vector<bool> rst_n = bench::reset_pattern(random, cycles, span);
+
+  // steep phases of 40 edges, every 400 to 900 edges
+  std::vector<int> steep_phase(span, -1);
+  std::vector<Steep> steeps;
+  for (int first = 200; first + 40 < span; first += weight_random.range(400, 900)) {
+    Steep steep;
+    steep.first = first;
+    steep.last = first + 39;
+    steep.symbol = weight_random.chance(0.5) ? 3 : 0;
+    steep.sign = weight_random.chance(0.5) ? 1 : -1;
+    steep.weights.fill(int8_t(weight_random.chance(0.5) ? 127 : -128));
+    for (int t = steep.first; t <= steep.last; ++t) steep_phase[t] = int(steeps.size());
+    steeps.push_back(steep);
+  }
 
   // configuration held for long phases, since the edge at which a change applies is not specified
   // the reset gain round(133 x 144 / LANES) does not fit cfg_gain below 19 lanes
@@ -64,7 +116,9 @@ int main(int argc, char** argv) {
   current.gain = default_gain;
   int changes = 0;
   for (int t = 0; t < span; ++t) {
-    if (t > 0 && random.chance(1.0 / 150)) {
+    const bool steep = steep_phase[t] >= 0;
+    const bool edge = t > 0 && steep != (steep_phase[t - 1] >= 0);
+    if (t > 0 && (edge || (!steep && random.chance(1.0 / 150)))) {
       current.enable = random.chance(0.85);
       const int pick = random.range(0, 3);
       current.gain = pick == 0 ? 1023 : pick == 1 ? default_gain : random.range(0, 1023);
@@ -72,19 +126,44 @@ int main(int argc, char** argv) {
       current.serial = ++changes;
     }
     config[t] = current;
+    if (steep) config[t] = Config{true, 1023, 0, current.serial};
+  }
+
+  // weights redrawn with probability 0, 0.05, 0.3 or 1 per edge, in phases of 20 to 300 edges
+  std::vector<Weights> weights(span);
+  Weights weight = draw_weights(weight_random);
+  double weight_rate = 0.0;
+  for (int t = 0, phase_end = 0; t < span; ++t) {
+    if (t >= phase_end) {
+      const double rates[4] = {0.0, 0.05, 0.3, 1.0};
+      weight_rate = rates[weight_random.range(0, 3)];
+      phase_end = t + weight_random.range(20, 300);
+    }
+    if (weight_random.chance(weight_rate)) weight = draw_weights(weight_random);
+    weights[t] = steep_phase[t] >= 0 ? steeps[size_t(steep_phase[t])].weights : weight;
   }
 
   // two banks of targets, a commit loads the spare bank and the words after it take the new version
+  // a steep phase loads the rails into the spare bank once the commit gap allows
   std::vector<std::array<Targets, 2>> banks(span);
   std::vector<std::array<int, 2>> recips(span);
   std::vector<int> versions(span, 0);
   std::array<Targets, 2> bank;
   std::array<int, 2> recip{63, 63};
   bank[0] = bank[1] = Targets{-96, -32, 32, 96};
-  int version = 0, last_commit = -kCommitGap, commits = 0;
+  int version = 0, last_commit = -kCommitGap, commits = 0, loaded_steep = -1;
   for (int t = 0; t < span; ++t) {
     versions[t] = version;
-    if (t - last_commit >= kCommitGap && random.chance(0.15)) {
+    const int steep = steep_phase[t];
+    if (steep >= 0 && loaded_steep != steep && t - last_commit >= kCommitGap) {
+      const int spare = version ^ 1;
+      bank[spare] = kRails;
+      recip[spare] = 255;
+      version = spare;
+      last_commit = t;
+      loaded_steep = steep;
+      ++commits;
+    } else if (steep < 0 && t - last_commit >= kCommitGap && random.chance(0.15)) {
       const int spare = version ^ 1;
       const int mode = random.range(0, 3);
       for (auto& v : bank[spare]) v = int16_t(mode == 0 ? random.range(-150, 150) : random.range(-512, 511));
@@ -123,13 +202,56 @@ int main(int argc, char** argv) {
     }
     ted[w] = big ? (random.chance(0.5) ? 131071 : -131072) : random.range(-20000, 20000);
     valid[w] = random.chance(0.8);
+    if (steep_phase[w] >= 0) {
+      const Steep& steep = steeps[size_t(steep_phase[w])];
+      std::fill(dec[w].begin(), dec[w].end(), uint8_t(steep.symbol));
+      std::fill(sat[w].begin(), sat[w].end(), uint8_t(0));
+      ted[w] = steep.sign > 0 ? 131071 : -131072;
+    }
   }
 
-  std::vector<int16_t> expected(kLanes);
+  // the form of the unit, with the flags of this word and the word before or with none
+  std::vector<int16_t> expected(kLanes), unflagged(kLanes);
+  auto correct = [&](int w, int timing, const Targets& level, bool flagged, int16_t* out) {
+    const uint8_t* flags = flagged ? sat[w].data() : nullptr;
+    const uint8_t* flags_before = flagged ? sat[w - 1].data() : nullptr;
+    if (kWide) {
+      int16_t entry[kWeights * 4];
+      arx::slope_table(timing, weights[w + kWeightDelay].data(), level.data(), entry);
+      arx::slope_word(kLanes, y[w].data(), dec[w].data(), dec[w - 1].data(), dec[w + 1].data(), flags,
+                      flags_before, entry, out);
+    } else {
+      int16_t correction[16];
+      arx::retime_table(timing, level.data(), correction);
+      arx::retime_word(kLanes, y[w].data(), dec[w].data(), dec[w - 1][kLanes - 1], dec[w + 1][0], flags,
+                       flags_before, correction, out);
+    }
+  };
+
+  // lanes whose seven entries clamp on one side and whose sum clamps
+  auto steepest = [&](int w, int n, int timing, const Targets& level) {
+    const Weights& set = weights[w + kWeightDelay];
+    int64_t sum = 4 * int64_t(y[w][n]) + 2;
+    int high = 0, low = 0;
+    for (int k = -arx::kSlopeReach; k <= arx::kSlopeReach; ++k) {
+      const int m = n + k;
+      const int symbol = m < 0 ? dec[w - 1][kLanes + m] : m >= kLanes ? dec[w + 1][m - kLanes] : dec[w][m];
+      const int weight_k = set[size_t(k + arx::kSlopeReach)];
+      if (!entry_clamped(timing, weight_k, level[symbol])) return false;
+      const int entry = arx::slope_entry(timing, weight_k, level[symbol]);
+      high += entry > 0;
+      low += entry < 0;
+      sum += entry;
+    }
+    const int64_t out = arx::shift_right(sum, 2);
+    return (high == kWeights || low == kWeights) && (out > 511 || out < -512);
+  };
+
   int words_checked = 0, corrected_lanes = 0, clamped_lanes = 0, disabled_words = 0, resets = 0;
   int scaled_words = 0;
   int held_lanes = 0, held_first_lanes = 0;
   int clipped_high = 0, clipped_low = 0;
+  int weight_edges = 0, steep_lanes = 0;
   std::vector<int8_t> clip(kLanes);
   int version_changes = 0, last_version = 0;
   int version_words[2] = {0, 0};
@@ -154,6 +276,7 @@ int main(int argc, char** argv) {
     dut->enable = config[t].enable;
     dut->cfg_gain = uint16_t(config[t].gain);
     dut->cfg_shift = uint8_t(config[t].shift);
+    for (int k = 0; k < kWeights; ++k) bench::put(dut->cfg_weight, k, kWeightW, weights[t][size_t(k)]);
     dut->clk = 1;
     dut->eval();
 
@@ -175,16 +298,12 @@ int main(int argc, char** argv) {
         const int scaled_gain = (c.gain * recips[w][versions[w]]) >> kRecipFrac;
         const int timing = arx::retime_estimate(ted[w - 1], ted[w], ted[w + 1], scaled_gain, c.shift);
         scaled_words += scaled_gain > 1023;
-        int16_t correction[16];
-        arx::retime_table(timing, level.data(), correction);
-        std::vector<int16_t> unflagged = y[w];
         if (c.enable) {
-          arx::retime_word(kLanes, y[w].data(), dec[w].data(), dec[w - 1][kLanes - 1], dec[w + 1][0],
-                           sat[w].data(), sat[w - 1].data(), correction, expected.data());
-          arx::retime_word(kLanes, y[w].data(), dec[w].data(), dec[w - 1][kLanes - 1], dec[w + 1][0], nullptr,
-                           nullptr, correction, unflagged.data());
+          correct(w, timing, level, true, expected.data());
+          correct(w, timing, level, false, unflagged.data());
         } else {
           expected = y[w];
+          unflagged = y[w];
         }
         arx::retime_clip(kLanes, sat[w].data(), ingress[w].data(), sat[w - 1].data(),
                          ingress[w - 1].data(), clip.data());
@@ -204,7 +323,12 @@ int main(int argc, char** argv) {
           held_first_lanes += unflagged[n] != expected[n] && n < 4;
           corrected_lanes += expected[n] != y[w][n];
           clamped_lanes += expected[n] != y[w][n] && (expected[n] == 511 || expected[n] == -512);
+          steep_lanes += kWide && c.enable && unflagged[n] == expected[n] && steepest(w, n, timing, level);
         }
+
+        // a word whose weights differ from those of the edges either side of its own
+        const int edge = w + kWeightDelay;
+        weight_edges += weights[edge] != weights[edge - 1] && weights[edge] != weights[edge + 1];
         ++words_checked;
         disabled_words += !c.enable;
         ++version_words[versions[w]];
@@ -227,13 +351,16 @@ int main(int argc, char** argv) {
   report.require(clipped_high > 0 && clipped_low > 0, "clip flags on both rail sides");
   report.require(held_lanes > 100 && held_first_lanes > 10,
                  "lanes left uncorrected by a saturated main-tap sample, of this word and of the word before");
+  report.require(weight_edges > 20, "twenty words whose weights differ from those of the edges either side");
+  report.require(!kWide || steep_lanes > 1000,
+                 "1,000 lanes whose seven entries clamp on one side and whose sum clamps");
   std::printf(
       "PASS arx_retime lanes=%d seed=%u cycles=%d words=%d corrected_lanes=%d clamped_lanes=%d "
       "disabled_words=%d changes=%d resets=%d commits=%d version_words=%d/%d version_changes=%d scaled_words=%d "
-      "held_lanes=%d/%d\n",
+      "held_lanes=%d/%d weight_edges=%d steep_lanes=%d\n",
       kLanes, options.seed, cycles, words_checked, corrected_lanes, clamped_lanes, disabled_words, changes,
       resets, commits, version_words[0], version_words[1], version_changes, scaled_words, held_lanes,
-      held_first_lanes);
+      held_first_lanes, weight_edges, steep_lanes);
   dut->final();
   return 0;
 }

@@ -5,7 +5,7 @@ UNIT_BENCHES_SHIPPED := ffe slicer ingress retime seq decode cdr csr adapt mon \
   $(if $(filter small,$(BUILD)),mlse)
 # The 288-lane top is too large for a CI run, so the 200G build runs the benches of the units whose
 # logic depends on LANES. A bench named here whose source is missing fails the run.
-UNIT_BENCHES_200G := cdr csr slicer adapt mon
+UNIT_BENCHES_200G := cdr csr slicer adapt mon retime
 UNIT_BENCHES := $(if $(filter 200g,$(BUILD)),$(UNIT_BENCHES_200G),$(UNIT_BENCHES_SHIPPED))
 UNIT_REDUCED := 18
 # the reduced size is the same in both builds, so it runs with the small build only
@@ -18,6 +18,8 @@ UNIT_CYCLES_cdr := 20000
 # pclk cycles of the register-file bench, split over four clock ratios
 UNIT_CYCLES_csr := 40000
 unit_bench = $(firstword $(subst _, ,$(1)))
+# arx_top gives the timing correction its seven-weight reach from 288 lanes on, and so does the bench
+unit_parameters = $(if $(filter retime,$(1)),$(shell test $(2) -ge 288 && echo -GSLOPE_REACH=3))
 unit_cycles = $(or $(UNIT_CYCLES_$(call unit_bench,$(1))),$(UNIT_CYCLES))
 UNIT_RUNS := $(foreach b,$(UNIT_BENCHES),$(b)_$(LANES)) $(foreach b,$(UNIT_REDUCED_BENCHES),$(b)_$(UNIT_REDUCED))
 UNIT_RTL := $(filter-out +%,$(shell cat $(RTL_F)))
@@ -66,7 +68,8 @@ define UNIT_BENCH_RULE
 $(UNIT_DIR)/$(1)_%/arx_$(1)_tb: dv/unit/arx_$(1)_tb.cpp dv/unit/arx_unit_bench.h $(wildcard dv/unit/arx_$(1)_model.h) \
 		$(if $(filter csr,$(1)),sw/arx_rx_regs.h) $(UNIT_MODEL) $(UNIT_RTL) $(UNIT_SVA_RTL) $(RTL_F) $(wildcard rtl/include/*.vh)
 	@mkdir -p $$(@D)
-	$(VERILATOR) $(UNIT_VFLAGS) --top-module arx_$(1) -GLANES=$$* -CFLAGS -DARX_LANES=$$* \
+	$(VERILATOR) $(UNIT_VFLAGS) --top-module arx_$(1) -GLANES=$$* $$(call unit_parameters,$(1),$$*) \
+		-CFLAGS -DARX_LANES=$$* \
 		$(abspath dv/unit/arx_$(1)_tb.cpp) --Mdir $$(@D) -o arx_$(1)_tb > $$(@D).build.log 2>&1 \
 		|| { tail -n 40 $$(@D).build.log; exit 1; }
 	$$(MAKE) -C $$(@D) -f Varx_$(1).mk $$(SIM_OPT) $$(call sim_jobs,2) >> $$(@D).build.log 2>&1 \
