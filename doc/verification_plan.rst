@@ -669,18 +669,28 @@ final slicer's decisions are decoded instead.
 
    * - net
      - cycles after the ADC word
+     - 200G build
    * - ``ffe_y``
+     - 3
      - 3
    * - ``slicer_dec``
      - 5
+     - 5
    * - ``retime_y``
      - 11
+     - 12
    * - ``final_dec``
      - 13
+     - 14
    * - ``m_rx_data`` and ``m_rx_rel``, with the detector
      - 37
+     - 38
    * - ``m_rx_data``, without the detector
      - 14
+     - 15
+
+The seven-weight correction of the 200G build takes one more stage, so every net from ``retime_y``
+on is one cycle later there.
 
 The symbol that a lane carries is set by the sampling phase of its word, which the testbench knows,
 rounded to the nearest symbol. When ``m_rx_valid`` rises, the delivered word is compared with the
@@ -759,7 +769,8 @@ the testbench brings the link up as firmware would.
    * - write every register of the seven sets, read each back
      - the value written, from the reset values and the options (``--precode``, ``--bit-swap``,
        ``--det-enable``, the PRBS pattern, ``--sat-threshold``, ``--force-rho``, ``--adapt-freeze``,
-       ``--cal-freeze``, ``--post-window``, ``--snr-window``)
+       ``--cal-freeze``, ``--post-window``, ``--snr-window``, and in the 200G build
+       ``--slope-weights``)
    * - ``COMMIT`` with all seven bits
      - no error, and the control set is then in force for the data check and the model
    * - ``COMMAND`` with ``CLEAR_COUNTERS`` and ``CLEAR_HIST``, then ``INT_ENABLE`` 0
@@ -771,7 +782,14 @@ counter register, then, unless ``--eye off``, freezes the histograms through ``M
 reads all 1,024 bins through ``IND_ADDR`` and ``IND_DATA``. The run closes with accesses that must
 be refused or answered at once (an unmapped address, ``COMMIT`` of no set, a write to ``ID``,
 ``IND_DATA`` of space 3 and of slice 36) and a read of the 36 skew trims, each of which must equal
-a value of ``m_skew_trim`` during its read.
+a value of ``m_skew_trim`` during its read. Outside the 200G build the run also writes and reads
+``RETIME_SLOPE0`` and ``RETIME_SLOPE1``, which must behave as unmapped addresses there.
+
+The slope weights of ``RETIME_SLOPE0`` and ``RETIME_SLOPE1`` belong to the control set, so the
+model takes them with the rest of that set at every commit. ``--slope-weights`` writes its seven
+weights (-3 to +3, each -128 to 127) at bring-up. The option and the two registers exist in the
+200G build only, and another build refuses the option. The 200G harness does not build without
+both registers in the register header and stops with "cannot run" when its field list lacks them.
 
 Every transfer is checked against the completion rules of the interface specification (section
 Registers, Transfers). An access to a plain register completes in its first access cycle without
@@ -813,8 +831,8 @@ With ``--check-model`` the testbench also keeps three sums for every valid word,
 model's replay of the same ADC words and never from the block. They are the saturated ingress
 samples of the word, the lanes where the model's detector and final slicer disagree, and the lanes
 whose final-slicer error reaches the applied ``PE_THR``. The limit takes ``PE_THR`` as committed and
-the signal scale of the model word of the ADC word sampled ten cycles after this one, which is the
-newest bank when the monitor forms the limit. ``CNT_SAT``, ``CNT_DISAGREE`` and ``CNT_PSEUDO_ERR``
+the signal scale of the model word of the ADC word sampled ten cycles after this one (eleven in
+the 200G build), which is the newest bank when the monitor forms the limit. ``CNT_SAT``, ``CNT_DISAGREE`` and ``CNT_PSEUDO_ERR``
 of every checked snapshot must equal the sums at the word that ``CNT_WORDS`` names. The capture edge
 of a ``MON`` commit is known only to lie inside its transfer. When such a commit changes ``PE_THR``
 while a word is at the final slicer, the pseudo-error sum is not compared from that word until the
@@ -822,7 +840,7 @@ counters clear, and the log says so. A run without the model logs that the count
 compared.
 
 With ``--eye check`` the histogram counts of the four levels must add up to half the cycles with a
-valid final-slicer word (``ffe_valid`` ten cycles earlier) between the end of the bring-up clear
+valid final-slicer word (``ffe_valid`` ten cycles earlier, eleven in the 200G build) between the end of the bring-up clear
 (256 cycles after it) and the freeze, within the uncertainty of both commit edges and four counts.
 The peak bin of each level must lie within 8 LSB of its target in ``ST_LEVEL``.
 
@@ -1516,10 +1534,12 @@ register file, slicer, adaptation, monitors and timing correction) at 288 lanes,
 ``dv/tests/cases/top_200g.txt`` and the 16 random seeds of ``dv/tests/cases/random_200g.txt``. The
 directed list names cases of ``top_tests.txt`` (cold starts and jitter cases on the three channels,
 commits and register writes in traffic, resets of each domain alone, saturation bursts, signal loss
-and relock, phase wraps on a commit edge, the model comparison and the eye histogram) and adds three
+and relock, phase wraps on a commit edge, the model comparison and the eye histogram) and adds four
 of its own: ``jitter_postcursor_minus`` (the strong-postcursor channel under the tone at -150 ppm),
-``model_match_frozen`` (the model comparison with adaptation frozen) and ``build_read``, which
-requires ``BUILD.LANES`` to read 288 and ``BUILD.DECODERS`` 16. The harness takes the 200G reset of
+``model_match_frozen`` (the model comparison with adaptation frozen), ``model_match_slope`` (the
+model comparison with the slope weights -8, 16, -64, 0, 64, -16 and 8 written through
+``RETIME_SLOPE0`` and ``RETIME_SLOPE1``, so that weights in the wrong field or order show) and
+``build_read``, which requires ``BUILD.LANES`` to read 288 and ``BUILD.DECODERS`` 16. The harness takes the 200G reset of
 a register from the header's ``<NAME>_RST_200G`` where the map gives one and stops with "cannot run"
 where a field's large and small resets differ and no 200G value is given. CI runs only the unit
 testbenches at 288 lanes (``make test-unit BUILD=200g``), because a verilated 288-lane top is beyond
@@ -1637,7 +1657,7 @@ small build at 150 ppm, and no word may be lost or repeated across them.
 Some settings are not drawn, because a change of them in traffic changes the delivered data or
 the loop dynamics in a way that the checks cannot predict. A commit event writes these registers
 with the values in force: ``CTRL`` (precoding, bit swap, detector and timing correction),
-``RETIME``, ``MON_CTRL.PRBS_SEL``, ``MON_CTRL.HIST_FREEZE``, the clock-loop set, ``SEQ_MIN0``,
+``RETIME``, ``RETIME_SLOPE0`` and ``RETIME_SLOPE1`` of the 200G build, ``MON_CTRL.PRBS_SEL``, ``MON_CTRL.HIST_FREEZE``, the clock-loop set, ``SEQ_MIN0``,
 ``SEQ_MIN1``, ``SEQ_LOCK``, ``SEQ_THR``, ``ADAPT_MAIN``, ``ADAPT_PRE``, ``ADAPT_POST``,
 ``ADAPT_RHO``, the acquisition shifts, ``ADAPT_WINDOW``, ``ADAPT_SAT`` and every calibration field
 but ``CAL_SKEW.INTERVAL``. The fields that it draws are listed below.

@@ -53,6 +53,7 @@ void usage() {
           "  --force-rho CODE[,hold]             --expect-rho VALUE,TOLERANCE\n"
           "  --adapt-freeze MASK                 --cal-freeze MASK   --post-window MIN,MAX\n"
           "  --snr-window LOG2                   --snr-check AT      --recentres N\n"
+          "  --slope-weights W-3,...,W+3 (RETIME_SLOPE0 and RETIME_SLOPE1, 200G build only)\n"
           "  --blind-rho VALUE,TOLERANCE          --loop-trace FIRST,LAST (clock loop per cycle)\n"
           "  --force AT,taps|levels|rho[+...][,HOLD]\n"
           "  --adc-skew-pattern split            --adc-skew-flip AT[,PERIOD]\n"
@@ -707,6 +708,18 @@ int main(int argc, char** argv) {
     } else if (key == "--snr-window") {
       options.snr_window = std::atoi(value());
       good = options.snr_window >= 8 && options.snr_window <= 24;
+    } else if (key == "--slope-weights") {
+      const auto parts = split(value(), ',');
+      if (!arx::slope_wide(kLanes)) {
+        fprintf(stderr, "arx_sim: --slope-weights sets registers that only the 200G build has\n");
+        return 2;
+      }
+      good = parts.size() == arx::kSlopeWeights;
+      for (size_t k = 0; good && k < parts.size(); ++k) {
+        options.slope_weights[k] = std::atoi(parts[k].c_str());
+        good = options.slope_weights[k] >= -128 && options.slope_weights[k] <= 127;
+      }
+      options.slope_weights_set = good;
     } else if (key == "--snr-check") {
       good = parse_when(value(), &options.snr_check) && options.snr_check.relative;
     } else if (key == "--force") {

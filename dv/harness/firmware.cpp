@@ -19,6 +19,10 @@
 #define ARX_RESETS_BY_BUILD(X)
 #endif
 
+#if ARX_LANES >= 288 && !defined(ARX_RETIME_SLOPE0_ADDR)
+#error "the 200G build takes its slope weights from RETIME_SLOPE0 and RETIME_SLOPE1 of the header"
+#endif
+
 namespace arx {
 
 namespace {
@@ -34,7 +38,7 @@ constexpr int kIrqDelay = 2;
 constexpr long long kEventWait = 60;
 // wait for a forced rho to pass the table stage before the snapshot reads it back
 constexpr long long kForceSettle = 200;
-constexpr long long kFinalLag = 10;
+constexpr long long kFinalLag = kAdcToFinal - kAdcToFfe;
 
 // handshake bound of the register file, and the slack that a reset adds on either side of it
 constexpr double kHandshake = 12.0 * kPclkPeriod + 12.0 * kRxPeriod;
@@ -110,6 +114,27 @@ std::string hex(uint32_t value) {
   return text;
 }
 
+bool slope_register(const std::string& name) {
+  return name == "RETIME_SLOPE0" || name == "RETIME_SLOPE1";
+}
+
+#if ARX_LANES >= 288
+// weights -3 to +3 of the timing correction
+struct SlopeField {
+  uint32_t address;
+  uint32_t mask;
+};
+const SlopeField kSlopeFields[kSlopeWeights] = {
+    {ARX_RETIME_SLOPE0_ADDR, ARX_RETIME_SLOPE0_W_M3_MASK},
+    {ARX_RETIME_SLOPE0_ADDR, ARX_RETIME_SLOPE0_W_M2_MASK},
+    {ARX_RETIME_SLOPE0_ADDR, ARX_RETIME_SLOPE0_W_M1_MASK},
+    {ARX_RETIME_SLOPE0_ADDR, ARX_RETIME_SLOPE0_W_0_MASK},
+    {ARX_RETIME_SLOPE1_ADDR, ARX_RETIME_SLOPE1_W_P1_MASK},
+    {ARX_RETIME_SLOPE1_ADDR, ARX_RETIME_SLOPE1_W_P2_MASK},
+    {ARX_RETIME_SLOPE1_ADDR, ARX_RETIME_SLOPE1_W_P3_MASK},
+};
+#endif
+
 }  // namespace
 
 // settings registers, their reset values, field masks and sets, gathered field by field
@@ -135,6 +160,12 @@ const std::vector<Link::Register>& Link::registers() {
     ARX_FIELD_LIST(ARX_ADD)
 #undef ARX_ADD
 
+    // below 288 lanes the slope registers are unused addresses
+    if (!slope_wide(kLanes))
+      list.erase(std::remove_if(list.begin(), list.end(),
+                                [](const Register& entry) { return slope_register(entry.name); }),
+                 list.end());
+
     // a 200G reset of an array field or of a field that has left the map would go unused
     if (kLanes == k200gLanes) {
       for (const Reset200g* entry = k200gResets; entry->stem; ++entry) {
@@ -155,6 +186,10 @@ const std::vector<Link::Register>& Link::registers() {
 
 std::string Link::reset_gaps() {
   registers();
+#if ARX_LANES >= 288
+  if (!find_register(ARX_RETIME_SLOPE0_ADDR) || !find_register(ARX_RETIME_SLOPE1_ADDR))
+    return "the field list of the register header lacks RETIME_SLOPE0 or RETIME_SLOPE1";
+#endif
   const std::vector<std::string>& gaps = reset_gaps_found();
   if (gaps.empty()) return "";
   std::string text = "the register header does not give every reset of the 200G build:";
@@ -219,6 +254,12 @@ void Link::apply_options(std::map<uint32_t, uint32_t>* values) const {
   }
   if (options_.snr_window >= 0)
     set_field(ARX_MON_CTRL_ADDR, ARX_MON_CTRL_SNR_WINDOW_MASK, uint32_t(options_.snr_window));
+#if ARX_LANES >= 288
+  if (options_.slope_weights_set)
+    for (int k = 0; k < kSlopeWeights; ++k)
+      set_field(kSlopeFields[k].address, kSlopeFields[k].mask,
+                uint32_t(options_.slope_weights[k]) & 0xffu);
+#endif
   if (options_.force_rho >= 0 && !force_released_) {
     set_field(ARX_FORCE_RHO_ADDR, ARX_FORCE_RHO_VALUE_MASK, uint32_t(options_.force_rho));
     set_field(ARX_ADAPT_CTRL_ADDR, ARX_ADAPT_CTRL_FORCE_MASK,
@@ -236,6 +277,11 @@ Link::InForce Link::in_force_from_shadow() const {
   const uint32_t retime = shadow(ARX_RETIME_ADDR);
   force.retime_gain = uint16_t(field_of(retime, ARX_RETIME_GAIN_MASK));
   force.retime_shift = uint8_t(field_of(retime, ARX_RETIME_SHIFT_MASK));
+#if ARX_LANES >= 288
+  for (int k = 0; k < kSlopeWeights; ++k)
+    force.slope_weight[k] =
+        int8_t(signed_of(shadow(kSlopeFields[k].address), kSlopeFields[k].mask));
+#endif
   const uint32_t rel = shadow(ARX_REL_THR_ADDR);
   const uint32_t srel = shadow(ARX_SREL_THR_ADDR);
   const uint32_t rel_masks[3] = {ARX_REL_THR_THR0_MASK, ARX_REL_THR_THR1_MASK,
@@ -258,6 +304,12 @@ Link::InForce Link::in_force_reset() {
   force.retime_gain =
       uint16_t(field_of(find_register(ARX_RETIME_ADDR)->reset, ARX_RETIME_GAIN_MASK));
   force.retime_shift = uint8_t(ARX_RETIME_SHIFT_RST);
+#if ARX_LANES >= 288
+  for (int k = 0; k < kSlopeWeights; ++k) {
+    const Register* entry = find_register(kSlopeFields[k].address);
+    force.slope_weight[k] = int8_t(entry ? signed_of(entry->reset, kSlopeFields[k].mask) : 0);
+  }
+#endif
   force.rel_thr[0] = ARX_REL_THR_THR0_RST;
   force.rel_thr[1] = ARX_REL_THR_THR1_RST;
   force.rel_thr[2] = ARX_REL_THR_THR2_RST;
@@ -287,6 +339,8 @@ void Link::put_in_force(const InForce& force, arx::Settings* settings) {
   settings->retime_enable = force.retime_enable;
   settings->retime_gain = force.retime_gain;
   settings->retime_shift = force.retime_shift;
+  if (slope_wide(kLanes))
+    std::copy(force.slope_weight, force.slope_weight + kSlopeWeights, settings->slope_weight);
   std::copy(force.rel_thr, force.rel_thr + 3, settings->rel_thr);
   std::copy(force.slicer_rel_thr, force.slicer_rel_thr + 3, settings->slicer_rel_thr);
 }
@@ -1077,6 +1131,12 @@ void Link::probe_registers() {
   access(true, ARX_COMMIT_ADDR, 0, "COMMIT of no set");
   access(true, ARX_ID_ADDR, 0, "ID write");
   expect_read(ARX_ID_ADDR, ARX_ID_VALUE_MASK, ARX_ID_VALUE_RST, "ID after its write");
+#if ARX_LANES < 288 && defined(ARX_RETIME_SLOPE0_ADDR)
+  for (const uint32_t address : {ARX_RETIME_SLOPE0_ADDR, ARX_RETIME_SLOPE1_ADDR}) {
+    access(true, address, 0xffffffffu, "slope weights write outside the 200G build");
+    access(false, address, 0, "slope weights read outside the 200G build");
+  }
+#endif
   const uint32_t bad_space = with_field(0, ARX_IND_ADDR_SPACE_MASK, 3);
   const uint32_t bad_slice = with_field(0, ARX_IND_ADDR_INDEX_MASK, uint32_t(kSlices));
   access(true, ARX_IND_ADDR_ADDR, bad_space, "IND_ADDR space 3");
@@ -1185,7 +1245,7 @@ void Link::check_eye(const Status& status) {
     for (uint32_t count : status.eye[size_t(level)]) total += count;
 
   // one update every other cycle of final-slicer valid words, between the clear and the freeze,
-  // with the final slicer's valid flag ten cycles behind ffe_valid
+  // with the final slicer's valid flag kFinalLag cycles behind ffe_valid
   const long long clear_end_low = hist_clear_last_ + 256;
   const long long clear_end_high = hist_clear_first_ + 256;
   auto valid_between = [this](long long first, long long last) {

@@ -39,8 +39,9 @@ constexpr int kResetSeenFirst = 2;
 constexpr int kResetSeenLast = 3;
 constexpr int kAdcToFfe = 3;
 constexpr int kAdcToSlicer = 5;
-constexpr int kAdcToRetime = 11;
-constexpr int kAdcToFinal = 13;
+// the seven-weight correction from 288 lanes on takes one more stage
+constexpr int kAdcToRetime = arx::slope_wide(kLanes) ? 12 : 11;
+constexpr int kAdcToFinal = kAdcToRetime + 2;
 constexpr int kDecodeLatency = 1;
 constexpr int kStageDetector = 5;
 constexpr int kStageValid = 6;
@@ -212,6 +213,9 @@ struct Options {
   int post_max = 0;
   bool post_window = false;
   int snr_window = -1;
+  // RETIME_SLOPE0 and RETIME_SLOPE1 at bring-up, weights -3 to +3, 200G build only
+  bool slope_weights_set = false;
+  int slope_weights[arx::kSlopeWeights] = {};
   When snr_check;
   When force;
   int force_groups = 0;
@@ -416,6 +420,7 @@ class Link {
     bool retime_enable = true;
     uint16_t retime_gain = 0;
     uint8_t retime_shift = 0;
+    int8_t slope_weight[kSlopeWeights] = {};
     uint8_t rel_thr[3] = {};
     uint8_t slicer_rel_thr[3] = {};
   };
