@@ -220,6 +220,10 @@ and every read-write register of the table is read in that state in every run, i
 fails unless it has reached each of its coverage goals. Every next value that leaves the register
 file (``cfg_*_next``) is read before every rx_clk edge, and each must equal its setting in force
 after that edge, with or without a commit or a reset at the edge.
+In the 200G build the seven slope weights of ``RETIME_SLOPE0`` and ``RETIME_SLOPE1`` are read from
+``cfg_retime_weight`` and ``cfg_retime_weight_next``, weight k at bits [(k + 3) x 8 +: 8]. In the
+other builds both addresses must behave as unmapped, and a quarter of the unmapped accesses go to
+them.
 
 The adaptation testbench keeps a reference of ``arx_adapt`` built from the microarchitecture
 (Adaptation) and compares every output after every edge. Its directed segments give every lane its

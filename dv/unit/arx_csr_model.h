@@ -17,6 +17,7 @@ constexpr int kSlices = 36;
 constexpr int kTaps = ARX_FORCE_TAP_COUNT;
 constexpr int kLevels = ARX_FORCE_LEVEL_COUNT;
 constexpr int kInterrupts = 5;
+constexpr int kSlopeLanes = 288;
 
 enum class Access { kRO, kWO, kRW, kW1C, kSnapshot };
 
@@ -69,6 +70,12 @@ inline std::vector<Register> register_map(int lanes) {
       build_200g ? reset_200g : large ? reset_large : reset_small);
   ARX_FIELD_LIST_BUILDS(ARX_ADD)
 #undef ARX_ADD
+
+  // the slope weights are registers of the 200G build and unused addresses below it
+  if (lanes < kSlopeLanes)
+    map.erase(std::remove_if(map.begin(), map.end(),
+                             [](const Register& r) { return r.name == "RETIME_SLOPE0" || r.name == "RETIME_SLOPE1"; }),
+              map.end());
   return map;
 }
 

@@ -57,6 +57,22 @@ struct CfgPort {
         [](const Varx_csr& d) { return uint32_t(uint64_t(d.PORT) >> ARX_##REG##_##FIELD##_LSB); }        \
   }
 
+// weight k of the timing correction at bits [(k + 3) * 8 +: 8] of its port, in the 200G build
+#define CFG_WEIGHT(REG, FIELD, INDEX, PORT)                                                      \
+  CfgPort {                                                                                      \
+    ARX_##REG##_ADDR, ARX_##REG##_##FIELD##_LSB, ARX_##REG##_##FIELD##_WIDTH, #PORT "." #FIELD, \
+        [](const Varx_csr& d) { return uint32_t(uint64_t(d.PORT) >> (8 * (INDEX))) & 0xffu; }  \
+  }
+#if ARX_LANES >= 288 && defined(ARX_RETIME_SLOPE0_ADDR)
+#define CFG_WEIGHTS(PORT)                                                                          \
+  CFG_WEIGHT(RETIME_SLOPE0, W_M3, 0, PORT), CFG_WEIGHT(RETIME_SLOPE0, W_M2, 1, PORT),             \
+      CFG_WEIGHT(RETIME_SLOPE0, W_M1, 2, PORT), CFG_WEIGHT(RETIME_SLOPE0, W_0, 3, PORT),          \
+      CFG_WEIGHT(RETIME_SLOPE1, W_P1, 4, PORT), CFG_WEIGHT(RETIME_SLOPE1, W_P2, 5, PORT),         \
+      CFG_WEIGHT(RETIME_SLOPE1, W_P3, 6, PORT),
+#else
+#define CFG_WEIGHTS(PORT)
+#endif
+
 std::vector<CfgPort> cfg_ports() {
   std::vector<CfgPort> ports = {
       CFG(CTRL, PRECODE, cfg_precode),
@@ -65,6 +81,7 @@ std::vector<CfgPort> cfg_ports() {
       CFG(CTRL, RETIME_ENABLE, cfg_retime_enable),
       CFG(RETIME, GAIN, cfg_retime_gain),
       CFG(RETIME, SHIFT, cfg_retime_shift),
+      CFG_WEIGHTS(cfg_retime_weight)
       CFG_PART(REL_THR, THR0, cfg_rel_thr),
       CFG_PART(REL_THR, THR1, cfg_rel_thr),
       CFG_PART(REL_THR, THR2, cfg_rel_thr),
@@ -162,6 +179,7 @@ std::vector<CfgPort> next_ports() {
       CFG(CTRL, RETIME_ENABLE, cfg_retime_enable_next),
       CFG(RETIME, GAIN, cfg_retime_gain_next),
       CFG(RETIME, SHIFT, cfg_retime_shift_next),
+      CFG_WEIGHTS(cfg_retime_weight_next)
       CFG_PART(REL_THR, THR0, cfg_rel_thr_next),
       CFG_PART(REL_THR, THR1, cfg_rel_thr_next),
       CFG_PART(REL_THR, THR2, cfg_rel_thr_next),
@@ -189,6 +207,8 @@ std::vector<CfgPort> next_ports() {
 
 #undef CFG
 #undef CFG_PART
+#undef CFG_WEIGHT
+#undef CFG_WEIGHTS
 
 struct Clock {
   int64_t period;
@@ -1632,6 +1652,9 @@ int Bench::random_gap() {
 }
 
 uint32_t Bench::unmapped_address() {
+#if ARX_LANES < 288 && defined(ARX_RETIME_SLOPE0_ADDR)
+  if (random_.chance(0.25)) return random_.chance(0.5) ? ARX_RETIME_SLOPE0_ADDR : ARX_RETIME_SLOPE1_ADDR;
+#endif
   for (;;) {
     const uint32_t address = uint32_t(random_.range(0, 0x3ff)) * 4;
     if (!index_of_.count(address)) return address;
