@@ -1033,7 +1033,7 @@ def loop_peaking_db(proportional, integral, delay, late=0):
 
 def run_loop(setup, words, delay, proportional, integral, jitter=0.2, jitter_period=20000,
              ppm=150.0, seed=31, settle=600, correct=False, slew=4, rtl=False, retime=None,
-             retime_shift=15):
+             retime_shift=15, slopes=()):
     channel = setup.channel
     receiver = setup.receiver
     lanes = setup.lanes
@@ -1147,6 +1147,10 @@ def run_loop(setup, words, delay, proportional, integral, jitter=0.2, jitter_per
         result["retime_%d" % gain] = timing_correction(
             setup, y_all, decisions, ted_words, data, region, history, words, gain, residual,
             settle * lanes, jitter_period, retime_shift)
+        for label, weights in slopes:
+            result["retime_%d_%s" % (gain, label)] = timing_correction(
+                setup, y_all, decisions, ted_words, data, region, history, words, gain,
+                residual, settle * lanes, jitter_period, retime_shift, weights=weights)
     return result
 
 
@@ -1157,7 +1161,7 @@ def tone_amplitude(residual, first, period):
 
 
 def timing_correction(setup, y_all, decisions, ted_words, data, region, history, words, gain,
-                      residual, first, period, shift=15, recip=63):
+                      residual, first, period, shift=15, recip=63, weights=None):
     # arx_retime in ADC LSB with the outer targets at -96 and 96, where the reciprocal reads 63
     receiver = setup.receiver
     lanes = setup.lanes
@@ -1168,17 +1172,30 @@ def timing_correction(setup, y_all, decisions, ted_words, data, region, history,
     scaled = (gain * recip) >> 6
     estimate = np.clip(np.floor(total * scaled / 2.0 ** shift), -32768, 32767)
     targets = receiver.targets / lsb
-    slopes = targets[None, :] - targets[:, None]
-    table = np.clip(np.floor(estimate[:, None, None] * slopes[None] / 256.0), -128, 127)
 
     # lane n of word w is equalized sample n - 4, so word w starts four symbols early
     start = history - 4
     stop = start + words * lanes
     word = np.repeat(np.arange(words), lanes)
-    before = decisions[start - 1:stop - 1].astype(np.intp)
-    after = decisions[start + 1:stop + 1].astype(np.intp)
     corrected = y_all.copy()
-    corrected[start:stop] += lsb * table[word, before, after]
+    if weights is None:
+        slopes = targets[None, :] - targets[:, None]
+        table = np.clip(np.floor(estimate[:, None, None] * slopes[None] / 256.0), -128, 127)
+        before = decisions[start - 1:stop - 1].astype(np.intp)
+        after = decisions[start + 1:stop + 1].astype(np.intp)
+        corrected[start:stop] += lsb * table[word, before, after]
+    else:
+        # entries in quarter LSB, rounded and clamped per weight as in the seven-weight form
+        reach = (len(weights) - 1) // 2
+        products = estimate[:, None] * np.asarray(weights, float)[None, :]
+        entries = np.clip(np.floor((products[:, :, None] * targets[None, None, :] + 2048.0)
+                                   / 4096.0), -512, 511)
+        total_entries = np.zeros(stop - start)
+        for k in range(-reach, reach + 1):
+            near = decisions[start + k:stop + k].astype(np.intp)
+            total_entries += entries[word, k + reach, near]
+        # floor((4 y + S + 2) / 4) is y + floor((S + 2) / 4) for the integer y of the RTL
+        corrected[start:stop] += lsb * np.floor((total_entries + 2.0) / 4.0)
     redetected = viterbi_blocks(corrected, receiver.expected, 18, 12, 12)
     sampling = residual + np.repeat(estimate / 256.0, lanes)[first:first + len(residual)]
     return {"errors": int(np.sum(redetected[region] != data[region])),
@@ -1307,6 +1324,9 @@ def jitter_study(args):
 
 STRICT = 1.0 - 1e-7
 
+# band-limited derivative in weights of 1/64, offsets -3 to +3
+BAND_LIMITED = (-21, 32, -64, 0, 64, -32, 21)
+
 
 def gain_margin_db(proportional, integral, delay, late=1):
     # factor on both gains at which the loop becomes unstable
@@ -1322,6 +1342,23 @@ def gain_margin_db(proportional, integral, delay, late=1):
         else:
             high = middle
     return 20 * math.log10(low)
+
+
+def slope_weights(text, setup):
+    # seven integers, "fold" or "fold=RHO" for the band-limited set through the target's
+    # postcursor, or "channel" for the channel's own slope
+    if text == "channel":
+        weights = np.round(64 * setup.slope_taps[::-1])
+    elif text.startswith("fold"):
+        rho = float(text.split("=")[1]) if "=" in text else setup.receiver.rho
+        folded = np.array(BAND_LIMITED, float)
+        folded[:-1] += rho * folded[1:]
+        weights = np.round(folded)
+    else:
+        weights = [int(v) for v in text.split(",")]
+        if len(weights) != len(BAND_LIMITED):
+            raise ValueError("--slope-weights takes seven weights, not %r" % text)
+    return tuple(int(v) for v in np.clip(weights, -128, 127))
 
 
 def loop_study(args):
@@ -1393,6 +1430,9 @@ def loop_study(args):
                                "ser_ref", "ratio", "rms_sj", "tone_sj", "rms_ref", "max", ">4",
                                "limit", "gain", "ser_sj", "ser_ref", "ratio", "rms_sj", "tone_sj",
                                "rms_ref"))
+        slopes = [(text, slope_weights(text, setup)) for text in args.slope_weights or ()]
+        for text, weights in slopes:
+            emit("# slope %s: w[-3..3] = %s" % (text, ",".join("%d" % v for v in weights)))
         words = int(args.study_symbols / lanes)
         for delay, kp, ki in points:
             gp, gi = per_code * 2.0 ** -kp, per_code * 2.0 ** -ki
@@ -1403,7 +1443,7 @@ def loop_study(args):
             used = gains if scan else [build["retime_gain"]]
             runs = [run_loop(setup, words, delay, gp, gi, jitter=jitter, seed=args.seed + 7,
                              slew=build["slew"], rtl=True, retime=used, correct=scan,
-                             retime_shift=build["retime_shift"])
+                             retime_shift=build["retime_shift"], slopes=slopes)
                     for jitter in (0.2, 0.0)]
             jittered, clean = runs
             lost = [run["word"] for run in runs if run["slipped"]]
@@ -1432,6 +1472,15 @@ def loop_study(args):
                          after[0]["errors"] / max(after[1]["errors"], 1), after[0]["rms_ui"],
                          after[0]["tone_ui"], after[1]["rms_ui"],
                          ("  (under %d errors)" % MIN_ERRORS if few else "") + slips))
+                for text, _ in slopes:
+                    after = [run["retime_%d_%s" % (gain, text)] for run in runs]
+                    emit("%-10s slope %-24s %4d | errors %6d %6d, ser_sj %.2e, ser_ref %.2e,"
+                         " ratio %.2f, rms_sj %.4f, tone_sj %.4f" % (
+                             name, text, gain, after[0]["errors"], after[1]["errors"],
+                             after[0]["errors"] / jittered["symbols"],
+                             after[1]["errors"] / clean["symbols"],
+                             after[0]["errors"] / max(after[1]["errors"], 1),
+                             after[0]["rms_ui"], after[0]["tone_ui"]))
             if scan:
                 # the float correction of the delay study beside it, on the same runs
                 for average in (1, 3, 5):
@@ -1518,6 +1567,9 @@ def main(argv=None):
     study.add_argument("--retime-gains",
                        help="timing-correction gains at the tracking resets (default 0.5 to 1.5"
                        " times the build's)")
+    study.add_argument("--slope-weights", action="append",
+                       help="seven weights w[-3..3] of the timing correction in 1/64, \"fold\","
+                       " \"fold=RHO\" or \"channel\"; may be repeated")
     args = parser.parse_args(argv)
 
     if args.write_channels:
