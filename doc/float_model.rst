@@ -13,6 +13,7 @@ reference curves that the RTL is judged against. It is written in Python with Nu
    python3 model/arx_float.py --check-theory
    python3 model/arx_float.py --check-detectors
    python3 model/arx_float.py --jitter-study [--build 200g]
+   python3 model/arx_float.py --jitter-study --build 200g --slope-weights=-8,9,-70,22,60,-24,9
    python3 model/arx_float.py --write-channels
 
 Receiver algorithm
@@ -1802,7 +1803,8 @@ correction, with slopes at offsets -3 to +3, gives 1.21, 1.32 and 1.28.
 The 200G build therefore meets the jitter target of 2 in the model on the flat channel only, with
 6 percent to spare where a ratio has a spread of about 5 percent, and misses it on the optical and
 postcursor channels by 8 to 14 percent (2.17 to 2.28 at the best pairs) with every power-of-two pair
-tried. The limit is set by the slope of the correction, not by a reset. The loop at kp = 12 also
+tried. The limit is set by the slope of the correction, not by a reset, and the seven-weight slope
+of the next section brings the three channels to 1.54 or less. The loop at kp = 12 also
 keeps the thin margin of the large build's tracking loop. A gain 15 percent above the model's
 (1.2 dB on the flat channel) is unstable, while the two-term folding of the signal scale can leave
 the loop gain 9.1 percent off. The microarchitecture gives Kd G of about 360 per code in the large
@@ -1848,3 +1850,210 @@ margin.
 
 The acquisition shifts and the frequency-detector shift are chosen by the reasoning in the table and
 not by a run, because the study starts locked. The 200G cold starts must confirm them.
+
+Slope of the timing correction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 200G build takes the slope of the correction from seven neighbours with programmed weights
+w[-3] to w[+3] (LSB 1/64), held in the RETIME_SLOPE0 and RETIME_SLOPE1 registers. The model forms
+this correction in the arithmetic of the RTL, from the same estimate t(w) as the two-neighbour
+correction above:
+
+.. code-block:: text
+
+   p[k]    = t(w) w[k]                                       (k = -3 .. 3)
+   e[k][j] = sat_10(floor((p[k] T[j] + 2^11) / 2^12))        (quarter LSB, -512 .. 511)
+   y'[n]   = y[n] + floor((sum over k of e[k][d[n+k]] + 2) / 4)
+
+The last line equals floor((4 y[n] + sum + 2) / 4) for the integer y of the RTL. The model's y is
+not quantized, so the correction is added to it as the two-neighbour correction is. T are the
+targets in ADC LSB with the outer targets at -96 and 96, not rounded, as in the two-neighbour
+correction. Decisions of neighbouring words are taken across the word boundary, and each lane uses
+the t(w) of its own word.
+
+``--slope-weights`` selects the seven-weight form and may be repeated. It takes seven integers
+w[-3..3], ``fold`` or ``fold=RHO`` (the band-limited derivative folded with the target's rho, below)
+or ``channel`` (the channel's own slope). Without it the two-neighbour correction runs as before. All
+sets of one run correct the same loop runs, so they are compared on identical samples, and a set
+gives the same figures whether it runs alone or with others.
+
+The sets tried are:
+
+* The two-neighbour form, w[-1] = -64 and w[+1] = 64. It differs from the two-neighbour correction
+  only in the rounding of the entries.
+* The band-limited derivative wbl = (-21, 32, -64, 0, 64, -32, 21), the derivative of the sinc
+  interpolation at offsets -3 to +3.
+* The band-limited derivative through the target's postcursor. The equalized signal between samples
+  is about the band-limited interpolation of E[n] = T[d[n]] + rho T[d[n-1]], so its slope is
+  sum over k of wbl[k] E[n+k] = sum over k of (wbl[k] + rho wbl[k+1]) T[d[n+k]], with wbl[4] = 0 and
+  the term of d[n-4] dropped. The rho of the model's targets is 0 (flat), 0.429 (optical) and 0.499
+  (postcursor).
+* The channel's own slope, 64 times the slope of the equalized pulse at offsets -3 to +3 (the
+  slopes of the float correction), rounded. This is a bound for fixed weights on that channel.
+* Sets between these, from a scan of each weight around the best compromise.
+
+Each run counts 11.83 million symbols at kp = 12, ki = 21, D = 9 and gain 67. The figures were
+produced on revision REVISION with
+
+.. code-block:: text
+
+   python3 model/arx_float.py --jitter-study --build 200g --study-channels C --loop-delays 9 \
+       --kp 12 --ki 21 --study-points 9:12:21 --retime-gains 67 --study-symbols 12000000 \
+       [--seed 2] --slope-weights=W [--slope-weights=W ...]
+
+for C the channel and W the sets of the table, with the default seed unless the table gives seed
+2. A run took about 6 to 8 minutes on one core. Error counts are given as errors with the tone over
+errors without it. With 2,500 to 2,900 errors without the tone and 3,800 or more with it, a ratio
+has a statistical spread of about 3 percent (0.05). The candidates moved by 0.05 at most between
+the two seeds, and the two-neighbour form by 0.08.
+
+On the same runs the two-neighbour correction gives 1.96, 2.15 and 2.28 (seed 1) on the flat,
+optical and postcursor channels, against 1.88, 2.28 and 2.28 from the 3 million symbols of the
+tables above, and the float correction with an estimate over one word gives 1.25, 1.32 and 1.30.
+The folded sets of the channels' own rho are (-21, 32, -64, 0, 64, -32, 21),
+(-7, 5, -64, 27, 50, -23, 21) and (-5, 0, -64, 32, 48, -22, 21), and the channels' own slopes are
+(-9, 22, -59, 0, 59, -22, 9), (-6, 5, -67, 33, 42, -14, 5) and (2, -7, -59, 29, 48, -18, 8).
+
+.. list-table:: SER ratio of the seven-weight correction, seed 1, ratio (errors with / without the tone)
+   :header-rows: 1
+
+   * - weights w[-3] to w[+3]
+     - flat
+     - optical
+     - postcursor
+   * - two-neighbour form (0, 0, -64, 0, 64, 0, 0)
+     - 1.94 (4,938 / 2,540)
+     - 2.14 (6,143 / 2,873)
+     - 2.30 (6,702 / 2,909)
+   * - band-limited derivative (-21, 32, -64, 0, 64, -32, 21)
+     - 1.31 (3,339 / 2,554)
+     - 2.48 (7,240 / 2,920)
+     - 3.43 (10,094 / 2,946)
+   * - band-limited, folded with the channel's rho (see text)
+     - 1.31 (3,339 / 2,554)
+     - 1.51 (4,367 / 2,883)
+     - 1.52 (4,430 / 2,905)
+   * - band-limited, folded with rho 0.25 (-13, 16, -64, 16, 56, -27, 21)
+     - 1.39 (3,552 / 2,549)
+     - 1.67 (4,823 / 2,895)
+     - 1.99 (5,796 / 2,906)
+   * - band-limited, folded with rho 0.35 (-10, 10, -64, 22, 53, -25, 21)
+     - 1.59 (4,075 / 2,559)
+     - 1.56 (4,486 / 2,878)
+     - 1.74 (5,048 / 2,899)
+   * - band-limited, folded with rho 0.37 (-9, 8, -64, 24, 52, -24, 21)
+     - 1.69 (4,329 / 2,559)
+     - not run
+     - 1.68 (4,864 / 2,899)
+   * - band-limited, folded with rho 0.4 (-8, 6, -64, 26, 51, -24, 21)
+     - 1.78 (4,561 / 2,558)
+     - not run
+     - 1.64 (4,735 / 2,889)
+   * - band-limited, folded with rho 0.43 (-7, 4, -64, 28, 50, -23, 21)
+     - 1.92 (4,913 / 2,558)
+     - 1.51 (4,364 / 2,887)
+     - 1.59 (4,597 / 2,885)
+   * - band-limited, folded with rho 0.5 (-5, 0, -64, 32, 48, -22, 21)
+     - 2.28 (5,864 / 2,570)
+     - 1.50 (4,301 / 2,875)
+     - 1.52 (4,430 / 2,905)
+   * - channel's own slope (see text)
+     - 1.24 (3,104 / 2,511)
+     - 1.44 (4,115 / 2,863)
+     - 1.49 (4,306 / 2,885)
+   * - mean of the three channel sets (-4, 7, -62, 21, 50, -18, 7)
+     - 1.73 (4,388 / 2,534)
+     - not run
+     - 1.69 (4,853 / 2,867)
+   * - centre of the scan (-7, 8, -65, 22, 53, -22, 8)
+     - 1.59 (4,093 / 2,567)
+     - not run
+     - 1.58 (4,625 / 2,923)
+   * - -7, 8, -65, 22, 57, -22, 8
+     - 1.55 (3,985 / 2,564)
+     - 1.41 (4,056 / 2,871)
+     - 1.55 (4,536 / 2,925)
+   * - -8, 9, -70, 24, 57, -24, 9
+     - 1.57 (4,024 / 2,563)
+     - 1.34 (3,861 / 2,881)
+     - 1.51 (4,404 / 2,922)
+   * - -7, 8, -68, 22, 60, -22, 8
+     - 1.53 (3,914 / 2,561)
+     - 1.37 (3,939 / 2,866)
+     - 1.52 (4,451 / 2,925)
+   * - -8, 9, -70, 22, 60, -24, 9
+     - 1.50 (3,837 / 2,564)
+     - 1.35 (3,885 / 2,882)
+     - 1.50 (4,386 / 2,916)
+   * - -8, 9, -75, 25, 61, -25, 9
+     - 1.60 (4,118 / 2,568)
+     - not run
+     - 1.45 (4,229 / 2,914)
+
+The scan changed one weight of the centre set at a time by 3 to 6 (w[-3] by 4, w[-2] by 4, w[-1] by
+-3, w[0] by 4, w[+1] by 4 and -3, w[+2] by 5, w[+3] by 6) on the flat and postcursor channels. Its
+14 sets gave worst ratios of 1.55 to 1.69 over the two channels. Only the larger w[+1] improved both
+channels. Copies of the centre scaled by 1.08 and 1.15 improved the postcursor channel at little
+cost on the flat channel, and the candidates combine the two changes.
+
+.. list-table:: SER ratio of the candidates, seed 2, ratio (errors with / without the tone)
+   :header-rows: 1
+
+   * - weights w[-3] to w[+3]
+     - flat
+     - optical
+     - postcursor
+   * - two-neighbour form (0, 0, -64, 0, 64, 0, 0)
+     - 1.87 (4,674 / 2,506)
+     - 2.06 (5,982 / 2,897)
+     - 2.33 (6,573 / 2,820)
+   * - -7, 8, -65, 22, 57, -22, 8
+     - 1.54 (3,864 / 2,509)
+     - 1.38 (4,009 / 2,899)
+     - 1.60 (4,505 / 2,821)
+   * - -8, 9, -70, 24, 57, -24, 9
+     - 1.58 (3,965 / 2,503)
+     - 1.30 (3,797 / 2,917)
+     - 1.53 (4,314 / 2,824)
+   * - -7, 8, -68, 22, 60, -22, 8
+     - 1.54 (3,853 / 2,510)
+     - 1.33 (3,887 / 2,913)
+     - 1.55 (4,369 / 2,822)
+   * - -8, 9, -70, 22, 60, -24, 9
+     - 1.52 (3,808 / 2,506)
+     - 1.31 (3,834 / 2,925)
+     - 1.54 (4,349 / 2,823)
+
+The two-neighbour form gives the figures of the two-neighbour correction within the spread, which
+checks the seven-weight arithmetic. The band-limited derivative suits the flat channel, whose
+targets have no postcursor, and is worse than the two-neighbour form on the optical and postcursor
+channels, because it ignores the rho of their targets. Folded with each channel's own rho it gives
+1.31, 1.51 and 1.52, close to the channel's own slope (1.24, 1.44 and 1.49). A single rho does not
+serve both kinds of channel. The flat channel reaches 1.69 at rho 0.37 and 1.78 at rho 0.4, while the
+postcursor channel needs rho 0.37 or more to stay under 1.7, so the best folded set leaves no margin
+under 1.7.
+
+The channels' own slopes have small outer weights (w[+3] of 5 to 9 against 21 in the band-limited
+derivative). The compromise takes those, puts w[0] between the 0 of the flat channel and the 29 to
+33 of the others, and is scaled up by about 8 percent. The scale helps the optical and postcursor
+channels, whose detector gain is 7 and 11 percent below that of the flat channel, so t(w) falls
+short of their sampling error by about as much.
+
+.. list-table:: Reset weights of the seven-weight correction (200G build)
+   :header-rows: 1
+
+   * - register
+     - field
+     - reset
+   * - RETIME_SLOPE0
+     - W_M3, W_M2, W_M1, W_0
+     - -8, 9, -70, 22 (0x16BA09F8)
+   * - RETIME_SLOPE1
+     - W_P1, W_P2, W_P3
+     - 60, -24, 9 (0x0009E83C)
+
+The set (-8, 9, -70, 22, 60, -24, 9) gives ratios of 1.31 to 1.54 on the three channels with both
+seeds, against the required 2 and within the aim of 1.7. The other candidates are within the spread
+of it (worst 1.55 to 1.60), so the choice among them is not critical. The weights are fixed and need
+no adaptation. The study covers tracking at kp = 12, ki = 21 and gain 67 in the float model, and
+the RTL and the testbench must confirm it.
