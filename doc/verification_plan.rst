@@ -32,8 +32,11 @@ its results by the documented latencies.
      - ``ted``: word total and the 36 per-slice sums
      - decisions and errors of the previous word
    * - timing correction
-     - ``retime_estimate``, ``retime_table`` and ``retime_word``
-     - detector sums of both neighbours, last decision of the word before
+     - ``retime_estimate``, ``retime_table`` and ``retime_word`` below 288 lanes.
+       ``slope_table`` (the 28 entries e[k][j]) and ``slope_word`` (per-lane sum of seven entries,
+       rounding and ``sat_10``) from 288 lanes on
+     - detector sums of both neighbours, last decision of the word before, or its last three
+       decisions from 288 lanes on
    * - final slicer
      - ``Slicer`` on the corrected word with the same table
      - its own last decision
@@ -129,6 +132,18 @@ is built and run first by ``make test-unit``.
      - rounding and clamp of the estimate, clamp and floor of the correction table, the neighbours
        of lanes 0 and ``LANES`` - 1, a clean signal left unchanged, and the word that ``finished``
        returns
+   * - seven-weight correction
+     - the reset weights, entries rounding half up on both sides of zero, the entry clamp at 511
+       and -512 with the values one beyond, the largest estimate and slope clamping every entry and
+       then the sum at lane 0 and at the last lane, the sum of quarter LSB rounded at one half. Each
+       weight alone at 1.0 with t = 256 gives y + T[d[n + k]], worked by hand for k = -3 and k = +3
+       across both word edges and checked for every k and lane of a random word, with and without
+       neighbouring words and with saturated main-tap samples. 400 words of 288 lanes with random
+       or extreme weights, estimates and targets agree with the formula evaluated in floating
+       point, and with w[-1] = -64 and w[+1] = 64 every lane without a clamp is the two-neighbour
+       result or one LSB above it. ``finished`` applies the weights of the word's own settings at
+       288 lanes, and at 144 lanes the same weights leave the two-neighbour result unchanged. New
+       weights keep the version bit.
    * - chain
      - the path with reset settings is an identity with the four-lane shift, and a new setting takes
        effect from the next step
@@ -153,7 +168,11 @@ equal the model's for one of the four seeds, and every seed that matches is carr
 word tells them apart. The specification does not say at which word a change of the timing-correction settings
 takes effect, or what a reset does to the words inside ``arx_retime``, so that bench compares a word
 only when its settings were steady from two words before it until its result and no reset fell in
-that span.
+that span. The slope weights are the exception. A word takes the weights presented at the edge that
+samples the detector sum of the word after it, so the bench changes them as often as every edge and
+compares every word with the weights of that one edge. The bench is built with ``SLOPE_REACH`` = 3
+from 288 lanes on, as ``arx_top`` sets it, and compares with ``slope_word`` there and with
+``retime_word`` below, where the weights are driven as well and must have no effect.
 
 The detector testbench compares ``m_dec``, ``m_rel`` and ``m_disagree`` of every word from the
 second on, valid or not and in reset too, because the delay lines, the metric pipeline and the output
@@ -201,6 +220,10 @@ and every read-write register of the table is read in that state in every run, i
 fails unless it has reached each of its coverage goals. Every next value that leaves the register
 file (``cfg_*_next``) is read before every rx_clk edge, and each must equal its setting in force
 after that edge, with or without a commit or a reset at the edge.
+In the 200G build the seven slope weights of ``RETIME_SLOPE0`` and ``RETIME_SLOPE1`` are read from
+``cfg_retime_weight`` and ``cfg_retime_weight_next``, weight k at bits [(k + 3) x 8 +: 8]. In the
+other builds both addresses must behave as unmapped, and a quarter of the unmapped accesses go to
+them.
 
 The adaptation testbench keeps a reference of ``arx_adapt`` built from the microarchitecture
 (Adaptation) and compares every output after every edge. Its directed segments give every lane its
@@ -307,11 +330,17 @@ moved, and commit_data_fields changes ``PRECODE`` and ``BIT_SWAP`` (Top-level te
      - the word sampled at edge t - 2
    * - ``arx_retime``
      - ``m_data``
-     - the word sampled at edge t - 7, corrected with the detector sums presented at edges t - 5,
-       t - 4 and t - 3 and the decisions presented at edges t - 6, t - 5 and t - 4
+     - below 288 lanes, the word sampled at edge t - 7, corrected with the detector sums presented
+       at edges t - 5, t - 4 and t - 3 and the decisions presented at edges t - 6, t - 5 and t - 4
+   * -
+     - ``m_data``, 288 lanes
+     - the word sampled at edge t - 8, corrected with the detector sums presented at edges t - 6,
+       t - 5 and t - 4, the decisions presented at edges t - 7, t - 6 and t - 5 and
+       ``cfg_weight`` presented at edge t - 4
    * -
      - ``m_valid``
-     - ``s_valid`` at edge t - 7, with ``rst_n`` high at every edge from t - 7 to t
+     - ``s_valid`` at edge t - 7 (t - 8 at 288 lanes), with ``rst_n`` high at every edge from then
+       to t. ``m_version``, ``m_sat_high`` and ``m_sat_low`` follow the same word.
    * - ``arx_mlse``
      - ``m_dec``, ``m_rel``
      - the word w sampled at edge t - 24, detected with the words sampled at edges t - 25 and
@@ -351,7 +380,11 @@ moved, and commit_data_fields changes ``PRECODE`` and ``BIT_SWAP`` (Top-level te
      - y uniform or rail-heavy, random decisions, detector sums within 20,000 of zero or at the
        18-bit extremes. Ingress flags on no sample, on 5 or 50 percent of the samples, or on every
        sample of a word. Targets, ``enable``, ``cfg_gain`` (0 to 1023) and ``cfg_shift`` (0 to 31)
-       change about every 150 cycles. Reset pulses as above.
+       change about every 150 cycles. Weights at reset, at the two-neighbour pair, all at -128 or
+       127, or uniform, redrawn with probability 0, 0.05, 0.3 or 1 per cycle. Every 400 to 900
+       cycles, 40 cycles at the largest estimate and slope: ``cfg_gain`` 1023, ``cfg_shift`` 0,
+       reciprocal 255, detector sums at one rail, targets -512, -171, 171 and 511 loaded by a
+       commit, every weight at 127 or at -128 and every decision 0 or 3. Reset pulses as above.
    * - ``arx_seq``
      - Phases of 120 to 250 cycles, taken in turn, that bring the link to data valid and leave it by
        lock loss (``err_sum`` above the unlock threshold or exactly on it, in most exits after 5 to
@@ -400,7 +433,9 @@ moved, and commit_data_fields changes ``PRECODE`` and ``BIT_SWAP`` (Top-level te
    * - ``arx_retime``
      - half of the words compared, corrected lanes and lanes clamped by the correction, a word with
        the correction disabled, 100 lanes kept from their correction by a saturated main-tap sample
-       and 10 of them in lanes 0 to 3, two reset pulses
+       and 10 of them in lanes 0 to 3, two reset pulses, 20 compared words whose weights differ from
+       those presented one edge before and one edge after their own, and at 288 lanes 1,000 lanes
+       whose seven entries all clamp on one side and whose sum clamps
    * - ``arx_seq``
      - every stage entered three times, a timeout in each of the five timed stages, two lock losses,
        a window in data valid above the unlock threshold that a word without ``ted_update`` keeps
@@ -638,18 +673,28 @@ final slicer's decisions are decoded instead.
 
    * - net
      - cycles after the ADC word
+     - 200G build
    * - ``ffe_y``
+     - 3
      - 3
    * - ``slicer_dec``
      - 5
+     - 5
    * - ``retime_y``
      - 11
+     - 12
    * - ``final_dec``
      - 13
+     - 14
    * - ``m_rx_data`` and ``m_rx_rel``, with the detector
      - 37
+     - 38
    * - ``m_rx_data``, without the detector
      - 14
+     - 15
+
+The seven-weight correction of the 200G build takes one more stage, so every net from ``retime_y``
+on is one cycle later there.
 
 The symbol that a lane carries is set by the sampling phase of its word, which the testbench knows,
 rounded to the nearest symbol. When ``m_rx_valid`` rises, the delivered word is compared with the
@@ -728,7 +773,8 @@ the testbench brings the link up as firmware would.
    * - write every register of the seven sets, read each back
      - the value written, from the reset values and the options (``--precode``, ``--bit-swap``,
        ``--det-enable``, the PRBS pattern, ``--sat-threshold``, ``--force-rho``, ``--adapt-freeze``,
-       ``--cal-freeze``, ``--post-window``, ``--snr-window``)
+       ``--cal-freeze``, ``--post-window``, ``--snr-window``, and in the 200G build
+       ``--slope-weights``)
    * - ``COMMIT`` with all seven bits
      - no error, and the control set is then in force for the data check and the model
    * - ``COMMAND`` with ``CLEAR_COUNTERS`` and ``CLEAR_HIST``, then ``INT_ENABLE`` 0
@@ -740,7 +786,14 @@ counter register, then, unless ``--eye off``, freezes the histograms through ``M
 reads all 1,024 bins through ``IND_ADDR`` and ``IND_DATA``. The run closes with accesses that must
 be refused or answered at once (an unmapped address, ``COMMIT`` of no set, a write to ``ID``,
 ``IND_DATA`` of space 3 and of slice 36) and a read of the 36 skew trims, each of which must equal
-a value of ``m_skew_trim`` during its read.
+a value of ``m_skew_trim`` during its read. Outside the 200G build the run also writes and reads
+``RETIME_SLOPE0`` and ``RETIME_SLOPE1``, which must behave as unmapped addresses there.
+
+The slope weights of ``RETIME_SLOPE0`` and ``RETIME_SLOPE1`` belong to the control set, so the
+model takes them with the rest of that set at every commit. ``--slope-weights`` writes its seven
+weights (-3 to +3, each -128 to 127) at bring-up. The option and the two registers exist in the
+200G build only, and another build refuses the option. The 200G harness does not build without
+both registers in the register header and stops with "cannot run" when its field list lacks them.
 
 Every transfer is checked against the completion rules of the interface specification (section
 Registers, Transfers). An access to a plain register completes in its first access cycle without
@@ -782,8 +835,8 @@ With ``--check-model`` the testbench also keeps three sums for every valid word,
 model's replay of the same ADC words and never from the block. They are the saturated ingress
 samples of the word, the lanes where the model's detector and final slicer disagree, and the lanes
 whose final-slicer error reaches the applied ``PE_THR``. The limit takes ``PE_THR`` as committed and
-the signal scale of the model word of the ADC word sampled ten cycles after this one, which is the
-newest bank when the monitor forms the limit. ``CNT_SAT``, ``CNT_DISAGREE`` and ``CNT_PSEUDO_ERR``
+the signal scale of the model word of the ADC word sampled ten cycles after this one (eleven in
+the 200G build), which is the newest bank when the monitor forms the limit. ``CNT_SAT``, ``CNT_DISAGREE`` and ``CNT_PSEUDO_ERR``
 of every checked snapshot must equal the sums at the word that ``CNT_WORDS`` names. The capture edge
 of a ``MON`` commit is known only to lie inside its transfer. When such a commit changes ``PE_THR``
 while a word is at the final slicer, the pseudo-error sum is not compared from that word until the
@@ -791,7 +844,7 @@ counters clear, and the log says so. A run without the model logs that the count
 compared.
 
 With ``--eye check`` the histogram counts of the four levels must add up to half the cycles with a
-valid final-slicer word (``ffe_valid`` ten cycles earlier) between the end of the bring-up clear
+valid final-slicer word (``ffe_valid`` ten cycles earlier, eleven in the 200G build) between the end of the bring-up clear
 (256 cycles after it) and the freeze, within the uncertainty of both commit edges and four counts.
 The peak bin of each level must lie within 8 LSB of its target in ``ST_LEVEL``.
 
@@ -1481,14 +1534,16 @@ The 200G build
 ~~~~~~~~~~~~~~
 
 ``make test BUILD=200g`` runs the unit testbenches whose logic depends on ``LANES`` (clock loop,
-register file, slicer, adaptation and monitors) at 288 lanes, the directed list
+register file, slicer, adaptation, monitors and timing correction) at 288 lanes, the directed list
 ``dv/tests/cases/top_200g.txt`` and the 16 random seeds of ``dv/tests/cases/random_200g.txt``. The
 directed list names cases of ``top_tests.txt`` (cold starts and jitter cases on the three channels,
 commits and register writes in traffic, resets of each domain alone, saturation bursts, signal loss
-and relock, phase wraps on a commit edge, the model comparison and the eye histogram) and adds three
+and relock, phase wraps on a commit edge, the model comparison and the eye histogram) and adds four
 of its own: ``jitter_postcursor_minus`` (the strong-postcursor channel under the tone at -150 ppm),
-``model_match_frozen`` (the model comparison with adaptation frozen) and ``build_read``, which
-requires ``BUILD.LANES`` to read 288 and ``BUILD.DECODERS`` 16. The harness takes the 200G reset of
+``model_match_frozen`` (the model comparison with adaptation frozen), ``model_match_slope`` (the
+model comparison with the slope weights -8, 16, -64, 0, 64, -16 and 8 written through
+``RETIME_SLOPE0`` and ``RETIME_SLOPE1``, so that weights in the wrong field or order show) and
+``build_read``, which requires ``BUILD.LANES`` to read 288 and ``BUILD.DECODERS`` 16. The harness takes the 200G reset of
 a register from the header's ``<NAME>_RST_200G`` where the map gives one and stops with "cannot run"
 where a field's large and small resets differ and no 200G value is given. CI runs only the unit
 testbenches at 288 lanes (``make test-unit BUILD=200g``), because a verilated 288-lane top is beyond
@@ -1606,7 +1661,7 @@ small build at 150 ppm, and no word may be lost or repeated across them.
 Some settings are not drawn, because a change of them in traffic changes the delivered data or
 the loop dynamics in a way that the checks cannot predict. A commit event writes these registers
 with the values in force: ``CTRL`` (precoding, bit swap, detector and timing correction),
-``RETIME``, ``MON_CTRL.PRBS_SEL``, ``MON_CTRL.HIST_FREEZE``, the clock-loop set, ``SEQ_MIN0``,
+``RETIME``, ``RETIME_SLOPE0`` and ``RETIME_SLOPE1`` of the 200G build, ``MON_CTRL.PRBS_SEL``, ``MON_CTRL.HIST_FREEZE``, the clock-loop set, ``SEQ_MIN0``,
 ``SEQ_MIN1``, ``SEQ_LOCK``, ``SEQ_THR``, ``ADAPT_MAIN``, ``ADAPT_PRE``, ``ADAPT_POST``,
 ``ADAPT_RHO``, the acquisition shifts, ``ADAPT_WINDOW``, ``ADAPT_SAT`` and every calibration field
 but ``CAL_SKEW.INTERVAL``. The fields that it draws are listed below.
