@@ -258,7 +258,13 @@ void Link::force_groups(int groups, long long hold) {
   const long long epoch = adapt_epoch_;
   write_adapt_control("force " + groups_text(groups), [this, groups, forced, epoch,
                                                        hold](const Response& response) {
-    if (response.abandoned || epoch != adapt_epoch_) return;
+    if (epoch != adapt_epoch_) return;
+    // A presetn pulse that drops these writes leaves no force in the block and no release to
+    // come, so the force is dropped here too. Later commits would otherwise set it again for good.
+    if (response.abandoned) {
+      force_mask_ = 0;
+      return;
+    }
     if (!response.error) {
       GroupWindow window;
       window.force = true;
