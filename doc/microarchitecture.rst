@@ -1277,39 +1277,49 @@ make (revision a10d173). The table gives the worst setup slack at the slow corne
      - 16 lanes, reach 1
      - 16 lanes, reach 3
      - 72 lanes, reach 3
+     - 288 lanes, reach 3
    * - products
      - 940.0 ps
      - 902.6 ps
      - 938.2 ps
+     - 846.9 ps
    * - estimate
      - 1,323.5 ps
      - 1,210.3 ps
      - 1,227.1 ps
+     - 1,244.8 ps
    * - weight products
      - not built
      - 1,215.8 ps
      - 1,188.2 ps
+     - 1,202.4 ps
    * - correction table or entry table
      - 1,265.6 ps
      - 1,161.0 ps
      - 1,161.5 ps
+     - 1,129.3 ps
    * - output
      - 1,638.9 ps
      - 1,216.2 ps
      - 1,183.0 ps
+     - 1,124.0 ps
    * - worst path of the unit
      - 940.0 ps, ``s_ted`` to the products
      - 902.6 ps, ``s_ted`` to the products
      - 914.6 ps, ``recip`` to the scaled gains
+     - 846.9 ps, ``s_ted`` to the products
    * - cells
      - 24,712
      - 66,426
      - 118,595
+     - 318,369
 
-The worst path into the entry table runs from a target copy through its fan-out to the 28
-multiplies, and the worst path into the output register from a decision through its fan-out to the
-selects of seven lanes. An entry drives the select of every lane, so the fan-out of the entry
-table grows with ``LANES``.
+The worst path into the entry table at 16 lanes runs from a target copy through its fan-out to the
+28 multiplies. The worst path into the output register runs from a decision through its fan-out to
+the selects of seven lanes at 16 lanes, and from an entry through its fan-out at 72 and 288 lanes,
+because an entry drives the select of every lane. The products and the estimate are the logic of
+the other builds, and their slack moves with the mapping only. The 288-lane run took 12 minutes of
+synthesis at a peak of 1.1 GB.
 
 Table stage and settings versions
 ---------------------------------
