@@ -319,8 +319,8 @@ sample at its main tap is saturated. That sample is ingress lane n - 4 of word w
 The scale is that of the other builds. With w[+1] = 64, e[+1][j] is t T[j] / 64 in quarter LSB, that
 is t T[j] / 256 LSB. The weights w[-1] = -64 and w[+1] = 64 with the others 0 give the two-neighbour
 slope, but not its rounding or its clamp of the correction to 8 bits, so they do not reproduce the
-other builds bit for bit. The reset weights are the band-limited derivative -21, 32, -64, 0, 64, -32
-and 21.
+other builds bit for bit. The reset weights are -8, 9, -70, 22, 60, -24 and 9, chosen by the float
+model's study of fixed weight sets (float model, Slope of the timing correction).
 
 Every word is corrected with one set of weights. When the ADC word is sampled at edge k, its weights
 are those in force after edge k + 8, so a commit of ``RETIME_SLOPE0`` or ``RETIME_SLOPE1`` taken at
@@ -1064,49 +1064,49 @@ complete with PSLVERR like any other address without a register.
      - ``W_M3``
      - 7:0
      - RW
-     - -21
+     - -8
      - slope weight w[-3] of the timing correction, two's complement, LSB 1/64
    * -
      -
      - ``W_M2``
      - 15:8
      - RW
-     - 32
+     - 9
      - slope weight w[-2] of the timing correction, two's complement, LSB 1/64
    * -
      -
      - ``W_M1``
      - 23:16
      - RW
-     - -64
+     - -70
      - slope weight w[-1] of the timing correction, two's complement, LSB 1/64
    * -
      -
      - ``W_0``
      - 31:24
      - RW
-     - 0
+     - 22
      - slope weight w[0] of the timing correction, two's complement, LSB 1/64
    * - 0x054
      - ``RETIME_SLOPE1`` (200G build only)
      - ``W_P1``
      - 7:0
      - RW
-     - 64
+     - 60
      - slope weight w[+1] of the timing correction, two's complement, LSB 1/64
    * -
      -
      - ``W_P2``
      - 15:8
      - RW
-     - -32
+     - -24
      - slope weight w[+2] of the timing correction, two's complement, LSB 1/64
    * -
      -
      - ``W_P3``
      - 23:16
      - RW
-     - 21
+     - 9
      - slope weight w[+3] of the timing correction, two's complement, LSB 1/64
 
 .. list-table:: Clock-loop set (set 1)

@@ -52,7 +52,7 @@ struct Settings {
   uint16_t retime_gain = 133;
   uint8_t retime_shift = 15;
   // weight k at index k + 3, LSB 1/64, used from 288 lanes on
-  int8_t slope_weight[kSlopeWeights] = {-21, 32, -64, 0, 64, -32, 21};
+  int8_t slope_weight[kSlopeWeights] = {-8, 9, -70, 22, 60, -24, 9};
   bool det_enable = true;
   // relative settings, applied with the signal scale of each word's own bank
   uint8_t rel_thr[3] = {28, 71, 128};

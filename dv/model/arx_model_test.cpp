@@ -431,9 +431,9 @@ void slope_decisions(int lanes, int n, const uint8_t* dec, const uint8_t* before
 
 void test_slope() {
   const arx::Settings d = arx::Settings::defaults(288);
-  const int derivative[arx::kSlopeWeights] = {-21, 32, -64, 0, 64, -32, 21};
+  const int reset[arx::kSlopeWeights] = {-8, 9, -70, 22, 60, -24, 9};
   for (int k = 0; k < arx::kSlopeWeights; ++k)
-    expect(d.slope_weight[k], derivative[k], "reset weight", k - arx::kSlopeReach);
+    expect(d.slope_weight[k], reset[k], "reset weight", k - arx::kSlopeReach);
   expect(arx::slope_wide(144), 0, "two neighbours at 144 lanes");
   expect(arx::slope_wide(288), 1, "seven weights at 288 lanes");
 
