@@ -159,6 +159,13 @@ const std::vector<Link::Register>& Link::registers() {
       build_reset(reg, field, large, small) << lsb);
     ARX_FIELD_LIST(ARX_ADD)
 #undef ARX_ADD
+#if ARX_LANES >= 288
+#define ARX_ADD_200G(reg, address, set, access, snapshot, field, lsb, width, mask, reset_200g, large, \
+                     small)                                                                           \
+  add(reg, address, set, access, snapshot, mask, uint32_t(reset_200g) << lsb);
+    ARX_FIELD_LIST_200G(ARX_ADD_200G)
+#undef ARX_ADD_200G
+#endif
 
     // below 288 lanes the slope registers are unused addresses
     if (!slope_wide(kLanes))

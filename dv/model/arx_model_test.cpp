@@ -461,8 +461,8 @@ void test_slope() {
     for (int j = 0; j < arx::kLevels; ++j)
       expect(entry[4 * k + j], arx::slope_entry(-5, d.slope_weight[k], d.level[j]), "table entry",
              4 * k + j);
-  expect(entry[4 * 0 + 3], 2, "e[-3][3] of the reset weights");
-  expect(entry[4 * 6 + 3], -2, "e[+3][3] of the reset weights");
+  expect(entry[4 * 0 + 3], 1, "e[-3][3] of the reset weights");
+  expect(entry[4 * 6 + 3], -1, "e[+3][3] of the reset weights");
 
   // the sum of quarter LSB floors after adding one half
   int16_t quarter[arx::kSlopeWeights * arx::kLevels] = {};

@@ -69,6 +69,11 @@ inline std::vector<Register> register_map(int lanes) {
   add(reg, address, set, access, snapshot, field, lsb, width,                                                 \
       build_200g ? reset_200g : large ? reset_large : reset_small);
   ARX_FIELD_LIST_BUILDS(ARX_ADD)
+#ifdef ARX_FIELD_LIST_200G
+  if (build_200g) {
+    ARX_FIELD_LIST_200G(ARX_ADD)
+  }
+#endif
 #undef ARX_ADD
 
   // the slope weights are registers of the 200G build and unused addresses below it
