@@ -81,6 +81,7 @@ std::vector<CfgPort> cfg_ports() {
       CFG(CTRL, RETIME_ENABLE, cfg_retime_enable),
       CFG(RETIME, GAIN, cfg_retime_gain),
       CFG(RETIME, SHIFT, cfg_retime_shift),
+      CFG_WEIGHTS(cfg_retime_weight)
       CFG_PART(REL_THR, THR0, cfg_rel_thr),
       CFG_PART(REL_THR, THR1, cfg_rel_thr),
       CFG_PART(REL_THR, THR2, cfg_rel_thr),

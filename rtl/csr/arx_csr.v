@@ -25,6 +25,7 @@ module arx_csr #(
     output wire                                 cfg_retime_enable,
     output wire        [`ARX_RETIME_GAIN_W-1:0] cfg_retime_gain,
     output wire              [`ARX_SHIFT_W-1:0] cfg_retime_shift,
+    output wire [`ARX_SLOPE_WEIGHTS*`ARX_SLOPE_WEIGHT_W-1:0] cfg_retime_weight,
     output wire           [3*`ARX_MARGIN_W-1:0] cfg_rel_thr,
     output wire           [3*`ARX_MARGIN_W-1:0] cfg_slicer_rel_thr,
     output wire                                 cfg_det_enable_next,
@@ -445,8 +446,18 @@ module arx_csr #(
         setting_next[RETIME_SLOPE0][`ARX_F_RETIME_SLOPE0_W_M2_LSB+:`ARX_F_RETIME_SLOPE0_W_M2_W],
         setting_next[RETIME_SLOPE0][`ARX_F_RETIME_SLOPE0_W_M3_LSB+:`ARX_F_RETIME_SLOPE0_W_M3_W]
       };
+      assign cfg_retime_weight = {
+        setting[RETIME_SLOPE1][`ARX_F_RETIME_SLOPE1_W_P3_LSB+:`ARX_F_RETIME_SLOPE1_W_P3_W],
+        setting[RETIME_SLOPE1][`ARX_F_RETIME_SLOPE1_W_P2_LSB+:`ARX_F_RETIME_SLOPE1_W_P2_W],
+        setting[RETIME_SLOPE1][`ARX_F_RETIME_SLOPE1_W_P1_LSB+:`ARX_F_RETIME_SLOPE1_W_P1_W],
+        setting[RETIME_SLOPE0][`ARX_F_RETIME_SLOPE0_W_0_LSB+:`ARX_F_RETIME_SLOPE0_W_0_W],
+        setting[RETIME_SLOPE0][`ARX_F_RETIME_SLOPE0_W_M1_LSB+:`ARX_F_RETIME_SLOPE0_W_M1_W],
+        setting[RETIME_SLOPE0][`ARX_F_RETIME_SLOPE0_W_M2_LSB+:`ARX_F_RETIME_SLOPE0_W_M2_W],
+        setting[RETIME_SLOPE0][`ARX_F_RETIME_SLOPE0_W_M3_LSB+:`ARX_F_RETIME_SLOPE0_W_M3_W]
+      };
     end else begin : no_slope_weights
       assign cfg_retime_weight_next = {`ARX_SLOPE_WEIGHTS * `ARX_SLOPE_WEIGHT_W{1'b0}};
+      assign cfg_retime_weight = {`ARX_SLOPE_WEIGHTS * `ARX_SLOPE_WEIGHT_W{1'b0}};
     end
   endgenerate
 

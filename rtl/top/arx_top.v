@@ -64,6 +64,7 @@ module arx_top #(
   wire cfg_retime_enable;
   wire [`ARX_RETIME_GAIN_W-1:0] cfg_retime_gain;
   wire [`ARX_SHIFT_W-1:0] cfg_retime_shift;
+  wire [`ARX_SLOPE_WEIGHTS*`ARX_SLOPE_WEIGHT_W-1:0] cfg_retime_weight;
   wire [3*`ARX_MARGIN_W-1:0] cfg_rel_thr;
   wire [3*`ARX_MARGIN_W-1:0] cfg_slicer_rel_thr;
   wire cfg_det_enable_next;
@@ -631,8 +632,8 @@ module arx_top #(
       .m_mag                (tical_mag),
       .m_common             (tical_common),
       .m_discard_count      (tical_discard_count),
-      .m_step_peak_valid(step_peak_valid),
-      .m_step_peak(step_peak)
+      .m_step_peak_valid    (step_peak_valid),
+      .m_step_peak          (step_peak)
   );
 
   // sequence detector
@@ -793,6 +794,7 @@ module arx_top #(
       .cfg_retime_enable       (cfg_retime_enable),
       .cfg_retime_gain         (cfg_retime_gain),
       .cfg_retime_shift        (cfg_retime_shift),
+      .cfg_retime_weight       (cfg_retime_weight),
       .cfg_rel_thr             (cfg_rel_thr),
       .cfg_slicer_rel_thr      (cfg_slicer_rel_thr),
       .cfg_det_enable_next     (cfg_det_enable_next),
@@ -955,6 +957,7 @@ module arx_top #(
                        cfg_retime_enable,
                        cfg_retime_gain,
                        cfg_retime_shift,
+                       cfg_retime_weight,
                        cfg_rel_thr,
                        cfg_slicer_rel_thr,
                        cfg_kp_acq,
