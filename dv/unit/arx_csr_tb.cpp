@@ -299,6 +299,7 @@ class Bench {
         options_(options),
         verbose_(verbose),
         random_(options.seed),
+        slope_random_(options.seed ^ 0x5a0e5eedu),
         dut_(std::make_unique<Varx_csr>(context)),
         map_(csr::register_map(kLanes)),
         ports_(cfg_ports()),
@@ -402,6 +403,9 @@ class Bench {
   bench::Options options_;
   bool verbose_;
   bench::Random random_;
+  // draws of the 200G-only addresses in the other builds, apart so that the main stream is that of
+  // the release
+  bench::Random slope_random_;
   std::unique_ptr<Varx_csr> dut_;
   std::vector<csr::Register> map_;
   std::vector<CfgPort> ports_;
@@ -1652,12 +1656,14 @@ int Bench::random_gap() {
 }
 
 uint32_t Bench::unmapped_address() {
-#if ARX_LANES < 288 && defined(ARX_RETIME_SLOPE0_ADDR)
-  if (random_.chance(0.25)) return random_.chance(0.5) ? ARX_RETIME_SLOPE0_ADDR : ARX_RETIME_SLOPE1_ADDR;
-#endif
   for (;;) {
     const uint32_t address = uint32_t(random_.range(0, 0x3ff)) * 4;
-    if (!index_of_.count(address)) return address;
+    if (index_of_.count(address)) continue;
+#if ARX_LANES < 288 && defined(ARX_RETIME_SLOPE0_ADDR)
+    if (slope_random_.chance(0.25))
+      return slope_random_.chance(0.5) ? ARX_RETIME_SLOPE0_ADDR : ARX_RETIME_SLOPE1_ADDR;
+#endif
+    return address;
   }
 }
 
