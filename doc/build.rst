@@ -1799,6 +1799,35 @@ A change of the detector's tap functions that would have kept slang's default co
 limit at 288 lanes was proven equivalent at 72 lanes but was undecided at 144 lanes, so it was not
 merged. Lint and elaboration raise the limit instead (``--max-constexpr-steps``).
 
+The seven-weight timing correction changed ``arx_retime``, ``arx_csr`` and ``arx_top`` again. Each
+was compared with revision cf0d3e4 at 72 and 144 lanes with Yosys's equivalence flow
+(``equiv_make``, ``equiv_simple``, ``equiv_induct`` or ``equiv_struct``, ``equiv_status -assert``).
+
+.. list-table:: Equivalence at 72 and 144 lanes against revision cf0d3e4
+   :header-rows: 1
+
+   * - unit
+     - method
+     - result
+   * - ``arx_retime``, revision 639f3db
+     - ``equiv_simple -seq 1``, ``equiv_induct -seq 2``, the new weight input added to the gold as an
+       input that drives nothing, so the proof holds for every weight value
+     - every cell proven (11,571 at 72 lanes, 22,227 at 144)
+   * - ``arx_csr``, revision 0defc15
+     - ``equiv_struct``, ``equiv_simple``, ``equiv_induct``, registers matched by name, after
+       ``sat -seq 1`` proved both weight ports 0 in every state and they were made internal
+     - every cell proven (9,054 at each size)
+   * - ``arx_top``, revision 0defc15
+     - the top's own logic and wiring, with ``arx_csr`` and the reset and handshake cells as logic
+       and every other unit a black box whose inputs must be proven equal, the old ``u_retime`` cell
+       given reach 1 and zero weights
+     - every cell proven (14,853 at 72 lanes, 19,101 at 144)
+
+A deliberate fault was caught by each kind of script: a swapped lane select in ``arx_retime`` (720
+cells unproven at 72 lanes), a changed ``DET_ENABLE`` reset in ``arx_csr`` and a swapped
+``enable`` connection of ``u_retime`` in ``arx_top``. The scripts were run by hand and are not
+part of the tree.
+
 ``make elab`` reads the 200G build alone after the other two, because it takes 5 minutes at a peak of
 7.4 GB. A testbench at 288 lanes compiles in under a minute (``-j2``, without the compiler cache),
 and a verilated 288-lane top took 9 min 40 s to verilate at a peak of 6.0 GB and 26 minutes to
@@ -1808,6 +1837,109 @@ The 200G loop gains come from the float model's loop-gain study (float model, Lo
 acquisition one shift more in both paths (13 and 19), tracking shifts 12 and 21. The study refutes
 the plan's figure that one shift less passes about 0.7 of the tone. It passes 0.79 to 0.90, and the
 timing correction takes out about 0.08 UI and leaves 0.015 to 0.022 UI rms.
+
+200G timing
+~~~~~~~~~~~
+
+``make synth BUILD=200g`` on revision cf0d3e4, before the seven-weight timing correction, wrote the
+netlist in 3,752 s at a peak of 5.3 GB and timed it by hierarchy in about 23 minutes, beside a
+two-core CI run and the 288-lane simulator build. It found 6,104,974 cells, a worst setup slack of
++527 ps (``u_cdr``), no model pin over the slew limit and no driver over its capacitance limit, the
+reset nets included. The repeated blocks are those of the large build, with 32 equalizer lane groups
+and 16 decoders. The README gives the cells and slack of each unit.
+
+The new ``arx_retime`` was synthesized alone at 288 lanes and reach 3 (revision a10d173, whose
+``arx_retime`` is the present one) with the flow's synthesis step, ``syn/unit_timing.tcl`` and the
+unit constraints, one thread, at a peak of 1.1 GB in 12 minutes. ``make synth-unit`` passes only
+``LANES`` to the flow, so the run set ``VERILOG_TOP_PARAMS`` to ``LANES 288 SLOPE_REACH 3`` on the
+flow's command line. It gave 318,369 cells (115,507 for the two-neighbour form in the whole-block
+run) and a worst setup slack of +846.9 ps, in the unchanged estimate logic. The new stages have
++1,202.4 ps (weight products), +1,129.3 ps (entry table) and +1,124.0 ps (lane sum into the output
+register). This unit run stands in for the whole-block run of ``u_retime``, and the whole block has
+not been synthesized again with it (known issues).
+
+200G top-level measurements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures below were taken with ``build/200g/arx_sim`` built from revision 25453a6, whose RTL
+differs from the present one only by the register file's port of the weights in force, which the top
+leaves unconnected. The suite was run with ``dv/harness/run_top.sh`` on the case list that ``make
+test BUILD=200g`` writes, two jobs at a time.
+
+Every one of the 57 cases passed: 41 directed (``top_200g.txt`` with the cases it takes from
+``top_tests.txt``) and 16 random. Every delivered word was PRBS-checked, every case from data valid
+on delivered 576 bits per cycle, and ``model_match``, ``model_match_frozen``, ``model_match_slope``
+and ``commit_traffic`` compared 3,154 to 6,657 words each with the bit-exact model with no
+difference. The slowest cold start to data valid is ``flock_tone_postcursor_minus_det_on`` at cycle
+58,083, after one timeout of FFE adaptation (known issues), and every other case reaches it by
+cycle 22,902. ``commit_traffic``, ``reg_traffic``, ``commit_fields`` and ``commit_data_fields`` run
+twice the symbols of the other builds, because they count events per valid cycle and a word holds
+twice the symbols.
+
+.. list-table:: SNR at SER 2e-4, 200G build, revision 25453a6
+   :header-rows: 1
+
+   * - channel
+     - reference, dB
+     - measured, dB
+     - difference, dB
+   * - flat (theory)
+     - 18.225
+     - 18.317
+     - +0.092
+   * - optical (float model)
+     - 18.737
+     - 18.907
+     - +0.170
+
+The sweeps ran ``arx_sim --sweep snr=17.5:19.5:0.5 --seed 1`` (``make sweep BUILD=200g`` covers 15 to
+22 dB) on each channel. Every point used holds at least 400 errors, and the point at 19.0 dB on the
+flat channel and at 19.5 dB on the optical channel stopped at the symbol cap and were not used.
+
+.. list-table:: SER with jitter against SER without, 200G build, revision 25453a6
+   :header-rows: 1
+
+   * - channel
+     - SNR, dB
+     - weights
+     - errors without and with the tone
+     - ratio
+   * - flat
+     - 18.3
+     - reset
+     - 812 and 1,213
+     - 1.49
+   * - optical
+     - 19.0
+     - reset
+     - 606 and 951
+     - 1.57
+   * - strong postcursor
+     - 19.0
+     - reset
+     - 1,991 and 4,811
+     - 2.42
+   * - strong postcursor
+     - 19.0
+     - the channel's own slope (2, -7, -59, 29, 48, -18, 8)
+     - 1,968 and 5,028
+     - 2.55
+   * - strong postcursor
+     - 19.0
+     - derivative through a postcursor of 0.5 (-5, 0, -64, 32, 48, -22, 21)
+     - 1,965 and 5,061
+     - 2.58
+   * - strong postcursor
+     - 19.0
+     - two neighbours (0, 0, -64, 0, 64, 0, 0)
+     - 1,973 and 5,888
+     - 2.98
+
+Each run is ``make jitter BUILD=200g`` (3 million symbols, +150 ppm, seed 11) with ``--channel`` and
+``--snr`` as given and ``--slope-weights`` for the sets other than the reset. The strong-postcursor
+channel misses the target of 2 (known issues). In every run of that channel with the tone the first
+FFE adaptation stage timed out and data valid came at cycle 58,083.
+
 
 Top-level measurements
 ----------------------
@@ -2526,8 +2658,8 @@ installs make, g++, pip, coreutils and ccache through apt when they are missing,
 
 .. code-block:: sh
 
-   make lint && make test BUILD=small && make test BUILD=large && make elab && make formal \
-     && make model-checks && make coverage && make mutants
+   make lint && make test BUILD=small && make test BUILD=large && make test-unit BUILD=200g \
+     && make elab && make formal && make model-checks && make coverage && make mutants
 
 While lint runs, ``make test-build-all`` compiles the simulators and testbenches of both builds in the
 background under one job server, with its log in ``build/test-build.log``, and the first test step
@@ -2539,133 +2671,14 @@ ccache with paths taken relative to the tree, in ``build/.ccache``, so a mutant 
 object that its change leaves alone from the clean build. Each step prints
 its own time, and the run fails at the first step that fails.
 
-A run of revision 2ae0807, which adds the 200G build to the release, in a clean clone with an empty
-``HOME`` on the eight cores (``nproc`` gave 8), beside three layouts, passed every step in 2,605 s:
-lint 849 s (the three builds), with ``make test-build-all`` beside it ending at the same time, test of
-the small build 155 s (119 of 119 cases), test of the large build 327 s (111 of 111), the unit
-testbenches at 288 lanes 4 s (15 of 15 runs, built during lint), elab 335 s, formal 22 s,
-model-checks 9 s, coverage-build 366 s, coverage 278 s (100.0 percent of 1,712 lines, 99.3 percent of
-718 branches, 40 of 40 cover points) and mutants 626 s (34 of 35 rows killed, M22 waived as
-equivalent).
+A run of revision cf0d3e4, which holds every 200G check of CI but the retime testbench at 288 lanes,
+in a clean clone with an empty ``HOME`` and no standard input, pinned to two cores (``taskset -c
+0,1``, so ``nproc`` gives 2) that no other job used, passed every step in 5,112 s (85 minutes), under
+the limit of 100 minutes. The other six cores ran the 200G synthesis, the 288-lane simulator and
+its suite. The steps took: lint 674 s (three builds), with ``make test-build-all`` beside it ending
+1,453 s after the start, test of the small build 426 s, test of the large build 711 s, the unit
+testbenches at 288 lanes 8 s (built during lint), elab 372 s, formal 46 s, model-checks 21 s,
+coverage-build 711 s, coverage 584 s and mutants 1,219 s. The retime testbench at 288 lanes, added
+later, adds the compile and three runs of one testbench, which have not been timed on two cores.
 
-A run of revision 5e249d8, the RTL of the release, in a clean clone with an empty ``HOME``, pinned
-to four cores (``nproc`` gave 4) beside the whole-block synthesis, four layouts and the gate-level
-runs, passed lint, both test steps (119 of 119 and 111 of 111), elab, formal and model-checks, and
-stopped in coverage, because the adaptation and monitor testbenches, new in that revision, wrote no
-coverage data and the count of data files fell short. Revision 61e3a77 binds the coverage writer to
-both, and its ``make coverage`` and ``make mutants`` in the same clone passed (100.0 percent of
-lines, 99.3 percent of branches, 40 of 40 cover points; 34 of 35 mutants killed, M22 waived).
-
-A run of revision 4131317 in a clean clone with an
-empty ``HOME`` and no standard input, on six of the eight cores (``nproc`` gave 6) beside the
-whole-block synthesis and the gate-level runs, passed every step in 1,798 s: lint 218 s, with
-``make test-build-all`` beside it ending 470 s after the start, test of the small build 125 s (119 of
-119 cases), test of the large build 228 s (110 of 111, with ``acq_tone_postcursor_plus_304`` known to
-fail), elab 77 s, formal 26 s, model-checks 10 s, coverage-build 174 s, coverage 151 s (100.0 percent
-of lines, 99.3 percent of branches, 40 of 40 cover points) and mutants 650 s (34 of 35 rows killed,
-M22 waived as equivalent). The two-core run below was not repeated on this revision, which adds
-three top-level cases of about 20 to 35 s each in the large build.
-
-A run of revision 38714b8 in a clean clone with an empty
-``HOME``, pinned to six of the eight cores (``taskset``) beside two layout runs and the two-core run
-below, passed every step in 2,314 s: lint 353 s, with ``make test-build-all`` beside it ending 688 s
-after the start, test of the small build 208 s (111 of 111 cases), test of the large build 359 s
-(103 of 103), elab 125 s, formal 42 s, model-checks 14 s, coverage-build 256 s, coverage 200 s
-(100.0 percent of lines, 99.3 percent of branches, 36 of 36 cover points) and mutants 603 s (34 of
-35 rows killed, M22 waived as equivalent).
-
-A run of revision 685ce77 in a clean clone with an
-empty ``HOME`` and no standard input, pinned to two cores (``taskset -c 0,1``, so ``nproc`` gives 2)
-that no other job used, passed every step in 5,149 s (86 minutes), under the limit of 100 minutes.
-The other six cores ran the whole-block synthesis and the gate-level runs. Its steps took: lint
-308 s, with ``make test-build-all`` beside it ending 1,298 s after the start, test of the small
-build 532 s (116 of 116 cases), test of the large build 950 s (108 of 108), elab 123 s, formal 41 s,
-model-checks 16 s, coverage-build 566 s, coverage 580 s (100.0 percent of lines, 99.3 percent of
-branches, 40 of 40 cover points) and mutants 1,223 s (34 of 35 rows killed, M22 waived as
-equivalent).
-
-A run of revision f8df556 in a clean clone with an empty ``HOME``, pinned to six cores of the
-8-core host beside a layout, the whole-block synthesis and a gate-level run, passed every step in
-4,667 s (78 minutes): lint 330 s, with ``make test-build-all`` beside it ending 999 s after the
-start, test of the small build 459 s (115 of 115 cases), test of the large build 793 s (107 of 107),
-elab 279 s, formal 73 s, model-checks 27 s, coverage-build 557 s, coverage 565 s (100.0 percent of
-lines, 99.3 percent of branches, 40 of 40 cover points) and mutants 1,290 s (34 of 35 rows killed,
-M22 waived as equivalent).
-
-A run of revision 94be129 pinned to two cores (``taskset -c 0,1``) passed every step in 9,828 s (164
-minutes), over the limit of 90 minutes. Its steps took: lint 405 s, with ``make test-build-all``
-beside it ending 2,490 s after the start, test of the small build 1,020 s (111 of 111 cases), test of
-the large build 1,875 s (103 of 103), elab 301 s, formal 74 s, model-checks 32 s, coverage-build
-1,139 s, coverage 1,109 s (100.0 percent of lines, 99.3 percent of branches, 36 of 36 cover points)
-and mutants 2,178 s. The other six cores ran two layouts, the whole-block synthesis, the 36-lane
-netlist synthesis and SER measurements at a load average of 11 to 15, about twice their number, so
-every step took 1.4 to 2.5 times its time in the run of revision 3fd2891 below, with the same
-number of cases. A two-core run beside
-an otherwise idle host has not been made on this revision (known issues).
-
-A run of revision 3fd2891 pinned to two cores (``taskset -c 0,1``, so ``nproc`` gives 2 and every step
-runs two jobs), with the other jobs of the host kept on the other six cores, passed every step in
-4,722 s (79 minutes): lint 286 s, with ``make test-build-all`` beside it ending 1,253 s after the
-start, test of the small build 429 s, test of the large build 745 s, elab 132 s, formal 38 s,
-model-checks 15 s, coverage-build 528 s, coverage 498 s and mutants 1,268 s.
-
-A run of revision 3fd2891 in a clean clone with an empty ``HOME`` passed every step in 1,822 s on the
-8-core host, shared with a layout run and SER measurements: lint 324 s, with ``make test-build-all``
-beside it ending 468 s after the start, test of the small build 117 s (111 of 111 cases), test of the
-large build 202 s (103 of 103), elab 98 s, formal 22 s, model-checks 11 s, coverage-build 183 s,
-coverage 172 s (100.0 percent of lines, 99.3 percent of branches, 36 of 36 cover points) and mutants
-680 s (34 of 35 rows killed, M22 waived as equivalent).
-
-A run of revision 4f7033a in a clean clone with an empty ``HOME`` passed every step in 3,302 s on the
-8-core host, shared with a layout run and SER measurements at a load average of 5 to 12: lint
-436 s, with ``make test-build-all`` beside it ending 951 s after the start, test of the small build 280 s
-(84 of 92 cases, 8 known-failing), test of the large build 509 s (77 of 84, 7 known-failing), elab
-226 s, formal 66 s, model-checks 22 s, coverage-build 356 s, coverage 297 s (99.9 percent of lines,
-99.3 percent of branches, 35 of 35 cover points) and mutants 909 s (34 of 35 rows killed, M22
-waived as equivalent). Later commits change only documents.
-
-A run of revision 1e04409 in a clean clone with an empty ``HOME`` took 2,923 s on the 8-core host
-shared with layout and synthesis jobs (load average 10 to 17): lint 681 s, with ``make
-test-build-all`` beside it ending 1,352 s after the start, test of the small build 311 s (82 of 91
-cases, 9 known-failing), test of the large build 467 s (73 of 83, 10 known-failing), elab 239 s,
-formal 55 s, model-checks 21 s, coverage-build 341 s, coverage 187 s (99.9 percent of lines, 99.3
-percent of branches, 35 of 35 cover points). Its mutant step stopped before judging any row,
-because the unmutated clock-loop testbench failed its rows' command: with the hold-mean change
-its coverage goals need more than the rows' 3,000 cycles. Revision 78e79ba gives those rows the
-unit suite's 10,000 cycles, and ``make mutants`` in the same clone then killed 34 of its 36 rows
-in 632 s, with M22 waived and M21 reported with its line gone, so that row left the table. The whole run was not repeated
-after that.
-
-A run of revision 1a1c615, with the random cases and every mutant row in CI, in a clean clone with an
-empty ``HOME``, pinned with taskset to six cores of the 8-core host while a layout job shared them,
-took 38 minutes (2,288 s). The steps took: lint 416 s, with ``make test-build-all`` beside it ending
-739 s after the start, test of the small build 209 s (62 cases), test of the large build 303 s (54
-cases), elab 157 s, formal 43 s, model-checks 16 s, coverage 137 s after ``make coverage-build``
-(245 s, beside elab, formal and model-checks) and mutants 655 s (38 of 39 rows killed, M22 waived,
-with 1,757 cache hits against 627 misses). A run of revision acf2aa6, which differs only in documents
-and the layout targets of the Makefile, on six otherwise free cores took 26 minutes (1,535 s): lint
-208 s, with ``make test-build-all`` ending 408 s after the start, test of the small build 66 s, test of
-the large build 134 s, elab 126 s, formal 41 s, model-checks 13 s, coverage 109 s after ``make
-coverage-build`` (183 s) and mutants 635 s (38 of 39 killed, M22 waived). It has not been timed on
-eight free cores.
-
-An earlier run of ``bash .ci/run`` in a clean clone with an empty ``HOME`` on the 8-core host took 26 minutes
-(1,569 s), within the aim of about 30 minutes. The steps took: lint 195 s, with ``make
-test-build-all`` beside it ending 509 s after the start, test of the small build 70 s (46 cases),
-test of the large build 134 s (46 cases), elab 173 s, formal 46 s, model-checks 19 s, coverage
-110 s after ``make coverage-build`` (238 s, beside elab, formal and model-checks) and mutants 505 s
-(29 of 31 killed, two waived as equivalent). The run was made on the revision before the last
-documentation change. Before the file-by-file build at -O1 the same steps took 35 minutes.
-
-A run of revision c9d17b0, with the random cases, the coverage step and every mutant row but M38
-and M44, was pinned to two cores with taskset while every other job of the host was moved to the
-other six cores every five seconds. Up to the coverage check it took 3,044 s: lint 291 s, with ``make
-test-build-all`` ending 1,271 s after the start, test of the small build 318 s (62 cases), test of
-the large build 513 s (54 cases), elab 239 s, formal 41 s, model-checks 18 s and the coverage runs,
-with ``make coverage-build`` (644 s) beside elab, formal and model-checks. The coverage check then
-failed on its count of data files, which took no account of the random cases, and the run stopped.
-After the count was mended (revision 7c9ddbe), the check passed on the data of that run, and ``make
-mutants MUTANT_JOBS=2`` was run in the same clone on the same two cores: 1,253 s, 38 of 40 rows
-killed and two waived, with the unmutated copy built in 438 s and the compiler cache giving 2,006
-hits against 643 misses. The steps add up to about 73 minutes, within the limit of 90 minutes. The
-check itself and the two changes that mended it were not timed on two cores.
+FINAL_CI_RUN

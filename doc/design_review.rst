@@ -360,7 +360,8 @@ specification in the same way. Its findings are below.
        both directions, and the checker ``slew_at_limit``; 200G cold starts at +150 and -150 ppm
      - run: the testbench passes at 72, 144 and 288 lanes (seeds 1 to 3). On the RTL before the
        change its case fails at cycle 6 (step 4 where 8 is expected), and with only the clamp raised
-       to 8 it sees -8. The 200G cold starts have not been run
+       to 8 it sees -8. The 200G cold starts at +150 and -150 ppm on the three channels reach data
+       valid (200G suite, revision 25453a6)
    * - U2
      - The adaptation's saturation limit resets to 16,384 in every build, so on the strong-postcursor
        channel nearly every 512-cycle window at 288 lanes (16,800 to 19,600 clipped samples) is
@@ -370,14 +371,15 @@ specification in the same way. Its findings are below.
        reset of the register map can hold a 200G value beside the large and small ones.
      - the adaptation testbench compares the map's reset with the specification's value for the
        lane count; 200G cold starts on the strong-postcursor channel at both signs of ppm
-     - run: the testbench passes at 72, 144 and 288 lanes. The 200G cold starts have not been run
+     - run: the testbench passes at 72, 144 and 288 lanes, and ``cold_postcursor_plus`` and
+       ``cold_postcursor_minus`` of the 200G suite reach data valid (revision 25453a6)
    * - U3
      - ``BUILD.DECODERS`` is 4 bits, so 16 decoders read as 0.
      - low
      - The field is 5 bits (16:12).
      - register-file testbench at 288 lanes; ``build_read`` of the 200G suite
-     - run: the register-file testbench passes at 72, 144 and 288 lanes. ``build_read`` has not been
-       run
+     - run: the register-file testbench passes at 72, 144 and 288 lanes, and ``build_read`` passes
+       in the 200G suite (revision 25453a6)
    * - U4
      - The monitor draws its lane as (r x ``LANES``) >> 8 from 8 bits of its generator, so at 288
        lanes it never reaches the lanes of slices 4, 13, 22 and 31.
@@ -394,3 +396,42 @@ specification in the same way. Its findings are below.
        adaptation and monitor testbenches at 288 lanes (``make test-unit BUILD=200g``).
      - CI log
      - run: see the build document (Continuous integration)
+
+The slope of the 200G timing correction was reviewed in the same way before its RTL was written.
+
+.. list-table:: Findings of the 200G timing correction
+   :header-rows: 1
+   :widths: 5 30 7 28 18 12
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+     - status
+   * - V1
+     - A slope of odd weights on differences, the sum of w[k] (T[d[n+k]] - T[d[n-k]]), has no term
+       at offset 0, while the derivative of a pulse with a postcursor is not odd about the cursor.
+       With rho 0.49 and every neighbour at 96 around a symbol at -96 every difference is 0, so 4 to
+       8 LSB stay uncorrected at 0.085 UI. The start set 1, 1/2, 1/3 also has the wrong sign at
+       offset 2.
+     - high
+     - At 288 lanes the slope is the sum over k = -3 to 3 of w[k] T[d[n+k]], with seven signed
+       programmed weights (``RETIME_SLOPE0`` and ``RETIME_SLOPE1``) and a term at offset 0. The
+       product t w[k] has a stage of its own. The resets come from a study of fixed sets in exactly
+       this arithmetic (float model, Slope of the timing correction).
+     - retime testbench at 288 lanes, with weights changed between words in traffic and a case at
+       the largest estimate and slope; ``model_match_slope`` of the 200G suite; ``make jitter
+       BUILD=200g`` on the three channels
+     - run: the testbench passes at 288 lanes and fails on the two-neighbour RTL there. The jitter
+       ratio is 1.49 on the flat and 1.57 on the optical channel, and 2.42 on the strong-postcursor
+       channel, which misses the target (known issues)
+   * - V2
+     - Weights adapted from the tentative slicer's error have no fixed point, because that error is
+       formed before the correction and does not depend on them.
+     - medium
+     - The study found one fixed set that holds every channel at a ratio of 1.54 or less in the
+       float model, so the weights are programmed and not adapted. An adapted form would have to use
+       the final slicer's error of the corrected word.
+     - none, because nothing is adapted
+     - not applicable

@@ -1893,7 +1893,7 @@ The sets tried are:
 * Sets between these, from a scan of each weight around the best compromise.
 
 Each run counts 11.83 million symbols at kp = 12, ki = 21, D = 9 and gain 67. The figures were
-produced on revision REVISION with
+produced on revision eb1b66d with
 
 .. code-block:: text
 

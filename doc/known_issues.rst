@@ -18,23 +18,6 @@ Features not yet built
        release RTL, but never in one ``make pnr`` call, because the host's memory holds two large routers beside
        other work and the units take about ten hours one after another (build document, Layout
        results).
-   * - 200G suite and targets
-     - The 200G build (``BUILD=200g``, 288 lanes) lints, elaborates and passes its unit testbenches at
-       288 lanes, but ``make test BUILD=200g`` (the directed list ``top_200g.txt`` and the random
-       list ``random_200g.txt``) has not been run on the RTL with the 200G changes, so none of its
-       throughput, accuracy, acquisition or jitter targets has been measured.
-   * - ``make synth BUILD=200g``
-     - Not built. The 200G build has not been synthesized or timed.
-   * - 200G jitter target in the float model
-     - At the chosen 200G loop gains (tracking shifts 12 and 21) the float model's jitter study gives
-       SER ratios of 1.88, 2.28 and 2.28 on the flat, optical and strong-postcursor channels, above
-       the required 2 on two of them, because the timing correction's slope uses only the two
-       neighbouring decisions. With an ideal slope over three symbols each side the study gives 1.21
-       to 1.32 (float model, 200G build). A change of ``arx_retime`` is not built.
-   * - CI time on two cores with the 200G checks
-     - The lint, elaboration (7.4 GB, about 5 minutes) and unit runs at 288 lanes were added to CI
-       after the two-core run of revision 685ce77 (86 minutes), and the two-core time has not been
-       measured again.
    * - layout of ``arx_mlse`` on the release RTL
      - Both runs of ``make pnr-arx_mlse`` on the release RTL were stopped in detailed routing by the
        host's out-of-memory killer while CI builds ran beside them. The table's row is of revision
@@ -55,6 +38,28 @@ Targets and tests
 
    * - item
      - reason and state
+   * - 200G jitter on the strong-postcursor channel
+     - ``make jitter BUILD=200g`` with ``--channel postcursor --snr 19.0`` gives an SER ratio of 2.42
+       against the required 2 with the reset weights (revision 25453a6). The other weight sets tried
+       there did worse (2.55 with the channel's own slope, 2.58 with the derivative through a
+       postcursor of 0.5, 2.98 with the two-neighbour weights), and the flat and optical channels
+       meet the target (1.49 and 1.57). The float model gives 1.50 on this channel, but it does not
+       clip, while the harness's ADC clips about 12 percent of this channel's samples, whose lanes
+       the correction leaves as they are. The run with the tone also timed out once in FFE
+       adaptation (next item). The cause has not been separated further.
+   * - 200G acquisition on the strong-postcursor channel under the tone
+     - In ``flock_tone_postcursor_minus_det_on`` and in the jitter run of this channel the first FFE
+       adaptation stage times out and the second reaches data valid at cycle 58,082 or 58,083, within
+       the required 60,000 with 3 percent to spare. The large build reaches data valid at cycle
+       23,413 in the same case. No discarded window was counted, and why the first stage does not
+       converge has not been examined.
+   * - 200G figures against the present RTL
+     - ``make synth BUILD=200g`` ran on revision cf0d3e4, before the seven-weight timing correction.
+       Its ``u_retime`` row was replaced by a unit run of the new ``arx_retime`` at 288 lanes
+       (build document, 200G build), and the whole block has not been synthesized again. The 200G
+       simulator of the suite, the sweeps and the jitter runs was built from revision 25453a6, whose
+       RTL differs from the present one only by the register file's port of the weights in force,
+       which the top leaves unconnected.
    * - inputs above the input range
      - No digital receiver can undo the ADC's clipping at twice the harness's analog gain (interface
        specification, Input range). The block has no status bit or interrupt for such an input, so

@@ -113,8 +113,9 @@
 `define ARX_MARGIN_W 8
 `define ARX_MLSE_LATENCY 24
 
-// rx_clk cycles from the ingress saturation count and the final slicer register to the word they
-// become on m_rx_data
+// rx_clk cycles from the saturation count at the monitor's input and from the final slicer register
+// to the word they become on m_rx_data. The top delays the ingress count by one cycle in the 200G
+// build, whose timing correction is one cycle longer.
 `define ARX_INGRESS_TO_DATA 35
 `define ARX_FINAL_TO_DATA 24
 

@@ -36,7 +36,7 @@ with a C++ Verilator testbench, a bit-exact C++ model and a NumPy/SciPy floating
 | PRBS7/15/31 checkers, histograms, SNR, pseudo-error, disagreement and saturation counts (arx_mon) | built |
 | APB4 register file with shadow sets, snapshots, indirect reads, interrupts and per-domain resets (arx_csr) | built |
 | C register header `sw/arx_rx_regs.h`, generated from `sw/regmap.tsv` by `sw/gen_regs.py` | built |
-| 200G build of 288 lanes (`BUILD=200g`): slew limit, resets and lane draws for 288 lanes, lint, elaboration and unit testbenches | partly built, top-level suite and timing not yet run |
+| 200G build of 288 lanes (`BUILD=200g`): slew limit, resets and lane draws for 288 lanes, timing correction with a programmed seven-weight slope (`RETIME_SLOPE0`, `RETIME_SLOPE1`) | built, jitter target missed on the strong-postcursor channel |
 
 The known-issues list (`doc/known_issues.rst`) has every missing feature, failing test and missed
 target.
@@ -169,20 +169,47 @@ of its items is a corruption of delivered data or a hang.
 `BUILD=200g` selects a third build of the same RTL: 288 lanes at 106.25 GBd, 576 bits per cycle and
 16 decoders, with rx_clk unchanged. What only the 200G build needs takes its present value at 72 and
 144 lanes: the phase-code slew limit (8 codes per cycle at 288 lanes, 4 below), the monitor's 16-bit
-lane draw and the 200G resets of the register map. The changed units (clock loop, register file,
-monitors and the flag count) were checked equivalent to the release RTL at 72 and 144 lanes with
-Yosys's equivalence flow or eqy, and the top's one change, the slew-limit parameter of the clock
-loop's instance, by lint only (build document, 200G build). The build is not yet complete, and the
-known-issues list gives what is missing.
+lane draw, the 200G resets of the register map and the timing correction's slope, which takes seven
+programmed weights over the decisions at offsets -3 to +3 and one more cycle of latency at 288 lanes.
+Every unit changed for the build was proved equivalent to the earlier RTL at 72 and 144 lanes with
+Yosys's equivalence flow or eqy (build document, 200G build). The figures below are from a simulator
+built on revision 25453a6, whose RTL differs from the present one only by an unconnected port of
+the register file.
 
-| check | result | make target | revision |
-|---|---|---|---|
-| lint and elaboration at 288 lanes | pass | `make lint`, `make elab` | 2ae0807 |
-| clock-loop, register-file, slicer, adaptation and monitor testbenches at 288 lanes | 15 of 15 runs pass | `make test-unit BUILD=200g` | 2ae0807 |
-| float model, SNR at SER 2e-4, flat and optical channels | 18.257 and 18.737 dB | the command of `make float-sweep BUILD=200g` | bcff909 |
-| float model, jitter ratio at the 200G loop gains, flat, optical and strong postcursor | 1.88, 2.28 and 2.28 (required at most 2) | the command of `make jitter-study BUILD=200g`, one channel per run | bcff909 |
-| top-level suite (`top_200g.txt`, `random_200g.txt`) and the targets at 288 lanes | not run | `make test BUILD=200g` | - |
-| synthesis and timing of the 200G build | not built | - | - |
+| target | required | measured | make target | revision |
+|---|---|---|---|---|
+| SNR at SER 2e-4, flat channel | within 0.2 dB of theory, 18.225 dB | 18.317 dB | `make sweep BUILD=200g`, 17.5 to 19.5 dB | 25453a6 |
+| SNR at SER 2e-4, optical channel | within 0.3 dB of the float model, 18.737 dB | 18.907 dB | `make sweep BUILD=200g CHANNEL=optical`, 17.5 to 19.5 dB | 25453a6 |
+| SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm against no jitter, flat, optical and strong postcursor | at most 2 | 1.49, 1.57 and 2.42 (missed) | `make jitter BUILD=200g` and its `--channel` runs | 25453a6 |
+| cold start to data valid, worst case | within 60,000 cycles | 58,083 cycles | `make test BUILD=200g` (`cold_*`, `flock_tone_*`, `jitter_*`) | 25453a6 |
+| bits per cycle from data valid on, no gap, loss or duplicate | 576 | met | `make test BUILD=200g` (`prbs_wraps`, `commit_*`) | 25453a6 |
+| directed and random top-level cases | every case passes | 57 of 57 | `make test BUILD=200g` | 25453a6 |
+| unit testbenches at 288 lanes, the retime testbench included | every run passes | 18 of 18 | `make test-unit BUILD=200g` | 0defc15 |
+| whole-block synthesis at the slow corner | no negative slack | +527 ps, 6,104,974 cells | `make synth BUILD=200g` | cf0d3e4 |
+| `.ci/run` on two cores | under 100 minutes | 85 minutes | `bash .ci/run` under `taskset -c 0,1` | cf0d3e4 |
+
+The synthesis ran before the seven-weight slope. The new `arx_retime` alone at 288 lanes has 318,369
+cells and +846.9 ps of setup slack, against 115,507 cells in the whole-block run (build document,
+200G timing).
+
+| unit of arx_top, 200G build, slow corner (ASAP7 WC, 2,711 ps) | cells | worst setup slack, ps |
+|---|---|---|
+| arx_top, whole block, hierarchical timing | 6,104,974 | +527 |
+| u_adapt (arx_adapt) | 48,594 | +1,075 |
+| u_cdr (arx_cdr) | 66,828 | +527 |
+| u_csr.u_apb (arx_csr_apb) | 12,636 | +7,474 |
+| u_csr.u_rx (arx_csr_rx) | 11,924 | +2,101 |
+| u_decode (arx_decode) | 5,927 | +2,285 |
+| u_ffe (arx_ffe) | 1,247,328 | +1,339 |
+| u_ingress (arx_ingress) | 267,198 | +972 |
+| u_mlse (arx_mlse) | 3,343,773 | +971 |
+| u_mon (arx_mon) | 38,972 | +1,369 |
+| u_retime (arx_retime), two-neighbour form | 115,507 | +1,230 |
+| u_seq (arx_seq) | 5,163 | +1,295 |
+| u_slicer (arx_slicer) | 360,336 | +673 |
+| u_slicer_final (arx_slicer) | 360,336 | +673 |
+| u_table (arx_table) | 9,494 | +1,379 |
+| u_tical (arx_tical) | 210,691 | +577 |
 
 ## Running
 
@@ -197,11 +224,11 @@ make -j"$jobs" lint && make -j"$jobs" test BUILD=small && make -j"$jobs" test BU
   && make -j"$jobs" coverage && make mutants MUTANT_JOBS="$jobs"
 ```
 
-`bash .ci/run` of revision 2ae0807 passed every step in 43 minutes on eight cores beside three
-layouts. Pinned to two cores, the run of revision 685ce77, with fewer cases and testbenches, took 86
+CI_README_LINE Pinned to two cores that no other job used, the run of revision cf0d3e4 took 85
 minutes (build document, Continuous integration).
 
 `make test BUILD=200g` builds the 288-lane simulator and runs the 200G suite outside CI.
+`build/200g/arx_sim --slope-weights w-3,...,w+3` sets the slope weights of the 200G build.
 
 The simulator built by `make test` runs one link from cold start:
 
@@ -223,7 +250,7 @@ option line that repeats it.
 | `make invariant`, `make formal-equiv` | detector invariant at 10 million symbols, equivalence of mutants M38 and M44 |
 | `make float-sweep CHANNEL=<channel>`, `make jitter-study` | floating-point model |
 | `make coverage` | line, branch and cover-point coverage |
-| `make synth`, `make synth-unit UNIT=<unit> UNIT_LANES=<n>`, `make synth-arcs`, `make synth-compare` | synthesis and timing |
+| `make synth` (`BUILD=200g` for the 200G build), `make synth-unit UNIT=<unit> UNIT_LANES=<n>`, `make synth-arcs`, `make synth-compare` | synthesis and timing, of the large build unless `BUILD` is given |
 | `make pnr-<unit>`, `make pnr-check` | layout of one unit of the small build and the check of its reports |
 | `make gate-synth`, `make gate-sim`, `make gate-sim-rtl`, `make gate-reset`, `make gate-reset-logic`, `make gate-reset-yosys` | gate-level runs at 36 lanes |
 
