@@ -2681,4 +2681,14 @@ testbenches at 288 lanes 8 s (built during lint), elab 372 s, formal 46 s, model
 coverage-build 711 s, coverage 584 s and mutants 1,219 s. The retime testbench at 288 lanes, added
 later, adds the compile and three runs of one testbench, which have not been timed on two cores.
 
-FINAL_CI_RUN
+A run of revision 3b1f69d in a clean clone with an empty ``HOME`` and no standard input, on the eight
+cores of the host (``nproc`` gave 8) while one 200G simulation ran beside it, passed every step in
+1,890 s: lint 571 s (three builds), with ``make test-build-all`` beside it ending at the same time,
+test of the small build 146 s (119 of 119 cases), test of the large build 236 s (111 of 111), the
+unit testbenches at 288 lanes 4 s (18 of 18 runs, built during lint), elab 255 s, formal 22 s,
+model-checks 10 s, coverage-build 287 s, coverage 162 s (99.7 percent of lines, 99.3 percent of
+branches, 40 of 40 cover points) and mutants 484 s (34 of 35 rows killed, M22 waived as
+equivalent). The lines that coverage misses are the carry-save function of the seven-weight timing
+correction, which only the 288-lane form uses. The coverage build has 72 lanes, and the retime
+testbench at 288 lanes runs that function without coverage. Later revisions change only documents
+and one comment.

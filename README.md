@@ -184,7 +184,7 @@ the register file.
 | cold start to data valid, worst case | within 60,000 cycles | 58,083 cycles | `make test BUILD=200g` (`cold_*`, `flock_tone_*`, `jitter_*`) | 25453a6 |
 | bits per cycle from data valid on, no gap, loss or duplicate | 576 | met | `make test BUILD=200g` (`prbs_wraps`, `commit_*`) | 25453a6 |
 | directed and random top-level cases | every case passes | 57 of 57 | `make test BUILD=200g` | 25453a6 |
-| unit testbenches at 288 lanes, the retime testbench included | every run passes | 18 of 18 | `make test-unit BUILD=200g` | 0defc15 |
+| unit testbenches at 288 lanes, the retime testbench included | every run passes | 18 of 18 | `make test-unit BUILD=200g` | 3b1f69d |
 | whole-block synthesis at the slow corner | no negative slack | +527 ps, 6,104,974 cells | `make synth BUILD=200g` | cf0d3e4 |
 | `.ci/run` on two cores | under 100 minutes | 85 minutes | `bash .ci/run` under `taskset -c 0,1` | cf0d3e4 |
 
@@ -224,8 +224,9 @@ make -j"$jobs" lint && make -j"$jobs" test BUILD=small && make -j"$jobs" test BU
   && make -j"$jobs" coverage && make mutants MUTANT_JOBS="$jobs"
 ```
 
-CI_README_LINE Pinned to two cores that no other job used, the run of revision cf0d3e4 took 85
-minutes (build document, Continuous integration).
+`bash .ci/run` of revision 3b1f69d passed every step in 32 minutes on the eight cores of the host,
+while one 200G simulation ran. Pinned to two cores that no other job used, the run of revision
+cf0d3e4 took 85 minutes (build document, Continuous integration).
 
 `make test BUILD=200g` builds the 288-lane simulator and runs the 200G suite outside CI.
 `build/200g/arx_sim --slope-weights w-3,...,w+3` sets the slope weights of the 200G build.
