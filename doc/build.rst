@@ -2682,8 +2682,8 @@ coverage-build 711 s, coverage 584 s and mutants 1,219 s. The retime testbench a
 later, adds the compile and three runs of one testbench, which have not been timed on two cores.
 
 A run of revision 3b1f69d in a clean clone with an empty ``HOME`` and no standard input, on the eight
-cores of the host (``nproc`` gave 8) while one 200G simulation ran beside it, passed every step in
-1,890 s: lint 571 s (three builds), with ``make test-build-all`` beside it ending at the same time,
+cores of the host (``nproc`` gave 8), with the last cases of the 200G suite beside its lint, passed
+every step in 1,890 s: lint 571 s (three builds), with ``make test-build-all`` beside it ending at the same time,
 test of the small build 146 s (119 of 119 cases), test of the large build 236 s (111 of 111), the
 unit testbenches at 288 lanes 4 s (18 of 18 runs, built during lint), elab 255 s, formal 22 s,
 model-checks 10 s, coverage-build 287 s, coverage 162 s (99.7 percent of lines, 99.3 percent of

@@ -225,8 +225,8 @@ make -j"$jobs" lint && make -j"$jobs" test BUILD=small && make -j"$jobs" test BU
 ```
 
 `bash .ci/run` of revision 3b1f69d passed every step in 32 minutes on the eight cores of the host,
-while one 200G simulation ran. Pinned to two cores that no other job used, the run of revision
-cf0d3e4 took 85 minutes (build document, Continuous integration).
+with the last cases of the 200G suite beside its first steps. Pinned to two cores that no other job
+used, the run of revision cf0d3e4 took 85 minutes (build document, Continuous integration).
 
 `make test BUILD=200g` builds the 288-lane simulator and runs the 200G suite outside CI.
 `build/200g/arx_sim --slope-weights w-3,...,w+3` sets the slope weights of the 200G build.
