@@ -114,10 +114,6 @@ std::string hex(uint32_t value) {
   return text;
 }
 
-bool slope_register(const std::string& name) {
-  return name == "RETIME_SLOPE0" || name == "RETIME_SLOPE1";
-}
-
 #if ARX_LANES >= 288
 // weights -3 to +3 of the timing correction
 struct SlopeField {
@@ -166,12 +162,6 @@ const std::vector<Link::Register>& Link::registers() {
     ARX_FIELD_LIST_200G(ARX_ADD_200G)
 #undef ARX_ADD_200G
 #endif
-
-    // below 288 lanes the slope registers are unused addresses
-    if (!slope_wide(kLanes))
-      list.erase(std::remove_if(list.begin(), list.end(),
-                                [](const Register& entry) { return slope_register(entry.name); }),
-                 list.end());
 
     // a 200G reset of an array field or of a field that has left the map would go unused
     if (kLanes == k200gLanes) {

@@ -17,7 +17,6 @@ constexpr int kSlices = 36;
 constexpr int kTaps = ARX_FORCE_TAP_COUNT;
 constexpr int kLevels = ARX_FORCE_LEVEL_COUNT;
 constexpr int kInterrupts = 5;
-constexpr int kSlopeLanes = 288;
 
 enum class Access { kRO, kWO, kRW, kW1C, kSnapshot };
 
@@ -76,11 +75,6 @@ inline std::vector<Register> register_map(int lanes) {
 #endif
 #undef ARX_ADD
 
-  // the slope weights are registers of the 200G build and unused addresses below it
-  if (lanes < kSlopeLanes)
-    map.erase(std::remove_if(map.begin(), map.end(),
-                             [](const Register& r) { return r.name == "RETIME_SLOPE0" || r.name == "RETIME_SLOPE1"; }),
-              map.end());
   return map;
 }
 
