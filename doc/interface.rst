@@ -161,7 +161,9 @@ From the detector stage of the sequencer on, the decisions on ``m_rx_data`` come
 detector, and before it from the final slicer. The ``det_enable`` setting (reset 1) can keep the final
 slicer as the source in every stage. Both sources have the same latency and the source changes between
 two words, so a change in traffic makes no gap, loss or duplicate. The precoder inverse and the bit
-order work in the same way on either source.
+order work in the same way on either source. In the first word after a change of source, lane 0 is
+decoded with the decision delivered for lane ``LANES`` - 1 of the word before, which came from the
+previous source.
 
 ``m_rx_rel`` gives the reliability of each symbol in four grades, 0 the least reliable. From the
 detector it is the add-compare-select margin on the survivor path at the step that decided the
@@ -516,7 +518,8 @@ Every register is 32 bits wide at a word address, and ``s_apb_paddr`` [1:0] are 
 ``s_apb_pprot`` is ignored, so every access is allowed whatever its protection type. A write changes
 only the bytes whose ``s_apb_pstrb`` bit is set, and for ``COMMIT``, ``COMMAND`` and ``INT_STATUS`` a
 bit in a byte without its strobe is taken as 0. Reads of write-only registers return 0, and writes to
-read-only registers are ignored. Both complete without error.
+read-only registers are ignored. Both complete without error. Bits outside the fields read as 0, and
+writes to them are ignored.
 
 ``s_apb_pready`` and ``s_apb_pslverr`` are high only in an access phase (``s_apb_psel`` and
 ``s_apb_penable`` high), because both are gated with it after their registers. A transfer whose
@@ -725,7 +728,8 @@ Interrupts
      - the rx_clk domain leaving reset, including the first reset after power-up
 
 An event in the rx_clk domain sets its bit within 12 pclk cycles plus 12 rx_clk cycles. Events
-during a pclk reset are kept in the rx_clk domain and set their bits once the link is up again.
+during a pclk reset, from the bound stated under Resets below, are kept in the rx_clk domain and set
+their bits once the link is up again.
 ``TIMEOUT`` follows the sequencer's timeout count, so no timeout is reported once that count has
 stopped at 65,535. A bit stays
 set until a write of 1 clears it, and an event in the same cycle as the clear leaves the bit set.
@@ -770,9 +774,9 @@ synchronizer flops are not reset.
 The rx_clk end sees a reset through the reset synchronizer, so the settings in force take their reset
 values at the first rx_clk edge that samples the synchronized reset low. A request set up within a few
 cycles of the end of an rx_clk reset can complete either way, and after a PSLVERR nothing of it is in
-force. An event that has not reached ``INT_STATUS`` when either domain is reset can be lost. After an
-rx_clk reset ``RX_RESET`` reports it, and an event that occurs during a pclk reset is delivered once
-the link is up.
+force. An event that has not reached ``INT_STATUS`` when the rx_clk domain is reset can be lost, and
+``RX_RESET`` reports the reset. An rx_clk event that occurs 4 pclk cycles plus 4 rx_clk cycles or more
+after ``presetn`` falls is delivered once the link is up, and an earlier one can be lost.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
