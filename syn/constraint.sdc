@@ -13,9 +13,18 @@ create_clock -name rx_clk -period $rx_period [get_ports $rx_port]
 set has_pclk [expr {[llength [get_ports -quiet pclk]] > 0}]
 if {$has_pclk} {
   create_clock -name pclk -period $p_period [get_ports pclk]
-  # The domains meet at synchronizer inputs and at buses that a handshake holds stable for at least
-  # two cycles of the receiving clock (shadow sets, snapshots, indirect data), so both are cut.
-  set_clock_groups -asynchronous -group rx_clk -group pclk
+
+  # crossings between the domains
+  # A shadow set or command payload that a handshake presents to the rx_clk domain passes the
+  # setting select and the unit logic behind it before an rx_clk register, and the handshake leaves
+  # it about two rx_clk cycles less the toggle's own delay. Every path from pclk to rx_clk is
+  # therefore bounded by one rx_clk period of data path, and every path back by one pclk period.
+  # The edges of the two clocks have no fixed relation, so the bound ignores clock latency and
+  # hold is not checked across the domains, where the handshake and not an edge keeps the data.
+  set_max_delay $rx_period -ignore_clock_latency -from [get_clocks pclk] -to [get_clocks rx_clk]
+  set_max_delay $p_period -ignore_clock_latency -from [get_clocks rx_clk] -to [get_clocks pclk]
+  set_false_path -hold -from [get_clocks pclk] -to [get_clocks rx_clk]
+  set_false_path -hold -from [get_clocks rx_clk] -to [get_clocks pclk]
 }
 
 # sort data ports by clock domain
