@@ -361,9 +361,20 @@ in the slice trees (microarchitecture, Timing detector), at a cost of 7,292 cell
      - 5 % of the period of the port's clock
    * - pclk ports
      - ``presetn``, ``s_apb_*``, ``irq``
+   * - data path from pclk to rx_clk, maximum, clock latency ignored
+     - 2711 ps
+   * - data path from rx_clk to pclk, maximum, clock latency ignored
+     - 10000 ps
 
-rx_clk and pclk are declared asynchronous, because they meet only inside the synchronizer and
-handshake wrappers. ``make synth-unit`` and ``make synth`` set ``ARX_UNBUFFERED_RESET``, which makes
+rx_clk and pclk have no fixed phase relation. A shadow set or command payload that a handshake
+presents to the rx_clk domain passes the setting select of the register file and the logic of the
+units behind it (threshold products of the sequencer, copies and products of the adaptation, clock
+loop, detector, timing correction and calibration) before it reaches an rx_clk register. The
+handshake leaves such a path about two rx_clk cycles less the delay of its own toggle, so every path
+from pclk to rx_clk is bounded by one rx_clk period of data path, and every path from rx_clk to pclk
+(snapshots, indirect data, events and synchronizer inputs) by one pclk period. Hold is not checked
+across the domains, because the handshake and not a clock edge keeps the data stable at the receiving
+register. ``make synth-unit`` and ``make synth`` set ``ARX_UNBUFFERED_RESET``, which makes
 the reset ports and the paths from the reset synchronizer registers false paths. The reset nets are
 not buffered before placement, so a synthesis-only run times the data pins and leaves the reset
 network to the placed design.
@@ -1420,8 +1431,8 @@ Constraints
 Layout uses the constraints of synthesis without ``ARX_UNBUFFERED_RESET``, so the reset ports are
 timed like every other data port once the flow has buffered the reset nets. Every input and output
 port other than the clocks has a minimum and a maximum delay in the domain of its clock. The only
-exception is the asynchronous clock group of ``arx_csr``, whose reason is given in the constraint
-file.
+exceptions are the bounds between pclk and rx_clk in ``arx_csr`` (Synthesis), whose reason is also
+given in the constraint file.
 
 Corner libraries
 ~~~~~~~~~~~~~~~~
