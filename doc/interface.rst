@@ -751,13 +751,15 @@ synchronizer flops are not reset.
        abandoned write changes no pclk register. A ``COMMIT`` or ``COMMAND`` write or an
        ``IND_DATA`` read whose setup phase the slave has sampled has already sent its request, so
        the commit or command can still take effect in the rx_clk domain and the answer is dropped.
-       ``s_apb_pready`` is low during the reset. The pclk end sends a link-down request to the
-       rx_clk domain, which stops taking requests, aligns its last-seen toggles with the pclk end and
-       acknowledges. Only then do the shadow registers, ``INT_STATUS``, ``INT_ENABLE``,
-       ``IND_ADDR``, the snapshot registers and the outgoing toggles return to their reset values,
-       and ``s_apb_pready`` stays low until the link is up again, at most 12 pclk cycles plus 12
-       rx_clk cycles after ``presetn`` is released. The settings in force, the link and the rx_clk
-       counters are unchanged. rx_clk must be running for a pclk reset to complete.
+       ``s_apb_pready`` is low during the reset. ``INT_STATUS``, ``INT_ENABLE`` and ``irq`` return
+       to 0 at once, as the table below gives. The pclk end also sends a link-down request to the rx_clk domain, which stops taking requests, aligns its last-seen
+       toggles with the pclk end and acknowledges. The other registers return to their reset values
+       only after that acknowledge. The link-down request is withdrawn once every outgoing toggle is
+       at its reset value and the rx_clk domain has acknowledged that value, and ``s_apb_pready``
+       stays low until the link is up again, at most 12 pclk cycles plus 12 rx_clk cycles after
+       ``presetn`` is released. The settings in force, the link and the rx_clk counters are
+       unchanged. rx_clk must be running for a pclk reset to complete, but ``irq`` is low from the
+       reset on whether it runs or not.
    * - ``rx_rst_n``
      - The settings in force return to their reset values, and the rx_clk end of every handshake
        reloads its last-seen toggle from the synchronized toggle of the pclk end, so a resting toggle
@@ -766,6 +768,22 @@ synchronizer flops are not reset.
        so software restores the link by committing every set again. ``LINK.RX_READY`` is low from the
        reset until the rx_clk domain takes requests again, and ``INT_STATUS.RX_RESET`` is set when it
        leaves reset.
+
+.. list-table:: pclk registers on a pclk reset
+   :header-rows: 1
+   :widths: 30 70
+
+   * - return to reset
+     - registers
+   * - at once
+     - ``INT_STATUS``, ``INT_ENABLE``, ``irq`` and the APB response (``s_apb_pready``,
+       ``s_apb_pslverr``, ``s_apb_prdata``)
+   * - after the link-down acknowledge
+     - the shadow registers, ``IND_ADDR``, the command payload and the outgoing toggles, which the
+       rx_clk domain reads, and the snapshot registers. ``INT_STATUS`` is cleared again at the same
+       time, so an event answer that arrives between the reset and the acknowledge is dropped.
+
+No register of the table can be read or written before the link is up again.
 
 The rx_clk end sees a reset through the reset synchronizer, so the settings in force take their reset
 values at the first rx_clk edge that samples the synchronized reset low. A request set up within a few

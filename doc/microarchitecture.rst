@@ -2626,9 +2626,17 @@ While its reset is asserted, the rx_clk end keeps every last-seen and acknowledg
 the synchronized request with ``ok`` low, so a resting toggle is never taken and every request is
 answered with an error. On a pclk reset, ``arx_csr_apb`` raises a link-down level, and the rx_clk end
 answers it by aligning in the same way. The pclk end then clears its toggles and registers, and drops
-the link-down level only after every acknowledge has come back equal to its cleared toggle, so the
-rx_clk end has seen the cleared toggles before it takes requests again, whatever the clock ratio.
-Transfers wait with PREADY low until the link is up. The synchronizer flops are not reset.
+the link-down level only once every request toggle is 0 and every synchronized acknowledge has come
+back equal to it. The idle flag of a handshake compares the acknowledge with the toggle before the
+edge, so a toggle that the clear takes to 0 at that edge would otherwise count as cleared. The
+rx_clk end keeps aligning for one edge after it sees the level fall, so a cleared toggle that arrives
+at that edge is not taken either. The rx_clk end therefore takes requests again only from the
+cleared toggles, whatever the clock ratio. Transfers wait with PREADY low until the link is up.
+The synchronizer flops and the flop that holds the level for that extra edge are not reset.
+
+``INT_STATUS``, ``INT_ENABLE`` and ``irq`` feed no rx_clk logic, so the pclk reset clears them
+directly and ``irq`` falls even while rx_clk is stopped. The clear after the link-down acknowledge
+clears ``INT_STATUS`` again, together with the registers that the rx_clk end reads.
 
 PREADY and PSLVERR leave their registers through an AND with PSEL and PENABLE. A requester reset
 drops PSEL at once, while ``arx_csr_apb`` sees its own reset only two or three edges later through

@@ -116,6 +116,8 @@ module arx_csr_commit_formal (
   reg                  landed_reg;
   reg [           2:0] reset_cycles_reg = 3'd0;
   reg                  powered_reg = 1'b0;
+  reg [           3:0] link_down_history_reg;
+  reg [           2:0] history_cycles_reg = 3'd0;
 
   wire                 checked;
   wire                 pending;
@@ -163,7 +165,16 @@ module arx_csr_commit_formal (
     landed_reg       <= landed;
     reset_cycles_reg <= rst_n ? 3'd0 : reset_cycles_reg + {2'd0, reset_cycles_reg != 3'd4};
     powered_reg      <= powered_reg || (seen_reg && rst_n);
+    link_down_history_reg <= {link_down_history_reg[2:0], link_down};
+    history_cycles_reg <= history_cycles_reg + {2'd0, history_cycles_reg != 3'd4};
   end
+
+  // Bits 2 and 3 of the history are the synchronized link-down level before the edge of the last
+  // answer and one edge earlier. The rx_clk end takes no request while either is high.
+  wire taken_in_flush;
+
+  assign taken_in_flush = answered && cmd_ack_ok &&
+      (link_down_history_reg[2] || link_down_history_reg[3]);
 
   // The synchronized reset lasts at least four cycles, as the reset input does. The pclk end starts
   // no request before the first rx_clk reset ends, because the synchronizer flops hold power-up
@@ -191,6 +202,8 @@ module arx_csr_commit_formal (
     commit_refused : assert (!checked || !answered || cmd_ack_ok || !landed);
     // a copy made from active_next, as the units make theirs, takes a commit at its own edge
     copy_whole : assert (!seen_reg || copy_reg == active);
+    // a cleared toggle that arrives with the fall of the link-down level is never taken
+    flush_refuses : assert (history_cycles_reg != 3'd4 || !taken_in_flush);
   end
 
 `ifdef REACH

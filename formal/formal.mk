@@ -33,6 +33,7 @@ formal-csr:
 	  grep -q '^PASS' $(FORMAL_OUT)/csr_$$task/status; \
 	  grep -q 'cell .check .commit_whole' $(FORMAL_OUT)/csr_$$task/model/design.il; \
 	  grep -q 'cell .check .copy_whole' $(FORMAL_OUT)/csr_$$task/model/design.il; \
+	  grep -q 'cell .check .flush_refuses' $(FORMAL_OUT)/csr_$$task/model/design.il; \
 	done
 
 # equivalence of surviving mutant rows with the product, outside the formal target

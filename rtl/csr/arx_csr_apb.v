@@ -81,15 +81,19 @@ module arx_csr_apb #(
   wire       cmd_idle;
   wire       ind_idle;
   wire       ev_idle;
+  wire       toggles_cleared;
   wire       link_up;
 
   assign clear = link_state_reg == LINK_CLEARED;
   assign link_up = link_state_reg == LINK_UP;
+  assign toggles_cleared = !cmd_req_toggle && !ind_req_toggle && !ev_req_toggle;
 
   // The toggles are cleared only while the rx_clk end holds its last-seen toggles aligned. The
-  // link-down request is held until every acknowledge has come back equal to its cleared toggle,
-  // so the rx_clk end has seen the cleared toggles before it takes requests again, whatever the
-  // clock ratio.
+  // link-down request is held until every request toggle is at its cleared value and every
+  // acknowledge has come back equal to it, so the rx_clk end has seen the cleared toggles before it
+  // takes requests again, whatever the clock ratio. The idle flags compare the acknowledge with the
+  // toggle as it is before the edge, and a toggle that clear takes to 0 at this edge is not yet 0,
+  // so the toggles themselves are part of the condition.
   always @(posedge clk) begin
     if (!rst_n) begin
       link_state_reg <= link_down_ack_sync ? LINK_CLEARED : LINK_DOWN_WAIT;
@@ -102,7 +106,7 @@ module arx_csr_apb #(
           end
         end
         LINK_CLEARED: begin
-          if (cmd_idle && ind_idle && ev_idle) begin
+          if (toggles_cleared && cmd_idle && ind_idle && ev_idle) begin
             link_state_reg <= LINK_UP_WAIT;
             link_down_reg  <= 1'b0;
           end
@@ -206,9 +210,12 @@ module arx_csr_apb #(
   assign write_int_enable = complete && s_apb_pwrite && {word, 2'b00} == `ARX_REG_INT_ENABLE;
   assign write_ind_address = complete && s_apb_pwrite && {word, 2'b00} == `ARX_REG_IND_ADDR;
 
-  // an event in the same cycle as its write-one-to-clear wins
+  // The interrupt registers feed no rx_clk logic, so the pclk reset clears them at once and irq
+  // falls whatever the rx_clk end does. INT_STATUS is cleared again with the rest, because an event
+  // answer can still arrive between the reset and the clear. An event in the same cycle as its
+  // write-one-to-clear wins.
   always @(posedge clk) begin
-    if (clear) begin
+    if (!rst_n || clear) begin
       int_status_reg <= {INT_W{1'b0}};
     end else begin
       int_status_reg <= (int_status_reg & ~(write_int_status ? write_bits[INT_W-1:0] : {INT_W{1'b0}})) |
@@ -217,18 +224,23 @@ module arx_csr_apb #(
   end
 
   always @(posedge clk) begin
-    if (clear) begin
-      int_enable_reg  <= {INT_W{1'b0}};
-      ind_address_reg <= {IND_W{1'b0}};
-      irq_reg         <= 1'b0;
+    if (!rst_n || clear) begin
+      int_enable_reg <= {INT_W{1'b0}};
+      irq_reg        <= 1'b0;
     end else begin
       if (write_int_enable) begin
         int_enable_reg <= (int_enable_reg & ~byte_mask[INT_W-1:0]) | write_bits[INT_W-1:0];
       end
-      if (write_ind_address) begin
-        ind_address_reg <= (ind_address_reg & ~byte_mask[IND_W-1:0]) | write_bits[IND_W-1:0];
-      end
       irq_reg <= |(int_status_reg & int_enable_reg);
+    end
+  end
+
+  // the rx_clk end reads the indirect address, so it returns to reset only with the clear
+  always @(posedge clk) begin
+    if (clear) begin
+      ind_address_reg <= {IND_W{1'b0}};
+    end else if (write_ind_address) begin
+      ind_address_reg <= (ind_address_reg & ~byte_mask[IND_W-1:0]) | write_bits[IND_W-1:0];
     end
   end
 

@@ -63,7 +63,9 @@ module arx_csr_rx #(
 
   // link state
   wire link_down_sync;
+  wire flush;
   wire ready;
+  reg  link_down_last_reg;
   reg  link_down_ack_reg;
   reg  rx_ready_reg;
 
@@ -73,19 +75,28 @@ module arx_csr_rx #(
       .q  (link_down_sync)
   );
 
-  assign ready = rst_n && !link_down_sync;
+  // The handshakes align their last-seen toggles for one edge more after the link-down level falls,
+  // so a cleared request toggle that reaches this domain at the same edge as the fall is aligned to
+  // and never taken as a request, whatever the clock ratio. Like the synchronizer flops, the flop
+  // that holds the level for that edge has no reset, because the alignment runs in either reset.
+  always @(posedge clk) begin
+    link_down_last_reg <= link_down_sync;
+  end
+
+  assign flush = link_down_sync || link_down_last_reg;
+  assign ready = rst_n && !flush;
 
   // The acknowledge follows the request in either reset, because the pclk end must be able to
   // finish its own reset while this domain is held in reset.
   always @(posedge clk) begin
-    link_down_ack_reg <= link_down_sync;
+    link_down_ack_reg <= flush;
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rx_ready_reg <= 1'b0;
     end else begin
-      rx_ready_reg <= !link_down_sync;
+      rx_ready_reg <= !flush;
     end
   end
 
@@ -99,7 +110,7 @@ module arx_csr_rx #(
 
   arx_handshake_dst u_cmd_dst (
       .clk       (clk),
-      .flush     (link_down_sync),
+      .flush     (flush),
       .refuse    (!rst_n),
       .req_toggle(cmd_req_toggle),
       .respond   (cmd_take),
@@ -198,7 +209,7 @@ module arx_csr_rx #(
 
   arx_handshake_dst u_ind_dst (
       .clk       (clk),
-      .flush     (link_down_sync),
+      .flush     (flush),
       .refuse    (!rst_n),
       .req_toggle(ind_req_toggle),
       .respond   (ind_respond),
@@ -239,7 +250,7 @@ module arx_csr_rx #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n || link_down_sync) begin
+    if (!rst_n || flush) begin
       ind_state_reg   <= IND_IDLE;
       ind_guard_reg   <= 4'd0;
       hist_rd_req_reg <= 1'b0;
@@ -305,7 +316,7 @@ module arx_csr_rx #(
 
   arx_handshake_dst u_ev_dst (
       .clk       (clk),
-      .flush     (link_down_sync),
+      .flush     (flush),
       .refuse    (!rst_n),
       .req_toggle(ev_req_toggle),
       .respond   (ev_take),

@@ -20,6 +20,7 @@ module arx_csr_sva #(
     input logic                       s_apb_pslverr,
     input logic                       irq,
     input logic                       link_up,
+    input logic                       link_down,
     input logic                       clear,
     input logic [                4:0] int_status,
     input logic [                4:0] int_enable,
@@ -27,17 +28,21 @@ module arx_csr_sva #(
     input logic [                4:0] write_bits,
     input logic                       cmd_idle,
     input logic                       ind_idle,
+    input logic                       ev_idle,
     input logic                       cmd_req_toggle,
     input logic [      PAYLOAD_W-1:0] cmd_payload,
     input logic                       ind_req_toggle,
     input logic [               11:0] ind_address,
     input logic                       ev_req_toggle,
     input logic [     SHADOWS*32-1:0] shadow,
+    input logic                       link_down_sync,
     input logic                       flush,
     input logic                       cmd_request,
     input logic                       ind_request,
     input logic                       ev_request,
     input logic                       cmd_take,
+    input logic                       ind_take,
+    input logic                       ev_take,
     input logic                       cmd_ack_toggle,
     input logic                       cmd_ack_ok,
     input logic                       ind_ack_toggle,
@@ -90,8 +95,10 @@ module arx_csr_sva #(
   // pclk history
   logic                  prev_p_rst_n_reg;
   logic                  prev_clear_reg;
+  logic                  prev_link_down_reg;
   logic                  prev_cmd_idle_reg;
   logic                  prev_ind_idle_reg;
+  logic                  prev_ev_idle_reg;
   logic                  prev_cmd_req_reg;
   logic                  prev_ind_req_reg;
   logic                  prev_ev_req_reg;
@@ -107,8 +114,10 @@ module arx_csr_sva #(
   always_ff @(posedge pclk) begin
     prev_p_rst_n_reg     <= p_rst_n;
     prev_clear_reg       <= clear;
+    prev_link_down_reg   <= link_down;
     prev_cmd_idle_reg    <= cmd_idle;
     prev_ind_idle_reg    <= ind_idle;
+    prev_ev_idle_reg     <= ev_idle;
     prev_cmd_req_reg     <= cmd_req_toggle;
     prev_ind_req_reg     <= ind_req_toggle;
     prev_ev_req_reg      <= ev_req_toggle;
@@ -195,12 +204,37 @@ module arx_csr_sva #(
       (ind_req_toggle == prev_ind_req_reg || ack_seen[1] == prev_ind_req_reg || prev_clear_reg) &&
       (ev_req_toggle == prev_ev_req_reg || ack_seen[2] == prev_ev_req_reg || prev_clear_reg));
 
+  // The link-down level falls only in the cleared state, at an edge before which every request
+  // toggle is at its cleared value 0 and every handshake is idle, its synchronized acknowledge equal
+  // to that toggle. A toggle that the clear takes to 0 at the same edge does not count.
+  link_exit_cleared :
+  assert property (@(posedge pclk) p_seen_reg && prev_link_down_reg && !link_down |->
+      prev_clear_reg && !prev_cmd_req_reg && !prev_ind_req_reg && !prev_ev_req_reg &&
+      prev_cmd_idle_reg && prev_ind_idle_reg && prev_ev_idle_reg);
+
+  // no request toggle moves between the clear and the link being up
+  link_toggles_rest :
+  assert property (@(posedge pclk) p_checked && !link_up && !link_down |->
+      !cmd_req_toggle && !ind_req_toggle && !ev_req_toggle);
+
+  // The request registers take their first defined state at the first clear, not at the reset, so
+  // a request that is arbitrary from power-up is not held.
+  /* verilator lint_off PROCASSINIT */
+  logic p_cleared_reg = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge pclk) begin
+    if (p_seen_reg && prev_clear_reg) begin
+      p_cleared_reg <= 1'b1;
+    end
+  end
+
   commit_holds_shadows :
-  assert property (@(posedge pclk) p_checked && !prev_cmd_idle_reg && !cmd_idle |->
+  assert property (@(posedge pclk) p_checked && p_cleared_reg && !prev_cmd_idle_reg && !cmd_idle |->
       shadow == prev_p_shadow_reg && cmd_payload == prev_cmd_payload_reg);
 
   indirect_holds_address :
-  assert property (@(posedge pclk) p_checked && !prev_ind_idle_reg && !ind_idle |->
+  assert property (@(posedge pclk) p_checked && p_cleared_reg && !prev_ind_idle_reg && !ind_idle |->
       ind_address == prev_ind_address_reg);
 
   // interrupts
@@ -212,8 +246,14 @@ module arx_csr_sva #(
   assert property (@(posedge pclk) p_checked |->
       irq == (prev_clear_reg ? 1'b0 : prev_irq_source_reg));
 
+  // the pclk reset clears the interrupt registers and irq at once, without the rx_clk end
+  interrupts_reset :
+  assert property (@(posedge pclk) p_seen_reg && !prev_p_rst_n_reg |->
+      int_status == 5'd0 && int_enable == 5'd0 && !irq);
+
   // rx_clk history
   logic                  prev_rx_rst_n_reg;
+  logic                  prev_link_down_sync_reg;
   logic                  prev_flush_reg;
   logic                  prev_take_reg;
   logic [PAYLOAD_W-1:0]  prev_rx_payload_reg;
@@ -235,26 +275,27 @@ module arx_csr_sva #(
   logic                  prev_hist_rd_req_reg;
 
   always_ff @(posedge rx_clk) begin
-    prev_rx_rst_n_reg    <= rx_rst_n;
-    prev_flush_reg       <= flush;
-    prev_take_reg        <= cmd_take;
-    prev_rx_payload_reg  <= cmd_payload;
-    prev_rx_shadow_reg   <= shadow;
-    prev_active_reg      <= active;
-    prev_active_next_reg <= active_next;
-    prev_cmd_request_reg <= cmd_request;
-    prev_ind_request_reg <= ind_request;
-    prev_ev_request_reg  <= ev_request;
-    prev_cmd_ack_reg     <= cmd_ack_toggle;
-    prev_ind_ack_reg     <= ind_ack_toggle;
-    prev_ev_ack_reg      <= ev_ack_toggle;
-    prev_cmd_ok_reg      <= cmd_ack_ok;
-    prev_ind_ok_reg      <= ind_ack_ok;
-    prev_ev_ok_reg       <= ev_ack_ok;
-    prev_ind_data_reg    <= ind_data;
-    prev_ev_data_reg     <= ev_data;
-    prev_snapshot_reg    <= snapshot;
-    prev_hist_rd_req_reg <= hist_rd_req;
+    prev_rx_rst_n_reg       <= rx_rst_n;
+    prev_link_down_sync_reg <= link_down_sync;
+    prev_flush_reg          <= flush;
+    prev_take_reg           <= cmd_take;
+    prev_rx_payload_reg     <= cmd_payload;
+    prev_rx_shadow_reg      <= shadow;
+    prev_active_reg         <= active;
+    prev_active_next_reg    <= active_next;
+    prev_cmd_request_reg    <= cmd_request;
+    prev_ind_request_reg    <= ind_request;
+    prev_ev_request_reg     <= ev_request;
+    prev_cmd_ack_reg        <= cmd_ack_toggle;
+    prev_ind_ack_reg        <= ind_ack_toggle;
+    prev_ev_ack_reg         <= ev_ack_toggle;
+    prev_cmd_ok_reg         <= cmd_ack_ok;
+    prev_ind_ok_reg         <= ind_ack_ok;
+    prev_ev_ok_reg          <= ev_ack_ok;
+    prev_ind_data_reg       <= ind_data;
+    prev_ev_data_reg        <= ev_data;
+    prev_snapshot_reg       <= snapshot;
+    prev_hist_rd_req_reg    <= hist_rd_req;
   end
 
   logic rx_checked;
@@ -377,6 +418,12 @@ module arx_csr_sva #(
       (ev_data == prev_ev_data_reg || ev_ack_toggle != prev_ev_ack_reg) &&
       (snapshot == prev_snapshot_reg || cmd_ack_toggle != prev_cmd_ack_reg));
 
+  // The rx_clk end takes no request at the edge that first sees the synchronized link-down level
+  // low, so a cleared toggle that arrives at that edge is aligned to and not taken.
+  take_after_link_down :
+  assert property (@(posedge rx_clk) rx_seen_reg && (link_down_sync || prev_link_down_sync_reg) |->
+      !cmd_take && !ind_take && !ev_take);
+
   hist_read_pulse :
   assert property (@(posedge rx_clk) rx_seen_reg && prev_hist_rd_req_reg |-> !hist_rd_req);
 
@@ -404,6 +451,7 @@ bind arx_csr arx_csr_sva #(
     .s_apb_pslverr     (s_apb_pslverr),
     .irq               (irq),
     .link_up           (u_apb.link_up),
+    .link_down         (link_down),
     .clear             (u_apb.clear),
     .int_status        (u_apb.int_status_reg),
     .int_enable        (u_apb.int_enable_reg),
@@ -411,17 +459,21 @@ bind arx_csr arx_csr_sva #(
     .write_bits        (u_apb.write_bits[4:0]),
     .cmd_idle          (u_apb.cmd_idle),
     .ind_idle          (u_apb.ind_idle),
+    .ev_idle           (u_apb.ev_idle),
     .cmd_req_toggle    (cmd_req_toggle),
     .cmd_payload       (cmd_payload),
     .ind_req_toggle    (ind_req_toggle),
     .ind_address       (ind_address),
     .ev_req_toggle     (ev_req_toggle),
     .shadow            (shadow),
-    .flush             (u_rx.link_down_sync),
+    .link_down_sync    (u_rx.link_down_sync),
+    .flush             (u_rx.flush),
     .cmd_request       (u_rx.cmd_request),
     .ind_request       (u_rx.ind_request),
     .ev_request        (u_rx.ev_request),
     .cmd_take          (u_rx.cmd_take),
+    .ind_take          (u_rx.ind_take),
+    .ev_take           (u_rx.ev_take),
     .cmd_ack_toggle    (cmd_ack_toggle),
     .cmd_ack_ok        (cmd_ack_ok),
     .ind_ack_toggle    (ind_ack_toggle),
