@@ -223,7 +223,22 @@ after that edge, with or without a commit or a reset at the edge.
 In the 200G build the seven slope weights of ``RETIME_SLOPE0`` and ``RETIME_SLOPE1`` are read from
 ``cfg_retime_weight`` and ``cfg_retime_weight_next``, weight k at bits [(k + 3) x 8 +: 8]. In the
 other builds both addresses must behave as unmapped, and a quarter of the unmapped accesses go to
-them.
+them. An event that the register file samples after a ``presetn`` release must set its bit within
+12 pclk cycles plus 12 rx_clk cycles of the event.
+
+After the random run the register-file testbench runs three directed reset cases at 100 MHz and
+368.9 MHz. Every trial builds a model of its own from a fresh random initial state, so that rx_clk
+can stay stopped from power-up, and an assertion failure in a trial fails the run.
+
+* Event after ``presetn``: with the link up and ``RX_RESET`` and zero to three further events
+  answered, ``presetn`` is low for four pclk cycles, and a saturation event 0 to 5 rx_clk cycles
+  after the release, at eight rx_clk phases, must set ``INT_STATUS.SATURATION`` within 12 pclk
+  cycles plus 12 rx_clk cycles (192 trials).
+* Late rx_clk: rx_clk starts 2 to 40 pclk cycles after the power-up ``presetn`` release, at 16
+  phases, and ``rx_rst_n`` rises 4 to 12 rx_clk cycles later. 30 pclk cycles after that,
+  ``INT_STATUS.RX_RESET`` and ``LINK.RX_READY`` must read 1 (48 trials).
+* ``irq`` after ``presetn``: rx_clk never runs, ``presetn`` is low for 16 pclk cycles, and ``irq``
+  must be low 100 pclk cycles after the release (64 trials).
 
 The adaptation testbench keeps a reference of ``arx_adapt`` built from the microarchitecture
 (Adaptation) and compares every output after every edge. Its directed segments give every lane its

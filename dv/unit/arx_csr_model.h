@@ -216,14 +216,14 @@ class InterruptBit {
   }
 
   // a clear that takes effect at one pclk edge within [first, last], after which an event it may have
-  // caught can still land until hold_until
-  void clear(int64_t first, int64_t last, int64_t hold_until = 0) {
+  // caught can still land until hold_until, while an event from kept_from on lands within its bound
+  void clear(int64_t first, int64_t last, int64_t hold_until = 0, int64_t kept_from = kNever) {
     set_since_ = kNever;
     last_clear_ = std::max(last_clear_, last);
     std::vector<Event> kept;
     for (Event e : events_) {
       if (e.by < first) continue;
-      if (e.after < last) {
+      if (e.after < last && e.origin < kept_from) {
         e.uncertain = true;
         e.by = std::max(e.by, hold_until);
       }

@@ -292,6 +292,342 @@ struct Scheduled {
   int bit;
 };
 
+// Directed reset cases. Every trial builds a model of its own from a fresh random initial state, so
+// that a clock can be held stopped from power-up.
+constexpr int64_t kNominalPclk = 10000;
+constexpr int64_t kNominalRx = 2711;
+
+template <std::size_t N>
+void zero(VlWide<N>& bus) {
+  for (std::size_t i = 0; i < N; ++i) bus[i] = 0;
+}
+template <typename T>
+void zero(T& bus) {
+  bus = 0;
+}
+
+class Rig {
+ public:
+  Rig(const VerilatedContext& parent, int seed, int64_t pclk_period, int64_t rx_period)
+      : context_(std::make_unique<VerilatedContext>()), pclk_period_(pclk_period), rx_period_(rx_period) {
+    context_->randReset(parent.randReset());
+    context_->randSeed(seed);
+    // a failed assertion is counted by the trial rather than ending the run
+    context_->errorLimit(1 << 30);
+    Verilated::threadContextp(context_.get());
+    dut = std::make_unique<Varx_csr>(context_.get(), "directed");
+    dut->pclk = 0;
+    dut->rx_clk = 0;
+    dut->p_rst_n = 0;
+    dut->rx_rst_n = 0;
+    idle();
+    zero(dut->st_state), zero(dut->st_link_up), zero(dut->st_freq_lock), zero(dut->st_cal_done);
+    zero(dut->st_adapt_frozen), zero(dut->st_adapt_blind), zero(dut->st_prbs_lock), zero(dut->st_gain_refused);
+    zero(dut->st_pi_code), zero(dut->st_freq), zero(dut->st_rho), zero(dut->st_gain_common);
+    zero(dut->st_gain_steps), zero(dut->st_level), zero(dut->st_coef), zero(dut->st_timeout_count);
+    zero(dut->st_relock_count), zero(dut->st_adapt_discard), zero(dut->st_cal_discard);
+    zero(dut->st_word_count), zero(dut->st_prbs_err_count), zero(dut->st_sat_count);
+    zero(dut->st_disagree_count), zero(dut->st_pe_count), zero(dut->st_snr_sum);
+    zero(dut->st_offset), zero(dut->st_gain), zero(dut->st_trim);
+    dut->ev_lock_loss = 0;
+    dut->ev_saturation = 0;
+    dut->sig_det = 0;
+    dut->hist_rd_valid = 0;
+    dut->hist_rd_data = 0;
+    p_next_ = now_ + pclk_period / 2;
+    dut->eval();
+  }
+  ~Rig() {
+    dut->final();
+    dut.reset();
+    if (on_close) on_close(int(context_->errorCount()));
+  }
+
+  void start_rx(int64_t first_rise) {
+    rx_on_ = true;
+    r_next_ = first_rise;
+  }
+
+  // one time step of either clock, true when it held a pclk rise
+  bool step() {
+    const int64_t t = rx_on_ ? std::min(p_next_, r_next_) : p_next_;
+    now_ = t;
+    context_->time(uint64_t(t));
+    const bool p_edge = p_next_ == t, r_edge = rx_on_ && r_next_ == t;
+    const bool p_rise = p_edge && !p_high_, r_rise = r_edge && !r_high_;
+    if (p_rise) {
+      ready = dut->s_apb_pready;
+      error = dut->s_apb_pslverr;
+      rdata = dut->s_apb_prdata;
+      irq = dut->irq;
+    }
+    if (p_edge) {
+      p_high_ = !p_high_;
+      dut->pclk = p_high_;
+      p_next_ = t + (p_high_ ? pclk_period_ / 2 : pclk_period_ - pclk_period_ / 2);
+    }
+    if (r_edge) {
+      r_high_ = !r_high_;
+      dut->rx_clk = r_high_;
+      r_next_ = t + (r_high_ ? rx_period_ / 2 : rx_period_ - rx_period_ / 2);
+    }
+    dut->eval();
+    if (r_rise) {
+      rx_rises.push_back(t);
+      if (after_rx) after_rx();
+      dut->eval();
+    }
+    if (p_rise) p_rises.push_back(t);
+    return p_rise;
+  }
+
+  void pclk(int cycles = 1) {
+    for (int n = 0; n < cycles; ++n)
+      while (!step()) {
+      }
+  }
+
+  void idle() {
+    dut->s_apb_psel = 0;
+    dut->s_apb_penable = 0;
+    dut->s_apb_pwrite = 0;
+    dut->s_apb_paddr = 0;
+    dut->s_apb_pwdata = 0;
+    dut->s_apb_pstrb = 0;
+    dut->s_apb_pprot = 0;
+  }
+
+  // an APB transfer started after a pclk rise, false when pready stays low for limit cycles
+  bool transfer(bool write, uint32_t address, uint32_t data, uint32_t& read_data, bool& slave_error, int limit) {
+    dut->s_apb_psel = 1;
+    dut->s_apb_penable = 0;
+    dut->s_apb_pwrite = write;
+    dut->s_apb_paddr = address;
+    dut->s_apb_pwdata = data;
+    dut->s_apb_pstrb = write ? 0xf : 0;
+    dut->eval();
+    pclk();
+    dut->s_apb_penable = 1;
+    dut->eval();
+    for (int n = 0; n < limit; ++n) {
+      pclk();
+      if (ready) {
+        read_data = rdata;
+        slave_error = error;
+        idle();
+        dut->eval();
+        return true;
+      }
+    }
+    idle();
+    dut->eval();
+    return false;
+  }
+
+  int64_t now() const { return now_; }
+  int64_t bound() const { return kBoundCycles * (pclk_period_ + rx_period_); }
+  int64_t pclk_period() const { return pclk_period_; }
+
+  std::unique_ptr<VerilatedContext> context_;
+
+ public:
+  std::unique_ptr<Varx_csr> dut;
+  std::function<void()> after_rx;
+  std::function<void(int)> on_close;
+  std::vector<int64_t> p_rises;
+  std::vector<int64_t> rx_rises;
+  bool ready = false, error = false, irq = false;
+  uint32_t rdata = 0;
+
+ private:
+  int64_t pclk_period_, rx_period_;
+  int64_t now_ = 0;
+  int64_t p_next_ = 0, r_next_ = 0;
+  bool p_high_ = false, r_high_ = false, rx_on_ = false;
+};
+
+class Directed {
+ public:
+  Directed(VerilatedContext* context, uint32_t seed) : context_(context), seed_(seed) {}
+
+  void run() {
+    event_after_presetn();
+    late_rx_clock();
+    irq_after_presetn();
+    Verilated::threadContextp(context_);
+  }
+
+  std::map<std::string, long> failures;
+  std::map<std::string, long> coverage;
+  std::string first_failure;
+
+ private:
+  // a context of its own for every trial, seeded apart, so that every trial starts from its own state
+  std::unique_ptr<Rig> rig(int64_t pclk_period, int64_t rx_period) {
+    ++trials_;
+    auto made = std::make_unique<Rig>(*context_, int(seed_ * 7919u + uint32_t(trials_)), pclk_period, rx_period);
+    made->on_close = [this](int errors) {
+      if (errors) fail("the bound checkers hold", std::to_string(errors) + " assertion failures");
+    };
+    return made;
+  }
+
+  void fail(const std::string& rule, const std::string& detail) {
+    if (failures[rule]++ < 3)
+      std::printf("error: seed=%u directed trial=%d rule=\"%s\" %s\n", seed_, trials_, rule.c_str(), detail.c_str());
+    if (first_failure.empty()) first_failure = rule + " in directed trial " + std::to_string(trials_);
+  }
+
+  bool read(Rig& r, uint32_t address, uint32_t& value, const char* what) {
+    bool slave_error = false;
+    if (!r.transfer(false, address, 0, value, slave_error, 400)) {
+      fail("pready rises at most 12 pclk cycles plus 12 rx_clk cycles after presetn is released",
+           std::string(what) + " read never completes");
+      return false;
+    }
+    if (slave_error) {
+      fail("INT_STATUS and LINK read without error", std::string(what) + " read with PSLVERR");
+      return false;
+    }
+    return true;
+  }
+
+  void write(Rig& r, uint32_t address, uint32_t data) {
+    uint32_t unused = 0;
+    bool slave_error = false;
+    if (!r.transfer(true, address, data, unused, slave_error, 400))
+      fail("pready rises at most 12 pclk cycles plus 12 rx_clk cycles after presetn is released",
+           "write never completes");
+  }
+
+  // rx_rst_n falls at power-up and rises after the rx_clk rise numbered release
+  void hold_rx_reset(Rig& r, size_t release) {
+    r.after_rx = [&r, release]() { r.dut->rx_rst_n = r.rx_rises.size() >= release; };
+  }
+
+  void event_after_presetn();
+  void late_rx_clock();
+  void irq_after_presetn();
+
+  VerilatedContext* context_;
+  uint32_t seed_;
+  int trials_ = 0;
+};
+
+// Link up, RX_RESET and zero to three further events answered, so that both resting values of the
+// event toggle are met, presetn low for four pclk cycles, and a saturation event 0 to
+// 5 rx_clk cycles after the release, which must set its bit within the bound of the event.
+void Directed::event_after_presetn() {
+  constexpr int kPhases = 8;
+  for (int phase = 0; phase < kPhases; ++phase)
+    for (int answered = 0; answered <= 3; ++answered)
+      for (int delay = 0; delay <= 5; ++delay) {
+        auto owned = rig(kNominalPclk, kNominalRx);
+        Rig& r = *owned;
+        r.start_rx(r.now() + kNominalRx * (1 + phase) / kPhases + kNominalPclk / 4);
+        hold_rx_reset(r, 20);
+        r.pclk(8);
+        r.dut->p_rst_n = 1;
+        uint32_t value = 0;
+        if (!read(r, ARX_LINK_ADDR, value, "LINK")) continue;
+        r.pclk(40);
+        write(r, ARX_INT_STATUS_ADDR, 0x1f);
+
+        // events answered before the reset
+        bool answered_ok = true;
+        for (int n = 0; n < answered; ++n) {
+          r.dut->ev_lock_loss = 1;
+          r.after_rx = [&r]() { r.dut->ev_lock_loss = 0; };
+          r.pclk(40);
+          if (!read(r, ARX_INT_STATUS_ADDR, value, "INT_STATUS")) answered_ok = false;
+          else if (!(value >> ARX_INT_STATUS_LOCK_LOSS_LSB & 1)) {
+            fail("an event sets its INT_STATUS bit within 12 pclk cycles plus 12 rx_clk cycles",
+                 "LOCK_LOSS read 0 before the presetn pulse");
+            answered_ok = false;
+          }
+          write(r, ARX_INT_STATUS_ADDR, 0x1f);
+          r.pclk(10);
+        }
+        if (!answered_ok) continue;
+        r.pclk(20);
+
+        // presetn pulse of the least length, then the event
+        r.dut->p_rst_n = 0;
+        r.pclk(4);
+        r.dut->p_rst_n = 1;
+        const size_t event_rise = r.rx_rises.size() + size_t(delay);
+        r.dut->ev_saturation = delay == 0;
+        r.after_rx = [&r, event_rise]() { r.dut->ev_saturation = r.rx_rises.size() == event_rise; };
+        while (r.rx_rises.size() <= event_rise) r.step();
+        const int64_t deadline = r.rx_rises[event_rise] + r.bound();
+        while (r.now() < deadline) r.pclk();
+        coverage["directed saturation event after presetn"]++;
+        if (!read(r, ARX_INT_STATUS_ADDR, value, "INT_STATUS")) continue;
+        if (!(value >> ARX_INT_STATUS_SATURATION_LSB & 1)) {
+          r.pclk(300);
+          uint32_t later = 0;
+          const bool late = read(r, ARX_INT_STATUS_ADDR, later, "INT_STATUS") &&
+                            (later >> ARX_INT_STATUS_SATURATION_LSB & 1);
+          char text[200];
+          std::snprintf(text, sizeof text,
+                        "SATURATION read 0, event %d rx_clk cycles after the release, %d events answered after "
+                        "RX_RESET, phase %d, %s",
+                        delay, answered, phase, late ? "set later" : "still 0 after 300 pclk cycles");
+          fail("an event that occurs during or after a pclk reset sets its INT_STATUS bit within 12 pclk cycles "
+               "plus 12 rx_clk cycles",
+               text);
+        }
+      }
+}
+
+// Power-up with rx_clk stopped, presetn released, rx_clk starting 2 to 40 pclk cycles later and
+// rx_rst_n released 4 to 12 rx_clk cycles after that. RX_RESET must be set 30 pclk cycles later.
+void Directed::late_rx_clock() {
+  constexpr int kTrials = 48;
+  constexpr int kPhases = 16;
+  for (int trial = 0; trial < kTrials; ++trial) {
+    const int start = 2 + trial * 13 % 39;
+    const int phase = trial % kPhases;
+    const size_t hold = size_t(4 + trial % 9);
+    auto owned = rig(kNominalPclk, kNominalRx);
+    Rig& r = *owned;
+    hold_rx_reset(r, hold);
+    r.pclk(8);
+    r.dut->p_rst_n = 1;
+    r.start_rx(r.now() + start * kNominalPclk + kNominalPclk * phase / kPhases + 1);
+    while (r.rx_rises.size() < hold) r.step();
+    r.pclk(30);
+    coverage["directed rx_clk started after presetn"]++;
+    uint32_t status = 0, link = 0;
+    if (!read(r, ARX_INT_STATUS_ADDR, status, "INT_STATUS") || !read(r, ARX_LINK_ADDR, link, "LINK")) continue;
+    char text[200];
+    std::snprintf(text, sizeof text, "INT_STATUS=0x%02x LINK=0x%x, rx_clk %d pclk cycles and %d/%d after presetn, "
+                  "rx_rst_n %zu rx_clk cycles", status, link, start, phase, kPhases, hold);
+    if (!(status >> ARX_INT_STATUS_RX_RESET_LSB & 1))
+      fail("RX_RESET is set by the rx_clk domain leaving its first reset after power-up", text);
+    if (!(link & ARX_LINK_RX_READY_MASK))
+      fail("LINK.RX_READY is set while the rx_clk domain takes requests", text);
+  }
+}
+
+// Power-up with rx_clk stopped and presetn low for 16 pclk cycles: irq must be low 100 pclk cycles
+// after the release, whatever the initial state.
+void Directed::irq_after_presetn() {
+  constexpr int kTrials = 64;
+  for (int trial = 0; trial < kTrials; ++trial) {
+    auto owned = rig(kNominalPclk, kNominalRx);
+    Rig& r = *owned;
+    r.dut->rx_rst_n = trial % 2;
+    r.pclk(16);
+    r.dut->p_rst_n = 1;
+    r.pclk(100);
+    coverage["directed presetn with rx_clk stopped"]++;
+    if (r.irq)
+      fail("irq is low after presetn, because INT_STATUS and INT_ENABLE reset to 0",
+           "irq high 100 pclk cycles after presetn, rx_rst_n " + std::to_string(trial % 2));
+  }
+}
+
 class Bench {
  public:
   Bench(VerilatedContext* context, const bench::Options& options, bool verbose)
@@ -1173,8 +1509,9 @@ void Bench::link_up(int64_t t) {
   p_linked_ = true;
   p_linked_at_ = t;
   p_windows_.back().second = t + 3 * pclk_.period;
-  // an event that meets a presetn reset may be lost, or delivered once the link is up again
-  for (csr::InterruptBit& bit : status_) bit.clear(p_reset_start_, t, t + bound());
+  // An event that meets a presetn reset may be lost, or delivered once the link is up again. One
+  // after the release is held until the link is up, which is within the bound of the release.
+  for (csr::InterruptBit& bit : status_) bit.clear(p_reset_start_, t, t + bound(), p_release_);
   if (verbose_)
     for (int b = 0; b < csr::kInterrupts; ++b)
       for (const auto& e : status_[b].events())
@@ -1912,6 +2249,19 @@ int Bench::run() {
     std::printf("segment %d pclk period %" PRId64 " ps, rx_clk period %" PRId64 " ps\n", s,
                 segment_periods_[s].first, segment_periods_[s].second);
   dut_->final();
+
+  Directed directed(context_, options_.seed);
+  directed.run();
+  for (const auto& c : directed.coverage) {
+    coverage_[c.first] += c.second;
+    std::printf("coverage %-55s %ld\n", c.first.c_str(), c.second);
+  }
+  for (const auto& f : directed.failures) failures_[f.first] += f.second;
+  if (first_failure_.empty()) first_failure_ = directed.first_failure;
+  for (const auto& r : std::vector<std::pair<std::string, long>>{{"directed saturation event after presetn", 192},
+                                                                  {"directed rx_clk started after presetn", 48},
+                                                                  {"directed presetn with rx_clk stopped", 64}})
+    if (coverage_[r.first] < r.second) missing += (missing.empty() ? "" : ", ") + r.first;
 
   long total = 0;
   for (const auto& f : failures_) total += f.second;
