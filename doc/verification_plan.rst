@@ -226,7 +226,7 @@ other builds both addresses must behave as unmapped, and a quarter of the unmapp
 them. An event that the register file samples after a ``presetn`` release must set its bit within
 12 pclk cycles plus 12 rx_clk cycles of the event.
 
-After the random run the register-file testbench runs three directed reset cases at 100 MHz and
+After the random run the register-file testbench runs four directed reset cases at 100 MHz and
 368.9 MHz. Every trial builds a model of its own from a fresh random initial state, so that rx_clk
 can stay stopped from power-up, and an assertion failure in a trial fails the run.
 
@@ -234,6 +234,9 @@ can stay stopped from power-up, and an assertion failure in a trial fails the ru
   answered, ``presetn`` is low for four pclk cycles, and a saturation event 0 to 5 rx_clk cycles
   after the release, at eight rx_clk phases, must set ``INT_STATUS.SATURATION`` within 12 pclk
   cycles plus 12 rx_clk cycles (192 trials).
+* Requests before ``presetn``: one or two rounds of a commit, a command and a histogram read are
+  answered, and after a four-cycle ``presetn`` pulse the rx_clk end must give no command pulse, no
+  histogram request and no change of the settings in force (16 trials).
 * Late rx_clk: rx_clk starts 2 to 40 pclk cycles after the power-up ``presetn`` release, at 16
   phases, and ``rx_rst_n`` rises 4 to 12 rx_clk cycles later. 30 pclk cycles after that,
   ``INT_STATUS.RX_RESET`` and ``LINK.RX_READY`` must read 1 (48 trials).

@@ -452,6 +452,7 @@ class Directed {
 
   void run() {
     event_after_presetn();
+    requests_after_presetn();
     late_rx_clock();
     irq_after_presetn();
     Verilated::threadContextp(context_);
@@ -506,6 +507,7 @@ class Directed {
   }
 
   void event_after_presetn();
+  void requests_after_presetn();
   void late_rx_clock();
   void irq_after_presetn();
 
@@ -578,6 +580,66 @@ void Directed::event_after_presetn() {
                text);
         }
       }
+}
+
+// Link up, one or two rounds of a commit, a command and a histogram read answered, then presetn low
+// for four pclk cycles. No request is made after the pulse, so the rx_clk end must give no command
+// pulse, no histogram request and no change of the settings in force.
+void Directed::requests_after_presetn() {
+  constexpr int kPhases = 8;
+  for (int phase = 0; phase < kPhases; ++phase)
+    for (int rounds = 1; rounds <= 2; ++rounds) {
+      auto owned = rig(kNominalPclk, kNominalRx);
+      Rig& r = *owned;
+      long pulses = 0, hist_requests = 0;
+      size_t answer_at = 0;
+      r.start_rx(r.now() + kNominalRx * (1 + phase) / kPhases + kNominalPclk / 4);
+      r.after_rx = [&]() {
+        const size_t rise = r.rx_rises.size();
+        r.dut->rx_rst_n = rise >= 20;
+        pulses += r.dut->cmd_clear_counters + r.dut->cmd_clear_hist + r.dut->cmd_gain_write;
+        if (r.dut->hist_rd_req) ++hist_requests, answer_at = rise + 2;
+        r.dut->hist_rd_valid = rise == answer_at;
+        r.dut->hist_rd_data = uint32_t(rise);
+      };
+      r.pclk(8);
+      r.dut->p_rst_n = 1;
+      uint32_t value = 0;
+      if (!read(r, ARX_LINK_ADDR, value, "LINK")) continue;
+
+      for (int n = 0; n < rounds; ++n) {
+        write(r, ARX_MON_THR_ADDR, uint32_t(0x55 + n) << ARX_MON_THR_PE_THR_LSB | 0x123u << ARX_MON_THR_SAT_THR_LSB);
+        write(r, ARX_COMMIT_ADDR, 1u << ARX_SET_MON);
+        write(r, ARX_COMMAND_ADDR,
+              ARX_COMMAND_CLEAR_COUNTERS_MASK | ARX_COMMAND_CLEAR_HIST_MASK | ARX_COMMAND_GAIN_WRITE_MASK);
+        write(r, ARX_IND_ADDR_ADDR, 4u << ARX_IND_ADDR_SPACE_LSB | uint32_t(n));
+        read(r, ARX_IND_DATA_ADDR, value, "IND_DATA");
+        r.pclk(10);
+      }
+      r.pclk(20);
+      const uint32_t pe_thr = r.dut->cfg_pe_thr, sat_thr = r.dut->cfg_sat_thr;
+      const long pulses_before = pulses, requests_before = hist_requests;
+      if (pe_thr != uint32_t(0x55 + rounds - 1) || sat_thr != 0x123u || pulses < 3 * rounds || hist_requests != rounds)
+        fail("a commit, a command and a histogram read are each taken once",
+             "MON set or pulses or histogram requests missing before the presetn pulse");
+
+      r.dut->p_rst_n = 0;
+      r.pclk(4);
+      r.dut->p_rst_n = 1;
+      read(r, ARX_LINK_ADDR, value, "LINK");
+      r.pclk(100);
+      coverage["directed requests answered before presetn"]++;
+      char text[200];
+      std::snprintf(text, sizeof text, "%d rounds answered before the pulse, phase %d", rounds, phase);
+      if (pulses != pulses_before)
+        fail("a command pulse is given exactly once for each accepted command",
+             std::string("command pulse after presetn with no command, ") + text);
+      if (hist_requests != requests_before)
+        fail("hist_rd_req is raised once for each histogram read of IND_DATA",
+             std::string("hist_rd_req after presetn with no read, ") + text);
+      if (r.dut->cfg_pe_thr != pe_thr || r.dut->cfg_sat_thr != sat_thr)
+        fail("presetn leaves the settings in force unchanged", std::string("MON set changed, ") + text);
+    }
 }
 
 // Power-up with rx_clk stopped, presetn released, rx_clk starting 2 to 40 pclk cycles later and
@@ -2259,6 +2321,7 @@ int Bench::run() {
   for (const auto& f : directed.failures) failures_[f.first] += f.second;
   if (first_failure_.empty()) first_failure_ = directed.first_failure;
   for (const auto& r : std::vector<std::pair<std::string, long>>{{"directed saturation event after presetn", 192},
+                                                                  {"directed requests answered before presetn", 16},
                                                                   {"directed rx_clk started after presetn", 48},
                                                                   {"directed presetn with rx_clk stopped", 64}})
     if (coverage_[r.first] < r.second) missing += (missing.empty() ? "" : ", ") + r.first;
