@@ -756,8 +756,9 @@ synchronizer flops are not reset.
        ``IND_DATA`` read whose setup phase the slave has sampled has already sent its request, so
        the commit or command can still take effect in the rx_clk domain and the answer is dropped.
        ``s_apb_pready`` is low during the reset. ``INT_STATUS``, ``INT_ENABLE`` and ``irq`` return
-       to 0 at once, as the table below gives. The pclk end also sends a link-down request to the rx_clk domain, which stops taking requests, aligns its last-seen
-       toggles with the pclk end and acknowledges. The other registers return to their reset values
+       to 0 at once, as the table below gives. The pclk end also sends a link-down request to the
+       rx_clk domain, which stops taking requests, aligns its last-seen toggles with the pclk end
+       and acknowledges. The other registers return to their reset values
        only after that acknowledge. The link-down request is withdrawn once every outgoing toggle is
        at its reset value and the rx_clk domain has acknowledged that value, and ``s_apb_pready``
        stays low until the link is up again, at most 12 pclk cycles plus 12 rx_clk cycles after
