@@ -773,7 +773,8 @@ the testbench brings the link up as firmware would.
    * - write every register of the seven sets, read each back
      - the value written, from the reset values and the options (``--precode``, ``--bit-swap``,
        ``--det-enable``, the PRBS pattern, ``--sat-threshold``, ``--force-rho``, ``--adapt-freeze``,
-       ``--cal-freeze``, ``--post-window``, ``--snr-window``, and in the 200G build
+       ``--cal-freeze``, ``--post-window``, ``--snr-window``, ``--stage-min`` (``SEQ_MIN1``),
+       ``--lock-window`` (``SEQ_LOCK.LOCK_WIN``), and in the 200G build
        ``--slope-weights``)
    * - ``COMMIT`` with all seven bits
      - no error, and the control set is then in force for the data check and the model
@@ -996,6 +997,14 @@ no delivered error.
        ingress offsets and gains and the skew trims must keep the values they have 1,024 cycles into
        the run until its end. The 1,024 cycles let an adaptation window that began before the run
        close.
+   * - cdr_hold_burst_minus
+     - 32
+     - With ``ADAPT_MIN`` 128, ``DET_MIN`` 8 and ``LOCK_WIN`` 6 at -150 ppm and 26 dB, a burst of
+       180 rail words 100 cycles after data valid and a run of 10,000 cycles at level 2 from 400
+       cycles, checked as single_level and saturation_burst.
+   * - cdr_hold_burst_plus
+     - 37
+     - As cdr_hold_burst_minus at +150 ppm, with a run of 12,000 cycles at the top level.
    * - commit_traffic
      - 39
      - 720,000 symbols of PRBS31 with adaptation committing, at least 8 commits while valid, no gap

@@ -53,6 +53,7 @@ void usage() {
           "  --force-rho CODE[,hold]             --expect-rho VALUE,TOLERANCE\n"
           "  --adapt-freeze MASK                 --cal-freeze MASK   --post-window MIN,MAX\n"
           "  --snr-window LOG2                   --snr-check AT      --recentres N\n"
+          "  --stage-min ADAPT,DET (SEQ_MIN1)    --lock-window LOG2 (SEQ_LOCK.LOCK_WIN)\n"
           "  --slope-weights W-3,...,W+3 (RETIME_SLOPE0 and RETIME_SLOPE1, 200G build only)\n"
           "  --blind-rho VALUE,TOLERANCE          --loop-trace FIRST,LAST (clock loop per cycle)\n"
           "  --force AT,taps|levels|rho[+...][,HOLD]\n"
@@ -708,6 +709,18 @@ int main(int argc, char** argv) {
     } else if (key == "--snr-window") {
       options.snr_window = std::atoi(value());
       good = options.snr_window >= 8 && options.snr_window <= 24;
+    } else if (key == "--stage-min") {
+      const auto parts = split(value(), ',');
+      good = parts.size() == 2;
+      if (good) {
+        options.adapt_min = std::atoll(parts[0].c_str());
+        options.det_min = std::atoll(parts[1].c_str());
+        good = options.adapt_min >= 0 && options.adapt_min <= 0xffff && options.det_min >= 0 &&
+               options.det_min <= 0xffff;
+      }
+    } else if (key == "--lock-window") {
+      options.lock_window = std::atoi(value());
+      good = options.lock_window >= 0 && options.lock_window <= 15;
     } else if (key == "--slope-weights") {
       const auto parts = split(value(), ',');
       if (!arx::slope_wide(kLanes)) {

@@ -251,6 +251,12 @@ void Link::apply_options(std::map<uint32_t, uint32_t>* values) const {
   }
   if (options_.snr_window >= 0)
     set_field(ARX_MON_CTRL_ADDR, ARX_MON_CTRL_SNR_WINDOW_MASK, uint32_t(options_.snr_window));
+  if (options_.adapt_min >= 0) {
+    set_field(ARX_SEQ_MIN1_ADDR, ARX_SEQ_MIN1_ADAPT_MIN_MASK, uint32_t(options_.adapt_min));
+    set_field(ARX_SEQ_MIN1_ADDR, ARX_SEQ_MIN1_DET_MIN_MASK, uint32_t(options_.det_min));
+  }
+  if (options_.lock_window >= 0)
+    set_field(ARX_SEQ_LOCK_ADDR, ARX_SEQ_LOCK_LOCK_WIN_MASK, uint32_t(options_.lock_window));
 #if ARX_LANES >= 288
   if (options_.slope_weights_set)
     for (int k = 0; k < kSlopeWeights; ++k)
