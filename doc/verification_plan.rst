@@ -188,6 +188,7 @@ ends in that cycle acts at edge t + 2. A window result acts only in the stage in
 started, as the least phase-lock time of 2^``cfg_lock_win`` + 2 cycles implies. Settings change only
 in reset or in signal detect, and the minimum time and timeout of a stage also while the link is in
 an earlier stage, where they are not used.
+A directed run first times out phase lock with ``cal_done`` held high and ``cfg_cal_min`` 0, and ADC calibration must outlast its restart cycle.
 
 The clock-loop testbench computes the detector sums, the loop filter, the frequency detector and the
 frequency-lock detector from the formulas of the clock loop and compares ``m_ted``, ``m_slice_ted``,
@@ -1156,6 +1157,12 @@ no delivered error.
        are checked as there. The force is released after 2,000 cycles, and at least one window
        commit must follow the release and its pending commit within 4,096 cycles. The model must
        match every word, the PRBS count must agree, and there must be no gap or error.
+   * - main_force_commit
+     - 142
+     - With taps, targets and rho forced and calibration frozen, ``ADAPT_MAIN`` moves by 16 and back 65 times, each time with new forced values in one ``COMMIT`` of both sets at a later phase of the table drain, and every commit must carry the whole old set or the whole new one, the new one within one drain.
+   * - plock_timeout_relock
+     - 141
+     - At an outer level of 56 LSB, 30 dB and ``SEQ_MIN0.CAL_MIN`` 0, phase lock is made to time out from data valid and the ``SEQ`` set is restored, and ADC calibration must last more than one cycle, ``ST_GAIN.COMMON`` must come back within 1/16 of its value before and data valid must return within 60,000 cycles.
    * - rho_cap_burst
      - 82
      - c(+1) is held at 192 (0.75) through ``ADAPT_POST`` and rho is forced to 96 (0.75, its cap)

@@ -71,6 +71,12 @@ void usage() {
           "  --gain-write +CYCLE,GAIN (common gain through the registers, targets scaled with it)\n"
           "  --gain-refused +CYCLE (refused gain writes in ADC calibration and from CYCLE on)\n"
           "  --gain-step on|off (CAL_SCALE.STEP_ENABLE, the background gain step)\n"
+          "  --cal-min CYCLES (SEQ_MIN0.CAL_MIN)  --cal-window N (CAL_CTRL.WINDOW)\n"
+          "  --plock-timeout +CYCLE (a phase-lock timeout forced through the SEQ set, then undone;\n"
+          "      a full ADC calibration, ST_GAIN.COMMON as before and data valid again expected)\n"
+          "  --main-force +CYCLE[,STEP[,TRIALS]] (taps, targets and rho forced, then TRIALS times\n"
+          "      ADAPT_MAIN moved by STEP and back with new forced values in one COMMIT, at every\n"
+          "      phase of the table drain; every commit carries the old or the new set)\n"
           "  --random (scenario drawn from --seed, printed as its option line)\n"
           "  --at +CYCLE,sigloss|sat,LEN  --at +CYCLE,commit,SETS  --at +CYCLE,freeze,GROUPS\n"
           "  --at +CYCLE,force,GROUPS,HOLD  --at +CYCLE,snapshot,SPACE  --at +CYCLE,reset-rx|reset-p\n"
@@ -734,6 +740,22 @@ int main(int argc, char** argv) {
       }
       if (good && parts.size() == 3) options.force_hold = std::atoll(parts[2].c_str());
       good = good && options.force_hold > 0;
+    } else if (key == "--cal-min") {
+      options.cal_min = std::atoi(value());
+      good = options.cal_min >= 0 && options.cal_min <= 0xffff;
+    } else if (key == "--cal-window") {
+      options.cal_window = std::atoi(value());
+      good = options.cal_window >= 0 && options.cal_window <= 15;
+    } else if (key == "--plock-timeout") {
+      good = parse_when(value(), &options.plock_timeout) && options.plock_timeout.relative;
+    } else if (key == "--main-force") {
+      const auto parts = split(value(), ',');
+      good = parts.size() >= 1 && parts.size() <= 3 &&
+             parse_when(parts[0].c_str(), &options.main_force) && options.main_force.relative;
+      if (good && parts.size() >= 2) options.main_step = std::atoi(parts[1].c_str());
+      if (good && parts.size() == 3) options.main_trials = std::atoi(parts[2].c_str());
+      good = good && options.main_step != 0 && std::abs(options.main_step) <= 64 &&
+             options.main_trials > 0;
     } else if (key == "--adc-skew-flip") {
       const auto parts = split(value(), ',');
       good = (parts.size() == 1 || parts.size() == 2) &&

@@ -242,6 +242,10 @@ void Link::apply_options(std::map<uint32_t, uint32_t>* values) const {
     set_field(ARX_ADAPT_CTRL_ADDR, ARX_ADAPT_CTRL_FREEZE_MASK, uint32_t(options_.adapt_freeze));
   if (options_.cal_freeze >= 0)
     set_field(ARX_CAL_CTRL_ADDR, ARX_CAL_CTRL_FREEZE_MASK, uint32_t(options_.cal_freeze));
+  if (options_.cal_window >= 0)
+    set_field(ARX_CAL_CTRL_ADDR, ARX_CAL_CTRL_WINDOW_MASK, uint32_t(options_.cal_window));
+  if (options_.cal_min >= 0)
+    set_field(ARX_SEQ_MIN0_ADDR, ARX_SEQ_MIN0_CAL_MIN_MASK, uint32_t(options_.cal_min));
   if (!options_.gain_step) set_field(ARX_CAL_SCALE_ADDR, ARX_CAL_SCALE_STEP_ENABLE_MASK, 0);
   if (options_.skew_interval >= 0)
     set_field(ARX_CAL_SKEW_ADDR, ARX_CAL_SKEW_INTERVAL_MASK, uint32_t(options_.skew_interval));

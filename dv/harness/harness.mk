@@ -2,7 +2,7 @@ HARNESS_DIR := dv/harness
 HARNESS_SRCS := $(HARNESS_DIR)/arx_sim.cpp $(HARNESS_DIR)/link.cpp $(HARNESS_DIR)/firmware.cpp \
 	$(HARNESS_DIR)/channel.cpp $(HARNESS_DIR)/stimulus.cpp $(HARNESS_DIR)/scenario.cpp \
 	$(HARNESS_DIR)/gain.cpp $(HARNESS_DIR)/range.cpp $(HARNESS_DIR)/switch.cpp \
-	$(HARNESS_DIR)/stages.cpp
+	$(HARNESS_DIR)/stages.cpp $(HARNESS_DIR)/relock.cpp
 HARNESS_HDRS := $(wildcard $(HARNESS_DIR)/*.h) sw/arx_rx_regs.h
 HARNESS_MODEL := dv/model/arx_model.cpp
 HARNESS_OBJ := $(BUILD_DIR)/arx_sim_obj

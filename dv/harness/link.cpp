@@ -389,6 +389,10 @@ void Link::resolve_events() {
              [this]() { commit_into_reset(false); });
   if (options_.snr_check.set) schedule(lock + options_.snr_check.value, [this]() { snr_check(); });
   if (options_.force.set) schedule(lock + options_.force.value, [this]() { force_step(); });
+  if (options_.plock_timeout.set)
+    schedule(lock + options_.plock_timeout.value, [this]() { timeout_step(); });
+  if (options_.main_force.set)
+    schedule(lock + options_.main_force.value, [this]() { main_force_step(); });
   if (options_.skew_flip.set) skew_flip_at_ = lock + options_.skew_flip.value;
   if (options_.cal_sat_words >= 0.0) schedule(lock + kLimitDelay, [this]() { lower_sat_max(); });
   for (int which = 0; which < 2; ++which)
@@ -709,6 +713,7 @@ void Link::observe() {
   final_valid_.push_back(uint8_t(top_->rootp->arx_top__DOT__ffe_valid & 1));
   watch_stage();
   watch_stage_bounds();
+  watch_timeout();
   watch_range();
   if (word(cycle_).index == cycle_ && !excused(cycle_)) {
     for (int8_t sample : word(cycle_).adc) run_adc_rails_ += sample == 127 || sample == -128;
@@ -1586,7 +1591,7 @@ bool Link::done() const {
          !handler_busy_ && bring_up_done_ && recommitted_ && stimuli_done() &&
          (!options_.snr_check.set || snr_checked_) &&
          (!options_.readback[1].set || readback_[1].done || readback_[1].bad) &&
-         gain_writes_done() &&
+         gain_writes_done() && timeout_done() && main_force_done() &&
          (snr_step_at_ < 0 || cycle_ > snr_step_at_) &&
          (gain_ramp_at_ < 0 || cycle_ > gain_ramp_at_ + options_.gain_ramp_cycles) &&
          (!options_.rails_check || settled_from_ < 0 || cycle_ >= settled_from_ + kRailSpan) &&
@@ -1598,6 +1603,8 @@ bool Link::done() const {
 void Link::finish() {
   check_range_end();
   check_stage_bounds();
+  check_timeout();
+  check_main_force();
   if (moves_ > kReportLimit)
     notes_.push_back("alignment moved " + std::to_string(moves_) + " times in all");
   if (lock_cycle_ < 0) {

@@ -220,6 +220,14 @@ struct Options {
   When force;
   int force_groups = 0;
   long long force_hold = 1000;
+  // SEQ_MIN0.CAL_MIN and CAL_CTRL.WINDOW at bring-up
+  int cal_min = -1;
+  int cal_window = -1;
+  // a phase-lock timeout forced in data valid, and ADAPT_MAIN moved with the forced values
+  When plock_timeout;
+  When main_force;
+  int main_step = 16;
+  int main_trials = 65;
   long long min_recentres = 0;
   // CAL_SKEW.INTERVAL at bring-up, and CAL_LEVEL.SAT_MAX in words of rail samples after data valid
   int skew_interval = -1;
@@ -532,6 +540,16 @@ class Link {
   void force_release();
   void force_readback();
   void check_force();
+  void timeout_step();
+  void timeout_restore();
+  void watch_timeout();
+  void check_timeout();
+  bool timeout_done() const;
+  void main_force_step();
+  void main_force_write(int trial);
+  void main_force_commit(int trial);
+  void check_main_force();
+  bool main_force_done() const;
   void check_skew_step(const Observed& seen, int stage, bool counting);
   void read_skew_discards(size_t step);
   void check_skew_pair(size_t step);
@@ -967,6 +985,30 @@ class Link {
   long long snapshot_last_ = -1;
   bool snr_checked_ = false;
   bool final_reported_ = false;
+
+  // the forced phase-lock timeout and the relock after it
+  uint32_t timeout_saved_[3] = {};
+  long long timeout_write_ = -1;
+  long long timeout_at_ = -1;
+  long long timeout_restored_ = -1;
+  long long timeout_relock_ = -1;
+  int timeout_stage_ = -1;
+  long long timeout_stage_since_ = -1;
+  long long timeout_short_stays_ = 0;
+  int common_before_ = -1;
+  int common_after_ = -1;
+  // ADAPT_MAIN committed together with new forced values
+  Observed main_base_;
+  struct MainTrial {
+    Observed old_values;
+    Observed new_values;
+    long long first = -1;
+    long long last = -1;
+  };
+  std::vector<MainTrial> main_trials_;
+  Observed main_values_;
+  int main_value_ = 0;
+  bool main_finished_ = false;
 
   // a force of taps, targets or rho through the force set, and its release
   Observed force_base_;

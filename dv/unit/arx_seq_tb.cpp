@@ -97,7 +97,8 @@ class Sequencer {
           if (in.sig_det && run_ + 1 >= cfg.sigdet_min) next = kCal;
           break;
         case kCal:
-          if (in.cal_done && age_ >= cfg.cal_min)
+          // cal_done of the calibration before a timeout falls only at the edge after the restart
+          if (in.cal_done && !restart && age_ >= cfg.cal_min)
             next = kFreqAcq;
           else
             timeout = age_ >= cfg.timeout_cal;
@@ -249,6 +250,45 @@ Config draw_config(bench::Random& random, int sigdet_min) {
 
 }  // namespace
 
+// Phase lock times out with cal_done still high from the calibration before. ADC calibration must
+// outlast the restart cycle even with a minimum of 0.
+void restart_case(Varx_seq* dut, const bench::Report& report) {
+  int restarts = 0;
+  bool restart_before = false;
+  for (int t = 0; t < 400; ++t) {
+    dut->rst_n = t >= 4;
+    dut->sig_det = 1;
+    dut->cal_done = 1;
+    dut->freq_lock = 1;
+    dut->err_sum = 0;
+    dut->ted = 0x1ffff;
+    dut->ted_update = 1;
+    dut->cfg_sigdet_min = 8;
+    dut->cfg_cal_min = 0;
+    dut->cfg_adapt_min = 8;
+    dut->cfg_det_min = 8;
+    dut->cfg_timeout_cal = 40;
+    dut->cfg_timeout_facq = 40;
+    dut->cfg_timeout_plock = 20;
+    dut->cfg_timeout_adapt = 40;
+    dut->cfg_timeout_det = 40;
+    dut->cfg_lock_win = 2;
+    dut->cfg_lock_thr = 256;
+    dut->cfg_unlock_thr = 320;
+    dut->cfg_ted_thr = 43;
+    dut->s_outer = 96;
+    dut->clk = 1;
+    dut->eval();
+    if (restart_before && dut->m_state != kCal)
+      report.fail(t, "m_state after the restart cycle", -1, kCal, dut->m_state);
+    restart_before = dut->restart;
+    restarts += dut->restart;
+    dut->clk = 0;
+    dut->eval();
+  }
+  report.require(restarts >= 3, "three phase-lock timeouts with cal_done high");
+}
+
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
@@ -281,6 +321,7 @@ int main(int argc, char** argv) {
 
   dut->clk = 0;
   dut->eval();
+  restart_case(dut.get(), report);
   for (int t = 0; t < cycles; ++t) {
     if (reset_left == 0 && t >= next_reset && t < cycles - 10) {
       next_reset = t + random.range(300, 700);
