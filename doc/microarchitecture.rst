@@ -853,7 +853,7 @@ high in its own stage and every later stage and changes at the same edge as the 
      - none
    * - ADC calibration
      - 1
-     - ``cal_done`` is high and the stage has lasted ``cfg_cal_min`` cycles
+     - ``cal_done`` is high, ``restart`` is low and the stage has lasted ``cfg_cal_min`` cycles
      - ``cfg_timeout_cal``
      - ``en_cal``
    * - frequency acquisition
@@ -891,6 +891,16 @@ false in its t-th cycle, where t is its timeout, the stage times out: the sequen
 calibration, ``restart`` is high for the first cycle there, and ``timeout_count`` counts up. The
 restart pulse tells the loop owners to reload their presets. A timeout of 0 times out in the first
 cycle of the stage. An exit condition met in the same cycle as a timeout wins.
+
+In the cycle of a restart, ``cal_done`` still holds the result of the calibration before, because
+the restart clears it only at the edge that ends that cycle. The exit of ADC calibration therefore
+needs ``restart`` low, so calibration is never left in the cycle of a restart and, entered by a
+restart, lasts at least two cycles unless it times out again or the signal is lost. The restart
+clears ``freq_lock`` at the same edge, and the clock loop counts no lock window while ``en_cdr`` is
+low, so ``freq_lock`` is low when frequency acquisition begins after a timeout. The exits of phase
+lock and adaptation are judged from lock-monitor windows, which every stage change clears at its own
+edge, so no result of an earlier stage reaches them. On the way back from signal detect ``cal_done``
+is already low, because ``en_cal`` is low there for at least one cycle.
 
 ``cal_done`` comes from interleave calibration (see `Interleave calibration`_). ``cfg_adapt_min``
 keeps the adaptation stage open past the blind phase, so that the taps and targets adapt before the
@@ -1890,6 +1900,16 @@ A commit carries ``m_coef``, ``m_level`` and ``m_rho`` of the commit cycle, whic
 values of all three groups, so the taps, targets and rho reach the same word. The harness replays
 every commit with these values to the model.
 
+At the top, ``cfg_main`` and the force values are the settings in force, and the bounds and steps
+are the next values (`Register file`_). When the register file takes a commit of ``ADAPT_MAIN``,
+``ADAPT_CTRL`` or the ``FORCE`` set at edge N, the bound and step registers change at N, and at edge
+N + 1 the main tap takes the new ``cfg_main``, every forced group loads its new force value and the
+loads and updates of that edge are clamped by the new bounds. ``m_coef``, ``m_level`` and ``m_rho``
+therefore change in one step at N + 1. A commit that this unit makes at edge N + 1 or earlier
+carries only the values before and every later one only the new values, so all of them reach the
+words from one switch word on. A force of the targets that waits for a gain write joins at the edge
+where the write is done.
+
 Gain write
 ~~~~~~~~~~
 
@@ -2605,7 +2625,10 @@ next values (``cfg_*_next``) of every field that a unit copies into a register o
 a registered product from. They feed the calibration copies, the sequencer thresholds, the detector
 enable and limits, the timing-correction enable, gain and shift, the folded clock-loop gains, and
 the adaptation bounds and steps. The top connects these units to the next values, so every such
-register changes at the commit edge. The unit sections give their timing against the unit's own
+register changes at the commit edge. The adaptation's main tap is not a copy of this kind: it takes
+``cfg_main`` in force into the tap set at the edge after the commit, as the forced values are loaded
+from the ``FORCE`` set in force, so that one commit reaches the tap set at one edge (Adaptation,
+`Commit`_). The unit sections give their timing against the unit's own
 ports. The shadow register reaches them through the same cut crossing as the settings in force, and
 is stable for the same reason.
 

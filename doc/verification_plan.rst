@@ -288,7 +288,9 @@ moved, and commit_data_fields changes ``PRECODE`` and ``BIT_SWAP`` (Top-level te
        the cycle before
    * - ``bounds_and_steps_apply_with_set`` (``arx_adapt_sva``)
      - the main tap, the four tap bounds, the rho cap and the six step sizes equal the values the
-       checker forms from the inputs and ``s_outer`` of the cycle before
+       checker forms from the inputs and ``s_outer`` of the cycle before. The main tap input is the
+       setting in force at the top, so the main tap enters the tap set one edge after the commit,
+       with the forced values
    * - ``tap_load_copies_equal`` (``arx_adapt_sva``)
      - every group copy of the tap load, registered from the next values of ``FORCE``, ``FREEZE`` and
        the sequencer's restart, equals the load formed from their present values in every cycle

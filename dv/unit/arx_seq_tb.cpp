@@ -57,6 +57,7 @@ struct Events {
   bool spoiled = false;
   bool held = false;
   bool phase_found = false;
+  bool stale_done = false;
 };
 
 class Sequencer {
@@ -97,7 +98,9 @@ class Sequencer {
           if (in.sig_det && run_ + 1 >= cfg.sigdet_min) next = kCal;
           break;
         case kCal:
-          if (in.cal_done && age_ >= cfg.cal_min)
+          // cal_done in the cycle of a restart is that of the calibration before
+          events.stale_done = restart && in.cal_done && age_ >= cfg.cal_min;
+          if (in.cal_done && !restart && age_ >= cfg.cal_min)
             next = kFreqAcq;
           else
             timeout = age_ >= cfg.timeout_cal;
@@ -265,6 +268,7 @@ int main(int argc, char** argv) {
   int resets = 0, timeouts[kStages] = {}, entries[kStages] = {}, lock_losses = 0, signal_losses = 0;
   int valid_signal_losses = 0, boundaries = 0, configs = 1;
   int phase_locks = 0, spoiled = 0, held = 0, fine_exits = 0, fine_valid = 0, scale_changes = 0;
+  int stale_done = 0;
 
   // stimulus phases
   int phase_left = 0;
@@ -410,6 +414,13 @@ int main(int argc, char** argv) {
         cfg.timeout_plock = (1 << cfg.lock_win) + random.range(3, 40);
         ++configs;
       }
+      // a timeout past calibration with a calibration minimum of 0 or 1 returns to calibration with
+      // cal_done still high and the minimum met in the restart cycle
+      if (model.state == kSigDet && goal == kGoalTimeout && target != kCal && cfg.cal_min > 1 &&
+          random.chance(0.5)) {
+        cfg.cal_min = random.range(0, 1);
+        ++configs;
+      }
       if (model.state == kSigDet && cfg.timeout_cal < cfg.cal_min) {
         cfg.timeout_cal = cfg.cal_min + random.range(0, 20);
         ++configs;
@@ -504,6 +515,7 @@ int main(int argc, char** argv) {
       phase_locks += events.phase_found;
       spoiled += events.spoiled;
       held += events.held;
+      stale_done += events.stale_done;
       fine_exits += goal == kGoalFine && before == kAdapt && model.state == kDetect;
       fine_valid += goal == kGoalFine && before == kValid && model.state == kValid && err_mode == 5;
     }
@@ -542,13 +554,14 @@ int main(int argc, char** argv) {
   report.require(held >= 1, "a window over the lock-loss threshold in data valid kept by a word without update");
   report.require(fine_exits >= 1 && fine_valid >= 20, "window means just below a threshold, in adaptation and data valid");
   report.require(scale_changes >= 10, "ten changes of the signal scale in traffic");
+  report.require(stale_done >= 1, "cal_done high in the cycle of a restart, with the minimum time met");
   std::printf(
       "PASS arx_seq lanes=%d seed=%u cycles=%d valid_entries=%d timeouts=%d/%d/%d/%d/%d lock_losses=%d "
       "signal_losses=%d boundaries=%d phase_locks=%d spoiled=%d held=%d fine=%d/%d configs=%d scale_changes=%d "
-      "resets=%d\n",
+      "resets=%d stale_done=%d\n",
       kLanes, options.seed, cycles, entries[kValid], timeouts[kCal], timeouts[kFreqAcq], timeouts[kPhaseLock],
       timeouts[kAdapt], timeouts[kDetect], lock_losses, signal_losses, boundaries, phase_locks, spoiled, held, fine_exits,
-      fine_valid, configs, scale_changes, resets);
+      fine_valid, configs, scale_changes, resets, stale_done);
   dut->final();
   return 0;
 }

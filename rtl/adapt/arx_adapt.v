@@ -143,7 +143,12 @@ module arx_adapt #(
       .m_blind_step  (blind_step)
   );
 
-  // bounds, the max winning over a larger min
+  // main tap of the tap set, and bounds, the max winning over a larger min
+  //
+  // The top connects the main tap to the setting in force and the bounds to the settings after the
+  // coming edge. The main tap therefore enters the tap set at the edge after a commit, with the
+  // forced values loaded from the force set in force, and the bounds clamp that edge's loads and
+  // updates already.
   reg [COEF_W-1:0] main_reg;
   reg [COEF_W-1:0] pre_lower_reg;
   reg [COEF_W-1:0] pre_upper_reg;

@@ -103,7 +103,11 @@ module arx_seq #(
         timed = 1'b0;
       end
       `ARX_ST_CAL: begin
-        done = cal_done && elapsed >= {1'b0, cfg_cal_min};
+        // In the restart cycle cal_done still holds the result of the calibration before, which
+        // the restart clears only at the edge that ends this cycle. The restart clears freq_lock
+        // at the same edge, and this gate keeps frequency acquisition, which reads it, from
+        // starting before the second cycle after the restart.
+        done = cal_done && !restart_reg && elapsed >= {1'b0, cfg_cal_min};
         timeout_limit = cfg_timeout_cal;
       end
       `ARX_ST_FACQ: begin

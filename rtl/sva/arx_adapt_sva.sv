@@ -258,7 +258,9 @@ module arx_adapt_sva #(
 `endif
 
   // The bound and step inputs carry the setting in force after the edge, so every copy changes at
-  // the edge that commits its field. A target step uses the signal scale of the cycle before.
+  // the edge that commits its field. A target step uses the signal scale of the cycle before. The
+  // main tap input carries the setting in force, so the main tap enters the tap set one edge after
+  // its commit, with the forced values.
   localparam int FRAC = `ARX_ADAPT_FRAC;
   localparam int SHIFT_W = `ARX_SHIFT_W;
   localparam int OUTER_LEAD_REF = 6;

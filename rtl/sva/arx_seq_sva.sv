@@ -51,6 +51,7 @@ module arx_seq_sva (
   logic                    prev_phase_found_reg;
   logic                    prev_error_low_reg;
   logic                    prev_en_adapt_reg;
+  logic                    prev_restart_reg;
   logic [   6*TIMER_W-1:0] prev_limits_reg;
   logic [       TIMER_W:0] stay_reg;
   logic                    changed_reg;
@@ -114,6 +115,7 @@ module arx_seq_sva (
     prev_phase_found_reg   <= phase_found;
     prev_error_low_reg     <= error_low;
     prev_en_adapt_reg      <= en_adapt;
+    prev_restart_reg       <= restart;
     prev_limits_reg        <= limits;
     stay_reg               <= stay;
     changed_reg            <= changed;
@@ -136,6 +138,7 @@ module arx_seq_sva (
   logic plock_exit_ok;
   logic adapt_exit_ok;
   logic adapt_entry_ok;
+  logic restart_kept;
 
   assign forward = prev_state_reg < `ARX_ST_VALID && state == prev_state_reg + 1'b1;
   assign back_to_cal = restart && state == `ARX_ST_CAL && prev_state_reg >= `ARX_ST_CAL &&
@@ -159,6 +162,11 @@ module arx_seq_sva (
   // adaptation starts only where a steady window leaves phase lock
   assign adapt_entry_ok = !en_adapt || prev_en_adapt_reg ||
       (prev_state_reg == `ARX_ST_PLOCK && prev_phase_found_reg);
+
+  // The cycle of a restart moves no stage forward, because cal_done still holds the calibration
+  // before and is cleared only at the edge that ends it. Frequency acquisition therefore starts two
+  // cycles after the restart or later, when the restart has cleared freq_lock too.
+  assign restart_kept = !prev_restart_reg || !forward;
 
   assign progress_ok = !timed || changed || stay < bound;
 
@@ -205,6 +213,9 @@ module arx_seq_sva (
   adapt_entry :
   assert property (@(posedge clk) !checked || adapt_entry_ok);
 
+  restart_stage_kept :
+  assert property (@(posedge clk) !checked || restart_kept);
+
   reset_state :
   assert property (@(posedge clk)
       !started_reg || prev_rst_n_reg || (state == `ARX_ST_SIGDET && timeout_count == '0));
@@ -236,6 +247,9 @@ module arx_seq_sva (
 
   adapt_entry :
   assert property (@(posedge clk) checked |-> adapt_entry_ok);
+
+  restart_stage_kept :
+  assert property (@(posedge clk) checked |-> restart_kept);
 
   stage_progress :
   assert property (@(posedge clk) checked |-> progress_ok);

@@ -421,6 +421,12 @@ module arx_top #(
   //
   // Adaptation runs before data valid, when the pipeline valid flag is still low, so every word is
   // offered to it and the sequencer's en_adapt decides which are taken.
+  //
+  // The main tap enters the tap set from the setting in force, as the forced taps, targets and rho
+  // are loaded from the force set in force, so the values of one commit reach the tap set at one
+  // edge and every table commit carries either all of them or none. The bounds and steps come from
+  // the next values: their registers change at the commit edge and act on the tap set from the edge
+  // after, with the loads.
   wire adapt_frozen;
   wire adapt_blind;
   wire [`ARX_EVENT_W-1:0] adapt_discard_count;
@@ -457,7 +463,7 @@ module arx_top #(
       .cfg_step_limit     (cfg_step_limit),
       .cfg_step_hysteresis(cfg_step_hysteresis),
       .cfg_step_interval  (cfg_step_interval),
-      .cfg_main           (cfg_main_next),
+      .cfg_main           (cfg_main),
       .cfg_pre_min        (cfg_pre_min_next),
       .cfg_pre_max        (cfg_pre_max_next),
       .cfg_post_min       (cfg_post_min_next),
@@ -964,7 +970,7 @@ module arx_top #(
                        cfg_ki_acq,
                        cfg_kp_trk,
                        cfg_ki_trk,
-                       cfg_main,
+                       cfg_main_next,
                        cfg_pre_min,
                        cfg_pre_max,
                        cfg_post_min,
