@@ -594,7 +594,10 @@ one edge after it reaches the unit.
      - every field
      - N
    * - ``ADAPT``
-     - every field
+     - ``ADAPT_MAIN``
+     - N + 1
+   * - ``ADAPT``
+     - every other field
      - N
    * - ``FORCE``
      - every field
@@ -608,6 +611,8 @@ one edge after it reaches the unit.
 
 The ``MON`` set passes one register after the setting in force, so that ``PE_THR``, which is applied
 through a registered product with the signal scale, and the other fields apply at the same edge.
+``ADAPT_MAIN`` enters the tap set from the setting in force at N + 1, the edge at which forced taps,
+targets and rho of the same commit are loaded, so one table commit carries all of them or none.
 
 A commit of ``CTRL.PRECODE`` or ``CTRL.BIT_SWAP`` changes ``m_rx_data`` between two words. The word
 delivered at edge N + 1 is the first with the new setting, and every word delivered at edge N or
