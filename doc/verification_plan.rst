@@ -1270,6 +1270,13 @@ no delivered error.
        slicer must match it in every word from the command to 64 words after the step. The
        targets, the slice gains and the discards are bounded as described below the table. The
        PRBS count must agree, and the data must be free of errors, gaps and slips.
+   * - gain_write_series
+     - 143
+     - Four gain writes on the flat channel at 30 dB, 1,260 cycles apart from 2,000 cycles after
+       data valid, each of ``FACTOR`` 512 when C' and the scaled targets stay in range and 128
+       otherwise, with the background step off. Every write must be accepted with
+       ``ST_GAIN.COMMON`` at C', and no delivered symbol from 64 words before the step to 256 after
+       it may be wrong.
    * - rails_optical_half
      - 119
      - The rail check of rails_optical at an analog gain of 0.5.

@@ -69,6 +69,7 @@ void usage() {
           "      the end of the gain ramp than just before the step or the ramp)\n"
           "  --cal-readback +CYCLE,+CYCLE (offsets and gains read twice inside an event)\n"
           "  --gain-write +CYCLE,GAIN (common gain through the registers, targets scaled with it)\n"
+          "  --gain-series +CYCLE,COUNT,GAP (accepted gain writes of 2.0 or 0.5, GAP cycles apart)\n"
           "  --gain-refused +CYCLE (refused gain writes in ADC calibration and from CYCLE on)\n"
           "  --gain-step on|off (CAL_SCALE.STEP_ENABLE, the background gain step)\n"
           "  --random (scenario drawn from --seed, printed as its option line)\n"
@@ -807,6 +808,15 @@ int main(int argc, char** argv) {
              options.gain_write.relative;
       if (good) options.gain_write_value = std::atof(parts[1].c_str());
       good = good && options.gain_write_value > 0.0;
+    } else if (key == "--gain-series") {
+      const auto parts = split(value(), ',');
+      good = parts.size() == 3 && parse_when(parts[0].c_str(), &options.gain_series) &&
+             options.gain_series.relative;
+      if (good) {
+        options.gain_series_count = std::atoi(parts[1].c_str());
+        options.gain_series_gap = std::atoll(parts[2].c_str());
+      }
+      good = good && options.gain_series_count > 0 && options.gain_series_gap > 0;
     } else if (key == "--gain-refused") {
       good = parse_when(value(), &options.gain_refused) && options.gain_refused.relative;
     } else if (key == "--recentres") {

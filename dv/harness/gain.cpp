@@ -65,6 +65,13 @@ void Link::plan_gain_writes() {
     add("write with the targets frozen", 320, false)->freeze = true;
     add("accepted write after the write with the targets frozen", 307, true);
   }
+  for (int n = 0; options_.gain_series.set && n < options_.gain_series_count; ++n) {
+    const std::string name = "gain write " + std::to_string(n + 1) + " of " +
+                             std::to_string(options_.gain_series_count);
+    GainWrite* entry = add(name.c_str(), 512, true);
+    entry->series = true;
+    entry->slices = false;
+  }
   if (!gain_writes_.empty()) magnitude_ring_.assign(4 * kMagnitudeWords, 0.0);
 }
 
@@ -76,6 +83,15 @@ bool Link::gain_writes_done() const {
 
 // the next write after data valid, once the one before it is checked
 void Link::next_gain_write() {
+  if (options_.gain_series.set) {
+    if (gain_queued_ || gain_started_ > 0 || lock_at_ < 0) return;
+    gain_queued_ = true;
+    for (size_t index = 0; index < gain_writes_.size(); ++index)
+      schedule(lock_at_ + options_.gain_series.value +
+                   (long long)index * options_.gain_series_gap,
+               [this, index]() { start_series_write(index); });
+    return;
+  }
   if (gain_queued_ || gain_started_ >= gain_writes_.size() || lock_at_ < 0) return;
   if (gain_started_ > 0 && !gain_writes_[gain_started_ - 1].checked) return;
   GainWrite& entry = gain_writes_[gain_started_];
@@ -152,6 +168,134 @@ void Link::start_gain_write(size_t index) {
     };
     enqueue(std::move(command));
   });
+}
+
+// A write of a series takes 2.0 when C' and the scaled targets stay in range, and 0.5 otherwise.
+// Only the status and the delivered data are read, so that the writes keep their spacing.
+void Link::start_series_write(size_t index) {
+  gain_started_ = index + 1;
+  const std::string when = " before the " + gain_writes_[index].name;
+  write(ARX_COMMAND_ADDR, ARX_COMMAND_SNAPSHOT_MASK, "COMMAND snapshot" + when);
+  read(ARX_ST_LINK_ADDR, "ST_LINK" + when, [this, index](const Response& response) {
+    GainReadout& state = gain_writes_[index].before;
+    state.bad |= response.error || response.abandoned;
+    state.link = response.data;
+    state.first = response.first_cycle;
+  });
+  read(ARX_ST_GAIN_ADDR, "ST_GAIN" + when, [this, index](const Response& response) {
+    GainReadout& state = gain_writes_[index].before;
+    state.bad |= response.error || response.abandoned;
+    state.common = int(field_of(response.data, ARX_ST_GAIN_COMMON_MASK));
+  });
+  for (unsigned n = 0; n < ARX_ST_LEVEL_COUNT; ++n)
+    read(ARX_ST_LEVEL_ADDR(n), "ST_LEVEL" + when, [this, index, n](const Response& response) {
+      GainReadout& state = gain_writes_[index].before;
+      state.bad |= response.error || response.abandoned;
+      state.level[n] = signed_of(response.data, ARX_ST_LEVEL_VALUE_MASK);
+    });
+  read(ARX_ID_ADDR, "ID" + when, [this, index](const Response&) {
+    GainWrite& entry = gain_writes_[index];
+    entry.before.done = true;
+    bool fits = entry.before.common > 0 && scaled(entry.before.common, 512) <= 1023;
+    for (int n = 0; n < 4; ++n) {
+      const int target = scaled(entry.before.level[n], 512);
+      fits = fits && target >= -512 && target <= 511;
+    }
+    entry.factor = fits ? 512 : 128;
+    write(ARX_CAL_SCALE_ADDR,
+          with_field(shadow(ARX_CAL_SCALE_ADDR), ARX_CAL_SCALE_FACTOR_MASK, uint32_t(entry.factor)),
+          "CAL_SCALE of the " + entry.name);
+    write(ARX_COMMIT_ADDR, 1u << ARX_SET_CAL, "COMMIT of the calibration set with CAL_SCALE",
+          [this](const Response& response) {
+            if (response.error) fail("the commit of CAL_SCALE completed with pslverr");
+          });
+    Transfer command;
+    command.write = true;
+    command.address = ARX_COMMAND_ADDR;
+    command.data = ARX_COMMAND_GAIN_WRITE_MASK;
+    command.label = "COMMAND gain write, " + entry.name;
+    command.access = [this, index]() {
+      gain_writes_[index].command_first = cycle_;
+      gain_watch_ = (long long)index;
+    };
+    command.done = [this, index](const Response& response) {
+      GainWrite& written = gain_writes_[index];
+      written.command_last = response.last_cycle;
+      written.command_error = response.error || response.abandoned;
+      schedule(response.last_cycle + kGainSettle, [this, index]() {
+        const std::string after = " after the " + gain_writes_[index].name;
+        write(ARX_COMMAND_ADDR, ARX_COMMAND_SNAPSHOT_MASK, "COMMAND snapshot" + after);
+        read(ARX_ST_LINK_ADDR, "ST_LINK" + after, [this, index](const Response& response) {
+          GainReadout& state = gain_writes_[index].after;
+          state.bad |= response.error || response.abandoned;
+          state.link = response.data;
+        });
+        read(ARX_ST_GAIN_ADDR, "ST_GAIN" + after, [this, index](const Response& response) {
+          GainReadout& state = gain_writes_[index].after;
+          state.bad |= response.error || response.abandoned;
+          state.common = int(field_of(response.data, ARX_ST_GAIN_COMMON_MASK));
+        });
+        read(ARX_ID_ADDR, "ID" + after, [this, index](const Response&) {
+          GainWrite& done_entry = gain_writes_[index];
+          done_entry.after.done = true;
+          // the delivered words around the step must have left the detector
+          const long long at = done_entry.step >= 0
+                                   ? done_entry.step + kAroundAfter + kAdcToData + 8
+                                   : cycle_;
+          schedule(std::max(cycle_, at), [this, index]() { check_series_write(index); });
+        });
+      });
+    };
+    enqueue(std::move(command));
+  });
+}
+
+void Link::check_series_write(size_t index) {
+  GainWrite& entry = gain_writes_[index];
+  entry.checked = true;
+  const std::string& name = entry.name;
+  if (!entry.before.done || !entry.after.done || entry.before.bad || entry.after.bad ||
+      entry.command_last < 0 || entry.command_error) {
+    fail(name + ": the readouts or the command did not complete without error, so the write "
+         "cannot be judged");
+    return;
+  }
+  const int c = entry.before.common;
+  const int c_next = scaled(c, entry.factor);
+  const bool refused = field_of(entry.after.link, ARX_ST_LINK_GAIN_REFUSED_MASK);
+  char text[400];
+  snprintf(text, sizeof text,
+           "%s: FACTOR %d, command in cycles %lld to %lld, ST_GAIN.COMMON %d before and %d after "
+           "(C' = %d), GAIN_REFUSED %d, ingress gains stepped at edge %lld",
+           name.c_str(), entry.factor, entry.command_first, entry.command_last, c,
+           entry.after.common, c_next, int(refused), entry.step);
+  notes_.push_back(text);
+  if (refused) fail(std::string(text) + ", the write must be accepted");
+  if (entry.after.common != c_next) fail(std::string(text) + ", ST_GAIN.COMMON is not C'");
+  if (entry.step < 0) {
+    fail(std::string(text) + ", the ingress gains made no step toward C'");
+    return;
+  }
+  if (entry.step + kAdcToSlicer > entry.command_last + kGainEffect)
+    fail(std::string(text) + ", the step reached the slicer later than " +
+         std::to_string(kGainEffect) + " cycles after the command");
+
+  // wrong delivered symbols around the step, by word after the step's word and lane
+  long long wrong = 0;
+  std::string where;
+  for (const auto& error : error_lanes_) {
+    if (error.first < entry.step - kAroundBefore || error.first > entry.step + kAroundAfter)
+      continue;
+    if (wrong++ < 16)
+      where += " " + std::to_string(error.first - entry.step) + ":" + std::to_string(error.second);
+  }
+  if (wrong) {
+    snprintf(text, sizeof text,
+             "%s: %lld wrong symbols with m_rx_valid high from %lld words before the step to "
+             "%lld after, at word after the step:lane",
+             name.c_str(), wrong, kAroundBefore, kAroundAfter);
+    fail(text + where);
+  }
 }
 
 // The 36 slice gains through IND_DATA and the snapshot registers, the snapshot nearest the command.

@@ -185,12 +185,13 @@ bool Link::setup(std::string* error) {
   else if (options_.rails_check && (!kTical || !kObserveIngress))
     missing = "the ingress output is computed from ingress_offset and ingress_gain, which this "
               "build does not observe";
-  else if ((options_.gain_write.set || options_.gain_refused.set) &&
+  else if ((options_.gain_write.set || options_.gain_refused.set || options_.gain_series.set) &&
            (!kTical || !kObserveIngress || !kObserveAdapt))
     missing = "a gain write is followed at ingress_gain and at the adaptation observation points, "
               "which this build does not observe";
-  else if (options_.gain_write.set && options_.gain_refused.set)
-    missing = "--gain-write and --gain-refused each place their own writes";
+  else if (int(options_.gain_write.set) + int(options_.gain_refused.set) +
+               int(options_.gain_series.set) > 1)
+    missing = "--gain-write, --gain-refused and --gain-series each place their own writes";
   else if (options_.check_model && kAdapt && !kObserveAdapt)
     missing = "commits cannot be replayed to the model without the adaptation observation points";
   else if (options_.check_model && kTical && !kObserveIngress)
@@ -844,6 +845,7 @@ void Link::observe() {
       if (wrong && (error_words_.empty() || error_words_.back() != data_word.index) &&
           error_words_.size() < 4096)
         error_words_.push_back(data_word.index);
+      if (wrong && error_lanes_.size() < 4096) error_lanes_.push_back({data_word.index, lane});
       if (!counted) continue;
       ++counters_.symbols;
       ++counters_.grade_symbols[grade];

@@ -255,6 +255,10 @@ struct Options {
   // gain writes that must be refused, in ADC calibration and from this cycle after data valid on,
   // each followed by one that is accepted
   When gain_refused;
+  // accepted gain writes at a fixed spacing, each doubling or halving C
+  When gain_series;
+  int gain_series_count = 0;
+  long long gain_series_gap = 0;
 
   // events of a random scenario, any number of each and in any order
   std::vector<Stimulus> stimuli;
@@ -670,6 +674,8 @@ class Link {
   void read_gain_state(size_t index, int which, std::function<void()> then);
   void watch_gain(const Observed& seen, int stage);
   void check_gain_write(size_t index);
+  void start_series_write(size_t index);
+  void check_series_write(size_t index);
   void check_gain_slicer();
   void check_gain_words();
   int target_drift(long long span, int outer, bool tracking) const;
@@ -1035,6 +1041,7 @@ class Link {
     bool calibration = false;
     bool freeze = false;
     bool slices = true;
+    bool series = false;
     GainReadout before;
     GainReadout after;
     GainReadout late;
@@ -1063,6 +1070,7 @@ class Link {
   uint16_t gain_last_[36] = {};
   std::vector<double> magnitude_ring_;
   std::vector<long long> error_words_;
+  std::vector<std::pair<long long, int>> error_lanes_;
 
   // out-of-range start
   long long gain_return_at_ = -1;
