@@ -416,6 +416,7 @@ void Link::watch_gain(const Observed& seen, int stage) {
         entry.step_worst = std::max(entry.step_worst, std::abs(off));
       }
       gain_step_now_ = true;
+      gain_jump_now_ = jump;
       for (int n = 0; n < 4; ++n) gain_levels_[n] = int16_t(scaled(held_.level[n], entry.factor));
     } else if (moved != 0.0) {
       if (moved > entry.largest_rise) entry.largest_rise = moved;

@@ -471,7 +471,27 @@ void Model::expected_table(const int16_t level[kLevels], int16_t rho, int16_t E[
     }
 }
 
+void Model::gain_switch(int jump, Word& out) {
+  if (!before_last_ || jump == 0) return;
+  const Settings next = pending_;
+  const bool has_next = has_pending_;
+  const bool force_next = force_version_;
+  const bool enable = sequencer_enable_;
+  const std::vector<int8_t> adc = adc_last_;
+  Model redo = *before_last_;
+  redo.tail_jump_ = jump;
+  redo.step(adc.data(), out);
+  *this = redo;
+  pending_ = next;
+  has_pending_ = has_next;
+  force_version_ = force_next;
+  sequencer_enable_ = enable;
+}
+
 void Model::step(const int8_t* adc, Word& out) {
+  before_last_.reset();
+  before_last_ = std::make_shared<Model>(*this);
+  adc_last_.assign(adc, adc + lanes_);
   if (has_pending_) {
     const bool changed = !std::equal(pending_.coef, pending_.coef + kTaps, settings_.coef) ||
                          !std::equal(pending_.level, pending_.level + kLevels, settings_.level) ||
@@ -503,6 +523,17 @@ void Model::step(const int8_t* adc, Word& out) {
   out.disagree = 0;
 
   out.sat_count = ingress_word(lanes_, adc, s.offset, s.gain, out.ingress.data(), out.sat.data());
+
+  // the last four samples of word w - 1 of a gain switch take C' with the match in force
+  for (int n = lanes_ - 4; tail_jump_ != 0 && n < lanes_; ++n) {
+    const int slice = n % kSlices;
+    const int gain = std::min(std::max(int(s.gain[slice]) + tail_jump_, 0), 1023);
+    bool flagged = false;
+    out.ingress[n] = int16_t(ingress_sample(adc[n], s.offset[slice], gain, &flagged));
+    out.sat_count += int(flagged) - int(out.sat[n]);
+    out.sat[n] = flagged;
+  }
+  tail_jump_ = 0;
   ffe_.step(out.ingress.data(), s.coef, out.y.data());
 
   int16_t E[16];

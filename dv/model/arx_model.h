@@ -3,6 +3,7 @@
 
 #include <cstddef>
 #include <cstdint>
+#include <memory>
 #include <vector>
 
 namespace arx {
@@ -267,6 +268,11 @@ class Model {
   void commit(const Settings& s);
   void set_sequencer_enable(bool enable) { sequencer_enable_ = enable; }
   void step(const int8_t* adc, Word& out);
+  // The word stepped last is word w - 1 of a gain write or step whose common gain moves by jump
+  // (C' - C). It is stepped again with its lanes LANES - 4 to LANES - 1 corrected with C', and out
+  // takes its tentative results. finished() and delivered() then hold the two words before it
+  // again, as the new tail changes them. Call before the step of word w, after its set().
+  void gain_switch(int jump, Word& out);
   bool has_finished() const { return words_ > 1; }
   const Word& finished() const { return finished_; }
   bool has_delivered() const { return words_ > 2 && shape_.lanes() == lanes_; }
@@ -303,6 +309,9 @@ class Model {
   std::vector<uint8_t> sat_older_;
   std::vector<int16_t> ingress_older_;
   long words_ = 0;
+  int tail_jump_ = 0;
+  std::vector<int8_t> adc_last_;
+  std::shared_ptr<Model> before_last_;
 };
 
 // timing detector over the current word, lane LANES-1 taken from the previous word

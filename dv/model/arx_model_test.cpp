@@ -717,6 +717,43 @@ void test_model() {
   expect(word.y[lanes - 1], 20, "new main tap");
 }
 
+// every lane of the first word with the new targets has its main-tap sample corrected with C'
+void test_model_gain_switch() {
+  const int lanes = 72;
+  arx::Model model(lanes);
+  std::mt19937 rng(8);
+  std::vector<std::vector<int8_t>> adc(5, std::vector<int8_t>(lanes));
+  for (auto& word : adc)
+    for (auto& sample : word) sample = int8_t(int(rng() % 121) - 60);
+  arx::Word word;
+  for (int w = 0; w < 3; ++w) model.step(adc[w].data(), word);
+
+  arx::Settings half = arx::Settings::defaults(lanes);
+  for (auto& gain : half.gain) gain = 256;
+  model.set(half);
+  model.gain_switch(-256, word);
+  for (int n = 0; n < lanes; ++n) {
+    const int gain = n >= lanes - 4 ? 256 : 512;
+    expect(word.ingress[n], arx::ingress_sample(adc[2][n], 0, gain, nullptr), "tail ingress", n);
+    if (n >= 4) expect(word.y[n], adc[2][n - 4], "word before the switch", n);
+  }
+
+  model.step(adc[3].data(), word);
+  for (int n = 0; n < lanes; ++n) {
+    const int source = n < 4 ? adc[2][lanes + n - 4] : adc[3][n - 4];
+    expect(word.y[n], arx::ingress_sample(source, 0, 256, nullptr), "main tap with C'", n);
+  }
+  const arx::Word& before = model.finished();
+  for (int n = lanes - 4; n < lanes; ++n)
+    expect(before.ingress[n], arx::ingress_sample(adc[2][n], 0, 256, nullptr),
+           "finished tail ingress", n);
+
+  // no switch leaves the tail with C
+  model.step(adc[4].data(), word);
+  for (int n = 0; n < 4; ++n)
+    expect(word.y[n], arx::ingress_sample(adc[3][lanes + n - 4], 0, 256, nullptr),
+           "main tap after the switch", n);
+}
 
 // lowest-cost paths by enumeration
 struct Enumeration {
@@ -1381,6 +1418,7 @@ int main() {
   test_ted();
   test_retime();
   test_model();
+  test_model_gain_switch();
   test_model_retime();
   test_slope();
   test_slope_edges();
