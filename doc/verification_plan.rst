@@ -1275,8 +1275,8 @@ no delivered error.
      - Four gain writes on the flat channel at 30 dB, 1,260 cycles apart from 2,000 cycles after
        data valid, each of ``FACTOR`` 512 when C' and the scaled targets stay in range and 128
        otherwise, with the background step off. Every write must be accepted with
-       ``ST_GAIN.COMMON`` at C', and no delivered symbol from 64 words before the step to 256 after
-       it may be wrong.
+       ``ST_GAIN.COMMON`` at C', no delivered symbol from 64 words before the step to 256 after
+       it may be wrong, and the model replay must stay exact across each step.
    * - rails_optical_half
      - 119
      - The rail check of rails_optical at an analog gain of 0.5.

@@ -379,6 +379,21 @@ void Link::read_gain_state(size_t index, int which, std::function<void()> then) 
 // 36 ingress gains moves more than half way to C' - C. Every other move in the watch is kept.
 void Link::watch_gain(const Observed& seen, int stage) {
   gain_step_now_ = false;
+  step_jump_now_ = 0;
+
+  // A background step moves every slice by C' - C at one edge, and a calibration update at the
+  // same edge moves a few slices further.
+  if (gain_watch_ < 0 && stage > kStageCalibration) {
+    int jump = 0;
+    int same = 0;
+    for (int s = 0; s < 36 && same < 18; ++s) {
+      jump = int(seen.gain[s]) - int(gain_seen_last_[s]);
+      same = 0;
+      for (int t = 0; t < 36; ++t) same += int(seen.gain[t]) - int(gain_seen_last_[t]) == jump;
+    }
+    if (same >= 18 && std::abs(jump) > kMatchStep) step_jump_now_ = jump;
+  }
+  std::copy(seen.gain, seen.gain + 36, gain_seen_last_);
   if (gain_writes_.empty()) return;
   if (gain_started_ == 0 && !gain_queued_ && gain_writes_[0].calibration && bring_up_done_ &&
       stage == kStageCalibration && queue_.empty() && apb_ == Apb::kIdle && !in_reset_window())
@@ -416,7 +431,7 @@ void Link::watch_gain(const Observed& seen, int stage) {
         entry.step_worst = std::max(entry.step_worst, std::abs(off));
       }
       gain_step_now_ = true;
-      gain_jump_now_ = jump;
+      step_jump_now_ = jump;
       for (int n = 0; n < 4; ++n) gain_levels_[n] = int16_t(scaled(held_.level[n], entry.factor));
     } else if (moved != 0.0) {
       if (moved > entry.largest_rise) entry.largest_rise = moved;

@@ -995,9 +995,9 @@ void Link::replay(const Observed& seen) {
     fail("the ADC word of this cycle is missing from the testbench ring");
     return;
   }
-  // the word before the step took C' in its last four lanes
-  if (gain_step_now_ && word(cycle_ - 1).index == cycle_ - 1) {
-    model_->gain_switch(gain_jump_now_, word(cycle_ - 1).model);
+  // the word before a gain write or background step took C' in its last four lanes
+  if (step_jump_now_ != 0 && word(cycle_ - 1).index == cycle_ - 1) {
+    model_->gain_switch(step_jump_now_, word(cycle_ - 1).model);
     if (model_->has_finished()) word(cycle_ - 2).model = model_->finished();
 #if ARX_DETECTOR
     if (model_->has_delivered()) word(cycle_ - 3).model = model_->delivered();

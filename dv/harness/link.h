@@ -1065,7 +1065,8 @@ class Link {
   bool gain_queued_ = false;
   long long gain_watch_ = -1;
   bool gain_step_now_ = false;
-  int gain_jump_now_ = 0;
+  int step_jump_now_ = 0;
+  uint16_t gain_seen_last_[36] = {};
   long long gain_commit_seen_ = -10;
   int16_t gain_levels_[4] = {};
   uint16_t gain_last_[36] = {};
