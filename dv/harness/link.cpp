@@ -185,12 +185,13 @@ bool Link::setup(std::string* error) {
   else if (options_.rails_check && (!kTical || !kObserveIngress))
     missing = "the ingress output is computed from ingress_offset and ingress_gain, which this "
               "build does not observe";
-  else if ((options_.gain_write.set || options_.gain_refused.set) &&
+  else if ((options_.gain_write.set || options_.gain_refused.set || options_.gain_series.set) &&
            (!kTical || !kObserveIngress || !kObserveAdapt))
     missing = "a gain write is followed at ingress_gain and at the adaptation observation points, "
               "which this build does not observe";
-  else if (options_.gain_write.set && options_.gain_refused.set)
-    missing = "--gain-write and --gain-refused each place their own writes";
+  else if (int(options_.gain_write.set) + int(options_.gain_refused.set) +
+               int(options_.gain_series.set) > 1)
+    missing = "--gain-write, --gain-refused and --gain-series each place their own writes";
   else if (options_.check_model && kAdapt && !kObserveAdapt)
     missing = "commits cannot be replayed to the model without the adaptation observation points";
   else if (options_.check_model && kTical && !kObserveIngress)
@@ -849,6 +850,7 @@ void Link::observe() {
       if (wrong && (error_words_.empty() || error_words_.back() != data_word.index) &&
           error_words_.size() < 4096)
         error_words_.push_back(data_word.index);
+      if (wrong && error_lanes_.size() < 4096) error_lanes_.push_back({data_word.index, lane});
       if (!counted) continue;
       ++counters_.symbols;
       ++counters_.grade_symbols[grade];
@@ -997,6 +999,14 @@ void Link::replay(const Observed& seen) {
   if (info.index != cycle_) {
     fail("the ADC word of this cycle is missing from the testbench ring");
     return;
+  }
+  // the word before a gain write or background step took C' in its last four lanes
+  if (step_jump_now_ != 0 && word(cycle_ - 1).index == cycle_ - 1) {
+    model_->gain_switch(step_jump_now_, word(cycle_ - 1).model);
+    if (model_->has_finished()) word(cycle_ - 2).model = model_->finished();
+#if ARX_DETECTOR
+    if (model_->has_delivered()) word(cycle_ - 3).model = model_->delivered();
+#endif
   }
   model_->step(info.adc.data(), info.model);
   if (model_->has_finished()) word(cycle_ - 1).model = model_->finished();
