@@ -38,6 +38,36 @@ Targets and tests
 
    * - item
      - reason and state
+   * - frequency hold shortly after data valid
+     - ``cdr_hold_burst_minus`` and ``cdr_hold_burst_plus`` fail in the small build. With
+       ``SEQ_MIN1.ADAPT_MIN`` 128 and ``DET_MIN`` 8, a saturation burst and a single-level run of
+       10,000 or 12,000 words started 400 cycles after data valid move the phase 0.31 and 0.18 UI,
+       with a gap in ``m_rx_valid`` and symbol errors after the run. The hold advances the phase by
+       the mean of the frequency accumulator restarted when adaptation settles, and that mean is
+       short in the first thousands of cycles of data valid. A mean of each tracking word's phase
+       advance was tried and left errors in both cases (0.44 and 0.13 UI), so it was not taken. With
+       the reset stage settings the same runs pass (0.047 UI), and a 10,000-word run 500 cycles after
+       data valid drifts 0.016 to 0.047 UI in the small build. No case covers the large build, where
+       such a run has been seen to drift 0.106 UI.
+   * - synthesis and layout of the present RTL
+     - The register file (link release and interrupt reset), the sequencer (restart gate), the
+       adaptation's main-tap feed, the ingress and the calibration (gain of the last four lanes at a
+       gain write) have changed since the revisions named in the README's synthesis and layout
+       tables, and the bounds between pclk and rx_clk are new. Neither ``make synth`` nor the
+       layouts of those units have been run on the present RTL, so those bounds are not yet shown
+       to be met.
+   * - two pclk resets close together
+     - A second ``presetn`` pulse while the pclk end still waits for the link-down acknowledge of
+       the first to fall can act on that acknowledge, so the link is up while the rx_clk end still
+       aligns, and the first requests after it can complete with PSLVERR. This was found by reading
+       the register file, and no test covers it.
+   * - frequency-lock limit at a commit
+     - ``arx_cdr`` forms its frequency-lock limit from ``FLOCK_THR`` and ``FLOCK_WIN`` in force, so
+       it changes at N + 1, while the interface specification gives N for every field of the
+       ``CDR`` set (Commit edges). This was found by reading the clock loop, and no test covers it.
+   * - ``CAL_CTRL.WINDOW`` 3 in the small build
+     - In one small-build run with this window the first lock did not come within 60,000 cycles.
+       The cause has not been examined, and ``plock_timeout_relock`` runs with the reset window.
    * - 200G jitter on the strong-postcursor channel
      - ``make jitter BUILD=200g`` with ``--channel postcursor --snr 19.0`` gives an SER ratio of 2.42
        against the required 2 with the reset weights (revision 25453a6). The other weight sets tried
