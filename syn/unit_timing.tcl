@@ -77,7 +77,9 @@ foreach unit [lsort -unique [concat [dict keys $cells] [dict keys $units]]] {
     continue
   }
   lassign [dict get $units $unit] count failing worst worst_pin
-  set path [find_timing_paths -path_delay max -to $worst_pin -group_path_count 1]
+  # a pin reached from both clocks has a worst path in each path group, the clock and the bound
+  set path [lindex [find_timing_paths -path_delay max -to $worst_pin -group_path_count 1 \
+                      -sort_by_slack] 0]
   set start [get_full_name [get_property $path startpoint]]
   puts $report [join [list $unit [dict get $cells $unit] $count $failing [format %.1f $worst] \
                         $start [get_full_name $worst_pin]] "\t"]
