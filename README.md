@@ -99,6 +99,8 @@ measurements, SER, Reliability grades and Continuous integration).
 | u_tical (arx_tical) | 177,858 | +1,236 | `make synth` |
 
 Every row comes from one run of `make synth` on revision 5e249d8, whose RTL is that of the release.
+The register file, sequencer, ingress, calibration and top have changed since, and the crossings
+between pclk and rx_clk are now bounded, and neither has been synthesized yet (known issues).
 `make synth` checks setup only, and times every
 repeated block alone against its timing model at the top. The slack of a unit is the worse of its
 paths at the top and inside its repeated blocks. `u_ffe` counts its 16 lane groups and its word
@@ -135,7 +137,8 @@ flags (known issues).
 | arx_mlse | `LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1` | 34,254 | 4,438.6 | +713.0 | +54.4 | +1,516.6 | +23.2 | every net, 0 | 45d2275, RTL before the clip flags | `make pnr-arx_mlse` |
 
 Every unit has passed its own target and `make pnr-check`, up to three units at a time and not in
-one `make pnr` call (known issues). The equalizer is laid out through its lane group and its word
+one `make pnr` call (known issues). `arx_csr`, `arx_seq`, `arx_ingress` and `arx_tical_slice` have
+changed since their rows and have not been laid out again (known issues). The equalizer is laid out through its lane group and its word
 module, and the calibration through its repeated slice, its common logic and its skew estimator,
 which together hold all of their logic.
 
