@@ -447,13 +447,29 @@ the factor ``CAL_SCALE.FACTOR`` in force (F, LSB 1/256) and the common gain C in
    C' = (C x F + 128) >> 8
    t' = (t x F + 128) >>> 8      for each of the four level targets t of adaptation
 
-The ingress applies C' to every slice from one word on, and that word is the first that the slicer
-and the detector take with the targets t'. The taps and rho are unchanged, because the equalizer is
-linear and rho is a ratio, and every loop gain and threshold that is bound to the amplitude follows
-the outer target. No symbol is therefore decided against targets of the other gain, and the write
-makes no gap, loss or duplicate. The adaptation and calibration windows that hold words of both gains
-are discarded and counted in ``ST_DISCARDS``. ``ST_GAIN.COMMON`` reads C, and the slice gains read
-through ``IND_DATA`` follow it.
+Let w be the first word that the slicer and the detector take with the targets t'. Every lane of w
+has the sample at its main tap corrected with C'. Equalizer output lane n takes its main tap from
+ingress sample n - 4, which for n < 4 is lane ``LANES`` + n - 4 of word w - 1, so the ingress applies
+C' from sample ``LANES`` - 4 of word w - 1 on, four samples before the first sample of w:
+
+* lanes 0 to ``LANES`` - 5 of word w - 1, and every sample before them, are corrected with C;
+* lanes ``LANES`` - 4 to ``LANES`` - 1 of word w - 1 are corrected with C'. Each takes the gain of
+  its slice (slices 32 to 35, as ``LANES`` is a multiple of 36) formed with C' in place of C,
+  min(max(C' + m, 0), 1023), where m is the slice's match, the slice gain less C, in force for
+  word w - 1, and the offset in force for word w - 1;
+* every lane of word w and of the words after it is corrected with C' and the slice gains formed
+  from it.
+
+Word w - 1 and word w here are ingress words, which are the ADC words of the same index. Taps other
+than the main tap of lanes 0 to 14 of word w still reach samples of word w - 1 corrected with C, and
+the precursor taps of lanes ``LANES`` - 4 to ``LANES`` - 1 of word w - 1 reach samples corrected with
+C'. The taps and rho are unchanged, because the equalizer is linear and rho is a ratio, and every
+loop gain and threshold that is bound to the amplitude follows the outer target. No symbol is
+therefore decided against targets of the other gain, and the write makes no gap, loss or duplicate.
+The adaptation windows that hold words from both sides of word w and the calibration windows that
+hold samples of both gains, which is every calibration window that holds word w - 1, are discarded
+and counted in ``ST_DISCARDS``. ``ST_GAIN.COMMON`` reads C, and the slice gains read through
+``IND_DATA`` follow it.
 
 A gain write is refused, changes nothing and sets ``ST_LINK.GAIN_REFUSED`` when any of these holds:
 
@@ -470,10 +486,10 @@ runs ADC calibration again and sets C from the peak target.
 
 The block also lowers the gain by itself when the signal grows after ADC calibration, so that a
 rise of the amplitude or of the noise does not clip at the ingress. This background gain step is a
-gain write with the fixed factor 208/256 (0.8125), taken through the same path and at one word, with
-no error, gap or slip. It is decided from the step peak of every calibration window, which is the
+gain write with the fixed factor 208/256 (0.8125), taken through the same path and with the same
+switch of C and t' as above, with no error, gap or slip. It is decided from the step peak of every calibration window, which is the
 largest ingress output magnitude of the window over the words with at most half of their samples
-saturated. A window that holds words of both gains is not counted. The rule, with the fields of
+saturated. A window that holds samples of both gains is not counted. The rule, with the fields of
 ``CAL_SCALE``, is:
 
 * a window whose step peak is at or above ``STEP_LIMIT`` adds one to a count of windows over the

@@ -55,7 +55,11 @@ In the formulas below, ``sat_w(v)`` clamps v to the range of a w-bit two's compl
 Ingress
 -------
 
-Lane n of the ingress uses offset o and gain g of slice n mod 36. For an ADC sample x:
+Lane n of the ingress uses offset o and gain g of slice n mod 36, except that the last four lanes,
+``LANES`` - 4 to ``LANES`` - 1 (slices 32 to 35, as ``LANES`` is a multiple of 36), take g from
+``gain_tail``, the tail gains of arx_tical, in place of ``gain``. The tail gains equal the gains of
+slices 32 to 35 in every cycle but one, the cycle before a gain write reaches the slice gains, where
+they already carry the new common gain (`Gain write`_). For an ADC sample x:
 
 .. code-block:: text
 
@@ -84,7 +88,8 @@ before data valid. The rows below are for an ADC word that the ingress samples a
      - the ADC word x and ``s_valid``
    * - output
      - edge k + 1
-     - ``m_data``, ``m_sat`` and ``m_valid``, computed with the offset and gain presented at edge k + 1
+     - ``m_data``, ``m_sat`` and ``m_valid``, computed with the offset, gain and tail gains presented
+       at edge k + 1
    * - count
      - edge k + 2
      - ``m_sat_count`` of the word
@@ -1937,37 +1942,57 @@ table is ready.
      - ``m_gain_apply`` is high with C' on ``m_gain_common``, when the values are in range and the
        table stage will be ready in cycle k + 2.
    * - edge k + 1
-     - The calibration registers the strobe into its copy per group of slices.
+     - The calibration registers the strobe into its copy per group of slices. The tail gains of
+       slices 32 to 35 become min(max(C' + m_s, 0), 1023), with m_s the match that the slice holds
+       after this edge, while the slice gains keep C.
+   * - cycle k + 1
+     - The ingress corrects lanes ``LANES`` - 4 to ``LANES`` - 1 of the ADC word of edge k + 1
+       (word w - 1) with the tail gains, so with C', and its other lanes with the slice gains of C.
    * - edge k + 2
-     - Every slice gain becomes min(max(C' + m_s, 0), 1023) and C becomes C'. The targets load T'.
+     - Every slice gain becomes min(max(C' + m_s, 0), 1023) and C becomes C', and the tail gains
+       take the gains of slices 32 to 35 again. The targets load T'. The ingress output register
+       takes word w - 1.
    * - cycle k + 2
-     - ``m_commit`` is high and carries T', the taps and rho.
+     - ``m_commit`` is high and carries T', the taps and rho. The ingress corrects every lane of the
+       ADC word of edge k + 2 (word w, the first word of the commit's new version) with the slice
+       gains of C'.
    * - edge k + 3
-     - The table stage and the equalizer take the commit. The ingress output register takes the
-       first word corrected with C', which the equalizer samples at edge k + 4 with the new
-       version.
+     - The table stage and the equalizer take the commit. The ingress output register takes word w,
+       the first word of which every lane is corrected with C', which the equalizer samples at edge
+       k + 4 with the new version. Its lanes 0 to 3 take their main tap from lanes ``LANES`` - 4
+       to ``LANES`` - 1 of word w - 1, which the equalizer sampled at edge k + 3, so every lane of
+       the first word with T' has its main-tap sample corrected with C'.
    * - edge k + 6
      - The slicer takes the first word with T'. The write is in progress until this edge, and a
        pulse from cycle k + 6 on can start the next write.
    * - edge k + 9
      - Adaptation makes the update of the first sample of a C' word.
 
-The pipeline distance from the ingress gain input to the word that the commit's version marks is
-one edge, the ingress output register. The slice gains therefore change one edge before the commit
-edge, and the commit is presented two cycles after the strobe, which the checker ``arx_gain_sva``
-asserts (``apply_to_commit``). The products need k >= 3. A commit taken before the pulse delays the
-strobe until its drain of 64 edges ends, so the write's commit is presented in cycle 64 at the
-latest, and the slicer takes the first word with T' three edges after the commit edge.
+The pipeline distance from the ingress gain input to the word that the commit's version marks is one
+edge, the ingress output register. The slice gains therefore change one edge before the commit edge,
+and the commit is presented two cycles after the strobe, which the checker ``arx_gain_sva`` asserts
+(``apply_to_commit``). The tail gains change one edge earlier again, because equalizer output lane n
+takes its main tap from ingress sample n - 4, which for n < 4 is lane ``LANES`` + n - 4 of the word
+before. Counted from the first sample of word w, the first word with the new version, the first
+ingress sample corrected with C' is sample -4, lane ``LANES`` - 4 of word w - 1. A tail gain is
+formed like the slice gain, from C' and the match of the same slice in force for word w - 1, so a
+calibration update that changes the matches at edge k + 2 reaches word w but not the four samples of
+word w - 1. The offsets are not scaled and follow their word. The products need k >= 3. A commit
+taken before the pulse delays the strobe until its drain of 64 edges ends, so the write's commit is
+presented in cycle 64 at the latest, and the slicer takes the first word with T' three edges after
+the commit edge.
 
-A window that holds words of both gains is discarded and counted. The calibration sees the first
-word corrected with C' on ``s_data`` in cycle k + 3, so the window in progress in cycle k + 4 is
-discarded unless it started in that cycle. Its discard still moves the bin edge E, as a discard for
-an empty bin does. Adaptation takes the first sample of a C' word at edge k + 9, and a window that
-has taken samples before it and goes on past it is discarded. Its working set is reloaded from the
-kept set, which holds T'. A window that ends before edge k + 9 holds only words of the old gain,
-sliced with the old targets, and is judged as usual. A written C wins over the estimate of a window
-whose apply follows the strobe, so the apply carries C'. C then holds (``gain_hold``) until the
-next ADC calibration sets it from the peak target or the next write or background step scales it.
+A window that holds samples of both gains is discarded and counted. The calibration sees word w - 1,
+which holds samples of both gains, on ``s_data`` in cycle k + 2 and takes its per-slice word
+statistics into the window sums in cycle k + 3, so the window in progress in cycle k + 3 is
+discarded. When that window ends in cycle k + 3, the next window starts with word w and is kept. Its
+discard still moves the bin edge E, as a discard for an empty bin does. Adaptation takes the first
+sample of a C' word at edge k + 9, and a window that has taken samples before it and goes on past it
+is discarded. Its working set is reloaded from the kept set, which holds T'. A window that ends
+before edge k + 9 holds only words of the old gain, sliced with the old targets, and is judged as
+usual. A written C wins over the estimate of a window whose apply follows the strobe, so the apply
+carries C'. C then holds (``gain_hold``) until the next ADC calibration sets it from the peak target
+or the next write or background step scales it.
 
 Background gain step
 ~~~~~~~~~~~~~~~~~~~~
@@ -1983,7 +2008,7 @@ rise of 1.3 in amplitude.
 The calibration sends a step peak Ps with a one-cycle ``m_step_peak_valid`` after every window. Ps is
 the window peak without the words that have more than half of their samples saturated
 (``s_sat_count`` above LANES/2), because a saturation burst at the ADC is not a rise of the
-amplitude. A window that holds words of both gains sends nothing. The unit counts the windows in a
+amplitude. A window that holds samples of both gains sends nothing. The unit counts the windows in a
 row with Ps at or above ``cfg_step_limit``. A window with Ps below ``cfg_step_limit`` -
 ``cfg_step_hysteresis`` restarts the count, and a window between the two leaves it as it is. A step
 is started by the window that brings the count to ``cfg_step_windows`` or beyond, when at least
@@ -2366,8 +2391,9 @@ Update timing
 When cycle k is the last cycle of a window, the per-slice sums are captured at edge k + 1, A and Pk
 at edge k + 2, the magnitude errors and the product C (T - Pk) at edge k + 3, the clamped steps, r
 and the next common gain at edge k + 4, and the offsets, matches, gains, C, E and ``m_mag`` change at
-edge k + 5. The ingress applies the offset and gain present in a cycle to the whole word, so an
-update falls between two words and causes no gap, loss or duplicate.
+edge k + 5. The ingress applies the offset and gain present in a cycle to the whole word (the tail
+gains equal the slice gains outside a gain write), so an update falls between two words and causes no
+gap, loss or duplicate.
 
 Offset and gain have settled after four windows in a row in which every slice had abs(do) and
 abs(dm), taken before the clamp, no larger than the settling limit ``cfg_settle_step`` x C/512, and,
@@ -2500,6 +2526,11 @@ the same names. Window sums, estimates and snapshots are datapath registers with
    * - ``m_offset``, ``m_gain``
      - 10 x 36 each
      - ingress corrections of slice s in bits [10s+9:10s]
+   * - ``m_gain_tail``
+     - 10 x 4
+     - gains of ingress lanes ``LANES`` - 4 + i, slice 32 + i, in bits [10i+9:10i]: the gain of
+       slice 32 + i, but in the cycle after ``gain_apply``, where it is min(max(C' + m, 0), 1023)
+       with C' the ``gain_common`` of the strobe and m the slice's match in that cycle
    * - ``m_skew_trim``
      - 6 x 36
      - skew trims
@@ -2764,6 +2795,10 @@ They are part of the specification.
      - clock-loop frequency accumulator
    * - ``ingress_offset``, ``ingress_gain``
      - offsets and gains in force at the ingress (36 x 10 bits each)
+   * - ``ingress_gain_tail``
+     - gains in force at ingress lanes ``LANES`` - 4 to ``LANES`` - 1 (4 x 10 bits, lane
+       ``LANES`` - 4 + i in bits [10i+9:10i]), which differ from ``ingress_gain`` of slices 32 to 35
+       only for the word before the first word of a gain write
    * - ``adapt_commit``
      - accepted commit, high for one cycle
    * - ``adapt_coef``, ``adapt_level``, ``adapt_rho``
