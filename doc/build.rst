@@ -1393,12 +1393,13 @@ logarithm of the lane count, so at 8 lanes it has three of the seven levels of t
      - ``LANES 8``
      - about 85,000 cells at 72 lanes, from the 144-lane synthesis
    * - ``arx_tical_slice``, ``arx_tical_common`` and ``arx_tical_skew`` in place of ``arx_tical``
-     - ``PER_SLICE 2 PER_LOG 1``, ``LANES 72 PER_LOG 1``, and whole
+     - ``PER_SLICE 2 PER_LOG 1 TAIL 1``, ``LANES 72 PER_LOG 1``, and whole
      - the calibration has 36 slices, so 36 lanes is its smallest size, and there it has 179,831
        cells (``make synth-unit UNIT=arx_tical UNIT_LANES=36``, revision 85b92c1), past what one
        router holds in this machine's memory. Its repeated slice, its common logic and its skew
        estimator, which has no size parameter, are laid out at their sizes in the small build in
-       its place
+       its place. The slice is laid out with the tail gain of slices 32 to 35 (``TAIL 1``), which
+       the other 32 slices lack, so its layout holds the logic of every slice
    * - ``arx_ffe_group`` and ``arx_ffe_word`` in place of ``arx_ffe``
      - ``GROUP_LANES 3``, and ``LANES 72 GROUP_LANES 9``
      - ``arx_ffe`` at its smallest legal size (15 lanes, because the previous word's tail is 15

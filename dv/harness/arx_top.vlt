@@ -10,6 +10,7 @@ public_flat_rd -module "arx_top" -var "seq_state"
 public_flat_rd -module "arx_top" -var "cdr_freq"
 public_flat_rd -module "arx_top" -var "ingress_offset"
 public_flat_rd -module "arx_top" -var "ingress_gain"
+public_flat_rd -module "arx_top" -var "ingress_gain_tail"
 public_flat_rd -module "arx_top" -var "table_version"
 public_flat_rd -module "arx_top" -var "adapt_commit"
 public_flat_rd -module "arx_top" -var "adapt_coef"

@@ -18,10 +18,13 @@ constexpr int kSampleW = 8;
 constexpr int kOffsetW = 10;
 constexpr int kGainW = 10;
 constexpr int kCountW = 9;
+// the last lanes take their gains from gain_tail, lane kLanes - kTail + i from entry i
+constexpr int kTail = 4;
 
 struct Corrections {
   std::array<int16_t, arx::kSlices> offset{};
   std::array<uint16_t, arx::kSlices> gain{};
+  std::array<uint16_t, kTail> tail{};
   int serial = 0;
 };
 
@@ -42,7 +45,9 @@ int main(int argc, char** argv) {
   std::vector<Corrections> presented(cycles + 2);
   Corrections current;
   current.gain.fill(512);
+  current.tail.fill(512);
   int serial = 0;
+  int tail_leads = 0;
   for (int t = 0; t < cycles + 2; ++t) {
     if (t > 0 && random.chance(t % 1000 < 100 ? 1.0 : 1.0 / 40)) {
       const int mode = random.range(0, 2);
@@ -53,6 +58,14 @@ int main(int argc, char** argv) {
       }
       current.serial = ++serial;
     }
+    // the tail gains are the gains of their slices, but now and then, as in the cycle before a gain
+    // write reaches the slices, one cycle with gains of their own
+    const bool lead = random.chance(1.0 / 20);
+    for (int i = 0; i < kTail; ++i) {
+      const uint16_t own = current.gain[(kLanes - kTail + i) % arx::kSlices];
+      current.tail[i] = lead ? uint16_t(random.range(0, 1023)) : own;
+    }
+    tail_leads += lead;
     presented[t] = current;
   }
 
@@ -84,6 +97,7 @@ int main(int argc, char** argv) {
       bench::put(dut->offset, s, kOffsetW, presented[t].offset[s]);
       bench::put(dut->gain, s, kGainW, presented[t].gain[s]);
     }
+    for (int i = 0; i < kTail; ++i) bench::put(dut->gain_tail, i, kGainW, presented[t].tail[i]);
     dut->clk = 1;
     dut->eval();
 
@@ -95,6 +109,13 @@ int main(int argc, char** argv) {
       const Corrections& c = presented[t];
       counts[w] = arx::ingress_word(kLanes, words[w].data(), c.offset.data(), c.gain.data(),
                                     expected.data(), flags.data());
+      for (int n = kLanes - kTail; n < kLanes; ++n) {
+        bool flagged = false;
+        expected[n] = int16_t(arx::ingress_sample(words[w][n], c.offset[n % arx::kSlices],
+                                                  c.tail[n - (kLanes - kTail)], &flagged));
+        counts[w] += int(flagged) - int(flags[n]);
+        flags[n] = flagged;
+      }
       for (int n = 0; n < kLanes; ++n) {
         const int seen = bench::to_signed(bench::get(dut->m_data, n, kSampleW), kSampleW);
         if (seen != expected[n]) report.fail(t, "m_data", n, expected[n], seen);
@@ -125,11 +146,12 @@ int main(int argc, char** argv) {
   report.require(resets >= 2, "two resets in traffic");
   report.require(clamped > 0, "a clamp without a rail input");
   report.require(serial > 10, "ten correction changes");
+  report.require(tail_leads > 10, "ten cycles with tail gains of their own");
   std::printf(
       "PASS arx_ingress lanes=%d seed=%u cycles=%d words=%d valid_words=%d counts=%d flagged=%d "
-      "clamped=%d changes=%d changed_words=%d resets=%d\n",
+      "clamped=%d changes=%d changed_words=%d tail_leads=%d resets=%d\n",
       kLanes, options.seed, cycles, words_checked, valid_words, counts_checked, flagged, clamped, serial,
-      changed_words, resets);
+      changed_words, tail_leads, resets);
   dut->final();
   return 0;
 }

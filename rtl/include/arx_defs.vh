@@ -7,6 +7,9 @@
 `define ARX_TAPS 16
 `define ARX_PRE_TAPS 4
 `define ARX_MAIN_TAP 4
+// ingress lanes whose samples are the main taps of the first lanes of the next equalized word, which
+// a gain write corrects with the new common gain one word early
+`define ARX_TAIL_LANES `ARX_MAIN_TAP
 
 // equalizer latency in rx_clk cycles
 `define ARX_FFE_LATENCY 2

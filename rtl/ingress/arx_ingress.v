@@ -9,6 +9,7 @@ module arx_ingress #(
     input  wire                                 s_valid,
     input  wire [`ARX_SLICES*`ARX_OFFSET_W-1:0] offset,
     input  wire [  `ARX_SLICES*`ARX_GAIN_W-1:0] gain,
+    input  wire [`ARX_TAIL_LANES*`ARX_GAIN_W-1:0] gain_tail,
     output wire [      LANES*`ARX_SAMPLE_W-1:0] m_data,
     output wire                                 m_valid,
     output wire [                    LANES-1:0] m_sat,
@@ -16,6 +17,8 @@ module arx_ingress #(
 );
 
   localparam integer SHIFTED_W = `ARX_OFFSET_W + 1;
+  localparam integer TAIL = `ARX_TAIL_LANES;
+  localparam integer TAIL_FIRST = LANES - TAIL;
   localparam integer PRODUCT_W = SHIFTED_W + `ARX_GAIN_W + 1;
   localparam integer ROUND_SHIFT = `ARX_OFFSET_FRAC + `ARX_GAIN_FRAC;
   localparam integer ROUNDED_W = PRODUCT_W - ROUND_SHIFT;
@@ -53,13 +56,24 @@ module arx_ingress #(
   end
 
   // offset, gain, round and saturate
+  //
+  // The last TAIL lanes are the main-tap samples of the first lanes of the next equalized word, and
+  // they take the tail gains, which lead the slice gains by one edge at a gain write. With LANES a
+  // multiple of the 36 slices, as in arx_top, they are the lanes of slices 32 to 35.
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       localparam integer SLICE = lane % `ARX_SLICES;
+      localparam integer TAIL_INDEX = lane - TAIL_FIRST;
 
       wire [`ARX_SAMPLE_W-1:0] sample = sample_reg[lane*`ARX_SAMPLE_W+:`ARX_SAMPLE_W];
       wire [`ARX_OFFSET_W-1:0] lane_offset = offset[SLICE*`ARX_OFFSET_W+:`ARX_OFFSET_W];
-      wire [`ARX_GAIN_W-1:0] lane_gain = gain[SLICE*`ARX_GAIN_W+:`ARX_GAIN_W];
+      wire [`ARX_GAIN_W-1:0] lane_gain;
+
+      if (lane >= TAIL_FIRST) begin : g_tail
+        assign lane_gain = gain_tail[TAIL_INDEX*`ARX_GAIN_W+:`ARX_GAIN_W];
+      end else begin : g_slice
+        assign lane_gain = gain[SLICE*`ARX_GAIN_W+:`ARX_GAIN_W];
+      end
 
       wire signed [SHIFTED_W-1:0] scaled = $signed(
           {sample[`ARX_SAMPLE_W-1], sample, {`ARX_OFFSET_FRAC{1'b0}}}

@@ -28,6 +28,9 @@ module arx_tical_sva #(
     input logic [  `ARX_SLICES*`ARX_OFFSET_W-1:0] offset,
     input logic [    `ARX_SLICES*`ARX_GAIN_W-1:0] gain,
     input logic [`ARX_SLICES*(`ARX_GAIN_W-1)-1:0] match,
+    input logic                                   lead,
+    input logic [                `ARX_GAIN_W-1:0] lead_common,
+    input logic [`ARX_TAIL_LANES*`ARX_GAIN_W-1:0] gain_tail,
     input logic [                `ARX_GAIN_W-1:0] common,
     input logic [    `ARX_SLICES*`ARX_TRIM_W-1:0] trim,
     input logic [                            3:0] cfg_window,
@@ -57,6 +60,8 @@ module arx_tical_sva #(
   localparam int TIMER_W = `ARX_TIMER_W;
   localparam int SHIFT_W = `ARX_SHIFT_W;
   localparam logic [5:0] LAST_SLICE = 6'(SLICES - 1);
+  localparam int TAIL = `ARX_TAIL_LANES;
+  localparam int TAIL_FIRST = SLICES - TAIL;
 
   // history kept by the checker so that the formal forms need no $past
   // the two flags start cleared at time zero because they describe the checker, not the design
@@ -69,6 +74,8 @@ module arx_tical_sva #(
   logic                                   prev_apply_reg;
   logic                                   prev_reload_reg;
   logic                                   prev_rescale_reg;
+  logic                                   prev_lead_reg;
+  logic [                `ARX_GAIN_W-1:0] prev_lead_common_reg;
   logic [                `ARX_GAIN_W-1:0] prev_rescale_common_reg;
   logic                                   prev_hold_reg;
   logic                                   prev2_hold_reg;
@@ -101,6 +108,8 @@ module arx_tical_sva #(
     prev_apply_reg    <= apply;
     prev_reload_reg   <= reload;
     prev_rescale_reg  <= rescale;
+    prev_lead_reg     <= lead;
+    prev_lead_common_reg <= lead_common;
     prev_rescale_common_reg <= rescale_common;
     prev_hold_reg     <= gain_hold;
     prev2_hold_reg    <= prev_hold_reg;
@@ -136,6 +145,7 @@ module arx_tical_sva #(
   logic steps_bounded;
   logic done_ok;
   logic gains_formed;
+  logic tails_formed;
   logic common_held;
 
   assign checked = reset_seen_reg && prev_rst_n_reg && !prev_restart_reg && !prev_reload_reg;
@@ -186,6 +196,28 @@ module arx_tical_sva #(
       if (offset_move > STEP_MAX || offset_move < -STEP_MAX) steps_bounded = 1'b0;
       if (match_move > MATCH_STEP_MAX || match_move < -MATCH_STEP_MAX) steps_bounded = 1'b0;
       if ($signed({2'b00, gain_now}) != gain_expected) gains_formed = 1'b0;
+    end
+  end
+
+  // the gains of the last ingress lanes are the gains of their slices, but in the cycle after the
+  // strobe of a gain write, where they carry its common gain with the match of that cycle
+  always_comb begin
+    tails_formed = 1'b1;
+    for (int i = 0; i < TAIL; i++) begin
+      automatic int s = TAIL_FIRST + i;
+      automatic logic [GAIN_W-1:0] tail_now = gain_tail[i*GAIN_W+:GAIN_W];
+      automatic logic [GAIN_W-1:0] gain_now = gain[s*GAIN_W+:GAIN_W];
+      automatic logic signed [MATCH_W-1:0] match_now = match[s*MATCH_W+:MATCH_W];
+      automatic
+      logic signed [GAIN_W+1:0]
+      lead_formed = $signed(
+          {2'b00, prev_lead_common_reg}
+      ) + (GAIN_W + 2)'(match_now);
+      automatic
+      logic signed [GAIN_W+1:0]
+      lead_expected = lead_formed < 0 ? '0 : (lead_formed > GAIN_MAX ? GAIN_MAX : lead_formed);
+      if (prev_lead_reg ? $signed({2'b00, tail_now}) != lead_expected : tail_now != gain_now)
+        tails_formed = 1'b0;
     end
   end
 
@@ -267,6 +299,7 @@ module arx_tical_sva #(
   assert property (@(posedge clk) !checked || !(skew_step && skew_recenter));
   assert property (@(posedge clk) !checked || done_ok);
   assert property (@(posedge clk) !checked || gains_formed);
+  assert property (@(posedge clk) !checked || tails_formed);
   assert property (@(posedge clk) !checked || common_held);
   assert property (@(posedge clk) !reset_seen_reg || settings_in_step);
   assert property (@(posedge clk) !reset_seen_reg || copies_in_step);
@@ -280,7 +313,8 @@ module arx_tical_sva #(
   assert property (@(posedge clk) !checked || !skew_start || !skew_walk);
   assert property (@(posedge clk) !checked || step_after_judging);
   assert property (@(posedge clk)
-      !started_reg || prev_rst_n_reg || (trim == '0 && !cal_done && gain == {SLICES{`ARX_GAIN_RST}}));
+      !started_reg || prev_rst_n_reg || (trim == '0 && !cal_done && gain == {SLICES{`ARX_GAIN_RST}} &&
+      gain_tail == {TAIL{`ARX_GAIN_RST}}));
 `else
   // concurrent forms
   discarded_windows_hold :
@@ -302,6 +336,10 @@ module arx_tical_sva #(
   // every slice gain is its match on top of the common gain, saturated to the ingress format
   gain_is_common_plus_match :
   assert property (@(posedge clk) checked |-> gains_formed);
+
+  // the tail gains take a written common gain one edge before the slice gains
+  tail_gain_leads_by_one_edge :
+  assert property (@(posedge clk) checked |-> tails_formed);
 
   common_gain_held :
   assert property (@(posedge clk) checked |-> common_held);
@@ -358,7 +396,7 @@ module arx_tical_sva #(
   reset_values :
   assert property (@(posedge clk) started_reg && !prev_rst_n_reg |->
       trim == '0 && !cal_done && offset == '0 && gain == {SLICES{`ARX_GAIN_RST}} &&
-      match == '0 && common == `ARX_GAIN_RST);
+      gain_tail == {TAIL{`ARX_GAIN_RST}} && match == '0 && common == `ARX_GAIN_RST);
 
   corrections_known :
   assert property (@(posedge clk) reset_seen_reg |-> !$isunknown(
@@ -367,6 +405,8 @@ module arx_tical_sva #(
       offset
   ) && !$isunknown(
       gain
+  ) && !$isunknown(
+      gain_tail
   ) && !$isunknown(
       cal_done
   ) && !$isunknown(
@@ -404,6 +444,9 @@ bind arx_tical arx_tical_sva #(
     .offset            (m_offset),
     .gain              (m_gain),
     .match             (match),
+    .lead              (gain_apply),
+    .lead_common       (gain_common),
+    .gain_tail         (m_gain_tail),
     .common            (m_common),
     .trim              (m_skew_trim),
     .cfg_window        (cfg_window),

@@ -29,6 +29,7 @@ module arx_tical #(
     input  wire [                             1:0] cfg_freeze,
     output wire [   `ARX_SLICES*`ARX_OFFSET_W-1:0] m_offset,
     output wire [     `ARX_SLICES*`ARX_GAIN_W-1:0] m_gain,
+    output wire [ `ARX_TAIL_LANES*`ARX_GAIN_W-1:0] m_gain_tail,
     output wire [     `ARX_SLICES*`ARX_TRIM_W-1:0] m_skew_trim,
     output wire                                    m_cal_done,
     output wire [                  `ARX_MAG_W-1:0] m_mag,
@@ -50,6 +51,10 @@ module arx_tical #(
   localparam integer GROUP_SIZE = SLICES / GROUPS;
   localparam integer WORD_W = SAMPLE_W + PER_LOG + 2;
   localparam integer TOTAL_W = WORD_W + 25;
+  localparam integer TAIL = `ARX_TAIL_LANES;
+  localparam integer TAIL_FIRST = SLICES - TAIL;
+
+  wire [SLICES*GAIN_W-1:0] gain_tail;
 
   wire [SLICES-1:0] sparse;
   wire [SLICES-1:0] quiet;
@@ -142,6 +147,7 @@ module arx_tical #(
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
       for (slice = 0; slice < GROUP_SIZE; slice = slice + 1) begin : g_slice
         localparam integer INDEX = group * GROUP_SIZE + slice;
+        localparam integer IS_TAIL = INDEX >= TAIL_FIRST ? 1 : 0;
 
         wire [PER_SLICE*SAMPLE_W-1:0] samples;
 
@@ -153,7 +159,8 @@ module arx_tical #(
 
         arx_tical_slice #(
             .PER_SLICE(PER_SLICE),
-            .PER_LOG  (PER_LOG)
+            .PER_LOG  (PER_LOG),
+            .TAIL     (IS_TAIL)
         ) u_slice (
             .clk            (clk),
             .rst_n          (rst_n),
@@ -171,17 +178,27 @@ module arx_tical #(
             .s_total        (total_copy[group*TOTAL_W+:TOTAL_W]),
             .common_gain    (common_copy[group*GAIN_W+:GAIN_W]),
             .recentre       (recentre_copy[group*2+:2]),
+            .lead           (IS_TAIL != 0 && gain_apply),
+            .lead_common    (IS_TAIL != 0 ? gain_common : {GAIN_W{1'b0}}),
             .m_sparse       (sparse[INDEX]),
             .m_quiet        (quiet[INDEX]),
             .m_word_abs     (word_abs[INDEX*WORD_W+:WORD_W]),
             .m_word_peak    (word_peak[INDEX*SAMPLE_W+:SAMPLE_W]),
             .m_match        (match[INDEX*MATCH_W+:MATCH_W]),
             .m_offset       (m_offset[INDEX*`ARX_OFFSET_W+:`ARX_OFFSET_W]),
-            .m_gain         (m_gain[INDEX*`ARX_GAIN_W+:`ARX_GAIN_W])
+            .m_gain         (m_gain[INDEX*`ARX_GAIN_W+:`ARX_GAIN_W]),
+            .m_gain_tail    (gain_tail[INDEX*GAIN_W+:GAIN_W])
         );
       end
     end
   endgenerate
+
+  // gains of the last ingress lanes, slices TAIL_FIRST to SLICES - 1; the other slices' tail outputs
+  // are their gains and stay unused
+  wire unused_ok;
+
+  assign m_gain_tail = gain_tail[TAIL_FIRST*GAIN_W+:TAIL*GAIN_W];
+  assign unused_ok = &{1'b0, gain_tail[TAIL_FIRST*GAIN_W-1:0]};
 
   // skew trims
   wire skew_step;

@@ -135,20 +135,20 @@ module arx_tical_common #(
     end
   end
 
-  // a gain write reaches the slice gains two edges after its strobe, and the first word it corrects
-  // enters the window sums two edges later again, so the window in progress then holds both gains
-  // unless it has just started
-  reg [3:0] rescale_pipe_reg;
+  // a gain write reaches the tail gains one edge after its strobe, so the word whose last lanes they
+  // correct holds both gains and enters the window sums two edges later again, and the window in
+  // progress then holds both gains; the next word is corrected with the new gain alone
+  reg [2:0] rescale_pipe_reg;
   reg mixed_reg;
 
-  wire mixed_now = rescale_pipe_reg[3] && !first_reg;
+  wire mixed_now = rescale_pipe_reg[2];
   wire mixed = mixed_reg || mixed_now;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rescale_pipe_reg <= 4'd0;
+      rescale_pipe_reg <= 3'd0;
     end else begin
-      rescale_pipe_reg <= {rescale_pipe_reg[2:0], gain_apply};
+      rescale_pipe_reg <= {rescale_pipe_reg[1:0], gain_apply};
     end
   end
 

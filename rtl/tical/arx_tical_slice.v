@@ -2,7 +2,8 @@
 
 module arx_tical_slice #(
     parameter integer PER_SLICE = 4,
-    parameter integer PER_LOG   = 2
+    parameter integer PER_LOG   = 2,
+    parameter integer TAIL      = 0
 ) (
     input  wire                               clk,
     input  wire                               rst_n,
@@ -20,13 +21,16 @@ module arx_tical_slice #(
     input  wire [ `ARX_SAMPLE_W+PER_LOG+26:0] s_total,
     input  wire [            `ARX_GAIN_W-1:0] common_gain,
     input  wire [                        1:0] recentre,
+    input  wire                               lead,
+    input  wire [            `ARX_GAIN_W-1:0] lead_common,
     output wire                               m_sparse,
     output wire                               m_quiet,
     output wire [  `ARX_SAMPLE_W+PER_LOG+1:0] m_word_abs,
     output wire [          `ARX_SAMPLE_W-1:0] m_word_peak,
     output wire [            `ARX_GAIN_W-2:0] m_match,
     output wire [          `ARX_OFFSET_W-1:0] m_offset,
-    output wire [            `ARX_GAIN_W-1:0] m_gain
+    output wire [            `ARX_GAIN_W-1:0] m_gain,
+    output wire [            `ARX_GAIN_W-1:0] m_gain_tail
 );
 
   localparam integer SAMPLE_W = `ARX_SAMPLE_W;
@@ -244,6 +248,43 @@ module arx_tical_slice #(
       gain_reg <= gain_limited;
     end
   end
+
+  // Tail gain of a slice whose lane in the last ingress lanes is the main tap of an equalized lane of
+  // the next word. It is the slice gain, but at the strobe of a gain write, one edge before the
+  // slice gain takes the new common gain, it takes that gain with the match the slice holds after the
+  // same edge, so the first word with the scaled targets has every main tap corrected with it.
+  generate
+    if (TAIL != 0) begin : g_tail
+      reg [GAIN_W-1:0] tail_reg;
+
+      wire signed [GAIN_W+1:0] lead_sum = $signed(
+          {2'b00, lead_common}
+      ) + $signed(
+          {{3{match_used[MATCH_W-1]}}, match_used}
+      );
+      wire [GAIN_W-1:0] lead_limited =
+          lead_sum[GAIN_W+1] ? {GAIN_W{1'b0}} : (lead_sum[GAIN_W] ? GAIN_MAX : lead_sum[GAIN_W-1:0]);
+
+      always @(posedge clk) begin
+        if (!rst_n || reload) begin
+          tail_reg <= `ARX_GAIN_RST;
+        end else if (lead) begin
+          tail_reg <= lead_limited;
+        end else if (apply || rescale) begin
+          tail_reg <= gain_limited;
+        end
+      end
+
+      assign m_gain_tail = tail_reg;
+    end else begin : g_no_tail
+      // the lead strobe and its common gain reach only the tail slices
+      wire unused_ok;
+
+      assign unused_ok = &{1'b0, lead, lead_common};
+
+      assign m_gain_tail = gain_reg;
+    end
+  endgenerate
 
   assign m_sparse    = sparse_next;
   assign m_quiet     = quiet_reg;

@@ -172,6 +172,8 @@ module arx_top #(
   // calibration outputs
   wire [`ARX_SLICES*`ARX_OFFSET_W-1:0] ingress_offset;
   wire [`ARX_SLICES*`ARX_GAIN_W-1:0] ingress_gain;
+  // gains of the last ingress lanes, which take a written common gain one word before the others
+  wire [`ARX_TAIL_LANES*`ARX_GAIN_W-1:0] ingress_gain_tail;
 
   // adaptation outputs
   wire [`ARX_TAPS*`ARX_COEF_W-1:0] adapt_coef;
@@ -307,6 +309,7 @@ module arx_top #(
       .s_valid    (pipe_valid),
       .offset     (ingress_offset),
       .gain       (ingress_gain),
+      .gain_tail  (ingress_gain_tail),
       .m_data     (ingress_data),
       .m_valid    (ingress_valid),
       .m_sat      (ingress_sat),
@@ -627,6 +630,7 @@ module arx_top #(
       .cfg_freeze           (cfg_cal_freeze),
       .m_offset             (ingress_offset),
       .m_gain               (ingress_gain),
+      .m_gain_tail          (ingress_gain_tail),
       .m_skew_trim          (m_skew_trim),
       .m_cal_done           (tical_cal_done),
       .m_mag                (tical_mag),
