@@ -56,6 +56,11 @@ Targets and tests
        tables, and the bounds between pclk and rx_clk are new. Neither ``make synth`` nor the
        layouts of those units have been run on the present RTL, so those bounds are not yet shown
        to be met.
+   * - model of the tail gains at a gain write
+     - The bit-exact model forms the gain of the last four ingress lanes of the word before a gain
+       switch from the slice gain and the change of the common gain, while the RTL adds C' and the
+       slice's match, as the interface specification states. The two differ only when that slice gain
+       is limited at 0 or 1023, which no test reaches.
    * - two pclk resets close together
      - A second ``presetn`` pulse while the pclk end still waits for the link-down acknowledge of
        the first to fall can act on that acknowledge, so the link is up while the rx_clk end still
