@@ -1517,16 +1517,17 @@ The rows below are the latest run of each unit of ``make pnr``, each made with `
 PNR_THREADS=2`` (``PNR_THREADS=4`` for ``arx_cdr``) on the 8-core host, up to four flow runs side by
 side beside CI runs and the whole-block synthesis, and each checked by ``syn/pnr/check_layout.py``
 as ``make pnr-check`` runs it. The revision column gives the RTL and flow settings of each row. The
-RTL of every unit in the table but ``arx_mlse`` is that of the release: ``git diff -w`` between a
+RTL of every unit in the table but ``arx_seq`` and ``arx_mlse`` is that of the release: ``git diff -w`` between a
 row's revision and the release is empty for the unit's own files, and the shared include file has
 changed since the earlier rows only in definitions that those units do not use. The units were not
 run in one ``make pnr`` call, because the host's memory holds two large routers beside other work
 but not sixteen.
 
-The rows of ``arx_seq`` (revision 9b8cb11) and of ``arx_csr``, ``arx_tical_common``,
+The row of ``arx_seq`` is of revision 3161d89, whose sequencer leaves ADC calibration only after
+the restart cycle, run beside a CI run. The rows of ``arx_csr``, ``arx_tical_common``,
 ``arx_tical_skew``, ``arx_adapt`` and ``arx_retime`` (revision 5e249d8) were run on the release
 RTL, up to three flow runs at once beside ``make synth``, the gate-level netlist and CI runs. The
-rows of ``arx_seq``, ``arx_csr``, ``arx_tical_common``, ``arx_tical_skew`` and ``arx_retime`` repeat,
+rows of ``arx_csr``, ``arx_tical_common``, ``arx_tical_skew`` and ``arx_retime`` repeat,
 figure for figure, runs of the same RTL on a revision that is not in this history, and the row of
 ``arx_adapt`` is of the window count of taken samples that revision 5e249d8 added. The layout of ``arx_mlse`` on the release RTL was
 started twice and both runs were stopped in detailed routing by the host's out-of-memory killer, at
@@ -1557,16 +1558,16 @@ includes them.
      - revision
    * - ``arx_seq``
      - whole
-     - 5,113
-     - 627.0
-     - +832.5
-     - +21.0
-     - +1,246.5
-     - +47.1
-     - 5,344, 0, 0
+     - 5,085
+     - 622.9
+     - +740.1
+     - +38.5
+     - +1,214.8
+     - +52.1
+     - 5,316, 0, 0
      - 16 min
      - 2.0 GB
-     - 9b8cb11
+     - 3161d89
    * - ``arx_decode``
      - whole
      - 2,104

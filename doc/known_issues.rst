@@ -53,9 +53,9 @@ Targets and tests
      - The register file (link release and interrupt reset), the sequencer (restart gate), the
        adaptation's main-tap feed, the ingress and the calibration (gain of the last four lanes at a
        gain write) have changed since the revisions named in the README's synthesis and layout
-       tables, and the bounds between pclk and rx_clk are new. Neither ``make synth`` nor the
-       layouts of those units have been run on the present RTL, so those bounds are not yet shown
-       to be met.
+       tables, and the bounds between pclk and rx_clk are new. ``make synth`` has not been run on
+       the present RTL, and of those units only ``arx_seq`` has been laid out again (README), so the
+       bounds are not yet shown to be met.
    * - model of the tail gains at a gain write
      - The bit-exact model forms the gain of the last four ingress lanes of the word before a gain
        switch from the slice gain and the change of the common gain, while the RTL adds C' and the

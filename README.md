@@ -114,12 +114,12 @@ the figures of earlier runs.
 The table gives the layout of the small build, unit by unit. A unit is laid out whole (72 lanes)
 unless the size column says otherwise. Slack is in ps at the slow (WC) and fast (BC) corners, with
 2,711 ps on `clk`. The revision column gives the RTL and flow settings of each row. The RTL of every
-unit in the table is that of the release, except `arx_mlse`, whose row is of the RTL before the clip
-flags (known issues).
+unit in the table is that of the release, except `arx_seq`, whose row is of the present RTL, and
+`arx_mlse`, whose row is of the RTL before the clip flags (known issues).
 
 | unit | size | cells | area, um2 | setup WC | hold WC | setup BC | hold BC | routed, DRC | revision | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
-| arx_seq | whole | 5,113 | 627.0 | +832.5 | +21.0 | +1,246.5 | +47.1 | every net, 0 | 9b8cb11 | `make pnr-arx_seq` |
+| arx_seq | whole | 5,085 | 622.9 | +740.1 | +38.5 | +1,214.8 | +52.1 | every net, 0 | 3161d89 | `make pnr-arx_seq` |
 | arx_decode | whole | 2,104 | 282.3 | +1,762.6 | +9.6 | +1,939.4 | +68.4 | every net, 0 | fb03068, corner step of 60fa3a2 | `make pnr-arx_decode` |
 | arx_ingress | `LANES 4` | 4,772 | 541.1 | +762.4 | +42.9 | +1,503.7 | +49.9 | every net, 0 | dd572d0 | `make pnr-arx_ingress` |
 | arx_slicer | `LANES 8` | 8,588 | 995.7 | +1,073.5 | +38.1 | +1,617.1 | +43.9 | every net, 0 | dd572d0 | `make pnr-arx_slicer` |
@@ -137,8 +137,8 @@ flags (known issues).
 | arx_mlse | `LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1` | 34,254 | 4,438.6 | +713.0 | +54.4 | +1,516.6 | +23.2 | every net, 0 | 45d2275, RTL before the clip flags | `make pnr-arx_mlse` |
 
 Every unit has passed its own target and `make pnr-check`, up to three units at a time and not in
-one `make pnr` call (known issues). `arx_csr`, `arx_seq`, `arx_ingress` and `arx_tical_slice` have
-changed since their rows and have not been laid out again (known issues). The equalizer is laid out through its lane group and its word
+one `make pnr` call (known issues). `arx_csr`, `arx_ingress` and `arx_tical_slice` have changed since
+their rows and have not been laid out again (known issues). The equalizer is laid out through its lane group and its word
 module, and the calibration through its repeated slice, its common logic and its skew estimator,
 which together hold all of their logic.
 
