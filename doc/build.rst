@@ -374,7 +374,13 @@ handshake leaves such a path about two rx_clk cycles less the delay of its own t
 from pclk to rx_clk is bounded by one rx_clk period of data path, and every path from rx_clk to pclk
 (snapshots, indirect data, events and synchronizer inputs) by one pclk period. Hold is not checked
 across the domains, because the handshake and not a clock edge keeps the data stable at the receiving
-register. ``make synth-unit`` and ``make synth`` set ``ARX_UNBUFFERED_RESET``, which makes
+register.
+
+``make synth`` of the large build on revision 633eb27, whose RTL is that of the release with these
+bounds, timed every crossing: the worst path from pclk to rx_clk, from the command payload register
+of ``arx_csr_apb`` to the gain register of ``arx_retime``, has +1,284.4 ps of slack against the bound
+of 2,711 ps. The same run gives 3,151,118 cells and a worst setup slack of +448 ps, with the same
+reset nets over the slew and capacitance limits as earlier runs. ``make synth-unit`` and ``make synth`` set ``ARX_UNBUFFERED_RESET``, which makes
 the reset ports and the paths from the reset synchronizer registers false paths. The reset nets are
 not buffered before placement, so a synthesis-only run times the data pins and leaves the reset
 network to the placed design.

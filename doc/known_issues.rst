@@ -39,7 +39,8 @@ Targets and tests
    * - item
      - reason and state
    * - frequency hold shortly after data valid
-     - ``cdr_hold_burst_minus`` and ``cdr_hold_burst_plus`` fail in the small build. With
+     - ``cdr_hold_burst_minus`` and ``cdr_hold_burst_plus`` fail in the small build, and
+       ``cdr_hold_burst_plus`` in the large build too. With
        ``SEQ_MIN1.ADAPT_MIN`` 128 and ``DET_MIN`` 8, a saturation burst and a single-level run of
        10,000 or 12,000 words started 400 cycles after data valid move the phase 0.31 and 0.18 UI,
        with a gap in ``m_rx_valid`` and symbol errors after the run. The hold advances the phase by
@@ -53,9 +54,9 @@ Targets and tests
      - The register file (link release and interrupt reset), the sequencer (restart gate), the
        adaptation's main-tap feed, the ingress and the calibration (gain of the last four lanes at a
        gain write) have changed since the revisions named in the README's synthesis and layout
-       tables, and the bounds between pclk and rx_clk are new. ``make synth`` has not been run on
-       the present RTL, and of those units only ``arx_seq`` has been laid out again (README), so the
-       bounds are not yet shown to be met.
+       tables. ``make synth`` has timed the new bounds between pclk and rx_clk only on revision
+       633eb27, whose RTL is that before these changes (build document, Synthesis), and of those
+       units only ``arx_seq`` has been laid out again (README).
    * - model of the tail gains at a gain write
      - The bit-exact model forms the gain of the last four ingress lanes of the word before a gain
        switch from the slice gain and the change of the common gain, while the RTL adds C' and the
