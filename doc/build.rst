@@ -1523,14 +1523,15 @@ The rows below are the latest run of each unit of ``make pnr``, each made with `
 PNR_THREADS=2`` (``PNR_THREADS=4`` for ``arx_cdr``) on the 8-core host, up to four flow runs side by
 side beside CI runs and the whole-block synthesis, and each checked by ``syn/pnr/check_layout.py``
 as ``make pnr-check`` runs it. The revision column gives the RTL and flow settings of each row. The
-RTL of every unit in the table but ``arx_seq`` and ``arx_mlse`` is that of the release: ``git diff -w`` between a
+RTL of every unit in the table but ``arx_seq``, ``arx_ingress``, ``arx_tical_slice`` and ``arx_mlse`` is that of the release: ``git diff -w`` between a
 row's revision and the release is empty for the unit's own files, and the shared include file has
 changed since the earlier rows only in definitions that those units do not use. The units were not
 run in one ``make pnr`` call, because the host's memory holds two large routers beside other work
 but not sixteen.
 
-The row of ``arx_seq`` is of revision 3161d89, whose sequencer leaves ADC calibration only after
-the restart cycle, run beside a CI run. The rows of ``arx_csr``, ``arx_tical_common``,
+The rows of ``arx_seq``, ``arx_ingress`` and ``arx_tical_slice`` are of revision 3161d89, whose
+sequencer leaves ADC calibration only after the restart cycle and whose last four ingress lanes take
+the tail gains, run beside a CI run. The rows of ``arx_csr``, ``arx_tical_common``,
 ``arx_tical_skew``, ``arx_adapt`` and ``arx_retime`` (revision 5e249d8) were run on the release
 RTL, up to three flow runs at once beside ``make synth``, the gate-level netlist and CI runs. The
 rows of ``arx_csr``, ``arx_tical_common``, ``arx_tical_skew`` and ``arx_retime`` repeat,
@@ -1588,16 +1589,16 @@ includes them.
      - fb03068, corner step of 60fa3a2
    * - ``arx_ingress``
      - ``LANES 4``
-     - 4,772
-     - 541.1
-     - +762.4
-     - +42.9
-     - +1,503.7
-     - +49.9
-     - 4,880, 0, 0
-     - 11 min
-     - 5.1 GB
-     - dd572d0
+     - 4,775
+     - 541.7
+     - +775.2
+     - +46.7
+     - +1,505.2
+     - +49.5
+     - 4,883, 0, 0
+     - 16 min
+     - 3.2 GB
+     - 3161d89
    * - ``arx_slicer``
      - ``LANES 8``
      - 8,588
@@ -1683,17 +1684,17 @@ includes them.
      - 6.4 GB
      - 5e249d8
    * - ``arx_tical_slice``
-     - ``PER_SLICE 2 PER_LOG 1``
-     - 3,510
-     - 449.5
-     - +968.3
-     - +17.2
-     - +1,293.6
-     - +51.4
-     - 3,612, 0, 0
-     - 6 min
-     - 1.8 GB
-     - 8b4a86e
+     - ``PER_SLICE 2 PER_LOG 1 TAIL 1``
+     - 3,531
+     - 447.6
+     - +952.2
+     - +18.3
+     - +1,296.9
+     - +51.2
+     - 3,641, 0, 0
+     - 12 min
+     - 3.1 GB
+     - 3161d89
    * - ``arx_tical_common``
      - ``LANES 72 PER_LOG 1``
      - 11,569

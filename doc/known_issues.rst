@@ -56,7 +56,8 @@ Targets and tests
        gain write) have changed since the revisions named in the README's synthesis and layout
        tables. ``make synth`` has timed the new bounds between pclk and rx_clk only on revision
        633eb27, whose RTL is that before these changes (build document, Synthesis), and of those
-       units only ``arx_seq`` has been laid out again (README).
+       units ``arx_seq``, ``arx_ingress`` and ``arx_tical_slice`` have been laid out again and
+       ``arx_csr`` has not (README).
    * - model of the tail gains at a gain write
      - The bit-exact model forms the gain of the last four ingress lanes of the word before a gain
        switch from the slice gain and the change of the common gain, while the RTL adds C' and the

@@ -114,14 +114,14 @@ the figures of earlier runs.
 The table gives the layout of the small build, unit by unit. A unit is laid out whole (72 lanes)
 unless the size column says otherwise. Slack is in ps at the slow (WC) and fast (BC) corners, with
 2,711 ps on `clk`. The revision column gives the RTL and flow settings of each row. The RTL of every
-unit in the table is that of the release, except `arx_seq`, whose row is of the present RTL, and
+unit in the table is that of the release, except `arx_seq`, `arx_ingress` and `arx_tical_slice`, whose rows are of the present RTL, and
 `arx_mlse`, whose row is of the RTL before the clip flags (known issues).
 
 | unit | size | cells | area, um2 | setup WC | hold WC | setup BC | hold BC | routed, DRC | revision | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
 | arx_seq | whole | 5,085 | 622.9 | +740.1 | +38.5 | +1,214.8 | +52.1 | every net, 0 | 3161d89 | `make pnr-arx_seq` |
 | arx_decode | whole | 2,104 | 282.3 | +1,762.6 | +9.6 | +1,939.4 | +68.4 | every net, 0 | fb03068, corner step of 60fa3a2 | `make pnr-arx_decode` |
-| arx_ingress | `LANES 4` | 4,772 | 541.1 | +762.4 | +42.9 | +1,503.7 | +49.9 | every net, 0 | dd572d0 | `make pnr-arx_ingress` |
+| arx_ingress | `LANES 4` | 4,775 | 541.7 | +775.2 | +46.7 | +1,505.2 | +49.5 | every net, 0 | 3161d89 | `make pnr-arx_ingress` |
 | arx_slicer | `LANES 8` | 8,588 | 995.7 | +1,073.5 | +38.1 | +1,617.1 | +43.9 | every net, 0 | dd572d0 | `make pnr-arx_slicer` |
 | arx_table | whole | 9,854 | 1,306.8 | +1,056.7 | +60.4 | +1,908.3 | +55.7 | every net, 0 | 94be129 | `make pnr-arx_table` |
 | arx_mon | whole | 14,496 | 3,180.9 | +1,203.3 | +46.8 | +1,813.8 | +17.3 | every net, 0 | 3fd2891 | `make pnr-arx_mon` |
@@ -129,7 +129,7 @@ unit in the table is that of the release, except `arx_seq`, whose row is of the 
 | arx_csr | whole | 18,416 | 2,511.1 | +769.0 | +13.3 | +1,149.6 | +28.9 | every net, 0 | 5e249d8 | `make pnr-arx_csr` |
 | arx_cdr | whole | 28,895 | 3,429.4 | +185.6 | +44.3 | +1,239.1 | +44.3 | every net, 0 | 15ddeaa | `make pnr-arx_cdr` |
 | arx_retime | `LANES 8` | 22,459 | 2,882.3 | +880.2 | +28.7 | +1,586.1 | +22.4 | every net, 0 | 5e249d8 | `make pnr-arx_retime` |
-| arx_tical_slice | `PER_SLICE 2 PER_LOG 1` | 3,510 | 449.5 | +968.3 | +17.2 | +1,293.6 | +51.4 | every net, 0 | 8b4a86e | `make pnr-arx_tical_slice` |
+| arx_tical_slice | `PER_SLICE 2 PER_LOG 1 TAIL 1` | 3,531 | 447.6 | +952.2 | +18.3 | +1,296.9 | +51.2 | every net, 0 | 3161d89 | `make pnr-arx_tical_slice` |
 | arx_tical_common | `LANES 72 PER_LOG 1` | 11,569 | 1,552.4 | +775.5 | +28.3 | +1,429.8 | +29.2 | every net, 0 | 5e249d8 | `make pnr-arx_tical_common` |
 | arx_tical_skew | whole | 24,934 | 3,719.1 | +1,115.0 | +50.7 | +1,698.4 | +38.9 | every net, 0 | 5e249d8 | `make pnr-arx_tical_skew` |
 | arx_ffe_group | `GROUP_LANES 3` | 12,976 | 1,841.7 | +1,260.0 | +19.9 | +1,740.7 | +69.2 | every net, 0 | d45b5f9, corner step of 60fa3a2 | `make pnr-arx_ffe_group` |
@@ -137,8 +137,8 @@ unit in the table is that of the release, except `arx_seq`, whose row is of the 
 | arx_mlse | `LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1` | 34,254 | 4,438.6 | +713.0 | +54.4 | +1,516.6 | +23.2 | every net, 0 | 45d2275, RTL before the clip flags | `make pnr-arx_mlse` |
 
 Every unit has passed its own target and `make pnr-check`, up to three units at a time and not in
-one `make pnr` call (known issues). `arx_csr`, `arx_ingress` and `arx_tical_slice` have changed since
-their rows and have not been laid out again (known issues). The equalizer is laid out through its lane group and its word
+one `make pnr` call (known issues). `arx_csr` has changed since its row and has not been laid out again
+(known issues). The equalizer is laid out through its lane group and its word
 module, and the calibration through its repeated slice, its common logic and its skew estimator,
 which together hold all of their logic.
 
