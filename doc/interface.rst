@@ -1226,7 +1226,7 @@ complete with PSLVERR like any other address without a register.
      - 19:16
      - RW
      - 12
-     - time constant of the held frequency, log2 qualified words
+     - span of the measured clock rate that holds the phase, log2 words, 5 or less gives 5
 
 .. list-table:: Sequencer set (set 2)
    :header-rows: 1

@@ -334,7 +334,7 @@ ki the tracking gains when ``track`` is high and the acquisition gains otherwise
    X     = TED << 26
    P     = g (sat_32(X >>> pa) + s sat_32(X >>> pb))
    F'    = sat_28(F + g ((X >>> ia) + s (X >>> ib)) + a D)
-   V     = H >>> n if track is high and g is 0, else F
+   V     = Q if track is high, g is 0 and Q is valid, else F
    A     = R + P + V                              (34 bits, exact)
    i     = A >>> 24
    step  = min(max(i, -L), L)
@@ -342,16 +342,15 @@ ki the tracking gains when ``track`` is high and the acquisition gains otherwise
    code' = (code + step) mod 64
 
 Here a is 1 while ``track`` is low and 0 otherwise, D is the term of the `Frequency detector`_ and
-H >>> n is the long-term mean of F described in `Frequency hold`_. The shifts pa, pb, ia, ib and the
+Q is the measured rate of the recovered clock described in `Frequency hold`_. The shifts pa, pb, ia, ib and the
 sign s of the second term (+1, -1 or 0) fold the gain shifts kp and ki together with the signal
 scale, as described in `Signal scale`_. At the reference scale they reduce to pa = kp + 2 and
 ia = ki + 2 with s = 0, which is the loop of a plain shift. R keeps the fraction of a code
 that the interpolator cannot take, and also any part of a larger step that the slew limit holds
 back, so a step is delayed and never lost. The saturation of R at 128 codes is reached only when the
 demand exceeds the slew limit for a long time. A word with fewer transitions than ``cfg_min_trans``
-gives no detector update. While tracking, such a word advances the phase by the mean of F, so the
-code keeps following the frequency offset through a long single-level run. ``settled`` only
-restarts that mean (`Frequency hold`_).
+gives no detector update. While tracking, such a word advances the phase by the measured rate Q, so
+the code keeps following the frequency offset through a long single-level run (`Frequency hold`_).
 
 The slew limit L is the parameter ``SLEW_LIMIT`` of arx_cdr, which the top sets from ``LANES``. It
 is 4 codes per cycle in the small and large builds and 8 in the 200G build (288 lanes). A code per
@@ -370,8 +369,8 @@ before or after it, are saturated (``s_sat_count``). The detector sum of such a 
 samples and has no relation to the sampling phase. On the strong-postcursor and optical channels a
 burst of a few rail words gives sums large enough to kick the phase by a third of a UI and F by
 0.2 code per cycle, after which the loop slips and does not recover. An overloaded word is therefore
-treated like a word with too few transitions: it moves neither R nor F, advances the phase by the mean
-of F while tracking, counts for no frequency-lock window and lowers ``m_ted_update``. The neighbours
+treated like a word with too few transitions: it moves neither R nor F, advances the phase by Q
+while tracking, counts for no frequency-lock window and lowers ``m_ted_update``. The neighbours
 are included because the equalizer spreads the rail samples into them. A channel that clips in normal
 traffic stays far below the limit (about 13 percent of the samples on the strong-postcursor channel).
 The count of a word arrives ``SAT_LATENCY`` cycles ahead of its registered TED (4 at the top, for the
@@ -393,17 +392,23 @@ the flags of the three words.
    * - F, frequency accumulator (``m_freq``)
      - 28-bit two's complement, code per cycle with 24 fractional bits, saturating at 8 codes
      - 0
-   * - H, hold accumulator
-     - 43-bit two's complement, F scaled by 2^n
+   * - I, phase increment of the last enabled cycle
+     - 34-bit two's complement, as A
+     - not reset
+   * - Y and Z, rise and phase sum of the block being filled
+     - 48-bit and 54-bit two's complement, 2^-24 and 2^-16 code
      - 0
-   * - n, hold shift in use
+   * - Y0 and Z0, rise and phase sum of the last full block
+     - 48-bit and 54-bit two's complement
+     - 0
+   * - k, words of the block being filled
+     - 14-bit unsigned
+     - 0
+   * - b, block size 2^b
      - 4-bit unsigned
-     - 0
-   * - c, count of updates at the hold shift in use
-     - 16-bit unsigned
-     - 0
-   * - settled flag of the previous enabled cycle
-     - 1 bit
+     - 4
+   * - Q, measured rate, and its valid flag
+     - 28-bit two's complement as F, 1 bit
      - 0
 
 .. list-table:: Loop filter control, in order of priority
@@ -412,15 +417,15 @@ the flags of the three words.
    * - condition at the edge
      - effect
    * - ``rst_n`` low
-     - code, R, F, H, n, c and the settled flag are 0, the lock detector is cleared
+     - code, R and F are 0, the lock detector and the rate estimate are cleared
    * - ``restart`` high
-     - R, F, H, n, c and the settled flag are 0, the code holds, the lock detector and the
-       frequency detector's qualifier are cleared
+     - R and F are 0, the code holds, the lock detector, the rate estimate and the frequency
+       detector's qualifier are cleared
    * - ``enable`` low
-     - code, R, F, H, n, c, the settled flag and the window sum of the lock detector hold
+     - code, R, F and the window sum of the lock detector hold, the rate estimate takes the
+       increment of the cycle before if that cycle was enabled
    * - otherwise
-     - code, R, F, H, n and c are updated as above and in `Frequency hold`_, the settled flag takes
-       ``settled``
+     - code, R and F are updated as above, the rate estimate as in `Frequency hold`_
 
 The loop gain per code of phase error is the detector gain Kd times G 2^-kp, where G is the
 reciprocal of the signal scale (`Signal scale`_). Kd grows with the amplitude of the equalized signal,
@@ -463,8 +468,7 @@ its build.
      - frequency-lock threshold on the drift of the code rate, units of 2^-21 code per cycle squared
      - 256 (large), 128 (small)
    * - ``cfg_hold_shift``
-     - time constant of the mean of F, 2^(``cfg_hold_shift``) qualified words, reached after as many
-       qualified words from a restart of the mean
+     - span of the measured rate Q, 2^(``cfg_hold_shift``) words in two blocks, 5 or less gives 32
      - 12
 
 Signal scale
@@ -791,50 +795,59 @@ test. It is combinational from ``s_trans`` and ``cfg_min_trans``.
 Frequency hold
 ~~~~~~~~~~~~~~
 
-F is not a clean measure of the line rate. The integral path also carries the low-frequency part of
-the detector noise, so F wanders around the line rate by about 0.1 ppm rms on the flat channel of
-the small build. Through a run of words without updates the phase would move by the error of F at
-the start of the run times the length of the run, about 0.45 UI rms over 60,000 cycles. Such words
-therefore advance the phase by a long-term mean of F instead.
+A word without a detector update advances the phase by Q, the rate of the recovered clock measured
+over the words before it. F is not a good measure of that rate. The integral path carries the
+low-frequency part of the detector noise, so F wanders around the line rate by several thousandths of
+a code per cycle over tens of words, and after a short adaptation stage F is still far from the
+line rate while the proportional path carries the difference. This is largest in the 200G build,
+whose tracking integral shift is 21. A run of words without updates moves
+the phase by the error of the hold times the length of the run, so a 60,000-cycle run needs an error
+below about 2·10^-4 code per cycle.
 
-The hold accumulator H holds the mean scaled by 2^n, so that the floor of the shift leaves no dead
-band and the update is one three-operand add. The mean is restarted from F whenever ``track`` is low
-and once more in the first enabled cycle in which ``settled`` is high after it was low. From a
-restart, n grows by one after every 2^n qualified words (c counts them) until it reaches
-``cfg_hold_shift``, so the mean covers every qualified word since the restart with roughly equal
-weight until the time constant of 2^``cfg_hold_shift`` words is reached. From then on H is a
-first-order low-pass of F:
+Q is therefore measured on the phase itself. Every enabled cycle adds its phase increment
+I = P + V + carry (the sum of A without R) to the estimate one cycle later. The words are counted in
+blocks of 2^b. For the block being filled the estimate keeps its rise Y, the sum of the increments,
+and its phase sum Z, the sum over its words of the rise before that word, in units of 2^-16 code.
+When a block is full and a full block precedes it, Q is the slope of the phase over the two blocks:
 
 .. code-block:: text
 
-   M  = H >>> n
-   S  = H + F - M
-   H' = F, n' = 0, c' = 0                 at a restart of the mean
-   H' = S << 1, n' = n + 1, c' = 0        g is 1, n < cfg_hold_shift and c = 2^n - 1
-   H' = S, c' = c + 1                     g is 1, n < cfg_hold_shift, otherwise
-   H' = S                                 g is 1 and n >= cfg_hold_shift
-   H' = H                                 g is 0
+   Y  = Y + I,  Z = Z + (Y >>> 8),  k = k + 1      every word taken
+   block full when k = 2^b - 1 at a word taken, with Y' and Z' its values after that word
+   Q' = sat_28((Y0 >>> b) + ((Z' - Z0) >>> (2b - 8)))    if a full block precedes
+   Y0' = Y0 + Y',  Z0' = Z0 + Z' + ((Y0 >>> 8) << b),  b' = b + 1
+                                                    if a full block precedes and b + 1 < cfg_hold_shift
+   Y0' = Y',  Z0' = Z'                              otherwise
+   Y' = 0, Z' = 0, k' = 0                           at every full block
 
-H uses F before the word's own update. Doubling H together with n keeps M, so M never leaves the
-range of F and H cannot overflow. n never falls while ``track`` is high. A change of
-``cfg_hold_shift`` above n lets the mean grow on, and one below n takes effect at the next restart.
-``cfg_hold_shift`` = 0 makes M the F of the last qualified word.
+The first term is the mean increment of the older block, and the second corrects it by the
+difference of the mean phase of the two blocks, so the weight of each increment rises linearly to the
+middle of the two blocks and falls to zero at both ends. The loop's phase error at the ends
+therefore enters Q divided by the 1.5th power of the span rather than by the span. In the
+growth rule the merged block takes the older block's rise into the phase sum of the newer one. From a
+restart the blocks start at 16 words and double at every full block until the two blocks span
+2^``cfg_hold_shift`` words (4,096 at reset), so Q always uses every word since the restart until then,
+and a block of that size moves it on every 2^(``cfg_hold_shift`` - 1) words. A setting of 5 or less
+keeps the 16-word blocks. A change of ``cfg_hold_shift`` above the span lets the blocks grow on, and
+one below it takes effect at the next restart. Q is valid from the end of the second block after a
+restart, and until then a word without an update is advanced by F.
 
-The mean drives the phase only while ``track`` is high and only on words without an update, so
+The estimate runs through acquisition and tracking. While ``track`` is low, every lock window whose
+advance differs from the window before by more than the lock threshold (`Frequency lock`_) clears
+the estimate, which starts again at the next word. The pull-in of acquisition is therefore never in
+Q, and at the rise of ``track``, two quiet windows after the last restart, Q already spans at least
+two lock windows of words that the frequency detector has settled. It is not restarted while
+tracking, and because words held by Q add Q to the phase, a run leaves Q where it was. A phase move
+of x codes while adaptation acquires the taps, the targets and rho shifts Q by about x divided by
+the span while it is inside the two blocks and not at all once it has left them. On the
+strong-postcursor channel, where the sampling point moves by about one UI early in the adaptation
+stage, the moves have left the blocks long before data valid with the reset settings, and with a
+128-cycle adaptation stage on the flat channel the span reaches back into the frequency acquisition
+stage.
+
+The estimate drives the phase only while ``track`` is high and only on words without an update, so
 acquisition, the frequency detector and jitter tracking are unchanged. A run leaves F as it is, and
 the loop resumes with the F it had before the run.
-
-Every phase move that the tracking loop makes goes through F, because the integral path carries
-the whole of a phase step. A move of x codes shifts the mean of F over the words around it by x
-divided by their number, and a first-order mean keeps part of that shift for several time
-constants. On the strong-postcursor channel the sampling point moves by about one UI while
-adaptation acquires the taps, the targets and rho. A mean restarted only at the start of tracking,
-with a fixed time constant of 4,096 words, was therefore still 0.5 to 0.6 ppm off the line rate
-3,000 cycles after data valid (``cal_hold_outer`` and ``cal_hold_inner``, small build, revision
-f6515ae, ``arx_sim --loop-trace``), and the 9,000-cycle single-level runs drifted by 0.41 and 0.33 UI.
-``settled`` is the sequencer's ``adapt_track`` at the top, which rises when adaptation changes to its
-tracking gear, so the mean used from the detector stage on starts after those moves. The growing
-shift gives a usable mean within a few hundred words of the restart.
 
 Sequencer
 ---------

@@ -24,6 +24,6 @@ public_flat_rd -module "arx_top" -var "ingress_sat_count"
 public_flat_rd -module "arx_top" -var "slicer_err_sum"
 public_flat_rd -module "arx_top" -var "scale_outer"
 public_flat_rd -module "arx_top" -var "gain_steps"
-public_flat_rd -module "arx_cdr" -var "hold_acc_reg"
-public_flat_rd -module "arx_cdr" -var "hold_shift_reg"
+public_flat_rd -module "arx_cdr" -var "rate_reg"
+public_flat_rd -module "arx_cdr" -var "rate_valid_reg"
 public_flat_rd -module "arx_cdr" -var "residual_reg"

@@ -696,13 +696,14 @@ void Link::observe() {
 #else
   if (cycle_ >= options_.loop_trace_first && cycle_ <= options_.loop_trace_last) {
     const auto* root = top_->rootp;
-    // the hold accumulator is 43 bits wide
-    const int64_t hold = int64_t(uint64_t(root->arx_top__DOT__u_cdr__DOT__hold_acc_reg) << 21) >> 21;
-    const int shift = int(root->arx_top__DOT__u_cdr__DOT__hold_shift_reg);
+    // the held rate, F until the first estimate
+    const int rate = root->arx_top__DOT__u_cdr__DOT__rate_valid_reg
+                         ? signed_field(root->arx_top__DOT__u_cdr__DOT__rate_reg, 28)
+                         : signed_field(root->arx_top__DOT__cdr_freq, 28);
     printf("loop: cycle %lld seq %d code %d phase %.4f freq %d mean %lld residual %d ted %d "
            "update %d trans %d sat %d err_sum %d outer %d\n",
            cycle_, int(root->arx_top__DOT__seq_state), code, word(cycle_).phase,
-           signed_field(root->arx_top__DOT__cdr_freq, 28), (long long)(hold >> shift),
+           signed_field(root->arx_top__DOT__cdr_freq, 28), (long long)rate,
            int32_t(root->arx_top__DOT__u_cdr__DOT__residual_reg),
            signed_field(root->arx_top__DOT__cdr_ted, 18), int(root->arx_top__DOT__cdr_ted_update),
            int(root->arx_top__DOT__slicer_trans), int(root->arx_top__DOT__ingress_sat_count),

@@ -14,7 +14,6 @@ module arx_cdr #(
     input  wire [                `ARX_COUNT_W-1:0] s_sat_count,
     input  wire                                    enable,
     input  wire                                    track,
-    input  wire                                    settled,
     input  wire                                    restart,
     input  wire [                `ARX_RECIP_W-1:0] s_recip,
     input  wire [                `ARX_SHIFT_W-1:0] cfg_kp_acq,
@@ -66,8 +65,13 @@ module arx_cdr #(
   localparam integer FD_SCALED_W = FD_W + FD_HEAD;
   localparam integer SUM_W = SHIFTED_W + 2;
   localparam integer HOLD_SHIFT_W = `ARX_CDR_HOLD_SHIFT_W;
-  localparam integer HOLD_W = FREQ_W + (1 << HOLD_SHIFT_W) - 1;
-  localparam integer HOLD_COUNT_W = 1 << HOLD_SHIFT_W;
+  localparam integer BLOCK_BASE = 4;
+  localparam integer BLOCK_TOP = (1 << HOLD_SHIFT_W) - 2;
+  localparam integer BLOCK_COUNT_W = BLOCK_TOP;
+  localparam integer RISE_W = ACC_W + BLOCK_TOP;
+  localparam integer LEVEL_DROP = 2 * BLOCK_BASE;
+  localparam integer LEVEL_W = RISE_W - LEVEL_DROP + BLOCK_TOP;
+  localparam integer RATE_SUM_W = LEVEL_W + 1;
   localparam integer COUNT_W = `ARX_COUNT_W;
   localparam integer OVERLOAD_DEPTH = SAT_LATENCY + 1;
   localparam integer SAT_LIMIT = LANES / 2;
@@ -80,13 +84,18 @@ module arx_cdr #(
   reg signed  [      PHASE_W-1:0] residual_next;
   reg signed  [       FREQ_W-1:0] freq_reg;
   reg signed  [       FREQ_W-1:0] freq_next;
-  reg signed  [       HOLD_W-1:0] hold_acc_reg;
-  reg signed  [       HOLD_W-1:0] hold_acc_next;
-  reg         [ HOLD_SHIFT_W-1:0] hold_shift_reg;
-  reg         [ HOLD_SHIFT_W-1:0] hold_shift_next;
-  reg         [ HOLD_COUNT_W-1:0] hold_count_reg;
-  reg         [ HOLD_COUNT_W-1:0] hold_count_next;
-  reg                             settled_reg;
+
+  reg signed  [        ACC_W-1:0] increment_reg;
+  reg                             increment_valid_reg;
+  reg signed  [       RISE_W-1:0] rise_reg;
+  reg signed  [      LEVEL_W-1:0] level_reg;
+  reg signed  [       RISE_W-1:0] rise_last_reg;
+  reg signed  [      LEVEL_W-1:0] level_last_reg;
+  reg         [BLOCK_COUNT_W-1:0] block_count_reg;
+  reg         [ HOLD_SHIFT_W-1:0] block_log_reg;
+  reg                             block_last_valid_reg;
+  reg signed  [       FREQ_W-1:0] rate_reg;
+  reg                             rate_valid_reg;
 
   reg         [FLOCK_TIMER_W-1:0] flock_timer_reg;
   reg signed  [  FLOCK_SUM_W-1:0] flock_acc_reg;
@@ -333,41 +342,9 @@ module arx_cdr #(
       freq_fits ? freq_sum[FREQ_W-1:0]
                 : {freq_sum[SUM_W-1], {(FREQ_W - 1) {~freq_sum[SUM_W-1]}}};
 
-  // long-term mean of F, restarted when tracking starts and again when adaptation settles
-  wire hold_restart = !track || (settled && !settled_reg);
-  wire signed [HOLD_W-1:0] freq_wide = {{(HOLD_W - FREQ_W) {freq_reg[FREQ_W-1]}}, freq_reg};
-  wire signed [HOLD_W-1:0] hold_mean_wide = hold_acc_reg >>> hold_shift_reg;
-  wire signed [FREQ_W-1:0] hold_mean = hold_mean_wide[FREQ_W-1:0];
-  wire signed [HOLD_W-1:0] hold_sum = hold_acc_reg + freq_wide - hold_mean_wide;
-
-  // the shift grows by one after 2^n updates at shift n, so the mean covers every word since the
-  // restart until it reaches its time constant
-  wire [HOLD_COUNT_W-1:0] hold_mask =
-      ({{(HOLD_COUNT_W - 1) {1'b0}}, 1'b1} << hold_shift_reg) - {{(HOLD_COUNT_W - 1) {1'b0}}, 1'b1};
-  wire hold_growing = hold_shift_reg < cfg_hold_shift;
-  wire hold_grow = hold_growing && (hold_count_reg & hold_mask) == hold_mask;
-
-  // words without an update take the mean, because F carries the wander of the integral path and a
-  // long run would integrate the error it had at the start
-  wire signed [FREQ_W-1:0] advance = (update || !track) ? freq_reg : hold_mean;
-
-  always @(*) begin
-    hold_acc_next   = hold_acc_reg;
-    hold_shift_next = hold_shift_reg;
-    hold_count_next = hold_count_reg;
-    if (hold_restart) begin
-      hold_acc_next   = freq_wide;
-      hold_shift_next = {HOLD_SHIFT_W{1'b0}};
-      hold_count_next = {HOLD_COUNT_W{1'b0}};
-    end else if (update && hold_grow) begin
-      hold_acc_next   = hold_sum <<< 1;
-      hold_shift_next = hold_shift_reg + 1'b1;
-      hold_count_next = {HOLD_COUNT_W{1'b0}};
-    end else if (update) begin
-      hold_acc_next   = hold_sum;
-      hold_count_next = hold_growing ? hold_count_reg + 1'b1 : hold_count_reg;
-    end
-  end
+  // words without an update take the rate measured over the last two blocks, because F carries the
+  // wander of the integral path and, after a short adaptation, its distance from the line rate
+  wire signed [FREQ_W-1:0] advance = (update || !track || !rate_valid_reg) ? freq_reg : rate_reg;
 
   // phase accumulator and slew clamp
   wire signed [ACC_W-1:0] acc = $signed(
@@ -391,6 +368,17 @@ module arx_cdr #(
   );
   wire left_fits = (&left[ACC_INT_W-1:PHASE_INT_W-1]) | ~(|left[ACC_INT_W-1:PHASE_INT_W-1]);
 
+  // phase increment of the word, taken by the rate estimate one cycle later
+  wire signed [ACC_W-1:0] increment = $signed(
+      {{2{prop_a[PHASE_W-1]}}, prop_a}
+  ) + $signed(
+      {{2{prop_b[PHASE_W-1]}}, prop_b}
+  ) + $signed(
+      {{(ACC_W - FREQ_W) {advance[FREQ_W-1]}}, advance}
+  ) + $signed(
+      {{(ACC_W - 1) {1'b0}}, carry}
+  );
+
   always @(*) begin
     if (left_fits) begin
       residual_next = {left[PHASE_INT_W-1:0], acc[FRAC-1:0]};
@@ -406,25 +394,19 @@ module arx_cdr #(
       code_reg       <= {CODE_W{1'b0}};
       residual_reg   <= {PHASE_W{1'b0}};
       freq_reg       <= {FREQ_W{1'b0}};
-      hold_acc_reg   <= {HOLD_W{1'b0}};
-      hold_shift_reg <= {HOLD_SHIFT_W{1'b0}};
-      hold_count_reg <= {HOLD_COUNT_W{1'b0}};
-      settled_reg    <= 1'b0;
     end else if (restart) begin
       residual_reg   <= {PHASE_W{1'b0}};
       freq_reg       <= {FREQ_W{1'b0}};
-      hold_acc_reg   <= {HOLD_W{1'b0}};
-      hold_shift_reg <= {HOLD_SHIFT_W{1'b0}};
-      hold_count_reg <= {HOLD_COUNT_W{1'b0}};
-      settled_reg    <= 1'b0;
     end else if (enable) begin
       code_reg       <= code_next;
       residual_reg   <= residual_next;
       freq_reg       <= freq_next;
-      hold_acc_reg   <= hold_acc_next;
-      hold_shift_reg <= hold_shift_next;
-      hold_count_reg <= hold_count_next;
-      settled_reg    <= settled;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (enable) begin
+      increment_reg <= increment;
     end
   end
 
@@ -481,6 +463,88 @@ module arx_cdr #(
       if (flock_delta_ready_reg) begin
         flock_quiet_reg <= flock_quiet;
         flock_lock_reg  <= flock_quiet && flock_quiet_reg;
+      end
+    end
+  end
+
+  // rate of the recovered clock
+  // Blocks of 2^b enabled words each keep the phase rise over the block and the sum of the phase
+  // at its words, 2^-16 code. The rise of the older block and the difference of the two phase sums
+  // give the slope of a fit over both blocks, in which the noise of the end phases has no weight.
+  // b grows from BLOCK_BASE after a restart, so the fit always spans every word since then, until
+  // the two blocks span 2^cfg_hold_shift words.
+  wire block_end = block_count_reg == ({{(BLOCK_COUNT_W - 1) {1'b0}}, 1'b1} << block_log_reg) -
+      {{(BLOCK_COUNT_W - 1) {1'b0}}, 1'b1};
+  wire signed [RISE_W-1:0] increment_wide = {
+    {(RISE_W - ACC_W) {increment_reg[ACC_W-1]}}, increment_reg
+  };
+  wire signed [RISE_W-1:0] rise_sum = rise_reg + increment_wide;
+  wire signed [LEVEL_W-1:0] rise_level = {
+    {(LEVEL_W - RISE_W + LEVEL_DROP) {rise_reg[RISE_W-1]}}, rise_reg[RISE_W-1:LEVEL_DROP]
+  };
+  wire signed [LEVEL_W-1:0] level_sum = level_reg + rise_level;
+  wire signed [LEVEL_W-1:0] last_rise_level = {
+    {(LEVEL_W - RISE_W + LEVEL_DROP) {rise_last_reg[RISE_W-1]}}, rise_last_reg[RISE_W-1:LEVEL_DROP]
+  };
+  wire signed [LEVEL_W-1:0] level_merged = level_last_reg + level_sum +
+      (last_rise_level <<< block_log_reg);
+  wire block_grow = block_last_valid_reg &&
+      {1'b0, block_log_reg} + 1'b1 < {1'b0, cfg_hold_shift};
+
+  wire [HOLD_SHIFT_W:0] level_shift = {block_log_reg, 1'b0} - LEVEL_DROP[HOLD_SHIFT_W:0];
+  wire signed [RATE_SUM_W-1:0] rate_mean = {
+    {(RATE_SUM_W - RISE_W) {rise_last_reg[RISE_W-1]}}, rise_last_reg >>> block_log_reg
+  };
+  wire signed [RATE_SUM_W-1:0] rate_slope = $signed(
+      {level_sum[LEVEL_W-1], level_sum}
+  ) - $signed(
+      {level_last_reg[LEVEL_W-1], level_last_reg}
+  );
+  wire signed [RATE_SUM_W-1:0] rate_sum = rate_mean + (rate_slope >>> level_shift);
+  wire rate_fits = (&rate_sum[RATE_SUM_W-1:FREQ_W-1]) | ~(|rate_sum[RATE_SUM_W-1:FREQ_W-1]);
+  wire signed [FREQ_W-1:0] rate_limited =
+      rate_fits ? rate_sum[FREQ_W-1:0]
+                : {rate_sum[RATE_SUM_W-1], {(FREQ_W - 1) {~rate_sum[RATE_SUM_W-1]}}};
+
+  // while acquiring, a lock window that is not quiet starts the estimate again, so the pull-in
+  // never reaches the held rate
+  wire rate_restart = !track && flock_delta_ready_reg && !flock_quiet;
+
+  always @(posedge clk) begin
+    if (!rst_n || restart || rate_restart) begin
+      increment_valid_reg  <= 1'b0;
+      rise_reg             <= {RISE_W{1'b0}};
+      level_reg            <= {LEVEL_W{1'b0}};
+      rise_last_reg        <= {RISE_W{1'b0}};
+      level_last_reg       <= {LEVEL_W{1'b0}};
+      block_count_reg      <= {BLOCK_COUNT_W{1'b0}};
+      block_log_reg        <= BLOCK_BASE[HOLD_SHIFT_W-1:0];
+      block_last_valid_reg <= 1'b0;
+      rate_reg             <= {FREQ_W{1'b0}};
+      rate_valid_reg       <= 1'b0;
+    end else begin
+      increment_valid_reg <= enable;
+      if (increment_valid_reg && block_end) begin
+        rise_reg             <= {RISE_W{1'b0}};
+        level_reg            <= {LEVEL_W{1'b0}};
+        block_count_reg      <= {BLOCK_COUNT_W{1'b0}};
+        block_last_valid_reg <= 1'b1;
+        if (block_last_valid_reg) begin
+          rate_reg       <= rate_limited;
+          rate_valid_reg <= 1'b1;
+        end
+        if (block_grow) begin
+          rise_last_reg  <= rise_last_reg + rise_sum;
+          level_last_reg <= level_merged;
+          block_log_reg  <= block_log_reg + 1'b1;
+        end else begin
+          rise_last_reg  <= rise_sum;
+          level_last_reg <= level_sum;
+        end
+      end else if (increment_valid_reg) begin
+        rise_reg        <= rise_sum;
+        level_reg       <= level_sum;
+        block_count_reg <= block_count_reg + 1'b1;
       end
     end
   end

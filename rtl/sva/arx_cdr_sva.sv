@@ -1,7 +1,7 @@
 `include "arx_defs.vh"
 
 module arx_cdr_sva #(
-    parameter integer HOLD_W = `ARX_FREQ_W + (1 << `ARX_CDR_HOLD_SHIFT_W) - 1,
+    parameter integer BLOCK_COUNT_W = 14,
     parameter integer SLEW_LIMIT = 4,
     parameter integer STEP_W = 4,
     parameter integer DEMAND_W = 10
@@ -11,8 +11,6 @@ module arx_cdr_sva #(
     input logic                             enable,
     input logic                             restart,
     input logic                             track,
-    input logic                             settled,
-    input logic                             settled_seen,
     input logic                             update,
     input logic [                     18:0] flock_timer,
     input logic [               STEP_W-1:0] flock_step,
@@ -21,8 +19,12 @@ module arx_cdr_sva #(
     input logic [          `ARX_FREQ_W-1:0] freq,
     input logic                             freq_lock,
     input logic [`ARX_CDR_HOLD_SHIFT_W-1:0] cfg_hold_shift,
-    input logic [`ARX_CDR_HOLD_SHIFT_W-1:0] hold_shift,
-    input logic [               HOLD_W-1:0] hold_acc,
+    input logic                             rate_restart,
+    input logic                             block_taken,
+    input logic [`ARX_CDR_HOLD_SHIFT_W-1:0] block_log,
+    input logic [        BLOCK_COUNT_W-1:0] block_count,
+    input logic [          `ARX_FREQ_W-1:0] rate,
+    input logic                             rate_valid,
     input logic [         `ARX_SHIFT_W-1:0] cfg_kp_acq,
     input logic [         `ARX_SHIFT_W-1:0] cfg_ki_acq,
     input logic [         `ARX_SHIFT_W-1:0] cfg_kp_trk,
@@ -42,15 +44,15 @@ module arx_cdr_sva #(
   logic                             prev_enable_reg;
   logic                             prev_restart_reg;
   logic                             prev_track_reg;
-  logic                             prev_settled_reg;
-  logic                             prev_settled_seen_reg;
   logic                             prev_update_reg;
   logic [          `ARX_CODE_W-1:0] prev_code_reg;
   logic [          `ARX_FREQ_W-1:0] prev_freq_reg;
   logic [                     18:0] prev_flock_timer_reg;
   logic [`ARX_CDR_HOLD_SHIFT_W-1:0] prev_cfg_hold_shift_reg;
-  logic [`ARX_CDR_HOLD_SHIFT_W-1:0] prev_hold_shift_reg;
-  logic [               HOLD_W-1:0] prev_hold_acc_reg;
+  logic                             prev_rate_restart_reg;
+  logic                             prev_block_taken_reg;
+  logic [`ARX_CDR_HOLD_SHIFT_W-1:0] prev_block_log_reg;
+  logic [          `ARX_FREQ_W-1:0] prev_rate_reg;
   logic [             DEMAND_W-1:0] prev_demand_reg;
 
   always_ff @(posedge clk) begin
@@ -59,15 +61,15 @@ module arx_cdr_sva #(
     prev_enable_reg         <= enable;
     prev_restart_reg        <= restart;
     prev_track_reg          <= track;
-    prev_settled_reg        <= settled;
-    prev_settled_seen_reg   <= settled_seen;
     prev_update_reg         <= update;
     prev_code_reg           <= code;
     prev_freq_reg           <= freq;
     prev_flock_timer_reg    <= flock_timer;
     prev_cfg_hold_shift_reg <= cfg_hold_shift;
-    prev_hold_shift_reg     <= hold_shift;
-    prev_hold_acc_reg       <= hold_acc;
+    prev_rate_restart_reg   <= rate_restart;
+    prev_block_taken_reg    <= block_taken;
+    prev_block_log_reg      <= block_log;
+    prev_rate_reg           <= rate;
     prev_demand_reg         <= demand;
     if (!rst_n) begin
       reset_seen_reg <= 1'b1;
@@ -87,7 +89,6 @@ module arx_cdr_sva #(
   logic                   step_at_limit;
   logic                   checked;
   logic                   idle_tracking;
-  logic                   mean_restart;
   logic                   flock_still;
   logic                   flock_follows;
 
@@ -101,27 +102,23 @@ module arx_cdr_sva #(
   assign demand_low = $signed(prev_demand_reg) <= -DEMAND_UP;
   assign step_at_limit = !moved || ((!demand_high || step == STEP_UP) &&
       (!demand_low || step == STEP_DOWN));
-  assign mean_restart = prev_enable_reg && !prev_restart_reg &&
-      (!prev_track_reg || (prev_settled_reg && !prev_settled_seen_reg));
-  assign idle_tracking = prev_enable_reg && !prev_restart_reg && prev_track_reg && !prev_update_reg &&
-      !mean_restart;
+  assign idle_tracking = prev_enable_reg && !prev_restart_reg && prev_track_reg && !prev_update_reg;
 
-  // hold accumulator, loaded from F at a restart of the mean, its shift growing from 0 to the setting
-  logic signed [HOLD_W-1:0] prev_freq_wide;
-  logic signed [HOLD_W-1:0] hold_mean;
-  logic                     hold_loaded;
-  logic                     hold_grown;
-  logic                     hold_shift_still;
-  logic                     hold_fits;
+  // rate estimate, cleared at a restart and changed only where a block ends
+  logic rate_cleared;
+  logic rate_still;
+  logic block_log_ok;
+  logic block_count_ok;
+  logic block_log_steps;
 
-  assign prev_freq_wide = HOLD_W'($signed(prev_freq_reg));
-  assign hold_mean = $signed(hold_acc) >>> hold_shift;
-  assign hold_loaded = $signed(hold_acc) == prev_freq_wide && hold_shift == '0;
-  assign hold_grown = prev_enable_reg && prev_update_reg && prev_hold_shift_reg < prev_cfg_hold_shift_reg &&
-      hold_shift == prev_hold_shift_reg + 1'b1;
-  assign hold_shift_still = prev_restart_reg || mean_restart || hold_grown ||
-      hold_shift == prev_hold_shift_reg;
-  assign hold_fits = hold_mean == HOLD_W'($signed(hold_mean[`ARX_FREQ_W-1:0]));
+  assign rate_cleared = !prev_rst_n_reg || prev_restart_reg || prev_rate_restart_reg;
+  assign rate_still = rate_cleared || prev_block_taken_reg || rate == prev_rate_reg;
+  assign block_log_ok = block_log >= 4'd4 && block_log <= 4'd14 &&
+      (!rate_cleared || (block_log == 4'd4 && block_count == '0 && !rate_valid && rate == '0));
+  assign block_count_ok = block_log == 4'd14 || block_count < (BLOCK_COUNT_W'(1) << block_log);
+  assign block_log_steps = rate_cleared || block_log == prev_block_log_reg ||
+      (prev_block_taken_reg && block_log == prev_block_log_reg + 1'b1 &&
+      5'(block_log) < 5'(prev_cfg_hold_shift_reg));
 
   // a word without a detector update leaves the frequency-lock window where it was
   assign flock_still = (prev_enable_reg && prev_update_reg) || prev_restart_reg ||
@@ -140,16 +137,16 @@ module arx_cdr_sva #(
       !checked || prev_enable_reg || prev_restart_reg || freq == prev_freq_reg);
   assert property (@(posedge clk)
       !checked || !prev_restart_reg || (freq == '0 && !freq_lock && code == prev_code_reg &&
-      hold_acc == '0));
+      !rate_valid));
   assert property (@(posedge clk)
-      !started_reg || prev_rst_n_reg || (code == '0 && freq == '0 && !freq_lock && hold_acc == '0));
+      !started_reg || prev_rst_n_reg || (code == '0 && freq == '0 && !freq_lock && !rate_valid));
   assert property (@(posedge clk) !checked || !idle_tracking || freq == prev_freq_reg);
   assert property (@(posedge clk) !checked || flock_still);
   assert property (@(posedge clk) !checked || flock_follows);
-  assert property (@(posedge clk) !checked || !mean_restart || hold_loaded);
-  assert property (@(posedge clk) !checked || !idle_tracking || hold_acc == prev_hold_acc_reg);
-  assert property (@(posedge clk) !checked || hold_shift_still);
-  assert property (@(posedge clk) !checked || hold_fits);
+  assert property (@(posedge clk) !checked || rate_still);
+  assert property (@(posedge clk) !started_reg || !reset_seen_reg || block_log_ok);
+  assert property (@(posedge clk) !checked || block_count_ok);
+  assert property (@(posedge clk) !checked || block_log_steps);
 `else
   // concurrent forms
   slew_limit :
@@ -168,11 +165,11 @@ module arx_cdr_sva #(
   restart_clears :
   assert property (@(posedge clk)
       checked && prev_restart_reg |-> freq == '0 && !freq_lock && code == prev_code_reg &&
-      hold_acc == '0);
+      !rate_valid);
 
   reset_values :
   assert property (@(posedge clk)
-      started_reg && !prev_rst_n_reg |-> code == '0 && freq == '0 && !freq_lock && hold_acc == '0);
+      started_reg && !prev_rst_n_reg |-> code == '0 && freq == '0 && !freq_lock && !rate_valid);
 
   // the frequency detector must stay out of tracking
   tracking_freq_quiet :
@@ -184,19 +181,18 @@ module arx_cdr_sva #(
   flock_advance_steps :
   assert property (@(posedge clk) checked |-> flock_follows);
 
-  // while acquiring and when adaptation settles, the mean starts again from F
-  hold_load :
-  assert property (@(posedge clk) checked && mean_restart |-> hold_loaded);
+  rate_at_block_end :
+  assert property (@(posedge clk) checked |-> rate_still);
 
-  hold_idle_still :
-  assert property (@(posedge clk) checked && idle_tracking |-> hold_acc == prev_hold_acc_reg);
+  rate_blocks_in_range :
+  assert property (@(posedge clk) started_reg && reset_seen_reg |-> block_log_ok);
 
-  hold_shift_held :
-  assert property (@(posedge clk) checked |-> hold_shift_still);
+  rate_block_count :
+  assert property (@(posedge clk) checked |-> block_count_ok);
 
-  // the mean must fit F, which holds only while the accumulator is scaled by the shift in use
-  hold_mean_fits :
-  assert property (@(posedge clk) checked |-> hold_fits);
+  // the blocks grow by one step at a block end, and only while they span less than the setting
+  rate_block_growth :
+  assert property (@(posedge clk) checked |-> block_log_steps);
 
   code_known :
   assert property (@(posedge clk) reset_seen_reg |-> !$isunknown(code) && !$isunknown(freq_lock));
@@ -231,15 +227,14 @@ endmodule
 bind arx_cdr arx_cdr_sva #(
     .SLEW_LIMIT(SLEW_LIMIT),
     .STEP_W    (STEP_W),
-    .DEMAND_W  (ACC_INT_W)
+    .DEMAND_W  (ACC_INT_W),
+    .BLOCK_COUNT_W(BLOCK_COUNT_W)
 ) u_arx_cdr_sva (
     .clk           (clk),
     .rst_n         (rst_n),
     .enable        (enable),
     .restart       (restart),
     .track         (track),
-    .settled       (settled),
-    .settled_seen  (settled_reg),
     .update        (update),
     .flock_timer   (flock_timer_reg),
     .flock_step    (flock_step_reg),
@@ -248,8 +243,12 @@ bind arx_cdr arx_cdr_sva #(
     .freq          (freq_reg),
     .freq_lock     (flock_lock_reg),
     .cfg_hold_shift(cfg_hold_shift),
-    .hold_shift    (hold_shift_reg),
-    .hold_acc      (hold_acc_reg),
+    .rate_restart  (rate_restart),
+    .block_taken   (increment_valid_reg && block_end),
+    .block_log     (block_log_reg),
+    .block_count   (block_count_reg),
+    .rate          (rate_reg),
+    .rate_valid    (rate_valid_reg),
     .cfg_kp_acq    (cfg_kp_acq),
     .cfg_ki_acq    (cfg_ki_acq),
     .cfg_kp_trk    (cfg_kp_trk),

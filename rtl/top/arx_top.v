@@ -525,7 +525,6 @@ module arx_top #(
       .s_sat_count   (ingress_sat_count),
       .enable        (seq_en_cdr & ~seq_hold),
       .track         (seq_cdr_track),
-      .settled       (seq_adapt_track),
       .restart       (seq_restart),
       .s_recip       (scale_recip),
       .cfg_kp_acq    (cfg_kp_acq_next),
