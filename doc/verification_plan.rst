@@ -193,10 +193,15 @@ A directed run first times out phase lock with ``cal_done`` held high and ``cfg_
 The clock-loop testbench computes the detector sums, the loop filter, the frequency detector and the
 frequency-lock detector from the formulas of the clock loop and compares ``m_ted``, ``m_slice_ted``,
 ``m_pi_code``, ``m_freq`` and ``m_freq_lock`` after every edge, the detector sums from the second
-edge on. D of the word presented at edge k is added to F at edge k + 3 whatever ``enable`` was in
-between. ``enable`` low stops only the accumulation of a lock window, so ``m_freq_lock`` always
-changes two edges after the last cycle of its window. Reset pulses last three to six cycles, which
-flushes the two detector stages.
+edge on. It also keeps the rate estimate of the frequency hold and compares R, Q with its valid
+flag, b, k, Y, Z, Y0 and Z0 in the unit's registers after every edge, because an error of Q reaches
+the code only slowly. D of the word presented at edge k is added to F at edge k + 3 whatever
+``enable`` was in between. The increment of an enabled cycle joins the estimate at the next edge.
+The specification does not say whether a window that clears the estimate keeps the increment of its
+own cycle, and the bench drops it, so the estimate starts with the word after that edge. A restart
+cycle has no increment. ``enable`` low stops only the accumulation of a lock window, so
+``m_freq_lock`` always changes two edges after the last cycle of its window. Reset pulses last three
+to six cycles, which flushes the two detector stages.
 
 After the random run the clock-loop testbench adds two drift phases that test the frequency-lock
 rule against the specification rather than against its own model. Each holds one word with a
@@ -418,9 +423,11 @@ moved, and commit_data_fields changes ``PRECODE`` and ``BIT_SWAP`` (Top-level te
      - Random decisions with uniform, rail, small or one-signed products, so that the detector sum
        stays near a rail for a whole phase. Shifts of 0 to 31, ``cfg_min_trans`` of 0 to ``LANES``,
        transition counts on the threshold, below it or at random. ``enable``, ``track`` and
-       ``restart`` at random, ``settled`` high with ``track`` in every cycle, in none or in 95
-       percent of them, quiet phases without transitions for the lock detector, and a push off
-       frequency while the lock is held. Reset pulses of 3 to 6 cycles.
+       ``restart`` at random, quiet phases without transitions for the lock detector, and a push off
+       frequency while the lock is held. One phase in ten tracks for 700 to 1,600 cycles with many
+       held words, no restart and no reset pulse, and with ``cfg_hold_shift`` of 6 to 15, so that
+       the blocks of the rate estimate grow. Elsewhere ``cfg_hold_shift`` is 0, 15, 2 to 7 or any
+       value. Reset pulses of 3 to 6 cycles.
    * - ``arx_mlse``
      - y on a path through the current table with noise of 0, 4, 12 or 30, uniform, half at the
        rails, or bursts of whole words at one rail. Banks from sorted or unsorted targets with any
@@ -466,8 +473,10 @@ moved, and commit_data_fields changes ``PRECODE`` and ``BIT_SWAP`` (Top-level te
      - 20 slew-clamped steps, 5 code wraps, saturation of R and of F, 50 unqualified words, 50
        updates with a nonzero D, 100 updates with each gain set, 20 held cycles, two rises and one
        fall of ``m_freq_lock``, two restarts, two reset pulses, five gain changes, 50 words advanced
-       by a mean other than F, 20 restarts of the mean by ``settled``, 100 growths of the hold
-       shift, two to a shift of 6 and five that reach a ``cfg_hold_shift`` of 2 or more
+       by a valid Q other than F, 20 restarts of the rate estimate by a window that is not quiet
+       while acquiring and five such windows while tracking, 50 block growths, two to blocks of
+       2^8 words and five that reach the span of a ``cfg_hold_shift`` of 6 or more, 20 values of Q
+       formed at a ``cfg_hold_shift`` of 5 or less
    * - ``arx_mlse``
      - every word from the second compared, a quarter of the words valid, 20 version changes, 4 bank
        rewrites, a word on the capped table, 10 enable changes with words in both modes, 20 threshold

@@ -3,9 +3,11 @@
 #include <cmath>
 #include <cstdint>
 #include <memory>
+#include <string>
 #include <vector>
 
 #include "Varx_cdr.h"
+#include "Varx_cdr___024root.h"
 #include "arx_unit_bench.h"
 #include "verilated.h"
 
@@ -36,6 +38,12 @@ int64_t saturate(int64_t value, int bits) {
 
 // arithmetic shift, rounds toward minus infinity
 int64_t shift_right(int64_t value, int bits) { return value >> bits; }
+
+// a register of `bits` bits in two's complement
+int64_t wrap(int64_t value, int bits) {
+  const int spare = 64 - bits;
+  return int64_t(uint64_t(value) << spare) >> spare;
+}
 
 int slice_of(int lane) { return ((lane - 4) % kSlices + kSlices) % kSlices; }
 
@@ -102,7 +110,6 @@ struct Inputs {
   int sat_count = 0;
   bool enable = false;
   bool track = false;
-  bool settled = false;
   bool restart = false;
   int recip = 63;
 };
@@ -111,7 +118,8 @@ struct Coverage {
   long clamped_steps = 0, wraps = 0, phase_saturations = 0, freq_saturations = 0;
   long unqualified = 0, detector_terms = 0, tracking = 0, acquiring = 0, held = 0;
   long lock_rises = 0, lock_falls = 0, restarts = 0, lock_held_runs = 0;
-  long mean_advances = 0, mean_growths = 0, mean_deep = 0, mean_full = 0, settle_restarts = 0;
+  long rate_advances = 0, rate_blocks = 0, short_blocks = 0, growths = 0, wide_blocks = 0, full_spans = 0;
+  long acquiring_clears = 0, tracking_keeps = 0;
   long overloaded = 0;
   std::array<long, 9> gain_choices{}, detector_choices{};
 };
@@ -128,27 +136,38 @@ class Cdr {
   // demand of the last update, in whole codes, and whether the code took a step from it
   int64_t demand = 0;
   bool moved = false;
-  // long-term mean of freq, scaled by 2^hold_shift, the shift growing after 2^hold_shift updates
-  int64_t hold = 0;
-  int hold_shift = 0;
-  int hold_count = 0;
-  bool settled_seen = false;
+  // rate estimate
+  int64_t increment = 0;
+  bool increment_pending = false;
+  int64_t rise = 0, phase_sum = 0;
+  int64_t rise_old = 0, phase_sum_old = 0;
+  int count = 0;
+  int block = 4;
+  bool block_old = false;
+  int64_t rate = 0;
+  bool rate_valid = false;
 
   void reset_loop() {
     code = 0;
     phase = 0;
     freq = 0;
-    clear_hold();
+    clear_rate();
     overload_.fill(false);
     clear_lock();
     clear_detector();
   }
 
-  void clear_hold() {
-    hold = 0;
-    hold_shift = 0;
-    hold_count = 0;
-    settled_seen = false;
+  void clear_rate() {
+    increment_pending = false;
+    rise = 0;
+    phase_sum = 0;
+    rise_old = 0;
+    phase_sum_old = 0;
+    count = 0;
+    block = 4;
+    block_old = false;
+    rate = 0;
+    rate_valid = false;
   }
 
   // the word after the detector's word, the word itself and the word before it
@@ -232,7 +251,7 @@ class Cdr {
     if (in.restart) {
       phase = 0;
       freq = 0;
-      clear_hold();
+      clear_rate();
       clear_lock();
       clear_detector();
       ++cov.restarts;
@@ -240,7 +259,8 @@ class Cdr {
     }
     // a word without a detector update is no evidence for or against frequency lock
     if (!in.enable) {
-      advance_lock(cfg, false, 0, cov);
+      const bool noisy = advance_lock(cfg, false, 0, cov);
+      advance_rate(cfg, in.track, noisy, false, 0, cov);
       ++cov.held;
       return;
     }
@@ -256,17 +276,17 @@ class Cdr {
         g * (saturate(shift_right(scaled, kp.shift_a), 32) + (kp.subtract ? -second : second));
     const int64_t freq_sum = freq + g * apply(scaled, ki) + a * d_old;
     const int64_t freq_next = saturate(freq_sum, kFreqW);
-    // a word without an update is advanced by the mean while tracking
-    const int64_t mean = shift_right(hold, hold_shift);
-    const bool by_mean = in.track && !qualified;
-    const int64_t accumulated = phase + proportional + (by_mean ? mean : freq);
+    const bool by_rate = in.track && !qualified && rate_valid;
+    const int64_t advance = by_rate ? rate : freq;
+    const int64_t accumulated = phase + proportional + advance;
     const int64_t integer = shift_right(accumulated, kFrac);
     const int64_t step = std::min<int64_t>(std::max<int64_t>(integer, -kSlew), kSlew);
     const int64_t phase_next = saturate(accumulated - step * (int64_t(1) << kFrac), 32);
     const int code_next = int((code + step) & 63);
     demand = integer;
     moved = true;
-    advance_lock(cfg, qualified, step, cov);
+    const bool noisy = advance_lock(cfg, qualified, step, cov);
+    advance_rate(cfg, in.track, noisy, true, proportional + advance, cov);
 
     cov.clamped_steps += step != integer;
     cov.wraps += (code + step) != code_next;
@@ -277,32 +297,9 @@ class Cdr {
     cov.detector_terms += a && d_old != 0;
     cov.tracking += in.track;
     cov.acquiring += !in.track;
-    cov.mean_advances += by_mean && mean != freq;
+    cov.rate_advances += by_rate && rate != freq;
     if (g) ++cov.gain_choices[kp.choice];
 
-    // the mean starts again from F while acquiring and when adaptation settles
-    const bool settle = in.settled && !settled_seen;
-    if (!in.track || settle) {
-      cov.settle_restarts += in.track;
-      hold = freq;
-      hold_shift = 0;
-      hold_count = 0;
-    } else if (qualified) {
-      const bool growing = hold_shift < cfg.hold_shift;
-      const int mask = (1 << hold_shift) - 1;
-      hold += freq - mean;
-      if (growing && (hold_count & mask) == mask) {
-        hold *= 2;
-        ++hold_shift;
-        hold_count = 0;
-        ++cov.mean_growths;
-        cov.mean_deep += hold_shift >= 6;
-        cov.mean_full += hold_shift == cfg.hold_shift && hold_shift >= 2;
-      } else if (growing) {
-        ++hold_count;
-      }
-    }
-    settled_seen = in.settled;
     code = code_next;
     phase = phase_next;
     freq = freq_next;
@@ -310,8 +307,10 @@ class Cdr {
 
  private:
   // window end at k, difference at k + 1, flag at k + 2. Only the window sum waits for a counted
-  // word, because the flag must change exactly two edges after the window.
-  void advance_lock(const Config& cfg, bool counted, int64_t advance, Coverage& cov) {
+  // word, because the flag must change exactly two edges after the window. The result tells whether
+  // the flag was judged at this edge on a window that was not quiet.
+  bool advance_lock(const Config& cfg, bool counted, int64_t advance, Coverage& cov) {
+    const bool noisy = quiet_valid_ && !quiet_;
     if (quiet_valid_) {
       const bool was = lock;
       if (!quiet_) lock = false;
@@ -327,7 +326,7 @@ class Cdr {
       prev_sum_ = done_sum_;
     }
     done_ = false;
-    if (!counted) return;
+    if (!counted) return noisy;
     window_sum_ += advance;
     done_ = ++window_count_ == (1 << (cfg.flock_win + 4));
     if (done_) {
@@ -335,6 +334,57 @@ class Cdr {
       window_sum_ = 0;
       window_count_ = 0;
     }
+    return noisy;
+  }
+
+  // The increment of an enabled cycle joins the estimate at the next edge. A window that clears the
+  // estimate drops both the increment taken at its edge and the one of its own cycle, so the estimate
+  // starts again with the word after the clear.
+  void advance_rate(const Config& cfg, bool track, bool noisy, bool enabled, int64_t next, Coverage& cov) {
+    const bool taken = increment_pending;
+    const int64_t taken_increment = increment;
+    increment = next;
+    increment_pending = enabled;
+    if (noisy && !track) {
+      clear_rate();
+      ++cov.acquiring_clears;
+      return;
+    }
+    cov.tracking_keeps += noisy;
+    if (!taken) return;
+
+    const int64_t rise_next = wrap(rise + taken_increment, 48);
+    const int64_t phase_sum_next = wrap(phase_sum + shift_right(rise, 8), 54);
+    if (count < (1 << block) - 1) {
+      rise = rise_next;
+      phase_sum = phase_sum_next;
+      ++count;
+      return;
+    }
+
+    // block full
+    if (block_old) {
+      rate = saturate(shift_right(rise_old, block) + shift_right(phase_sum_next - phase_sum_old, 2 * block - 8),
+                      kFreqW);
+      rate_valid = true;
+      ++cov.rate_blocks;
+      cov.short_blocks += cfg.hold_shift <= 5;
+    }
+    if (block_old && block + 1 < cfg.hold_shift) {
+      phase_sum_old = wrap(phase_sum_old + phase_sum_next + (shift_right(rise_old, 8) << block), 54);
+      rise_old = wrap(rise_old + rise_next, 48);
+      ++block;
+      ++cov.growths;
+      cov.wide_blocks += block >= 8;
+      cov.full_spans += block + 1 == cfg.hold_shift && cfg.hold_shift >= 6;
+    } else {
+      rise_old = rise_next;
+      phase_sum_old = phase_sum_next;
+    }
+    block_old = true;
+    rise = 0;
+    phase_sum = 0;
+    count = 0;
   }
 
   struct Gains {
@@ -373,10 +423,6 @@ int pick_shift(bench::Random& random) {
 
 }  // namespace
 
-// Steady drift of F at a rate set by a constant detector sum, as in a loop that still slips while
-// the frequency detector pulls F slowly. The lock rule allows a drift of the code rate below
-// cfg_flock_thr x 2^-21 code per cycle squared, 8 x cfg_flock_thr in units of F per cycle. The rate
-// is measured on the model and must lie on the intended side of that limit before the flag is judged.
 // one word of inputs and the settings on the ports
 void present(Varx_cdr* dut, const Inputs& in, const Config& cfg) {
   for (int n = 0; n < kLanes; ++n) {
@@ -388,7 +434,6 @@ void present(Varx_cdr* dut, const Inputs& in, const Config& cfg) {
   dut->s_sat_count = uint16_t(in.sat_count);
   dut->enable = in.enable;
   dut->track = in.track;
-  dut->settled = in.settled;
   dut->restart = in.restart;
   dut->s_recip = uint8_t(in.recip);
   dut->cfg_kp_acq = uint8_t(cfg.kp_acq);
@@ -402,6 +447,28 @@ void present(Varx_cdr* dut, const Inputs& in, const Config& cfg) {
   dut->cfg_hold_shift = uint8_t(cfg.hold_shift);
 }
 
+// R and the registers of the rate estimate, which the ports show only through the code
+void compare_state(Varx_cdr* dut, const Cdr& model, const bench::Report& report, long time,
+                   const std::string& prefix) {
+  const auto* root = dut->rootp;
+  const auto check = [&](const char* what, int64_t expected, int64_t seen) {
+    if (seen != expected) report.fail(time, prefix + what, -1, long(expected), long(seen));
+  };
+  check("R", model.phase, wrap(root->arx_cdr__DOT__residual_reg, 32));
+  check("Q", model.rate, wrap(root->arx_cdr__DOT__rate_reg, kFreqW));
+  check("Q valid", model.rate_valid, root->arx_cdr__DOT__rate_valid_reg);
+  check("b", model.block, root->arx_cdr__DOT__block_log_reg);
+  check("k", model.count, root->arx_cdr__DOT__block_count_reg);
+  check("Y", model.rise, wrap(int64_t(root->arx_cdr__DOT__rise_reg), 48));
+  check("Z", model.phase_sum, wrap(int64_t(root->arx_cdr__DOT__level_reg), 54));
+  check("Y0", model.rise_old, wrap(int64_t(root->arx_cdr__DOT__rise_last_reg), 48));
+  check("Z0", model.phase_sum_old, wrap(int64_t(root->arx_cdr__DOT__level_last_reg), 54));
+}
+
+// Steady drift of F at a rate set by a constant detector sum, as in a loop that still slips while
+// the frequency detector pulls F slowly. The lock rule allows a drift of the code rate below
+// cfg_flock_thr x 2^-21 code per cycle squared, 8 x cfg_flock_thr in units of F per cycle. The rate
+// is measured on the model and must lie on the intended side of that limit before the flag is judged.
 struct Drift {
   int error = 0;
   int windows = 0;
@@ -449,6 +516,7 @@ void drift_check(Varx_cdr* dut, const bench::Report& report, const Drift& drift,
     if (freq != model.freq) report.fail(time, "drift m_freq", -1, long(model.freq), freq);
     if (dut->m_pi_code != model.code) report.fail(time, "drift m_pi_code", -1, model.code, dut->m_pi_code);
     if (dut->m_freq_lock != model.lock) report.fail(time, "drift m_freq_lock", -1, model.lock, dut->m_freq_lock);
+    compare_state(dut, model, report, time, "drift ");
     if (t == reset_cycles + window) freq_start = model.freq;
     if (rise < 0 && dut->m_freq_lock) rise = t;
     dut->clk = 0;
@@ -574,6 +642,7 @@ void slew_check(Varx_cdr* dut, const bench::Report& report, bench::Random& rando
       if (freq != model.freq) report.fail(time, "slew m_freq", -1, long(model.freq), freq);
       if (dut->m_pi_code != model.code) report.fail(time, "slew m_pi_code", -1, model.code, dut->m_pi_code);
       if (dut->m_freq_lock != model.lock) report.fail(time, "slew m_freq_lock", -1, model.lock, dut->m_freq_lock);
+      compare_state(dut, model, report, time, "slew ");
 
       const bool held = model.moved && model.demand * segment.direction >= kSlew;
       exact_up += model.moved && model.demand == kSlew;
@@ -645,14 +714,14 @@ int main(int argc, char** argv) {
   int data_mode = 0, trans_mode = 0, bias = 1;
   bool kick = false;
   int burst_left = 0;
-  bool quiet = false;
-  double p_enable = 1.0, p_track = 0.0, p_restart = 0.0, p_settled = 0.0;
+  bool quiet = false, long_hold = false;
+  double p_enable = 1.0, p_track = 0.0, p_restart = 0.0;
 
   dut->clk = 0;
   dut->eval();
   for (int t = 0; t < cycles; ++t) {
     // resets are long enough to flush the detector pipeline
-    if (reset_left == 0 && t > 40 && t < cycles - 10 && random.chance(1.0 / 400)) {
+    if (reset_left == 0 && !long_hold && t > 40 && t < cycles - 10 && random.chance(1.0 / 400)) {
       reset_left = random.range(3, 6);
       ++resets;
     }
@@ -671,7 +740,6 @@ int main(int argc, char** argv) {
       bias = random.chance(0.5) ? 1 : -1;
       p_enable = random.chance(0.6) ? 1.0 : random.chance(0.5) ? 0.9 : 0.5;
       p_track = random.range(0, 2) / 2.0;
-      p_settled = random.chance(0.4) ? 1.0 : random.chance(0.5) ? 0.0 : 0.95;
       p_restart = random.chance(0.5) ? 0.0 : 1.0 / 60;
       kick = random.chance(0.5);
       quiet = false;
@@ -684,6 +752,18 @@ int main(int argc, char** argv) {
         p_restart = 0.0;
         quiet = true;
       }
+      // long tracking phases without restarts or resets, with many held words, let the blocks of the
+      // rate estimate grow to 2^8 words and more
+      long_hold = !quiet && random.chance(0.1);
+      if (long_hold) {
+        phase_left = random.range(700, 1600);
+        data_mode = random.range(0, 2);
+        trans_mode = random.range(0, 2);
+        p_enable = random.chance(0.5) ? 1.0 : 0.9;
+        p_track = 1.0;
+        p_restart = 0.0;
+        cfg.hold_shift = random.range(6, 15);
+      }
     }
     if (random.chance(1.0 / 150)) {
       cfg.kp_acq = pick_shift(random);
@@ -692,10 +772,13 @@ int main(int argc, char** argv) {
       cfg.ki_trk = pick_shift(random);
       cfg.kf_acq = random.chance(0.5) ? random.range(0, 6) : random.range(0, 31);
       cfg.min_trans = random.chance(0.15) ? 0 : random.range(1, kLanes);
-      // short time constants let the growing shift reach its setting within a control phase
-      cfg.hold_shift = random.chance(0.3)   ? random.range(0, 1) * 15
-                       : random.chance(0.5) ? random.range(2, 6)
-                                            : random.range(0, 15);
+      // the other phases mostly draw short spans, which the blocks reach within a phase
+      if (long_hold)
+        cfg.hold_shift = random.range(6, 15);
+      else
+        cfg.hold_shift = random.chance(0.3)   ? random.range(0, 1) * 15
+                         : random.chance(0.5) ? random.range(2, 7)
+                                              : random.range(0, 15);
       ++gain_changes;
     }
 
@@ -757,7 +840,6 @@ int main(int argc, char** argv) {
     }
     in.enable = random.chance(p_enable);
     in.track = random.chance(p_track < 0.25 ? 0.0 : p_track > 0.75 ? 1.0 : 0.5);
-    in.settled = in.track && random.chance(p_settled);
     in.restart = !push && random.chance(p_restart);
     if (push) {
       in.trans = 511;
@@ -785,6 +867,7 @@ int main(int argc, char** argv) {
     if (freq != model.freq) report.fail(t, "m_freq", -1, long(model.freq), freq);
     if (dut->m_pi_code != model.code) report.fail(t, "m_pi_code", -1, model.code, dut->m_pi_code);
     if (dut->m_freq_lock != model.lock) report.fail(t, "m_freq_lock", -1, model.lock, dut->m_freq_lock);
+    compare_state(dut.get(), model, report, t, "");
     // after the edge the flags already hold this cycle's count
     const bool qualified = in.trans >= cfg.min_trans && !model.overloaded();
     if (dut->m_ted_update != qualified) report.fail(t, "m_ted_update", -1, qualified, dut->m_ted_update);
@@ -810,10 +893,12 @@ int main(int argc, char** argv) {
   report.require(cov.restarts >= 2 && resets >= 2 && gain_changes >= 5, "restarts, resets and gain changes");
   report.require(cov.overloaded >= 20, "words with transitions held back by a saturation burst");
   report.require(cov.lock_held_runs >= 2, "runs without detector updates over two lock windows");
-  report.require(cov.mean_advances >= 50 && cov.settle_restarts >= 20,
-                 "phase advanced by the mean and the mean restarted when adaptation settles");
-  report.require(cov.mean_growths >= 100 && cov.mean_deep >= 2 && cov.mean_full >= 5,
-                 "the mean's shift growing to 6 and to settings of 2 or more");
+  report.require(cov.rate_advances >= 50, "words advanced by a valid rate other than F");
+  report.require(cov.acquiring_clears >= 20 && cov.tracking_keeps >= 5,
+                 "rate estimate cleared by windows that are not quiet while acquiring, and kept while tracking");
+  report.require(cov.growths >= 50 && cov.wide_blocks >= 2 && cov.full_spans >= 5,
+                 "blocks growing, to 2^8 words and to the span of a cfg_hold_shift of 6 or more");
+  report.require(cov.short_blocks >= 20, "rates formed at a cfg_hold_shift of 5 or less");
   for (int c = 0; c < 9; ++c) {
     report.require(cov.gain_choices[c] >= 10, "every two-term form of the loop gain");
     report.require(cov.detector_choices[c] >= 1, "every two-term form of the detector scale");
@@ -821,10 +906,11 @@ int main(int argc, char** argv) {
   std::printf(
       "PASS arx_cdr lanes=%d seed=%u cycles=%d clamped=%ld wraps=%ld phase_sat=%ld freq_sat=%ld "
       "unqualified=%ld detector_terms=%ld lock_rises=%ld lock_falls=%ld held_runs=%ld restarts=%ld resets=%d "
-      "mean_advances=%ld mean_growths=%ld overloaded=%ld\n",
+      "rate_advances=%ld rates=%ld growths=%ld wide=%ld spans=%ld short=%ld clears=%ld keeps=%ld overloaded=%ld\n",
       kLanes, options.seed, cycles, cov.clamped_steps, cov.wraps, cov.phase_saturations, cov.freq_saturations,
       cov.unqualified, cov.detector_terms, cov.lock_rises, cov.lock_falls, cov.lock_held_runs, cov.restarts, resets,
-      cov.mean_advances, cov.mean_growths, cov.overloaded);
+      cov.rate_advances, cov.rate_blocks, cov.growths, cov.wide_blocks, cov.full_spans, cov.short_blocks,
+      cov.acquiring_clears, cov.tracking_keeps, cov.overloaded);
   dut->final();
   return 0;
 }
