@@ -226,10 +226,10 @@ whether that test or run has been done on the design as it stands.
        ``cal_hold_outer``, ``cal_hold_inner`` and ``cal_hold_burst`` read every offset and gain before
        and after the event on the strong-postcursor channel and find them unchanged. The burst case
        passes. The two single-level cases failed on the clock loop's phase drift in the 9,000-cycle
-       run and a slip after it. Since the mean of F restarts when adaptation settles, both pass in the
-       small build and ``cal_hold_inner`` in the large build, where ``cal_hold_outer`` failed on a
-       lock loss in the run. Since a lock-monitor window with a word that gave the clock loop no
-       update cannot lose the lock, ``cal_hold_outer`` passes in both builds (revision 8763e49). A
+       run and a slip after it. The hold is now the rate measured on the loop's own phase
+       (microarchitecture, Frequency hold), and a lock-monitor window with a word that gave the
+       clock loop no update cannot lose the lock. Both cases pass in the small build, where the runs
+       move the sampling phase by 0.003 UI (``make test-top``, revision f73b476). A
        gain written through the registers is built (microarchitecture, Gain write), and its
        top-level cases ``cal_gain_write`` and ``cal_gain_refused`` pass in both builds. A held gain
        clips at the ingress when the noise or the amplitude rises later, which T9 takes up. The

@@ -334,7 +334,7 @@ ki the tracking gains when ``track`` is high and the acquisition gains otherwise
    X     = TED << 26
    P     = g (sat_32(X >>> pa) + s sat_32(X >>> pb))
    F'    = sat_28(F + g ((X >>> ia) + s (X >>> ib)) + a D)
-   V     = Q if track is high, g is 0 and Q is valid, else F
+   V     = H if track is high, g is 0 and H is valid, else F
    A     = R + P + V                              (34 bits, exact)
    i     = A >>> 24
    step  = min(max(i, -L), L)
@@ -342,14 +342,14 @@ ki the tracking gains when ``track`` is high and the acquisition gains otherwise
    code' = (code + step) mod 64
 
 Here a is 1 while ``track`` is low and 0 otherwise, D is the term of the `Frequency detector`_ and
-Q is the measured rate of the recovered clock described in `Frequency hold`_. The shifts pa, pb, ia, ib and the
+H is the measured rate of the recovered clock described in `Frequency hold`_. The shifts pa, pb, ia, ib and the
 sign s of the second term (+1, -1 or 0) fold the gain shifts kp and ki together with the signal
 scale, as described in `Signal scale`_. At the reference scale they reduce to pa = kp + 2 and
 ia = ki + 2 with s = 0, which is the loop of a plain shift. R keeps the fraction of a code
 that the interpolator cannot take, and also any part of a larger step that the slew limit holds
 back, so a step is delayed and never lost. The saturation of R at 128 codes is reached only when the
 demand exceeds the slew limit for a long time. A word with fewer transitions than ``cfg_min_trans``
-gives no detector update. While tracking, such a word advances the phase by the measured rate Q, so
+gives no detector update. While tracking, such a word advances the phase by the measured rate H, so
 the code keeps following the frequency offset through a long single-level run (`Frequency hold`_).
 
 The slew limit L is the parameter ``SLEW_LIMIT`` of arx_cdr, which the top sets from ``LANES``. It
@@ -369,7 +369,7 @@ before or after it, are saturated (``s_sat_count``). The detector sum of such a 
 samples and has no relation to the sampling phase. On the strong-postcursor and optical channels a
 burst of a few rail words gives sums large enough to kick the phase by a third of a UI and F by
 0.2 code per cycle, after which the loop slips and does not recover. An overloaded word is therefore
-treated like a word with too few transitions: it moves neither R nor F, advances the phase by Q
+treated like a word with too few transitions: it moves neither R nor F, advances the phase by H
 while tracking, counts for no frequency-lock window and lowers ``m_ted_update``. The neighbours
 are included because the equalizer spreads the rail samples into them. A channel that clips in normal
 traffic stays far below the limit (about 13 percent of the samples on the strong-postcursor channel).
@@ -395,11 +395,11 @@ the flags of the three words.
    * - I, phase increment of the last enabled cycle
      - 34-bit two's complement, as A
      - not reset
-   * - Y and Z, rise and phase sum of the block being filled
+   * - E and Z, rise and phase sum of the block being filled
      - 48-bit and 54-bit two's complement, 2^-24 and 2^-16 code
      - 0
-   * - Y0 and Z0, rise and phase sum of the last full block
-     - 48-bit and 54-bit two's complement
+   * - E0 and Z0, rise and phase sum of the last full block, and whether there is one
+     - 48-bit and 54-bit two's complement, 1 bit
      - 0
    * - k, words of the block being filled
      - 14-bit unsigned
@@ -407,7 +407,7 @@ the flags of the three words.
    * - b, block size 2^b
      - 4-bit unsigned
      - 4
-   * - Q, measured rate, and its valid flag
+   * - H, measured rate, and its valid flag
      - 28-bit two's complement as F, 1 bit
      - 0
 
@@ -468,7 +468,7 @@ its build.
      - frequency-lock threshold on the drift of the code rate, units of 2^-21 code per cycle squared
      - 256 (large), 128 (small)
    * - ``cfg_hold_shift``
-     - span of the measured rate Q, 2^(``cfg_hold_shift``) words in two blocks, 5 or less gives 32
+     - span of the measured rate H, 2^(``cfg_hold_shift``) words in two blocks, 5 or less gives 32
      - 12
 
 Signal scale
@@ -795,7 +795,7 @@ test. It is combinational from ``s_trans`` and ``cfg_min_trans``.
 Frequency hold
 ~~~~~~~~~~~~~~
 
-A word without a detector update advances the phase by Q, the rate of the recovered clock measured
+A word without a detector update advances the phase by H, the rate of the recovered clock measured
 over the words before it. F is not a good measure of that rate. The integral path carries the
 low-frequency part of the detector noise, so F wanders around the line rate by several thousandths of
 a code per cycle over tens of words, and after a short adaptation stage F is still far from the
@@ -804,41 +804,42 @@ whose tracking integral shift is 21. A run of words without updates moves
 the phase by the error of the hold times the length of the run, so a 60,000-cycle run needs an error
 below about 2·10^-4 code per cycle.
 
-Q is therefore measured on the phase itself. Every enabled cycle adds its phase increment
-I = P + V + carry (the sum of A without R) to the estimate one cycle later. The words are counted in
-blocks of 2^b. For the block being filled the estimate keeps its rise Y, the sum of the increments,
+H is therefore measured on the phase itself. Every enabled cycle adds its phase increment
+I = A - R to the estimate one cycle later. The words are counted in
+blocks of 2^b. For the block being filled the estimate keeps its rise E, the sum of the increments,
 and its phase sum Z, the sum over its words of the rise before that word, in units of 2^-16 code.
-When a block is full and a full block precedes it, Q is the slope of the phase over the two blocks:
+When a block is full and a full block precedes it, H is the slope of the phase over the two blocks:
 
 .. code-block:: text
 
-   Y  = Y + I,  Z = Z + (Y >>> 8),  k = k + 1      every word taken
-   block full when k = 2^b - 1 at a word taken, with Y' and Z' its values after that word
-   Q' = sat_28((Y0 >>> b) + ((Z' - Z0) >>> (2b - 8)))    if a full block precedes
-   Y0' = Y0 + Y',  Z0' = Z0 + Z' + ((Y0 >>> 8) << b),  b' = b + 1
+   E  = E + I,  Z = Z + (E >>> 8),  k = k + 1      every word taken
+   block full when k = 2^b - 1 at a word taken, with E' and Z' its values after that word
+   H' = sat_28((E0 >>> b) + ((Z' - Z0) >>> (2b - 8)))    if a full block precedes
+   E0' = E0 + E',  Z0' = Z0 + Z' + ((E0 >>> 8) << b),  b' = b + 1
                                                     if a full block precedes and b + 1 < cfg_hold_shift
-   Y0' = Y',  Z0' = Z'                              otherwise
-   Y' = 0, Z' = 0, k' = 0                           at every full block
+   E0' = E',  Z0' = Z'                              otherwise
+   E' = 0, Z' = 0, k' = 0                           at every full block
 
 The first term is the mean increment of the older block, and the second corrects it by the
 difference of the mean phase of the two blocks, so the weight of each increment rises linearly to the
 middle of the two blocks and falls to zero at both ends. The loop's phase error at the ends
-therefore enters Q divided by the 1.5th power of the span rather than by the span. In the
+therefore enters H divided by the 1.5th power of the span rather than by the span. In the
 growth rule the merged block takes the older block's rise into the phase sum of the newer one. From a
 restart the blocks start at 16 words and double at every full block until the two blocks span
-2^``cfg_hold_shift`` words (4,096 at reset), so Q always uses every word since the restart until then,
+2^``cfg_hold_shift`` words (4,096 at reset), so H always uses every word since the restart until then,
 and a block of that size moves it on every 2^(``cfg_hold_shift`` - 1) words. A setting of 5 or less
 keeps the 16-word blocks. A change of ``cfg_hold_shift`` above the span lets the blocks grow on, and
-one below it takes effect at the next restart. Q is valid from the end of the second block after a
+one below it takes effect at the next restart. H is valid from the end of the second block after a
 restart, and until then a word without an update is advanced by F.
 
-The estimate runs through acquisition and tracking. While ``track`` is low, every lock window whose
-advance differs from the window before by more than the lock threshold (`Frequency lock`_) clears
-the estimate, which starts again at the next word. The pull-in of acquisition is therefore never in
-Q, and at the rise of ``track``, two quiet windows after the last restart, Q already spans at least
+The estimate runs through acquisition and tracking. While ``track`` is low, every lock window that is
+not quiet (`Frequency lock`_) clears the estimate at the edge that updates the quiet flag. The
+increment of the cycle before that edge is dropped with it, and the estimate starts again with the
+next enabled cycle. The pull-in of acquisition is therefore never in
+H, and at the rise of ``track``, two quiet windows after the last restart, H already spans at least
 two lock windows of words that the frequency detector has settled. It is not restarted while
-tracking, and because words held by Q add Q to the phase, a run leaves Q where it was. A phase move
-of x codes while adaptation acquires the taps, the targets and rho shifts Q by about x divided by
+tracking, and because words held by H add H to the phase, a run leaves H where it was. A phase move
+of x codes while adaptation acquires the taps, the targets and rho shifts H by about x divided by
 the span while it is inside the two blocks and not at all once it has left them. On the
 strong-postcursor channel, where the sampling point moves by about one UI early in the adaptation
 stage, the moves have left the blocks long before data valid with the reset settings, and with a

@@ -193,13 +193,12 @@ A directed run first times out phase lock with ``cal_done`` held high and ``cfg_
 The clock-loop testbench computes the detector sums, the loop filter, the frequency detector and the
 frequency-lock detector from the formulas of the clock loop and compares ``m_ted``, ``m_slice_ted``,
 ``m_pi_code``, ``m_freq`` and ``m_freq_lock`` after every edge, the detector sums from the second
-edge on. It also keeps the rate estimate of the frequency hold and compares R, Q with its valid
-flag, b, k, Y, Z, Y0 and Z0 in the unit's registers after every edge, because an error of Q reaches
+edge on. It also keeps the rate estimate of the frequency hold and compares R, H with its valid
+flag, b, k, E, Z, E0 and Z0 in the unit's registers after every edge, because an error of H reaches
 the code only slowly. D of the word presented at edge k is added to F at edge k + 3 whatever
 ``enable`` was in between. The increment of an enabled cycle joins the estimate at the next edge.
-The specification does not say whether a window that clears the estimate keeps the increment of its
-own cycle, and the bench drops it, so the estimate starts with the word after that edge. A restart
-cycle has no increment. ``enable`` low stops only the accumulation of a lock window, so
+A window that clears the estimate drops the increment of its own cycle, so the estimate starts with
+the word after that edge. A restart cycle has no increment. ``enable`` low stops only the accumulation of a lock window, so
 ``m_freq_lock`` always changes two edges after the last cycle of its window. Reset pulses last three
 to six cycles, which flushes the two detector stages.
 
@@ -473,9 +472,9 @@ moved, and commit_data_fields changes ``PRECODE`` and ``BIT_SWAP`` (Top-level te
      - 20 slew-clamped steps, 5 code wraps, saturation of R and of F, 50 unqualified words, 50
        updates with a nonzero D, 100 updates with each gain set, 20 held cycles, two rises and one
        fall of ``m_freq_lock``, two restarts, two reset pulses, five gain changes, 50 words advanced
-       by a valid Q other than F, 20 restarts of the rate estimate by a window that is not quiet
+       by a valid H other than F, 20 restarts of the rate estimate by a window that is not quiet
        while acquiring and five such windows while tracking, 50 block growths, two to blocks of
-       2^8 words and five that reach the span of a ``cfg_hold_shift`` of 6 or more, 20 values of Q
+       2^8 words and five that reach the span of a ``cfg_hold_shift`` of 6 or more, 20 values of H
        formed at a ``cfg_hold_shift`` of 5 or less
    * - ``arx_mlse``
      - every word from the second compared, a quarter of the words valid, 20 version changes, 4 bank
