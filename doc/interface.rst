@@ -1259,7 +1259,7 @@ complete with PSLVERR like any other address without a register.
      - 15:0
      - RW
      - 12288
-     - shortest adaptation stage
+     - shortest adaptation stage, which also lasts until the decision-free start of rho has ended
    * -
      -
      - ``DET_MIN``

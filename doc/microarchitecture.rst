@@ -888,8 +888,9 @@ high in its own stage and every later stage and changes at the same edge as the 
      - ``cdr_track``, ``en_skew``
    * - FFE adaptation
      - 4
-     - the stage has lasted ``cfg_adapt_min`` cycles and the latest lock-monitor window of the stage
-       ended with a mean error below the applied ``cfg_lock_thr``
+     - the stage has lasted ``cfg_adapt_min`` cycles, the blind phase of adaptation has ended
+       (``adapt_blind`` low) and the latest lock-monitor window of the stage ended with a mean error
+       below the applied ``cfg_lock_thr``
      - ``cfg_timeout_adapt``
      - ``en_adapt``
    * - detector enable
@@ -921,9 +922,12 @@ lock and adaptation are judged from lock-monitor windows, which every stage chan
 edge, so no result of an earlier stage reaches them. On the way back from signal detect ``cal_done``
 is already low, because ``en_cal`` is low there for at least one cycle.
 
-``cal_done`` comes from interleave calibration (see `Interleave calibration`_). ``cfg_adapt_min``
-keeps the adaptation stage open past the blind phase, so that the taps and targets adapt before the
-error level is judged. ``adapt_track`` selects the tracking
+``cal_done`` comes from interleave calibration (see `Interleave calibration`_). The adaptation
+stage is never left during the blind phase of adaptation, whatever ``cfg_adapt_min`` is. In a blind
+window every sample pulls rho by the correlation of neighbouring outputs, and in a window that takes
+part of a single-level run and part of traffic the run pulls rho in one direction in every sample,
+which leaves symbol errors after the run. With the reset settings ``cfg_adapt_min`` alone keeps the stage open past the
+blind phase, so that the taps and targets adapt before the error level is judged. ``adapt_track`` selects the tracking
 gear of adaptation from the detector stage on, and ``en_skew`` starts skew calibration at phase
 lock.
 
@@ -982,8 +986,8 @@ large and small builds passed phase lock within about 500 cycles of frequency lo
 settings (``arx_sim --trace``, 18.5 dB, ±150 ppm). On the strong-postcursor channel rho is still at
 its reset value of 0 in both stages.
 
-In adaptation the stage ends when ``cfg_adapt_min`` has passed and the latest window of the stage had
-the lock found, so the link reaches data valid only with an open eye. In data valid a window with the
+In adaptation the stage ends when ``cfg_adapt_min`` has passed, the blind phase of adaptation has
+ended and the latest window of the stage had the lock found, so the link reaches data valid only with an open eye. In data valid a window with the
 lock lost is a lock loss: the link returns to frequency acquisition, ``lock_loss`` is high
 for one cycle, ``relock_count`` counts up and ``link_up`` falls at the same edge. There is no restart
 pulse, so the adapted state is kept. If ``freq_lock`` is still high the link passes straight on to
@@ -1066,7 +1070,7 @@ more.
      - least calibration time
      - 256
    * - ``cfg_adapt_min``
-     - least adaptation time, longer than the blind phase of adaptation
+     - least adaptation time, the stage lasting at least the blind phase of adaptation
      - 12,288
    * - ``cfg_det_min``
      - detector pipeline fill

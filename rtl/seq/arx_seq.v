@@ -11,6 +11,7 @@ module arx_seq #(
     input  wire [`ARX_ERRSUM_W-1:0] err_sum,
     input  wire [   `ARX_TED_W-1:0] ted,
     input  wire                     ted_update,
+    input  wire                     adapt_blind,
     input  wire [ `ARX_OUTER_W-1:0] s_outer,
     input  wire [ `ARX_TIMER_W-1:0] cfg_sigdet_min,
     input  wire [ `ARX_TIMER_W-1:0] cfg_cal_min,
@@ -121,8 +122,10 @@ module arx_seq #(
       `ARX_ST_ADAPT: begin
         done = elapsed >= {1'b0, cfg_adapt_min};
         timeout_limit = cfg_timeout_adapt;
-        // the equalizer must also have opened the eye, judged by the latest window of the stage
-        if (!below_lock_reg) begin
+        // The eye is judged by the latest window of the stage. While adaptation is still blind, a
+        // single-level run in a mixed window pulls rho, so data valid waits for the end of that
+        // phase whatever cfg_adapt_min says.
+        if (!below_lock_reg || adapt_blind) begin
           done = 1'b0;
         end
       end

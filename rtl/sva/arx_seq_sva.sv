@@ -18,6 +18,7 @@ module arx_seq_sva (
     input logic                    lock_loss,
     input logic                    phase_found,
     input logic                    error_low,
+    input logic                    adapt_blind,
     input logic [`ARX_TIMER_W-1:0] cfg_sigdet_min,
     input logic [`ARX_TIMER_W-1:0] cfg_timeout_cal,
     input logic [`ARX_TIMER_W-1:0] cfg_timeout_facq,
@@ -50,6 +51,7 @@ module arx_seq_sva (
   logic [`ARX_EVENT_W-1:0] prev_relock_count_reg;
   logic                    prev_phase_found_reg;
   logic                    prev_error_low_reg;
+  logic                    prev_adapt_blind_reg;
   logic                    prev_en_adapt_reg;
   logic                    prev_restart_reg;
   logic [   6*TIMER_W-1:0] prev_limits_reg;
@@ -114,6 +116,7 @@ module arx_seq_sva (
     prev_relock_count_reg  <= relock_count;
     prev_phase_found_reg   <= phase_found;
     prev_error_low_reg     <= error_low;
+    prev_adapt_blind_reg   <= adapt_blind;
     prev_en_adapt_reg      <= en_adapt;
     prev_restart_reg       <= restart;
     prev_limits_reg        <= limits;
@@ -157,7 +160,7 @@ module arx_seq_sva (
   assign plock_exit_ok = !(prev_state_reg == `ARX_ST_PLOCK && state == `ARX_ST_ADAPT) ||
       prev_phase_found_reg;
   assign adapt_exit_ok = !(prev_state_reg == `ARX_ST_ADAPT && state == `ARX_ST_DET) ||
-      prev_error_low_reg;
+      (prev_error_low_reg && !prev_adapt_blind_reg);
 
   // adaptation starts only where a steady window leaves phase lock
   assign adapt_entry_ok = !en_adapt || prev_en_adapt_reg ||
@@ -316,6 +319,7 @@ bind arx_seq arx_seq_sva u_arx_seq_sva (
     .lock_loss        (lock_loss),
     .phase_found      (phase_found),
     .error_low        (below_lock_reg),
+    .adapt_blind      (adapt_blind),
     .cfg_sigdet_min   (cfg_sigdet_min),
     .cfg_timeout_cal  (cfg_timeout_cal),
     .cfg_timeout_facq (cfg_timeout_facq),

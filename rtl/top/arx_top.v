@@ -201,6 +201,7 @@ module arx_top #(
   wire cdr_ted_update;
   wire seq_en_skew;
   wire seq_adapt_track;
+  wire adapt_blind;
   wire [`ARX_ERRSUM_W-1:0] slicer_err_sum;
 
   // signal scale from the table stage
@@ -219,6 +220,7 @@ module arx_top #(
       .freq_lock        (cdr_freq_lock),
       .ted              (cdr_ted),
       .ted_update       (cdr_ted_update),
+      .adapt_blind      (adapt_blind),
       .s_outer          (scale_outer),
       .err_sum          (slicer_err_sum),
       .cfg_sigdet_min   (cfg_sigdet_min),
@@ -431,7 +433,6 @@ module arx_top #(
   // the next values: their registers change at the commit edge and act on the tap set from the edge
   // after, with the loads.
   wire adapt_frozen;
-  wire adapt_blind;
   wire [`ARX_EVENT_W-1:0] adapt_discard_count;
 
   arx_adapt #(
