@@ -189,6 +189,10 @@ started, as the least phase-lock time of 2^``cfg_lock_win`` + 2 cycles implies. 
 in reset or in signal detect, and the minimum time and timeout of a stage also while the link is in
 an earlier stage, where they are not used.
 A directed run first times out phase lock with ``cal_done`` held high and ``cfg_cal_min`` 0, and ADC calibration must outlast its restart cycle.
+A second directed run enters adaptation with ``adapt_blind`` high for its first 0 to 40 cycles, a
+low error, two-cycle windows, a minimum time of 6 cycles and a timeout of 30 cycles. The stage must
+end at the first edge at which the minimum time, the lock found and a low ``adapt_blind`` all hold,
+and time out when ``adapt_blind`` is still high in its 30th cycle.
 
 The clock-loop testbench computes the detector sums, the loop filter, the frequency detector and the
 frequency-lock detector from the formulas of the clock loop and compares ``m_ted``, ``m_slice_ted``,
@@ -416,8 +420,12 @@ moved, and commit_data_fields changes ``PRECODE`` and ``BIT_SWAP`` (Top-level te
        45 cycles in which half of the words have ``ted_update`` low) or by signal loss, hold
        back the exit of one stage until it times out, or drive ``cal_done``, ``freq_lock``,
        ``sig_det`` and ``err_sum`` at random. Minimum times of 0 to 30 cycles, timeouts of 0 to 80
-       cycles, windows of 1 to 16 cycles. Every phase opens with a short signal loss, and ``rst_n``
-       is pulsed low for 1 to 5 cycles every 200 to 700 cycles.
+       cycles, windows of 1 to 16 cycles. ``adapt_blind`` is low for a whole phase, toggled at
+       random, or high for the first cycles of every adaptation stage and then low, in most stages
+       before the adaptation timeout and in the phases that bring the link up at most 8 cycles after
+       the earliest exit. Where adaptation is held back by its error level, every second adaptation
+       stage is held by ``adapt_blind`` instead, with a low error. Every phase opens with a short
+       signal loss, and ``rst_n`` is pulsed low for 1 to 5 cycles every 200 to 700 cycles.
    * - ``arx_cdr``
      - Random decisions with uniform, rail, small or one-signed products, so that the detector sum
        stays near a rail for a whole phase. Shifts of 0 to 31, ``cfg_min_trans`` of 0 to ``LANES``,
@@ -467,7 +475,8 @@ moved, and commit_data_fields changes ``PRECODE`` and ``BIT_SWAP`` (Top-level te
      - every stage entered three times, a timeout in each of the five timed stages, two lock losses,
        a window in data valid above the unlock threshold that a word without ``ted_update`` keeps
        from a lock loss, five signal losses with one in data valid, a window mean exactly on a
-       threshold, two reset pulses
+       threshold, two reset pulses, five adaptation exits, 20 adaptation cycles in which only
+       ``adapt_blind`` keeps the stage (minimum time met, lock found) and three exits at its fall
    * - ``arx_cdr``
      - 20 slew-clamped steps, 5 code wraps, saturation of R and of F, 50 unqualified words, 50
        updates with a nonzero D, 100 updates with each gain set, 20 held cycles, two rises and one

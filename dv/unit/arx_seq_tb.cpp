@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cstdint>
 #include <memory>
+#include <string>
 
 #include "Varx_seq.h"
 #include "arx_unit_bench.h"
@@ -45,6 +46,7 @@ struct Inputs {
   int err_sum = 0;
   int ted = 0;
   bool ted_update = true;
+  bool adapt_blind = false;
 };
 
 // events of one edge, for the coverage counts
@@ -58,6 +60,7 @@ struct Events {
   bool held = false;
   bool phase_found = false;
   bool stale_done = false;
+  bool blind_held = false;
 };
 
 class Sequencer {
@@ -120,7 +123,8 @@ class Sequencer {
           }
           break;
         case kAdapt:
-          if (age_ >= cfg.adapt_min && below)
+          events.blind_held = age_ >= cfg.adapt_min && below && in.adapt_blind;
+          if (age_ >= cfg.adapt_min && below && !in.adapt_blind)
             next = kDetect;
           else
             timeout = age_ >= cfg.timeout_adapt;
@@ -250,6 +254,31 @@ Config draw_config(bench::Random& random, int sigdet_min) {
   return c;
 }
 
+void drive(Varx_seq* dut, const Inputs& in, const Config& cfg, bool rst) {
+  dut->rst_n = !rst;
+  dut->sig_det = in.sig_det;
+  dut->cal_done = in.cal_done;
+  dut->freq_lock = in.freq_lock;
+  dut->err_sum = uint16_t(in.err_sum);
+  dut->ted = uint32_t(in.ted) & 0x3ffff;
+  dut->ted_update = in.ted_update;
+  dut->adapt_blind = in.adapt_blind;
+  dut->cfg_sigdet_min = uint16_t(cfg.sigdet_min);
+  dut->cfg_cal_min = uint16_t(cfg.cal_min);
+  dut->cfg_adapt_min = uint16_t(cfg.adapt_min);
+  dut->cfg_det_min = uint16_t(cfg.det_min);
+  dut->cfg_timeout_cal = uint16_t(cfg.timeout_cal);
+  dut->cfg_timeout_facq = uint16_t(cfg.timeout_facq);
+  dut->cfg_timeout_plock = uint16_t(cfg.timeout_plock);
+  dut->cfg_timeout_adapt = uint16_t(cfg.timeout_adapt);
+  dut->cfg_timeout_det = uint16_t(cfg.timeout_det);
+  dut->cfg_lock_win = uint8_t(cfg.lock_win);
+  dut->cfg_lock_thr = uint16_t(cfg.lock_thr);
+  dut->cfg_unlock_thr = uint16_t(cfg.unlock_thr);
+  dut->cfg_ted_thr = uint16_t(cfg.ted_thr);
+  dut->s_outer = uint16_t(cfg.outer);
+}
+
 }  // namespace
 
 // Phase lock times out with cal_done still high from the calibration before. ADC calibration must
@@ -265,6 +294,7 @@ void restart_case(Varx_seq* dut, const bench::Report& report) {
     dut->err_sum = 0;
     dut->ted = 0x1ffff;
     dut->ted_update = 1;
+    dut->adapt_blind = 0;
     dut->cfg_sigdet_min = 8;
     dut->cfg_cal_min = 0;
     dut->cfg_adapt_min = 8;
@@ -291,6 +321,68 @@ void restart_case(Varx_seq* dut, const bench::Report& report) {
   report.require(restarts >= 3, "three phase-lock timeouts with cal_done high");
 }
 
+// Adaptation with its minimum time and a lock-found window met while adapt_blind is still high. The
+// stage must stay until the flag falls and leave at that edge, or time out when the flag outlasts the
+// adaptation timeout.
+void blind_case(Varx_seq* dut, const bench::Report& report) {
+  Config cfg;
+  cfg.sigdet_min = 2;
+  cfg.cal_min = 2;
+  cfg.adapt_min = 6;
+  cfg.det_min = 3;
+  cfg.timeout_adapt = 30;
+  cfg.lock_win = 1;
+  cfg.outer = 128;
+  Inputs in;
+  in.sig_det = true;
+  in.cal_done = true;
+  in.freq_lock = true;
+
+  // the first window of the stage ends in its second cycle and acts from its fourth
+  const int first_result = (1 << cfg.lock_win) + 2;
+  static const int lengths[] = {0, 4, 5, 6, 12, 29, 30, 40};
+  int held = 0, exits = 0;
+  for (const int length : lengths) {
+    Sequencer model;
+    int age = 0, left_at = 0, left_to = -1, left_cycle = 0;
+    for (int t = 0; t < 100 && left_to < 0; ++t) {
+      const bool rst = t < 4;
+      age = model.state == kAdapt ? age + 1 : 0;
+      in.adapt_blind = model.state != kAdapt || age <= length;
+      drive(dut, in, cfg, rst);
+      dut->clk = 1;
+      dut->eval();
+
+      const int before = model.state;
+      if (rst) {
+        model.reset();
+      } else {
+        held += model.step(in, cfg).blind_held;
+      }
+      model.scale(cfg);
+      if (model.state != dut->m_state) report.fail(t, "m_state in the blind case", -1, model.state, dut->m_state);
+      if (model.restart != dut->restart) report.fail(t, "restart in the blind case", -1, model.restart, dut->restart);
+      if (before == kAdapt && model.state != kAdapt) {
+        left_at = age;
+        left_to = model.state;
+        left_cycle = t;
+      }
+      dut->clk = 0;
+      dut->eval();
+    }
+
+    // exit or timeout cycle of the stage from the stage table
+    const int ready = std::max({cfg.adapt_min, first_result, length + 1});
+    const int expected_at = std::min(ready, cfg.timeout_adapt);
+    const int expected_to = ready <= cfg.timeout_adapt ? kDetect : kCal;
+    const std::string flag = " with adapt_blind high for " + std::to_string(length) + " cycles";
+    if (left_at != expected_at) report.fail(left_cycle, "adaptation cycles" + flag, -1, expected_at, left_at);
+    if (left_to != expected_to) report.fail(left_cycle, "stage after adaptation" + flag, -1, expected_to, left_to);
+    exits += left_to == kDetect;
+  }
+  report.require(held >= 20 && exits >= 5, "adaptation held by adapt_blind in the blind case");
+}
+
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
@@ -298,6 +390,8 @@ int main(int argc, char** argv) {
   const bench::Report report{"arx_seq", kLanes, options.seed};
   auto dut = std::make_unique<Varx_seq>(context.get());
   bench::Random random(options.seed);
+  // adapt_blind draws from a generator of its own, to leave the draws of the other inputs in order
+  bench::Random blind_random(options.seed + 7919);
   const int cycles = options.cycles;
 
   Sequencer model;
@@ -307,7 +401,8 @@ int main(int argc, char** argv) {
   int resets = 0, timeouts[kStages] = {}, entries[kStages] = {}, lock_losses = 0, signal_losses = 0;
   int valid_signal_losses = 0, boundaries = 0, configs = 1;
   int phase_locks = 0, spoiled = 0, held = 0, fine_exits = 0, fine_valid = 0, scale_changes = 0;
-  int stale_done = 0;
+  int stale_done = 0, adapt_exits = 0, blind_held = 0, blind_releases = 0, blind_timeouts = 0;
+  bool held_before = false;
 
   // stimulus phases
   int phase_left = 0;
@@ -321,10 +416,15 @@ int main(int argc, char** argv) {
   int goal = kGoalRandom, target = kCal, phase = 0;
   bool boundary_unlock = false;
   int sig_low_left = 0;
+  enum Blind { kBlindLow, kBlindFalls, kBlindToggles };
+  int blind_mode = kBlindLow, blind_length = 0, blind_stage = kSigDet, blind_age = 0, adapt_visits = 0;
+  bool blind_outside = false;
+  double p_blind_toggle = 0.1;
 
   dut->clk = 0;
   dut->eval();
   restart_case(dut.get(), report);
+  blind_case(dut.get(), report);
   for (int t = 0; t < cycles; ++t) {
     if (reset_left == 0 && t >= next_reset && t < cycles - 10) {
       next_reset = t + random.range(300, 700);
@@ -350,7 +450,8 @@ int main(int argc, char** argv) {
       ted_mode = ted < 4 ? 0 : ted < 6 ? 1 : ted < 8 ? 2 : 3;
       ted_sign = random.chance(0.5) ? 1 : -1;
       withhold_variant = random.range(0, 2);
-      // the first adaptation timeout of a run waits on the error level, the next on the time
+      // the first adaptation timeouts of a run wait on the error level or on adapt_blind, the next on
+      // the time
       adapt_on_time = phase / 14 % 2 == 1;
       p_ted_other = random.chance(0.5) ? 1.0 : random.chance(0.5) ? 0.9 : 0.5;
       p_ted_update = random.chance(0.6) ? 1.0 : random.chance(0.5) ? 0.99 : 0.7;
@@ -362,6 +463,11 @@ int main(int argc, char** argv) {
           {kGoalRandom, 0},        {kGoalTimeout, kPhaseLock}};
       goal = plan[phase % 14][0];
       target = plan[phase % 14][1];
+      const int blind = blind_random.range(0, 9);
+      blind_mode = blind < 3 ? kBlindLow : blind < 8 || goal != kGoalRandom ? kBlindFalls : kBlindToggles;
+      blind_outside = blind_random.chance(0.5);
+      p_blind_toggle = blind_random.chance(0.5) ? 0.05 : 0.3;
+      adapt_visits = 0;
       ++phase;
       valid_dwell = random.range(0, 20);
       valid_exit = random.range(0, 3);
@@ -372,7 +478,32 @@ int main(int argc, char** argv) {
       if (goal != kGoalRandom) p_sig_drop = 0.0;
     }
 
+    // blind length of each adaptation stage, shorter than the timeout except in some random phases.
+    // Directed phases keep the flag within 8 cycles of the first possible exit, so that they still
+    // reach data valid.
+    if (model.state != blind_stage) {
+      blind_stage = model.state;
+      blind_age = 0;
+      if (model.state == kAdapt) {
+        const int limit = std::max(0, cfg.timeout_adapt - 1);
+        const int ready = std::min(limit, std::max(cfg.adapt_min, (1 << cfg.lock_win) + 2));
+        if (goal != kGoalRandom && blind_random.chance(0.5))
+          blind_length = blind_random.range(0, ready);
+        else if (goal != kGoalRandom)
+          blind_length = blind_random.range(ready, std::min(limit, ready + 8));
+        else if (blind_random.chance(0.2))
+          blind_length = cfg.timeout_adapt + blind_random.range(0, 10);
+        else if (blind_random.chance(0.5))
+          blind_length = blind_random.range(std::min(cfg.adapt_min, limit), limit);
+        else
+          blind_length = blind_random.range(0, limit);
+        ++adapt_visits;
+      }
+    }
+    ++blind_age;
+
     // directed phases bring the link up and then either leave data valid or time out one stage
+    bool blind_stuck = false;
     if (goal != kGoalRandom) {
       const bool withhold = goal == kGoalTimeout && model.state == target;
       p_cal = 1.0;
@@ -387,7 +518,10 @@ int main(int argc, char** argv) {
         ted_mode = withhold_variant == 0 ? 1 : withhold_variant == 1 ? 2 : 0;
         p_ted_update = withhold_variant == 2 ? 0.5 : 1.0;
       }
-      if (withhold && target == kAdapt && !adapt_on_time) {
+      // adaptation is held by the error level and, in every second stage, by adapt_blind alone
+      if (withhold && target == kAdapt && !adapt_on_time && adapt_visits % 2 == 0) {
+        blind_stuck = true;
+      } else if (withhold && target == kAdapt && !adapt_on_time) {
         err_mode = phase % 2 ? 1 : 2;
         boundary_offset = 0;
       }
@@ -479,6 +613,15 @@ int main(int argc, char** argv) {
     in.cal_done = random.chance(p_cal);
     in.freq_lock = random.chance(p_freq);
 
+    // adapt_blind low, toggled, or high for the first cycles of every adaptation stage
+    if (blind_mode == kBlindLow)
+      in.adapt_blind = false;
+    else if (blind_mode == kBlindFalls)
+      in.adapt_blind = model.state == kAdapt ? blind_age <= blind_length : blind_outside;
+    else if (blind_random.chance(p_blind_toggle))
+      in.adapt_blind = !in.adapt_blind;
+    if (blind_stuck) in.adapt_blind = true;
+
     // err_sum per lane below the lock threshold, above the unlock threshold, on either, or anywhere
     // the levels are rounded up, so a window on them never finds the lock and always loses it
     const int lock_thr = int(effective(cfg.lock_thr, cfg.outer));
@@ -517,33 +660,14 @@ int main(int argc, char** argv) {
     in.ted = std::min(ted_max, std::max(-ted_max - 1, ted));
     in.ted_update = random.chance(p_ted_update);
 
-    dut->rst_n = !rst;
-    dut->sig_det = in.sig_det;
-    dut->cal_done = in.cal_done;
-    dut->freq_lock = in.freq_lock;
-    dut->err_sum = uint16_t(in.err_sum);
-    dut->ted = uint32_t(in.ted) & 0x3ffff;
-    dut->ted_update = in.ted_update;
-    dut->cfg_sigdet_min = uint16_t(cfg.sigdet_min);
-    dut->cfg_cal_min = uint16_t(cfg.cal_min);
-    dut->cfg_adapt_min = uint16_t(cfg.adapt_min);
-    dut->cfg_det_min = uint16_t(cfg.det_min);
-    dut->cfg_timeout_cal = uint16_t(cfg.timeout_cal);
-    dut->cfg_timeout_facq = uint16_t(cfg.timeout_facq);
-    dut->cfg_timeout_plock = uint16_t(cfg.timeout_plock);
-    dut->cfg_timeout_adapt = uint16_t(cfg.timeout_adapt);
-    dut->cfg_timeout_det = uint16_t(cfg.timeout_det);
-    dut->cfg_lock_win = uint8_t(cfg.lock_win);
-    dut->cfg_lock_thr = uint16_t(cfg.lock_thr);
-    dut->cfg_unlock_thr = uint16_t(cfg.unlock_thr);
-    dut->cfg_ted_thr = uint16_t(cfg.ted_thr);
-    dut->s_outer = uint16_t(cfg.outer);
+    drive(dut.get(), in, cfg, rst);
     dut->clk = 1;
     dut->eval();
 
     const int before = model.state;
     if (rst) {
       model.reset();
+      held_before = false;
     } else {
       const Events events = model.step(in, cfg);
       if (events.timeout) ++timeouts[before];
@@ -556,6 +680,12 @@ int main(int argc, char** argv) {
       spoiled += events.spoiled;
       held += events.held;
       stale_done += events.stale_done;
+      const bool adapt_exit = before == kAdapt && model.state == kDetect;
+      adapt_exits += adapt_exit;
+      blind_held += events.blind_held;
+      blind_releases += adapt_exit && held_before;
+      blind_timeouts += events.timeout && events.blind_held;
+      held_before = events.blind_held;
       fine_exits += goal == kGoalFine && before == kAdapt && model.state == kDetect;
       fine_valid += goal == kGoalFine && before == kValid && model.state == kValid && err_mode == 5;
     }
@@ -595,13 +725,16 @@ int main(int argc, char** argv) {
   report.require(fine_exits >= 1 && fine_valid >= 20, "window means just below a threshold, in adaptation and data valid");
   report.require(scale_changes >= 10, "ten changes of the signal scale in traffic");
   report.require(stale_done >= 1, "cal_done high in the cycle of a restart, with the minimum time met");
+  report.require(adapt_exits >= 5, "five adaptation exits");
+  report.require(blind_held >= 20 && blind_releases >= 3,
+                 "20 adaptation cycles held by adapt_blind alone, and three exits as it falls");
   std::printf(
       "PASS arx_seq lanes=%d seed=%u cycles=%d valid_entries=%d timeouts=%d/%d/%d/%d/%d lock_losses=%d "
       "signal_losses=%d boundaries=%d phase_locks=%d spoiled=%d held=%d fine=%d/%d configs=%d scale_changes=%d "
-      "resets=%d stale_done=%d\n",
+      "resets=%d stale_done=%d adapt_exits=%d blind=%d/%d/%d\n",
       kLanes, options.seed, cycles, entries[kValid], timeouts[kCal], timeouts[kFreqAcq], timeouts[kPhaseLock],
       timeouts[kAdapt], timeouts[kDetect], lock_losses, signal_losses, boundaries, phase_locks, spoiled, held, fine_exits,
-      fine_valid, configs, scale_changes, resets, stale_done);
+      fine_valid, configs, scale_changes, resets, stale_done, adapt_exits, blind_held, blind_releases, blind_timeouts);
   dut->final();
   return 0;
 }
