@@ -38,18 +38,6 @@ Targets and tests
 
    * - item
      - reason and state
-   * - frequency hold shortly after data valid
-     - ``cdr_hold_burst_minus`` and ``cdr_hold_burst_plus`` fail in the small build, and
-       ``cdr_hold_burst_plus`` in the large build too. With
-       ``SEQ_MIN1.ADAPT_MIN`` 128 and ``DET_MIN`` 8, a saturation burst and a single-level run of
-       10,000 or 12,000 words started 400 cycles after data valid move the phase 0.31 and 0.18 UI,
-       with a gap in ``m_rx_valid`` and symbol errors after the run. The hold advances the phase by
-       the mean of the frequency accumulator restarted when adaptation settles, and that mean is
-       short in the first thousands of cycles of data valid. A mean of each tracking word's phase
-       advance was tried and left errors in both cases (0.44 and 0.13 UI), so it was not taken. With
-       the reset stage settings the same runs pass (0.047 UI), and a 10,000-word run 500 cycles after
-       data valid drifts 0.016 to 0.047 UI in the small build. No case covers the large build, where
-       such a run has been seen to drift 0.106 UI.
    * - synthesis and layout of the present RTL
      - The register file (link release and interrupt reset), the sequencer (restart gate), the
        adaptation's main-tap feed, the ingress and the calibration (gain of the last four lanes at a
@@ -94,9 +82,12 @@ Targets and tests
      - ``make synth BUILD=200g`` ran on revision cf0d3e4, before the seven-weight timing correction.
        Its ``u_retime`` row was replaced by a unit run of the new ``arx_retime`` at 288 lanes
        (build document, 200G build), and the whole block has not been synthesized again. The 200G
-       simulator of the suite, the sweeps and the jitter runs was built from revision 25453a6, whose
-       RTL differs from the present one only by the register file's port of the weights in force,
-       which the top leaves unconnected.
+       simulator of the suite, the sweeps and the jitter runs was built from revision 25453a6. The
+       present RTL differs from it by the register file's port of the weights in force, which the
+       top leaves unconnected, and by the fixes of the register-file reset handshake, the restart
+       gate and the blind gate of the sequencer, the gain of the last four ingress lanes at a gain
+       write, the main-tap feed of adaptation and the clock loop's hold, none of which has been run
+       in the 200G top-level simulator.
    * - inputs above the input range
      - No digital receiver can undo the ADC's clipping at twice the harness's analog gain (interface
        specification, Input range). The block has no status bit or interrupt for such an input, so

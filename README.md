@@ -176,8 +176,9 @@ lane draw, the 200G resets of the register map and the timing correction's slope
 programmed weights over the decisions at offsets -3 to +3 and one more cycle of latency at 288 lanes.
 Every unit changed for the build was proved equivalent to the earlier RTL at 72 and 144 lanes with
 Yosys's equivalence flow or eqy (build document, 200G build). The figures below are from a simulator
-built on revision 25453a6, whose RTL differs from the present one only by an unconnected port of
-the register file.
+built on revision 25453a6. The RTL has changed since in the fixes of the register file, the
+sequencer, the gain write, adaptation's main-tap feed and the clock loop's hold, which the 200G
+top-level simulator has not run (known issues).
 
 | target | required | measured | make target | revision |
 |---|---|---|---|---|
