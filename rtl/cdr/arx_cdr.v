@@ -368,7 +368,8 @@ module arx_cdr #(
   );
   wire left_fits = (&left[ACC_INT_W-1:PHASE_INT_W-1]) | ~(|left[ACC_INT_W-1:PHASE_INT_W-1]);
 
-  // phase increment of the word, taken by the rate estimate one cycle later
+  // Phase increment of the word, taken by the rate estimate one cycle later. It repeats the terms of
+  // acc rather than subtracting R from it, so that it adds no depth after the loop's own sum.
   wire signed [ACC_W-1:0] increment = $signed(
       {{2{prop_a[PHASE_W-1]}}, prop_a}
   ) + $signed(
