@@ -803,8 +803,8 @@ the testbench brings the link up as firmware would.
      - the value written, from the reset values and the options (``--precode``, ``--bit-swap``,
        ``--det-enable``, the PRBS pattern, ``--sat-threshold``, ``--force-rho``, ``--adapt-freeze``,
        ``--cal-freeze``, ``--post-window``, ``--snr-window``, ``--stage-min`` (``SEQ_MIN1``),
-       ``--lock-window`` (``SEQ_LOCK.LOCK_WIN``), and in the 200G build
-       ``--slope-weights``)
+       ``--lock-window`` (``SEQ_LOCK.LOCK_WIN``), ``--blind-windows``
+       (``ADAPT_SHIFT1.BLIND_WINDOWS``), and in the 200G build ``--slope-weights``)
    * - ``COMMIT`` with all seven bits
      - no error, and the control set is then in force for the data check and the model
    * - ``COMMAND`` with ``CLEAR_COUNTERS`` and ``CLEAR_HIST``, then ``INT_ENABLE`` 0
@@ -1034,6 +1034,13 @@ no delivered error.
    * - cdr_hold_burst_plus
      - 37
      - As cdr_hold_burst_minus at +150 ppm, with a run of 12,000 cycles at the top level.
+   * - cdr_hold_short_minus
+     - 144
+     - As cdr_hold_burst_minus with ``BLIND_WINDOWS`` 0, so the adaptation stage lasts about 128
+       cycles and the hold starts from the rate measured over a short stay in adaptation.
+   * - cdr_hold_short_plus
+     - 145
+     - As cdr_hold_short_minus at +150 ppm, with a run of 12,000 cycles at the top level.
    * - commit_traffic
      - 39
      - 720,000 symbols of PRBS31 with adaptation committing, at least 8 commits while valid, no gap

@@ -54,6 +54,7 @@ void usage() {
           "  --adapt-freeze MASK                 --cal-freeze MASK   --post-window MIN,MAX\n"
           "  --snr-window LOG2                   --snr-check AT      --recentres N\n"
           "  --stage-min ADAPT,DET (SEQ_MIN1)    --lock-window LOG2 (SEQ_LOCK.LOCK_WIN)\n"
+          "  --blind-windows N (ADAPT_SHIFT1.BLIND_WINDOWS, 0 for no blind phase)\n"
           "  --slope-weights W-3,...,W+3 (RETIME_SLOPE0 and RETIME_SLOPE1, 200G build only)\n"
           "  --blind-rho VALUE,TOLERANCE          --loop-trace FIRST,LAST (clock loop per cycle)\n"
           "  --force AT,taps|levels|rho[+...][,HOLD]\n"
@@ -728,6 +729,9 @@ int main(int argc, char** argv) {
     } else if (key == "--lock-window") {
       options.lock_window = std::atoi(value());
       good = options.lock_window >= 0 && options.lock_window <= 15;
+    } else if (key == "--blind-windows") {
+      options.blind_windows = std::atoi(value());
+      good = options.blind_windows >= 0 && options.blind_windows <= 255;
     } else if (key == "--slope-weights") {
       const auto parts = split(value(), ',');
       if (!arx::slope_wide(kLanes)) {

@@ -261,6 +261,9 @@ void Link::apply_options(std::map<uint32_t, uint32_t>* values) const {
   }
   if (options_.lock_window >= 0)
     set_field(ARX_SEQ_LOCK_ADDR, ARX_SEQ_LOCK_LOCK_WIN_MASK, uint32_t(options_.lock_window));
+  if (options_.blind_windows >= 0)
+    set_field(ARX_ADAPT_SHIFT1_ADDR, ARX_ADAPT_SHIFT1_BLIND_WINDOWS_MASK,
+              uint32_t(options_.blind_windows));
 #if ARX_LANES >= 288
   if (options_.slope_weights_set)
     for (int k = 0; k < kSlopeWeights; ++k)

@@ -190,10 +190,11 @@ struct Options {
   bool prbs_check = false;
   uint32_t irq_enable = 0;
   int sat_threshold = -1;
-  // SEQ_MIN1 and SEQ_LOCK.LOCK_WIN at bring-up, -1 for the reset value
+  // SEQ_MIN1, SEQ_LOCK.LOCK_WIN and ADAPT_SHIFT1.BLIND_WINDOWS at bring-up, -1 for the reset value
   long long adapt_min = -1;
   long long det_min = -1;
   int lock_window = -1;
+  int blind_windows = -1;
   When traffic;
   When commit_fields;
   // PRECODE and BIT_SWAP toggled in traffic, the switch word found in the delivered data
