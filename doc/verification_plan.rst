@@ -214,6 +214,16 @@ above 1.5 times the limit of 8 x ``cfg_flock_thr`` units of F per cycle in the f
 below 0.7 times it in the second. ``m_freq_lock`` must stay low through the first phase and rise
 within four windows in the second.
 
+Before the random run, two hold phases close the loop around the unit at a steady rate of
+0.61 x ``LANES`` / 72 codes per cycle, once in each direction. Every lane's error follows the
+distance of the input phase from the code, about 8 x ``LANES`` per code of detector sum. The
+integral shifts are 21 plus one per doubling of the lanes beyond 72 in both gears, so F must still
+be more than 0.04 code per cycle off the rate when tracking starts after 1,200 cycles of
+acquisition. Tracking then runs 136 words, and three runs of words without transitions follow, of
+181, 1,500 and 10,000 words, 100, 1,000 and 3,000 words apart. Over each run the code must follow
+the input phase within one code plus 0.01, 0.002 and 0.00064 code per word, the last being the
+specification's 0.1 UI over 10,000 words. The model is compared in these phases as in the random run.
+
 The decoder testbench takes the precoder inverse, the Gray code and the bit swap from the model. The
 previous symbol of lane 0 is lane ``LANES`` - 1 of the word presented at the edge before, in reset
 too, and only lane 0 of the first word is excused when it is precoded. ``m_data`` and ``m_rel`` after

@@ -2,6 +2,7 @@
 #include <array>
 #include <cmath>
 #include <cstdint>
+#include <cstdio>
 #include <memory>
 #include <string>
 #include <vector>
@@ -673,6 +674,102 @@ void slew_check(Varx_cdr* dut, const bench::Report& report, bench::Random& rando
               exact_up, exact_down, beyond_up, beyond_down, longest_run, turn_rises, turn_falls);
 }
 
+// A closed loop at a steady rate r: the errors follow the distance of the input phase from the
+// code, so the detector sum is about 8 x kLanes per code. The integral shifts are those of a slow
+// tracking loop, so F is still well off the rate when tracking starts, and the runs of words without
+// transitions come 236, 1,417 and 4,417 words into tracking. The code must follow the input phase
+// through each run within its bound, which is the specification's 0.1 UI over 10,000 words for the
+// last run, widened by one code for the whole code that the bench sees.
+struct HoldRun {
+  int gap;
+  int length;
+  double limit;
+};
+
+void hold_check(Varx_cdr* dut, const bench::Report& report, double rate, long& time) {
+  // one more shift per doubling of the lanes keeps the gains of every build
+  const int extra = kLanes > 144 ? 2 : kLanes > 72 ? 1 : 0;
+  Config cfg;
+  cfg.kp_acq = 12 + extra;
+  cfg.ki_acq = 21 + extra;
+  cfg.kp_trk = 11 + extra;
+  cfg.ki_trk = 21 + extra;
+  cfg.kf_acq = 0;
+  cfg.flock_win = 0;
+  cfg.hold_shift = 12;
+  Inputs in;
+  Coverage cov;
+  Cdr model;
+  for (int n = 0; n < kLanes; ++n) in.dec[n] = uint8_t(n % 4);
+  in.err_sum = 0;
+  in.recip = 64;
+  in.enable = true;
+
+  const int acquisition = 1200, tracking = 136;
+  const std::vector<HoldRun> runs = {{100, 181, 0.01}, {1000, 1500, 0.002}, {3000, 10000, 0.00064}};
+
+  double input = 0.0;
+  long code = 0;
+  int previous = 0;
+  std::string mismatch;
+  long mismatch_time = -1, expected = 0, seen = 0;
+
+  auto cycle = [&](bool rst, bool track, bool quiet) {
+    const double error =
+        quiet ? 0.0 : std::min(127.0, std::max(-127.0, std::round(4.0 * (input - double(code)))));
+    for (int n = 0; n < kLanes; ++n) {
+      const int before = (n + 3) % 4;
+      const int after = (n + 1) % 4;
+      in.err[n] = (before > after ? 1 : -1) * int(error);
+    }
+    in.trans = quiet ? 0 : kLanes;
+    in.track = track;
+    dut->rst_n = !rst;
+    present(dut, in, cfg);
+    dut->clk = 1;
+    dut->eval();
+    model.step(in, cfg, rst, cov);
+    const long freq = bench::to_signed(dut->m_freq & ((1u << kFreqW) - 1), kFreqW);
+    if (mismatch.empty() && (freq != model.freq || dut->m_pi_code != model.code)) {
+      mismatch = freq != model.freq ? "hold check m_freq" : "hold check m_pi_code";
+      mismatch_time = time;
+      expected = freq != model.freq ? long(model.freq) : long(model.code);
+      seen = freq != model.freq ? freq : long(dut->m_pi_code);
+    }
+    code += bench::to_signed((dut->m_pi_code - previous) & 63, 6);
+    previous = dut->m_pi_code;
+    if (!rst) input += rate;
+    dut->clk = 0;
+    dut->eval();
+    ++time;
+  };
+
+  dut->clk = 0;
+  dut->eval();
+  for (int t = 0; t < 5; ++t) cycle(true, false, false);
+  previous = dut->m_pi_code;
+  code = 0;
+  for (int t = 0; t < acquisition; ++t) cycle(false, false, false);
+  const double freq_off = double(model.freq) / double(int64_t(1) << kFrac) - rate;
+  for (int t = 0; t < tracking; ++t) cycle(false, true, false);
+
+  for (const HoldRun& run : runs) {
+    for (int t = 0; t < run.gap; ++t) cycle(false, true, false);
+    const long code_start = code;
+    const double input_start = input;
+    for (int t = 0; t < run.length; ++t) cycle(false, true, true);
+    const double drift = double(code - code_start) - (input - input_start);
+    std::printf("hold check: rate %.3f, F off %.4f when tracking starts, run of %d words %d words on, "
+                "drift %.2f codes\n",
+                rate, freq_off, run.length, run.gap, drift);
+    if (std::fabs(drift) > 1.0 + run.limit * run.length)
+      report.fail(time, "hold check: drift over a run, codes x 100", run.length,
+                  long(std::lround(100 * (1.0 + run.limit * run.length))), long(std::lround(100 * drift)));
+  }
+  if (!mismatch.empty()) report.fail(mismatch_time, mismatch, -1, expected, seen);
+  report.require(std::fabs(freq_off) > 0.04, "hold check: F off the rate by 0.04 code per cycle when tracking starts");
+}
+
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
@@ -698,9 +795,12 @@ int main(int argc, char** argv) {
       report.fail(0, "folded square", r, r * r, long(squared * 4096));
   }
 
-  // directed slew phases ahead of the random run, which starts with a reset of its own
+  // directed slew and hold phases ahead of the random run, which starts with a reset of its own
   long slew_time = 0;
   slew_check(dut.get(), report, slew_random, slew_time);
+  const double hold_rate = 0.61 * kLanes / 72;
+  hold_check(dut.get(), report, hold_rate, slew_time);
+  hold_check(dut.get(), report, -hold_rate, slew_time);
 
   Cdr model;
   Config cfg;
