@@ -376,11 +376,9 @@ from pclk to rx_clk is bounded by one rx_clk period of data path, and every path
 across the domains, because the handshake and not a clock edge keeps the data stable at the receiving
 register.
 
-``make synth`` of the large build on revision 633eb27, whose RTL is that of the release with these
-bounds, timed every crossing: the worst path from pclk to rx_clk, from the command payload register
-of ``arx_csr_apb`` to the gain register of ``arx_retime``, has +1,284.4 ps of slack against the bound
-of 2,711 ps. The same run gives 3,151,118 cells and a worst setup slack of +448 ps, with the same
-reset nets over the slew and capacitance limits as earlier runs. ``make synth-unit`` and ``make synth`` set ``ARX_UNBUFFERED_RESET``, which makes
+``make synth`` of the large build on revision a764fc3 timed every crossing. The worst path from pclk
+to rx_clk, from the command payload register of ``arx_csr_apb`` to the registered threshold product
+``ted_thr_reg`` of ``arx_seq``, has +1,278.3 ps of slack against the bound of 2,711 ps. ``make synth-unit`` and ``make synth`` set ``ARX_UNBUFFERED_RESET``, which makes
 the reset ports and the paths from the reset synchronizer registers false paths. The reset nets are
 not buffered before placement, so a synthesis-only run times the data pins and leaves the reset
 network to the placed design.
@@ -490,22 +488,21 @@ limits, for example), so it times paths that the flat run drops.
 Results
 -------
 
-``make synth`` on revision 5e249d8, whose RTL is that of the release, signs off the large build with
-a worst setup slack of +476 ps at the slow corner (``u_cdr``, the tentative slicer's decisions into
-the timing detector's word total), 3,280,446 cells. Its per-unit figures are in the README
-(Synthesis). The run took 58 minutes to the netlist and about 20 minutes of hierarchical timing, at
-a peak of 4.0 GB, on two cores beside four layouts, a CI run and the gate-level netlist. Its slew
-check finds no model pin over the libraries' 320 ps limit and no driver over its capacitance limit
-outside the reset nets. On the reset nets, which layout buffers, 53 model pins are over the slew
-limit (462.0 ps at the worst, on the reset of the 15 free tap integrators, the 36 calibration slices
-and two slicer pins), and one driver is over its capacitance limit (128.2 on ``u_adapt/rst_n``).
-Against the run of revision 368b7d2 below, the detector grew from 1,681,910 to 1,780,376 cells with
-the clip flags that travel in its sample lines and the one-sided branch metric (each decoder from
-106,192 to 112,177 cells), and the calibration fell from 223,293 to 177,858 cells with the skew
-estimator's walk over the slices (the estimator from 66,905 to 23,561 cells). A run of the same
-detector and skew estimator on a revision that is not in this history counted 170,514 cells for
-the calibration, with slices of 3,753 cells against 3,957 here, although the slice's RTL was the
-same. The cause has not been looked into.
+``make synth`` on revision a764fc3, whose RTL differs from the present one only by a comment, signs
+off the large build with a worst setup slack of +440 ps at the slow corner (``u_cdr``) and
+3,197,489 cells. Its per-unit figures are in the README (Synthesis). The run took 51 minutes to the
+netlist at a peak resident set of 3.0 GB. Its slew check finds no model pin over the libraries'
+320 ps limit and no driver over its capacitance limit outside the reset nets. On the reset nets,
+which layout buffers, the worst slew is 443.9 ps (``u_adapt/rst_n`` and the synchronized rx_clk
+reset), and one driver is over its capacitance limit (123.1 on ``u_adapt/rst_n``). The worst path
+from pclk to rx_clk, from the command payload of the register file to a threshold product of the
+sequencer, has +1,278.3 ps against its bound of 2,711 ps (Synthesis).
+
+Against the run of revision 5e249d8, whose RTL was that of the release (3,280,446 cells, +476 ps),
+the clock loop grew from 44,702 to 52,713 cells with the two-block rate estimate of its frequency
+hold, and the detector fell from 1,780,376 to 1,688,060 cells, although its RTL is the same. The
+cause of the detector's change has not been looked into; the runs of revisions 368b7d2 and be58622
+below show the same spread of the decoder between runs of one RTL.
 
 ``make synth`` on revision 368b7d2, before the one-sided branch metric and the skew walk, signed off
 the large build with a worst setup slack of +471 ps (``u_cdr``) and 3,222,622 cells, in 57 minutes
@@ -1519,26 +1516,25 @@ be timed at BC with slow-corner tables (Corner libraries).
 Layout results
 ~~~~~~~~~~~~~~
 
-The rows below are the latest run of each unit of ``make pnr``, each made with ``make pnr-<unit>
-PNR_THREADS=2`` (``PNR_THREADS=4`` for ``arx_cdr``) on the 8-core host, up to four flow runs side by
-side beside CI runs and the whole-block synthesis, and each checked by ``syn/pnr/check_layout.py``
-as ``make pnr-check`` runs it. The revision column gives the RTL and flow settings of each row. The
-RTL of every unit in the table but ``arx_seq``, ``arx_ingress``, ``arx_tical_slice`` and ``arx_mlse`` is that of the release: ``git diff -w`` between a
-row's revision and the release is empty for the unit's own files, and the shared include file has
-changed since the earlier rows only in definitions that those units do not use. The units were not
-run in one ``make pnr`` call, because the host's memory holds two large routers beside other work
-but not sixteen.
+The rows below are the latest run of each unit of ``make pnr``, each made with ``make pnr-<unit>``
+on the 8-core host (``PNR_THREADS=2``, and 4 for the earlier ``arx_cdr`` row of revision 15ddeaa),
+up to four flow runs side by side beside CI runs and the whole-block synthesis, and each checked by
+``syn/pnr/check_layout.py`` as ``make pnr-check`` runs it. The revision column gives the RTL and
+flow settings of each row. The units were not run in one ``make pnr`` call, because the host's
+memory holds two large routers beside other work but not sixteen.
 
-The rows of ``arx_seq``, ``arx_ingress`` and ``arx_tical_slice`` are of revision 3161d89, whose
-sequencer leaves ADC calibration only after the restart cycle and whose last four ingress lanes take
-the tail gains, run beside a CI run. The rows of ``arx_csr``, ``arx_tical_common``,
-``arx_tical_skew``, ``arx_adapt`` and ``arx_retime`` (revision 5e249d8) were run on the release
-RTL, up to three flow runs at once beside ``make synth``, the gate-level netlist and CI runs. The
-rows of ``arx_csr``, ``arx_tical_common``, ``arx_tical_skew`` and ``arx_retime`` repeat,
-figure for figure, runs of the same RTL on a revision that is not in this history, and the row of
-``arx_adapt`` is of the window count of taken samples that revision 5e249d8 added. The layout of ``arx_mlse`` on the release RTL was
+The rows of ``arx_seq``, ``arx_csr`` and ``arx_cdr`` are of the present RTL (revisions a764fc3 and
+e509dd0, whose ``arx_csr`` is that of the present tree, and ``arx_cdr`` differs from the present one
+by a comment), run two or three at a time beside ``make synth``. The rows of ``arx_ingress`` and
+``arx_tical_slice`` are of revision 3161d89, whose RTL of those units is the present one. Of the
+other rows, ``arx_decode``, ``arx_slicer``, ``arx_table``, ``arx_tical_skew`` and
+``arx_ffe_group`` and ``arx_ffe_word`` hold the RTL of the release, and ``arx_mon``, ``arx_retime`` and the shared files
+differ from it only in logic of the 200G build that was proved equivalent at 72 and 144 lanes
+(200G build). ``arx_adapt`` and ``arx_tical_common`` were laid out on the release RTL (revision
+5e249d8) and have changed since, in the main-tap feed of adaptation and the tail gains of a gain
+write, and are not laid out again (known issues). The layout of ``arx_mlse`` on the release RTL was
 started twice and both runs were stopped in detailed routing by the host's out-of-memory killer, at
-7.4 GB and at 10.5 GB after 53 minutes, when CI builds ran beside it. Its row is therefore that of
+7.4 GB and at 10.5 GB after 53 minutes, when CI builds ran beside them. Its row is therefore that of
 revision 45d2275, before the clip flags of the timing correction and the detector (known issues).
 
 Before revision 60fa3a2 the corner step read the extracted parasitics for WC only. On
@@ -1565,16 +1561,16 @@ includes them.
      - revision
    * - ``arx_seq``
      - whole
-     - 5,085
-     - 622.9
-     - +740.1
-     - +38.5
-     - +1,214.8
-     - +52.1
-     - 5,316, 0, 0
-     - 16 min
-     - 2.0 GB
-     - 3161d89
+     - 5,111
+     - 629.1
+     - +843.2
+     - +35.1
+     - +1,252.8
+     - +51.2
+     - 5,343, 0, 0
+     - 11 min
+     - 2.1 GB
+     - a764fc3
    * - ``arx_decode``
      - whole
      - 2,104
@@ -1649,28 +1645,28 @@ includes them.
      - 5e249d8
    * - ``arx_csr``
      - whole
-     - 18,416
-     - 2,511.1
-     - +769.0
-     - +13.3
-     - +1,149.6
-     - +28.9
-     - 19,819, 0, 0
-     - 84 min
-     - 5.9 GB
-     - 5e249d8
+     - 18,530
+     - 2,517.9
+     - +845.8
+     - +31.8
+     - +1,197.3
+     - +34.9
+     - 19,934, 0, 0
+     - 63 min
+     - 6.1 GB
+     - e509dd0
    * - ``arx_cdr``
      - whole
-     - 28,895
-     - 3,429.4
-     - +185.6
-     - +44.3
-     - +1,239.1
-     - +44.3
-     - every net, 0, 0
-     -
-     - 8.5 GB
-     - 15ddeaa
+     - 33,149
+     - 3,945.4
+     - +115.6
+     - +51.8
+     - +1,228.1
+     - +46.4
+     - 33,894, 0, 0
+     - 57 min
+     - 8.9 GB
+     - a764fc3
    * - ``arx_retime``
      - ``LANES 8``
      - 22,459

@@ -38,14 +38,10 @@ Targets and tests
 
    * - item
      - reason and state
-   * - synthesis and layout of the present RTL
-     - The register file (link release and interrupt reset), the sequencer (restart gate), the
-       adaptation's main-tap feed, the ingress and the calibration (gain of the last four lanes at a
-       gain write) have changed since the revisions named in the README's synthesis and layout
-       tables. ``make synth`` has timed the new bounds between pclk and rx_clk only on revision
-       633eb27, whose RTL is that before these changes (build document, Synthesis), and of those
-       units ``arx_seq``, ``arx_ingress`` and ``arx_tical_slice`` have been laid out again and
-       ``arx_csr`` has not (README).
+   * - layout of the present ``arx_adapt`` and ``arx_tical_common``
+     - Both units changed with the main-tap feed of adaptation and the tail gains of a gain write
+       after the revision of their layout rows (5e249d8), and have not been laid out again (README,
+       Layout). ``make synth`` times their present RTL in the large build (revision a764fc3).
    * - model of the tail gains at a gain write
      - The bit-exact model forms the gain of the last four ingress lanes of the word before a gain
        switch from the slice gain and the change of the common gain, while the RTL adds C' and the
@@ -133,20 +129,20 @@ Targets and tests
        background gain step's window count at its top value and the calibration's mean magnitude at
        255 (verification plan, Code coverage).
    * - detector area
-     - 1,780,376 cells at 144 lanes (``make synth``, revision 5e249d8), above the plan's 0.6 to
+     - 1,688,060 cells at 144 lanes (``make synth``, revision a764fc3), above the plan's 0.6 to
        1.5 M, mostly because the hierarchical flow keeps the add-compare-select steps as modules
-       (build document, Detector area). The clip flags in the sample lines and the one-sided branch
-       metric added 98,466 cells. A flow that keeps only the decoder would need its own
-       timing run, which has not been made.
+       (build document, Detector area). The run of revision 5e249d8 counted 1,780,376 cells for the
+       same detector RTL; the spread between runs has not been looked into. A flow that keeps only
+       the decoder would need its own timing run, which has not been made.
    * - equalizer area
-     - 624,546 cells at 144 lanes (``make synth``, revision 5e249d8), about 174,500 above the plan's
+     - 625,602 cells at 144 lanes (``make synth``, revision a764fc3), about 175,600 above the plan's
        0.25 to 0.45 M, because a full adder maps to three cells with the flow's adder map off (build
        document, Equalizer area).
    * - calibration area
-     - ``arx_tical`` is 177,858 cells at 144 lanes (``make synth``, revision 5e249d8), with the
+     - ``arx_tical`` is 182,468 cells at 144 lanes (``make synth``, revision a764fc3), with the
        peak-target common gain and the copies of its settings per group of slices. The units other
-       than the detector and the equalizer come to 875,524 cells against the plan's 0.2 M, the two
-       slicers (2 x 170,696) and the ingress (142,134) being the largest.
+       than the detector and the equalizer come to 883,827 cells against the plan's 0.2 M, the two
+       slicers (2 x 170,696) and the ingress (137,961) being the largest.
    * - 144-lane detector testbench
      - Not in CI, because it takes about half an hour to compile. The detector testbench runs at 72
        and 18 lanes, and the detector runs at 144 lanes in every large-build top-level case with its
@@ -159,7 +155,7 @@ Targets and tests
      - The proof covers the step at two states, as the requirements ask. The four-state step was
        undecided after ten minutes and is not in the target.
    * - slew and capacitance limits at block inputs
-     - ``make synth`` (revision 5e249d8) finds no pin over the 320 ps slew limit and no driver over
+     - ``make synth`` (revision a764fc3) finds no pin over the 320 ps slew limit and no driver over
        its capacitance limit except on the reset nets, which are waived from both limits because
        synthesis leaves them unbuffered and layout buffers them (build document, Results).
    * - pessimism of hierarchical timing

@@ -81,26 +81,27 @@ measurements, SER, Reliability grades and Continuous integration).
 
 | unit of arx_top, large build, slow corner (ASAP7 WC, 2,711 ps) | cells | worst setup slack, ps | make target |
 |---|---|---|---|
-| arx_top, whole block, hierarchical timing | 3,280,446 | +476 | `make synth` |
-| u_adapt (arx_adapt) | 38,266 | +1,065 | `make synth` |
-| u_cdr (arx_cdr) | 44,702 | +476 | `make synth` |
-| u_csr.u_apb (arx_csr_apb) | 12,746 | +7,471 | `make synth` |
-| u_csr.u_rx (arx_csr_rx) | 11,876 | +2,106 | `make synth` |
+| arx_top, whole block, hierarchical timing | 3,197,489 | +440 | `make synth` |
+| u_adapt (arx_adapt) | 38,308 | +1,045 | `make synth` |
+| u_cdr (arx_cdr) | 52,713 | +440 | `make synth` |
+| u_csr.u_apb (arx_csr_apb) | 12,784 | +7,450 | `make synth` |
+| u_csr.u_rx (arx_csr_rx) | 11,690 | +2,122 | `make synth` |
 | u_decode (arx_decode) | 3,171 | +2,345 | `make synth` |
-| u_ffe (arx_ffe) | 624,546 | +1,290 | `make synth` |
-| u_ingress (arx_ingress) | 142,134 | +1,103 | `make synth` |
-| u_mlse (arx_mlse) | 1,780,376 | +916 | `make synth` |
-| u_mon (arx_mon) | 20,901 | +1,465 | `make synth` |
-| u_retime (arx_retime) | 67,792 | +1,173 | `make synth` |
-| u_seq (arx_seq) | 5,053 | +1,230 | `make synth` |
+| u_ffe (arx_ffe) | 625,602 | +1,321 | `make synth` |
+| u_ingress (arx_ingress) | 137,961 | +1,061 | `make synth` |
+| u_mlse (arx_mlse) | 1,688,060 | +961 | `make synth` |
+| u_mon (arx_mon) | 20,927 | +1,465 | `make synth` |
+| u_retime (arx_retime) | 67,912 | +1,156 | `make synth` |
+| u_seq (arx_seq) | 4,841 | +1,123 | `make synth` |
 | u_slicer (arx_slicer) | 170,696 | +852 | `make synth` |
 | u_slicer_final (arx_slicer) | 170,696 | +852 | `make synth` |
-| u_table (arx_table) | 9,366 | +1,383 | `make synth` |
-| u_tical (arx_tical) | 177,858 | +1,236 | `make synth` |
+| u_table (arx_table) | 9,393 | +1,414 | `make synth` |
+| u_tical (arx_tical) | 182,468 | +1,225 | `make synth` |
 
-Every row comes from one run of `make synth` on revision 5e249d8, whose RTL is that of the release.
-The register file, sequencer, ingress, calibration and top have changed since, and the crossings
-between pclk and rx_clk are now bounded, and neither has been synthesized yet (known issues).
+Every row comes from one run of `make synth` on revision a764fc3, whose RTL differs from the present
+one only by a comment. The crossings between pclk and rx_clk are bounded (build document,
+Synthesis), and the worst of them, from the command payload of the register file to a threshold
+product of the sequencer, has +1,278 ps against its bound of 2,711 ps.
 `make synth` checks setup only, and times every
 repeated block alone against its timing model at the top. The slack of a unit is the worse of its
 paths at the top and inside its repeated blocks. `u_ffe` counts its 16 lane groups and its word
@@ -114,20 +115,22 @@ the figures of earlier runs.
 The table gives the layout of the small build, unit by unit. A unit is laid out whole (72 lanes)
 unless the size column says otherwise. Slack is in ps at the slow (WC) and fast (BC) corners, with
 2,711 ps on `clk`. The revision column gives the RTL and flow settings of each row. The RTL of every
-unit in the table is that of the release, except `arx_seq`, `arx_ingress` and `arx_tical_slice`, whose rows are of the present RTL, and
-`arx_mlse`, whose row is of the RTL before the clip flags (known issues).
+unit in the table is that of the release, except `arx_seq`, `arx_csr`, `arx_cdr`, `arx_ingress` and
+`arx_tical_slice`, whose rows are of the present RTL (`arx_cdr` differs from it by a comment), and
+`arx_mlse`, whose row is of the RTL before the clip flags (known issues). `arx_adapt` and
+`arx_tical_common` have changed since their rows (known issues).
 
 | unit | size | cells | area, um2 | setup WC | hold WC | setup BC | hold BC | routed, DRC | revision | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
-| arx_seq | whole | 5,085 | 622.9 | +740.1 | +38.5 | +1,214.8 | +52.1 | every net, 0 | 3161d89 | `make pnr-arx_seq` |
+| arx_seq | whole | 5,111 | 629.1 | +843.2 | +35.1 | +1,252.8 | +51.2 | every net, 0 | a764fc3 | `make pnr-arx_seq` |
 | arx_decode | whole | 2,104 | 282.3 | +1,762.6 | +9.6 | +1,939.4 | +68.4 | every net, 0 | fb03068, corner step of 60fa3a2 | `make pnr-arx_decode` |
 | arx_ingress | `LANES 4` | 4,775 | 541.7 | +775.2 | +46.7 | +1,505.2 | +49.5 | every net, 0 | 3161d89 | `make pnr-arx_ingress` |
 | arx_slicer | `LANES 8` | 8,588 | 995.7 | +1,073.5 | +38.1 | +1,617.1 | +43.9 | every net, 0 | dd572d0 | `make pnr-arx_slicer` |
 | arx_table | whole | 9,854 | 1,306.8 | +1,056.7 | +60.4 | +1,908.3 | +55.7 | every net, 0 | 94be129 | `make pnr-arx_table` |
 | arx_mon | whole | 14,496 | 3,180.9 | +1,203.3 | +46.8 | +1,813.8 | +17.3 | every net, 0 | 3fd2891 | `make pnr-arx_mon` |
 | arx_adapt | whole | 23,907 | 2,956.8 | +657.6 | +32.1 | +1,250.3 | +33.7 | every net, 0 | 5e249d8 | `make pnr-arx_adapt` |
-| arx_csr | whole | 18,416 | 2,511.1 | +769.0 | +13.3 | +1,149.6 | +28.9 | every net, 0 | 5e249d8 | `make pnr-arx_csr` |
-| arx_cdr | whole | 28,895 | 3,429.4 | +185.6 | +44.3 | +1,239.1 | +44.3 | every net, 0 | 15ddeaa | `make pnr-arx_cdr` |
+| arx_csr | whole | 18,530 | 2,517.9 | +845.8 | +31.8 | +1,197.3 | +34.9 | every net, 0 | e509dd0 | `make pnr-arx_csr` |
+| arx_cdr | whole | 33,149 | 3,945.4 | +115.6 | +51.8 | +1,228.1 | +46.4 | every net, 0 | a764fc3 | `make pnr-arx_cdr` |
 | arx_retime | `LANES 8` | 22,459 | 2,882.3 | +880.2 | +28.7 | +1,586.1 | +22.4 | every net, 0 | 5e249d8 | `make pnr-arx_retime` |
 | arx_tical_slice | `PER_SLICE 2 PER_LOG 1 TAIL 1` | 3,531 | 447.6 | +952.2 | +18.3 | +1,296.9 | +51.2 | every net, 0 | 3161d89 | `make pnr-arx_tical_slice` |
 | arx_tical_common | `LANES 72 PER_LOG 1` | 11,569 | 1,552.4 | +775.5 | +28.3 | +1,429.8 | +29.2 | every net, 0 | 5e249d8 | `make pnr-arx_tical_common` |
@@ -137,8 +140,7 @@ unit in the table is that of the release, except `arx_seq`, `arx_ingress` and `a
 | arx_mlse | `LANES 4 DECODERS 1 BLOCK 4 ACQ 2 TRUNC 1` | 34,254 | 4,438.6 | +713.0 | +54.4 | +1,516.6 | +23.2 | every net, 0 | 45d2275, RTL before the clip flags | `make pnr-arx_mlse` |
 
 Every unit has passed its own target and `make pnr-check`, up to three units at a time and not in
-one `make pnr` call (known issues). `arx_csr` has changed since its row and has not been laid out again
-(known issues). The equalizer is laid out through its lane group and its word
+one `make pnr` call (known issues). The equalizer is laid out through its lane group and its word
 module, and the calibration through its repeated slice, its common logic and its skew estimator,
 which together hold all of their logic.
 
