@@ -115,7 +115,7 @@ module arx_cdr_sva #(
   assign rate_still = rate_cleared || prev_block_taken_reg || rate == prev_rate_reg;
   assign block_log_ok = block_log >= 4'd4 && block_log <= 4'd14 &&
       (!rate_cleared || (block_log == 4'd4 && block_count == '0 && !rate_valid && rate == '0));
-  assign block_count_ok = block_log == 4'd14 || block_count < (BLOCK_COUNT_W'(1) << block_log);
+  assign block_count_ok = block_log == 4'd14 || block_count < (BLOCK_COUNT_W'(1'b1) << block_log);
   assign block_log_steps = rate_cleared || block_log == prev_block_log_reg ||
       (prev_block_taken_reg && block_log == prev_block_log_reg + 1'b1 &&
       5'(block_log) < 5'(prev_cfg_hold_shift_reg));
