@@ -378,7 +378,11 @@ register.
 
 ``make synth`` of the large build on revision a764fc3 timed every crossing. The worst path from pclk
 to rx_clk, from the command payload register of ``arx_csr_apb`` to the registered threshold product
-``ted_thr_reg`` of ``arx_seq``, has +1,278.3 ps of slack against the bound of 2,711 ps. ``make synth-unit`` and ``make synth`` set ``ARX_UNBUFFERED_RESET``, which makes
+``ted_thr_reg`` of ``arx_seq``, has +1,278.3 ps of slack against the bound of 2,711 ps. Layout
+times the crossings in parts at both corners. The layout of ``arx_csr`` times each path from a pclk
+register to an rx_clk output port against the bound less the port's output delay, and every unit
+behind it times the rest from its input ports as an rx_clk path within the input delay. A whole
+crossing is timed in one run only by ``make synth``, at the slow corner. ``make synth-unit`` and ``make synth`` set ``ARX_UNBUFFERED_RESET``, which makes
 the reset ports and the paths from the reset synchronizer registers false paths. The reset nets are
 not buffered before placement, so a synthesis-only run times the data pins and leaves the reset
 network to the placed design.
@@ -834,10 +838,9 @@ inputs of two instances each, are 17.8 ps and 33.7 ps pessimistic: the integrato
 ``upper`` limits are tied to constants at the top, which removes paths that the block timed alone
 keeps. No figure with models is above the flat one.
 
-The register file's crossings are cut by ``set_clock_groups -asynchronous``. Every path between the
-domains ends at a synchronizer or starts at a bus that a handshake holds stable for at least two
-cycles of the receiving clock. ``p_rst_n`` is a pclk port of ``arx_csr`` when it is synthesized
-alone.
+The constraints of that run cut the crossings between pclk and rx_clk with ``set_clock_groups
+-asynchronous``. The present constraints bound them (Synthesis), and ``make synth-compare`` has not
+been run with the bounds. ``p_rst_n`` is a pclk port of ``arx_csr`` when it is synthesized alone.
 
 Detector area
 -------------
