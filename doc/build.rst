@@ -369,9 +369,10 @@ in the slice trees (microarchitecture, Timing detector), at a cost of 7,292 cell
 rx_clk and pclk have no fixed phase relation. A shadow set or command payload that a handshake
 presents to the rx_clk domain passes the setting select of the register file and the logic of the
 units behind it (threshold products of the sequencer, copies and products of the adaptation, clock
-loop, detector, timing correction and calibration) before it reaches an rx_clk register. The
-handshake leaves such a path about two rx_clk cycles less the delay of its own toggle, so every path
-from pclk to rx_clk is bounded by one rx_clk period of data path, and every path from rx_clk to pclk
+loop, detector, timing correction and calibration) before it reaches an rx_clk register. The command
+payload changes at the same pclk edge as its request toggle, and the handshake takes it two rx_clk
+edges after the first synchronizer flop has caught the toggle, so at least two rx_clk periods after
+it changed. Every path from pclk to rx_clk is therefore bounded by one rx_clk period of data path, and every path from rx_clk to pclk
 (snapshots, indirect data, events and synchronizer inputs) by one pclk period. Hold is not checked
 across the domains, because the handshake and not a clock edge keeps the data stable at the receiving
 register.
@@ -1696,16 +1697,16 @@ includes them.
      - 3161d89
    * - ``arx_tical_common``
      - ``LANES 72 PER_LOG 1``
-     - 11,569
-     - 1,552.4
-     - +775.5
-     - +28.3
-     - +1,429.8
-     - +29.2
-     - 12,695, 0, 0
-     - 48 min
-     - 3.8 GB
-     - 5e249d8
+     - 11,627
+     - 1,555.4
+     - +748.0
+     - +29.8
+     - +1,346.8
+     - +34.6
+     - 12,751, 0, 0
+     - 38 min
+     - 4.2 GB
+     - 48bde0e
    * - ``arx_tical_skew``
      - whole
      - 24,934

@@ -52,6 +52,16 @@ Targets and tests
        the first to fall can act on that acknowledge, so the link is up while the rx_clk end still
        aligns, and the first requests after it can complete with PSLVERR. This was found by reading
        the register file, and no test covers it.
+   * - extra alignment edge of the rx_clk end at a link release
+     - The rx_clk end of the register file keeps aligning its handshakes for one edge after the
+       link-down level falls, so a cleared toggle that arrives at the same edge as the fall is never
+       taken as a request. No test fails without that edge: the hazard needs the toggle and the level
+       to reach rx_clk one edge apart, which the zero-delay simulation of the register-file testbench
+       has not produced. The pclk end's exit from cleared toggles, the other half of the same rule,
+       is tested.
+   * - ingress lanes of the gain tail
+     - ``arx_ingress`` maps the last four lanes of a word to their slices on the assumption that
+       ``LANES`` is a multiple of 36, which every build meets. No elaboration check enforces it.
    * - frequency-lock limit at a commit
      - ``arx_cdr`` forms its frequency-lock limit from ``FLOCK_THR`` and ``FLOCK_WIN`` in force, so
        it changes at N + 1, while the interface specification gives N for every field of the

@@ -16,8 +16,9 @@ if {$has_pclk} {
 
   # crossings between the domains
   # A shadow set or command payload that a handshake presents to the rx_clk domain passes the
-  # setting select and the unit logic behind it before an rx_clk register, and the handshake leaves
-  # it about two rx_clk cycles less the toggle's own delay. Every path from pclk to rx_clk is
+  # setting select and the unit logic behind it before an rx_clk register. The payload changes with
+  # its request toggle, and the handshake takes it two rx_clk edges after the first synchronizer flop
+  # has caught the toggle, so at least two rx_clk periods later. Every path from pclk to rx_clk is
   # therefore bounded by one rx_clk period of data path, and every path back by one pclk period.
   # The edges of the two clocks have no fixed relation, so the bound ignores clock latency and
   # hold is not checked across the domains, where the handshake and not an edge keeps the data.
