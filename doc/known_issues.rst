@@ -137,7 +137,8 @@ Targets and tests
    * - code that no test reaches
      - No test checks the saturation of the 32-bit counters, the histogram bins and the SNR sum, the
        background gain step's window count at its top value and the calibration's mean magnitude at
-       255 (verification plan, Code coverage).
+       255, and the coverage of the small build does not hold the full-adder row of the 200G
+       build's seven-weight slope (verification plan, Code coverage).
    * - detector area
      - 1,688,060 cells at 144 lanes (``make synth``, revision a764fc3), above the plan's 0.6 to
        1.5 M, mostly because the hierarchical flow keeps the add-compare-select steps as modules

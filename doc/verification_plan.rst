@@ -1976,7 +1976,7 @@ exclusion with its reason.
 The coverage data holds no cover point of the test plan, because the checkers have no ``cover
 property`` and no covergroup, so the cover points are checked from the logs as described above.
 
-.. list-table:: ``make coverage`` of revision 61e3a77, 39 unit testbench runs and the 119 top-level cases of the small build
+.. list-table:: ``make coverage`` of revision b9495cd, 39 unit testbench runs and the 126 top-level cases of the small build
    :header-rows: 1
    :widths: 20 40 40
 
@@ -1989,19 +1989,22 @@ property`` and no covergroup, so the cover points are checked from the logs as d
    * - ``mon``
      - 158 of 158
      - 73 of 76
+   * - ``retime``
+     - 42 of 47
+     - 14 of 14
    * - ``tical``
-     - 341 of 341
-     - 168 of 169
+     - 349 of 349
+     - 173 of 174
    * - every other unit
      - all
      - all
    * - whole design
-     - 1,712 of 1,712 (100.0 percent)
-     - 713 of 718 (99.3 percent)
+     - 1,736 of 1,741 (99.7 percent)
+     - 725 of 730 (99.3 percent)
 
 All 40 cover point rows are hit.
 
-.. list-table:: Branches that no test reaches
+.. list-table:: Lines and branches that no test reaches
    :header-rows: 1
    :widths: 30 70
 
@@ -2016,6 +2019,10 @@ All 40 cover point rows are hit.
    * - ``arx_tical_common.v`` line 465
      - The calibration's mean magnitude saturated at 255. No case has a mean ingress magnitude of
        256 or more, which the 8-bit samples cannot reach.
+   * - ``arx_retime.v`` lines 200 to 207
+     - The full-adder row of the seven-weight slope, which only the 200G build has. Coverage is
+       measured on the small build, and the 200G unit testbench of the timing correction runs
+       outside ``make coverage``.
 
 Mutants of the new units
 ------------------------
@@ -2027,8 +2034,9 @@ M38 and M44 runs in ``make mutants``. M36 left the table when the detector's bra
 decoders and its line was gone. M07 and M11 left it when the lock monitor's thresholds became
 relative to the signal scale, M32 when the equalizer's tree became a column tree, and M21 when the
 clock loop's reset assignments were rewritten with its hold mean, for the same reason. The rows of
-the clock loop run its testbench for 10,000 cycles, because its coverage goals are not all reached
-in 3,000. The unit suite runs it for 20,000, which seeds 2 and 3 need at 144 lanes.
+the clock loop run its testbench for 20,000 cycles, as the unit suite does, because its stimulus
+goals (the blocks of the rate estimate growing to 2^8 words and to the span of a ``HOLD_SHIFT`` of 6
+or more among them) are not all reached in 10,000.
 
 .. list-table::
    :header-rows: 1

@@ -57,24 +57,24 @@ measurements, SER, Reliability grades and Continuous integration).
 | SNR at SER 2e-4, optical channel, large build | within 0.3 dB of the float model, 18.692 dB | 18.818 dB | `make sweep BUILD=large CHANNEL=optical` | 61e3a77 |
 | SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm against no jitter, worst of the flat, optical and strong-postcursor channels, small build | at most 2 | 1.15 | `make jitter BUILD=small` and its `--channel` runs | 61e3a77 |
 | SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm against no jitter, worst of the flat, optical and strong-postcursor channels, large build | at most 2 | 1.15 | `make jitter BUILD=large` and its `--channel` runs | 61e3a77 |
-| cold start to data valid, worst case, small build | within 60,000 cycles | 34,022 cycles | `make test BUILD=small` (`cold_*`, `flock_tone_*`, `jitter_*`) | 5e249d8 |
-| cold start to data valid, worst case, large build | within 60,000 cycles | 31,095 cycles | `make test BUILD=large` (`cold_*`, `flock_tone_*`, `jitter_*`) | 5e249d8 |
-| bits per cycle from data valid on, no gap, loss or duplicate, small build | 144 | met | `make test BUILD=small` (`prbs_wraps`, `commit_*`) | 5e249d8 |
-| bits per cycle from data valid on, no gap, loss or duplicate, large build | 288 | met | `make test BUILD=large` (`prbs_wraps`, `commit_*`) | 5e249d8 |
-| directed and random top-level cases, small build | every case passes | 119 of 119 | `make test BUILD=small` | 5e249d8 |
-| directed and random top-level cases, large build | every case passes | 111 of 111 | `make test BUILD=large` | 5e249d8 |
-| equalizer, corrected word, detector output, reliability and decoded bits against the bit-exact model | exact | exact | `make test` (`model_match`, `commit_traffic`, unit testbenches) | 5e249d8 |
+| cold start to data valid, worst case, small build | within 60,000 cycles | 34,022 cycles | `make test BUILD=small` (`cold_*`, `flock_tone_*`, `jitter_*`) | b9495cd |
+| cold start to data valid, worst case, large build | within 60,000 cycles | 31,095 cycles | `make test BUILD=large` (`cold_*`, `flock_tone_*`, `jitter_*`) | b9495cd |
+| bits per cycle from data valid on, no gap, loss or duplicate, small build | 144 | met | `make test BUILD=small` (`prbs_wraps`, `commit_*`) | b9495cd |
+| bits per cycle from data valid on, no gap, loss or duplicate, large build | 288 | met | `make test BUILD=large` (`prbs_wraps`, `commit_*`) | b9495cd |
+| directed and random top-level cases, small build | every case passes | 126 of 126 | `make test BUILD=small` | b9495cd |
+| directed and random top-level cases, large build | every case passes | 118 of 118 | `make test BUILD=large` | b9495cd |
+| equalizer, corrected word, detector output, reliability and decoded bits against the bit-exact model | exact | exact | `make test` (`model_match`, `commit_traffic`, unit testbenches) | b9495cd |
 | sliding-block decisions against a full-length Viterbi, 10 million symbols per case | under 1e-5 | 0 | `make invariant` | 61e3a77 |
-| phase drift over a 60,000-cycle single-level run, flat channel, +150 ppm, worst build | clock loop holds, no error | 0.0156 UI | `make test-top-long` (`single_level_long`) | 5e249d8 |
-| register writes, commits, forces and resets of either domain in traffic | no gap, loss or duplicate | met in both builds | `make test` (`reg_traffic`, `commit_fields`, `commit_data_fields`, `force_*_traffic`, `reset_*`) | 5e249d8 |
-| the block's PRBS error count against the harness count | equal | equal | `make test` (`prbs_noise`) | 5e249d8 |
-| samples at the 8-bit rails, ingress output against the ADC, optical channel | no higher | none at the ingress in both builds | `make test` (`rails_optical`) | 5e249d8 |
-| samples at the rails at half the analog gain, from 10,240 cycles after a fall of the SNR or a rise of the gain | no higher | none in both builds, with a gain step after the fall | `make test` (`rails_optical_half_low_snr`, `rails_optical_ramp`) | 5e249d8 |
-| a gain of 1.25 written in traffic (`CAL_SCALE.FACTOR` 320, `COMMAND.GAIN_WRITE`) | exact, no error, gap or slip | met in both builds | `make test` (`cal_gain_write`, `cal_gain_refused`) | 5e249d8 |
-| monitor counters in a snapshot against the testbench's counts | exact | exact in both builds | `make test` (`snapshot_counts`) | 5e249d8 |
-| line coverage of the RTL, small build | 90 percent | 100.0 percent | `make coverage` | 61e3a77 |
-| branch coverage of the RTL, small build | 90 percent | 99.3 percent | `make coverage` | 61e3a77 |
-| cover points of the verification plan | every cover point | 40 of 40 | `make coverage` | 61e3a77 |
+| phase drift over a 60,000-cycle single-level run, flat channel, +150 ppm, worst build | clock loop holds, no error | 0.0156 UI | `make test-top-long` (`single_level_long`) | b9495cd |
+| register writes, commits, forces and resets of either domain in traffic | no gap, loss or duplicate | met in both builds | `make test` (`reg_traffic`, `commit_fields`, `commit_data_fields`, `force_*_traffic`, `reset_*`) | b9495cd |
+| the block's PRBS error count against the harness count | equal | equal | `make test` (`prbs_noise`) | b9495cd |
+| samples at the 8-bit rails, ingress output against the ADC, optical channel | no higher | none at the ingress in both builds | `make test` (`rails_optical`) | b9495cd |
+| samples at the rails at half the analog gain, from 10,240 cycles after a fall of the SNR or a rise of the gain | no higher | none in both builds, with a gain step after the fall | `make test` (`rails_optical_half_low_snr`, `rails_optical_ramp`) | b9495cd |
+| a gain of 1.25 written in traffic (`CAL_SCALE.FACTOR` 320, `COMMAND.GAIN_WRITE`) | exact, no error, gap or slip | met in both builds | `make test` (`cal_gain_write`, `cal_gain_refused`) | b9495cd |
+| monitor counters in a snapshot against the testbench's counts | exact | exact in both builds | `make test` (`snapshot_counts`) | b9495cd |
+| line coverage of the RTL, small build | 90 percent | 99.7 percent | `make coverage` | b9495cd |
+| branch coverage of the RTL, small build | 90 percent | 99.3 percent | `make coverage` | b9495cd |
+| cover points of the verification plan | every cover point | 40 of 40 | `make coverage` | b9495cd |
 | SER per reliability grade (`m_rx_rel`), flat channel at 16.0 dB and optical at 16.5 dB, nominal gain and after a gain write of 1.25 | a higher grade never has a higher SER | met in both builds | `make grades` | 61e3a77 |
 
 ## Synthesis
