@@ -1527,19 +1527,19 @@ up to four flow runs side by side beside CI runs and the whole-block synthesis, 
 flow settings of each row. The units were not run in one ``make pnr`` call, because the host's
 memory holds two large routers beside other work but not sixteen.
 
-The rows of ``arx_seq``, ``arx_csr`` and ``arx_cdr`` are of the present RTL (revisions a764fc3 and
-e509dd0, whose ``arx_csr`` is that of the present tree, and ``arx_cdr`` differs from the present one
-by a comment), run two or three at a time beside ``make synth``. The rows of ``arx_ingress`` and
+The rows of ``arx_seq``, ``arx_csr``, ``arx_cdr``, ``arx_adapt`` and ``arx_tical_common`` are of
+the present RTL (revisions a764fc3, e509dd0 and 48bde0e, of which ``arx_cdr`` at a764fc3 differs from
+the present one by a comment), run two or three at a time beside ``make synth`` or a CI run. The
+layout of ``arx_adapt`` came out cell for cell as on the release RTL, whose ``arx_adapt`` differs from
+the present one by a comment, in 96 minutes on the loaded host. The rows of ``arx_ingress`` and
 ``arx_tical_slice`` are of revision 3161d89, whose RTL of those units is the present one. Of the
-other rows, ``arx_decode``, ``arx_slicer``, ``arx_table``, ``arx_tical_skew`` and
-``arx_ffe_group`` and ``arx_ffe_word`` hold the RTL of the release, and ``arx_mon``, ``arx_retime`` and the shared files
-differ from it only in logic of the 200G build that was proved equivalent at 72 and 144 lanes
-(200G build). ``arx_adapt`` and ``arx_tical_common`` were laid out on the release RTL (revision
-5e249d8) and have changed since, in the main-tap feed of adaptation and the tail gains of a gain
-write, and are not laid out again (known issues). The layout of ``arx_mlse`` on the release RTL was
-started twice and both runs were stopped in detailed routing by the host's out-of-memory killer, at
-7.4 GB and at 10.5 GB after 53 minutes, when CI builds ran beside them. Its row is therefore that of
-revision 45d2275, before the clip flags of the timing correction and the detector (known issues).
+other rows, ``arx_decode``, ``arx_slicer``, ``arx_table``, ``arx_tical_skew`` and ``arx_ffe_group``
+and ``arx_ffe_word`` hold the RTL of the release, and ``arx_mon``, ``arx_retime`` and the shared files
+differ from it only in logic of the 200G build that was proved equivalent at 72 and 144 lanes (200G
+build). The layout of ``arx_mlse`` on the release RTL was started twice and both runs were stopped in
+detailed routing by the host's out-of-memory killer, at 7.4 GB and at 10.5 GB after 53 minutes, when
+CI builds ran beside them. Its row is therefore that of revision 45d2275, before the clip flags of the
+timing correction and the detector (known issues).
 
 Before revision 60fa3a2 the corner step read the extracted parasitics for WC only. On
 ``arx_decode`` the parasitics lowered the BC hold slack from +74.3 to +68.4 ps and the BC setup
@@ -1644,9 +1644,9 @@ includes them.
      - +1,250.3
      - +33.7
      - 25,754, 0, 0
-     - 36 min
-     - 6.8 GB
-     - 5e249d8
+     - 96 min
+     - 7.0 GB
+     - 48bde0e
    * - ``arx_csr``
      - whole
      - 18,530

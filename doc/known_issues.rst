@@ -38,10 +38,6 @@ Targets and tests
 
    * - item
      - reason and state
-   * - layout of the present ``arx_adapt`` and ``arx_tical_common``
-     - Both units changed with the main-tap feed of adaptation and the tail gains of a gain write
-       after the revision of their layout rows (5e249d8), and have not been laid out again (README,
-       Layout). ``make synth`` times their present RTL in the large build (revision a764fc3).
    * - model of the tail gains at a gain write
      - The bit-exact model forms the gain of the last four ingress lanes of the word before a gain
        switch from the slice gain and the change of the common gain, while the RTL adds C' and the

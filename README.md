@@ -115,10 +115,10 @@ the figures of earlier runs.
 The table gives the layout of the small build, unit by unit. A unit is laid out whole (72 lanes)
 unless the size column says otherwise. Slack is in ps at the slow (WC) and fast (BC) corners, with
 2,711 ps on `clk`. The revision column gives the RTL and flow settings of each row. The RTL of every
-unit in the table is that of the release, except `arx_seq`, `arx_csr`, `arx_cdr`, `arx_ingress` and
-`arx_tical_slice`, whose rows are of the present RTL (`arx_cdr` differs from it by a comment), and
-`arx_mlse`, whose row is of the RTL before the clip flags (known issues). `arx_adapt` and
-`arx_tical_common` have changed since their rows (known issues).
+unit in the table is that of the release, except `arx_seq`, `arx_csr`, `arx_cdr`, `arx_adapt`,
+`arx_ingress`, `arx_tical_slice` and `arx_tical_common`, whose rows are of the present RTL (`arx_cdr`
+differs from it by a comment), and `arx_mlse`, whose row is of the RTL before the clip flags (known
+issues).
 
 | unit | size | cells | area, um2 | setup WC | hold WC | setup BC | hold BC | routed, DRC | revision | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -128,7 +128,7 @@ unit in the table is that of the release, except `arx_seq`, `arx_csr`, `arx_cdr`
 | arx_slicer | `LANES 8` | 8,588 | 995.7 | +1,073.5 | +38.1 | +1,617.1 | +43.9 | every net, 0 | dd572d0 | `make pnr-arx_slicer` |
 | arx_table | whole | 9,854 | 1,306.8 | +1,056.7 | +60.4 | +1,908.3 | +55.7 | every net, 0 | 94be129 | `make pnr-arx_table` |
 | arx_mon | whole | 14,496 | 3,180.9 | +1,203.3 | +46.8 | +1,813.8 | +17.3 | every net, 0 | 3fd2891 | `make pnr-arx_mon` |
-| arx_adapt | whole | 23,907 | 2,956.8 | +657.6 | +32.1 | +1,250.3 | +33.7 | every net, 0 | 5e249d8 | `make pnr-arx_adapt` |
+| arx_adapt | whole | 23,907 | 2,956.8 | +657.6 | +32.1 | +1,250.3 | +33.7 | every net, 0 | 48bde0e | `make pnr-arx_adapt` |
 | arx_csr | whole | 18,530 | 2,517.9 | +845.8 | +31.8 | +1,197.3 | +34.9 | every net, 0 | e509dd0 | `make pnr-arx_csr` |
 | arx_cdr | whole | 33,149 | 3,945.4 | +115.6 | +51.8 | +1,228.1 | +46.4 | every net, 0 | a764fc3 | `make pnr-arx_cdr` |
 | arx_retime | `LANES 8` | 22,459 | 2,882.3 | +880.2 | +28.7 | +1,586.1 | +22.4 | every net, 0 | 5e249d8 | `make pnr-arx_retime` |
