@@ -2055,10 +2055,11 @@ the detector. The sweeps were stopped once the points on both sides of 2e-4 had 
 and 150 ppm against the SER without jitter, over 3 million symbols with at least 526 errors per
 point. ``make jitter BUILD=small`` and ``BUILD=large`` run the flat channel, and the same runs with
 ``--channel`` and ``--snr 19.0`` give the other two channels. The runs below were made on revision
-61e3a77. On revision 3fd2891, before the one-sided branch metric, the ratios were 1.09, 1.15 and
+b9495cd, with the options of ``make jitter`` on the simulators of its CI run, and gave the same ratios as on revision 61e3a77, whose RTL
+is that of the release. On revision 3fd2891, before the one-sided branch metric, the ratios were 1.09, 1.15 and
 0.80 in the small build and 1.15, 1.11 and 0.99 in the large build, in the order of the table.
 
-.. list-table:: SER with jitter against SER without, ``make jitter``, revision 61e3a77
+.. list-table:: SER with jitter against SER without, ``make jitter``, revision b9495cd
    :header-rows: 1
 
    * - channel
@@ -2346,12 +2347,11 @@ flight. Five snapshots in traffic were compared in each build, and every one and
 end of the run were exact (revision 94be129). The counts are also exact in every case run with the
 model.
 
-``single_level_long`` (``make test-top-long``, revision 61e3a77) runs 60,000 cycles of a single
-level on the flat channel at +150 ppm with the case's own seed. The phase drifted by 0.0156 UI in
-the small build and by less than 0.0001 UI in the large build, with no error or slip (0.0156 UI in
-both builds on revision 0e2a630). The other three cases of ``make test-top-long``
-(``trim_centre_long``, ``skew_alternate_long``, ``rho_postcursor``) passed in both builds on the
-same revision.
+``single_level_long`` (``make test-top-long``, revision b9495cd) runs 60,000 cycles of a single
+level on the flat channel at +150 ppm with the case's own seed. The phase drifted by -0.0313 UI in
+the small build and by +0.0156 UI in the large build, with no error or slip. The other three cases of
+``make test-top-long`` (``trim_centre_long``, ``skew_alternate_long``, ``rho_postcursor``) passed in
+both builds on the same revision.
 
 Reliability grades
 ------------------
@@ -2701,14 +2701,15 @@ testbenches at 288 lanes 8 s (built during lint), elab 372 s, formal 46 s, model
 coverage-build 711 s, coverage 584 s and mutants 1,219 s. The retime testbench at 288 lanes, added
 later, adds the compile and three runs of one testbench, which have not been timed on two cores.
 
-A run of revision 3b1f69d in a clean clone with an empty ``HOME`` and no standard input, on the eight
-cores of the host (``nproc`` gave 8), with the last cases of the 200G suite beside its lint, passed
-every step in 1,890 s: lint 571 s (three builds), with ``make test-build-all`` beside it ending at the same time,
-test of the small build 146 s (119 of 119 cases), test of the large build 236 s (111 of 111), the
-unit testbenches at 288 lanes 4 s (18 of 18 runs, built during lint), elab 255 s, formal 22 s,
-model-checks 10 s, coverage-build 287 s, coverage 162 s (99.7 percent of lines, 99.3 percent of
-branches, 40 of 40 cover points) and mutants 484 s (34 of 35 rows killed, M22 waived as
-equivalent). The lines that coverage misses are the carry-save function of the seven-weight timing
-correction, which only the 288-lane form uses. The coverage build has 72 lanes, and the retime
-testbench at 288 lanes runs that function without coverage. Later revisions change only documents
-and one comment.
+A run of revision b9495cd in a clean clone with an empty ``HOME`` and no standard input, on the eight
+cores of the host (``nproc`` gave 8), beside two layouts and the build of the 288-lane simulator,
+passed every step up to mutants: lint 1,265 s (three builds), with ``make test-build-all`` beside it
+ending 1,397 s after the start, test of the small build 417 s (126 of 126 cases), test of the large
+build 903 s (118 of 118), the unit testbenches at 288 lanes 13 s, elab 764 s, formal 49 s,
+model-checks 26 s, coverage-build 839 s and coverage 752 s (99.7 percent of lines, 99.3 percent of
+branches, 40 of 40 cover points). Its mutant step stopped before any mutant, because the rows of the
+clock loop ran its testbench for 10,000 cycles, too few for the stimulus goals of its rate estimate.
+With those rows at 20,000 cycles (revision 10af615), ``make mutants`` in the same clone killed 34 of
+35 rows in 1,043 s, with M22 waived as equivalent. The lines that coverage misses are the full-adder
+row of the seven-weight timing correction, which only the 288-lane form uses (verification plan,
+Code coverage).

@@ -44,9 +44,11 @@ target.
 ## Measured results
 
 SER is that of the delivered data (`m_rx_data`, decided by the sequence detector) against the
-transmitted symbols. Each row names the revision it was measured on. Revisions 5e249d8 and the
-release revision 61e3a77 hold the same RTL, harness and models, and 61e3a77 adds the coverage data
-of two unit testbenches. The build document gives the figures behind each row (Top-level
+transmitted symbols. Each row names the revision it was measured on. Revision 61e3a77 is the
+release, and b9495cd holds the present RTL, which differs from it by the fixes of the register-file
+reset handshake, the restart and blind gates of the sequencer, the gain of the last four ingress
+lanes at a gain write, the main-tap feed of adaptation and the clock loop's hold. The SNR sweeps have
+not been run on it (known issues). The build document gives the figures behind each row (Top-level
 measurements, SER, Reliability grades and Continuous integration).
 
 | target | required | measured | make target | revision |
@@ -55,8 +57,8 @@ measurements, SER, Reliability grades and Continuous integration).
 | SNR at SER 2e-4, flat channel, large build | within 0.2 dB of theory, 18.225 dB | 18.297 dB | `make sweep BUILD=large` | 61e3a77 |
 | SNR at SER 2e-4, optical channel, small build | within 0.3 dB of the float model, 18.710 dB | 18.915 dB | `make sweep BUILD=small CHANNEL=optical` | 61e3a77 |
 | SNR at SER 2e-4, optical channel, large build | within 0.3 dB of the float model, 18.692 dB | 18.818 dB | `make sweep BUILD=large CHANNEL=optical` | 61e3a77 |
-| SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm against no jitter, worst of the flat, optical and strong-postcursor channels, small build | at most 2 | 1.15 | `make jitter BUILD=small` and its `--channel` runs | 61e3a77 |
-| SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm against no jitter, worst of the flat, optical and strong-postcursor channels, large build | at most 2 | 1.15 | `make jitter BUILD=large` and its `--channel` runs | 61e3a77 |
+| SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm against no jitter, worst of the flat, optical and strong-postcursor channels, small build | at most 2 | 1.15 | `make jitter BUILD=small` and its `--channel` runs | b9495cd |
+| SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm against no jitter, worst of the flat, optical and strong-postcursor channels, large build | at most 2 | 1.15 | `make jitter BUILD=large` and its `--channel` runs | b9495cd |
 | cold start to data valid, worst case, small build | within 60,000 cycles | 34,022 cycles | `make test BUILD=small` (`cold_*`, `flock_tone_*`, `jitter_*`) | b9495cd |
 | cold start to data valid, worst case, large build | within 60,000 cycles | 31,095 cycles | `make test BUILD=large` (`cold_*`, `flock_tone_*`, `jitter_*`) | b9495cd |
 | bits per cycle from data valid on, no gap, loss or duplicate, small build | 144 | met | `make test BUILD=small` (`prbs_wraps`, `commit_*`) | b9495cd |
@@ -65,7 +67,7 @@ measurements, SER, Reliability grades and Continuous integration).
 | directed and random top-level cases, large build | every case passes | 118 of 118 | `make test BUILD=large` | b9495cd |
 | equalizer, corrected word, detector output, reliability and decoded bits against the bit-exact model | exact | exact | `make test` (`model_match`, `commit_traffic`, unit testbenches) | b9495cd |
 | sliding-block decisions against a full-length Viterbi, 10 million symbols per case | under 1e-5 | 0 | `make invariant` | 61e3a77 |
-| phase drift over a 60,000-cycle single-level run, flat channel, +150 ppm, worst build | clock loop holds, no error | 0.0156 UI | `make test-top-long` (`single_level_long`) | b9495cd |
+| phase drift over a 60,000-cycle single-level run, flat channel, +150 ppm, worst build | clock loop holds, no error | 0.0313 UI | `make test-top-long` (`single_level_long`) | b9495cd |
 | register writes, commits, forces and resets of either domain in traffic | no gap, loss or duplicate | met in both builds | `make test` (`reg_traffic`, `commit_fields`, `commit_data_fields`, `force_*_traffic`, `reset_*`) | b9495cd |
 | the block's PRBS error count against the harness count | equal | equal | `make test` (`prbs_noise`) | b9495cd |
 | samples at the 8-bit rails, ingress output against the ADC, optical channel | no higher | none at the ingress in both builds | `make test` (`rails_optical`) | b9495cd |
