@@ -2368,11 +2368,10 @@ takes the window peak to the rails and the step would take back the written gain
 the flat run after the write ended at a signal scale of 92 in the small build (revision 94be129), so
 it no longer measured the higher scale. The signal scale in the tables is that of the targets read
 at the end of each run, half the sum of the outer targets' magnitudes. The runs of both builds were
-made with ``make grades`` on revision 61e3a77, four runs at a time in each build on the shared host,
-and took under 3 minutes per build. The runs of revision 658b24e, before the one-sided
-branch metric, met the order too.
+made with ``make grades`` on revision b9495cd, one run at a time in each build, with the simulators
+of its CI run on the shared host. The runs of the release RTL (revision 61e3a77) met the order too.
 
-.. list-table:: ``make grades BUILD=small``, revision 61e3a77
+.. list-table:: ``make grades BUILD=small``, revision b9495cd
    :header-rows: 1
 
    * - channel
@@ -2386,116 +2385,116 @@ branch metric, met the order too.
      - nominal
      - 91
      - 0
-     - 183,274
-     - 51,337
+     - 183,297
+     - 51,342
      - 2.80e-1
    * - flat
      - nominal
      - 91
      - 1
-     - 572,732
-     - 21,990
+     - 572,819
+     - 21,991
      - 3.84e-2
    * - flat
      - nominal
      - 91
      - 2
-     - 2,573,245
+     - 2,573,579
      - 3,953
      - 1.54e-3
    * - flat
      - nominal
      - 91
      - 3
-     - 16,789,997
+     - 16,792,793
      - 184
      - 1.10e-5
    * - flat
      - 1.25
      - 113
      - 0
-     - 176,209
-     - 50,432
+     - 176,619
+     - 50,493
      - 2.86e-1
    * - flat
      - 1.25
      - 113
      - 1
-     - 596,448
-     - 22,800
-     - 3.82e-2
+     - 597,577
+     - 22,753
+     - 3.81e-2
    * - flat
      - 1.25
      - 113
      - 2
-     - 2,441,033
-     - 3,769
+     - 2,429,125
+     - 3,743
      - 1.54e-3
    * - flat
      - 1.25
      - 113
      - 3
-     - 16,905,558
-     - 192
-     - 1.14e-5
+     - 16,919,167
+     - 204
+     - 1.21e-5
    * - optical
      - nominal
      - 77
      - 0
-     - 150,530
-     - 47,965
+     - 150,551
+     - 47,973
      - 3.19e-1
    * - optical
      - nominal
      - 77
      - 1
-     - 461,074
-     - 28,313
+     - 461,159
+     - 28,319
      - 6.14e-2
    * - optical
      - nominal
      - 77
      - 2
-     - 1,684,114
-     - 10,755
+     - 1,684,358
+     - 10,758
      - 6.39e-3
    * - optical
      - nominal
      - 77
      - 3
-     - 17,823,602
+     - 17,826,420
      - 7,073
      - 3.97e-4
    * - optical
      - 1.25
      - 93
      - 0
-     - 203,471
-     - 67,580
+     - 203,431
+     - 67,527
      - 3.32e-1
    * - optical
      - 1.25
      - 93
      - 1
-     - 566,807
-     - 43,534
+     - 567,194
+     - 43,577
      - 7.68e-2
    * - optical
      - 1.25
      - 93
      - 2
-     - 1,876,694
-     - 16,963
-     - 9.04e-3
+     - 1,877,002
+     - 16,991
+     - 9.05e-3
    * - optical
      - 1.25
      - 93
      - 3
-     - 17,472,348
-     - 8,369
-     - 4.79e-4
+     - 17,474,861
+     - 8,312
+     - 4.76e-4
 
-.. list-table:: ``make grades BUILD=large``, revision 61e3a77
+.. list-table:: ``make grades BUILD=large``, revision b9495cd
    :header-rows: 1
 
    * - channel
@@ -2509,125 +2508,125 @@ branch metric, met the order too.
      - nominal
      - 92
      - 0
-     - 184,421
-     - 52,332
+     - 184,474
+     - 52,349
      - 2.84e-1
    * - flat
      - nominal
      - 92
      - 1
-     - 604,904
-     - 22,098
+     - 605,079
+     - 22,102
      - 3.65e-2
    * - flat
      - nominal
      - 92
      - 2
-     - 2,465,314
-     - 3,713
+     - 2,466,094
+     - 3,715
      - 1.51e-3
    * - flat
      - nominal
      - 92
      - 3
-     - 16,983,697
+     - 16,989,025
      - 199
      - 1.17e-5
    * - flat
      - 1.25
      - 115
      - 0
-     - 173,353
-     - 50,469
+     - 173,749
+     - 50,543
      - 2.91e-1
    * - flat
      - 1.25
      - 115
      - 1
-     - 601,976
-     - 23,279
-     - 3.87e-2
+     - 602,805
+     - 23,229
+     - 3.85e-2
    * - flat
      - 1.25
      - 115
      - 2
-     - 2,523,066
-     - 3,676
+     - 2,518,158
+     - 3,687
      - 1.46e-3
    * - flat
      - 1.25
      - 115
      - 3
-     - 16,939,941
-     - 191
-     - 1.13e-5
+     - 16,949,960
+     - 194
+     - 1.14e-5
    * - optical
      - nominal
-     - 77
+     - 77.5
      - 0
-     - 152,423
-     - 48,005
+     - 152,469
+     - 48,017
      - 3.15e-1
    * - optical
      - nominal
-     - 77
+     - 77.5
      - 1
-     - 465,748
-     - 27,855
+     - 465,910
+     - 27,870
      - 5.98e-2
    * - optical
      - nominal
-     - 77
+     - 77.5
      - 2
-     - 1,724,216
-     - 10,568
+     - 1,724,791
+     - 10,574
      - 6.13e-3
    * - optical
      - nominal
-     - 77
+     - 77.5
      - 3
-     - 17,895,949
+     - 17,901,646
      - 6,541
      - 3.65e-4
    * - optical
      - 1.25
-     - 93
+     - 93.5
      - 0
-     - 216,198
-     - 71,312
-     - 3.30e-1
+     - 216,282
+     - 71,493
+     - 3.31e-1
    * - optical
      - 1.25
-     - 93
+     - 93.5
      - 1
-     - 576,272
-     - 44,258
-     - 7.68e-2
+     - 576,879
+     - 44,465
+     - 7.71e-2
    * - optical
      - 1.25
-     - 93
+     - 93.5
      - 2
-     - 1,927,649
-     - 17,413
-     - 9.03e-3
+     - 1,928,169
+     - 17,561
+     - 9.11e-3
    * - optical
      - 1.25
-     - 93
+     - 93.5
      - 3
-     - 17,518,217
-     - 8,357
-     - 4.77e-4
+     - 17,523,486
+     - 8,313
+     - 4.74e-4
 
 On the flat channel the write raises the signal scale from 91 to 113 in the small build and from
 92 to 115 in the large build, above the scale of about 95 at which the branch-metric clip starts to
 cut (microarchitecture document, Branch-metric scale). The share of symbols in each grade moves by
-at most 0.63 of a percentage point, and the SER of each grade by at most 8.5 percent in the small
-build and 7.3 percent in the large build, so at this scale the grades stay close to those at the
-nominal scale. After the write 7.9 percent (small build) and 8.5 percent (large build) of the
+at most 0.72 of a percentage point, and the SER of each grade by at most 10.0 percent in the small
+build and 5.5 percent in the large build, so at this scale the grades stay close to those at the
+nominal scale. After the write 7.8 percent (small build) and 8.5 percent (large build) of the
 ingress output samples are at the rails, against none at the nominal gain.
 
-On the optical channel the targets settle at a scale of 77 (small build) and 78 (large build), so the
-write brings it only to 93 and 94 and the region above 95 is not reached there. With the write 11.7
+On the optical channel the targets settle at a scale of 77 (small build) and 77.5 (large build), so
+the write brings it only to 93 and 93.5 and the region above 95 is not reached there. With the write 11.7
 percent (small build) and 12.1 percent (large build) of the ingress output samples are at the rails,
 against none at the nominal gain, and the SER of every grade rises. The detector SER rises from
 4.7e-3 to 6.8e-3 in the small build and from 4.6e-3 to 7.0e-3 in the large build. The order of the

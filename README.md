@@ -77,7 +77,7 @@ measurements, SER, Reliability grades and Continuous integration).
 | line coverage of the RTL, small build | 90 percent | 99.7 percent | `make coverage` | b9495cd |
 | branch coverage of the RTL, small build | 90 percent | 99.3 percent | `make coverage` | b9495cd |
 | cover points of the verification plan | every cover point | 40 of 40 | `make coverage` | b9495cd |
-| SER per reliability grade (`m_rx_rel`), flat channel at 16.0 dB and optical at 16.5 dB, nominal gain and after a gain write of 1.25 | a higher grade never has a higher SER | met in both builds | `make grades` | 61e3a77 |
+| SER per reliability grade (`m_rx_rel`), flat channel at 16.0 dB and optical at 16.5 dB, nominal gain and after a gain write of 1.25 | a higher grade never has a higher SER | met in both builds | `make grades` | b9495cd |
 
 ## Synthesis
 
