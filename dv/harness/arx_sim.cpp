@@ -33,6 +33,7 @@ void usage() {
           "  --seed N                            --phase UI          --cases DIR\n"
           "  --adc-offset LSB                    --adc-skew UI       --adc-gain FRACTION\n"
           "  --sigloss AT,LEN                    --sat-burst AT,LEN[,COUNT,GAP]\n"
+          "  --sat-rail both|high (burst samples at the rail of their sign, or all at +127)\n"
           "  --inject-error SYMBOL               --idle-pattern AT,LEN[,LEVEL]\n"
           "  --reset-rx AT                       --reset-p AT        --check-model\n"
           "  --watchdog N                        --expect-errors N   --min-wraps N\n"
@@ -904,6 +905,10 @@ int main(int argc, char** argv) {
         options.sat_count = std::atoll(parts[2].c_str());
         options.sat_gap = std::atoll(parts[3].c_str());
       }
+    } else if (key == "--sat-rail") {
+      const std::string rail = value();
+      options.sat_high = rail == "high";
+      good = rail == "high" || rail == "both";
     } else if (key == "--inject-error") {
       good = parse_when(value(), &options.inject);
     } else if (key == "--idle-pattern") {

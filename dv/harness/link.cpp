@@ -487,7 +487,7 @@ void Link::make_word(long long index) {
       signal *= scale_;
     }
     double value = (1.0 + gain_[slice]) * (signal + noise_sigma_ * gauss_(random_)) + offset_[slice];
-    if (rail) value = value >= 0.0 ? 127.0 : -128.0;
+    if (rail) value = (options_.sat_high || value >= 0.0) ? 127.0 : -128.0;
     const long quantized = std::lround(value);
     info.adc[lane] = int8_t(std::min(127L, std::max(-128L, quantized)));
   }

@@ -154,6 +154,7 @@ struct Options {
   long long sat_len = 4;
   long long sat_count = 1;
   long long sat_gap = 200;
+  bool sat_high = false;
   When inject;
   When idle;
   long long idle_len = 2000;
