@@ -1614,17 +1614,28 @@ The 200G build
 register file, slicer, adaptation, monitors and timing correction) at 288 lanes, the directed list
 ``dv/tests/cases/top_200g.txt`` and the 16 random seeds of ``dv/tests/cases/random_200g.txt``. The
 directed list names cases of ``top_tests.txt`` (cold starts and jitter cases on the three channels,
-commits and register writes in traffic, resets of each domain alone, saturation bursts, signal loss
-and relock, phase wraps on a commit edge, the model comparison and the eye histogram) and adds four
-of its own: ``jitter_postcursor_minus`` (the strong-postcursor channel under the tone at -150 ppm),
-``model_match_frozen`` (the model comparison with adaptation frozen), ``model_match_slope`` (the
-model comparison with the slope weights -8, 16, -64, 0, 64, -16 and 8 written through
-``RETIME_SLOPE0`` and ``RETIME_SLOPE1``, so that weights in the wrong field or order show) and
-``build_read``, which requires ``BUILD.LANES`` to read 288 and ``BUILD.DECODERS`` 16. The harness takes the 200G reset of
-a register from the header's ``<NAME>_RST_200G`` where the map gives one and stops with "cannot run"
-where a field's large and small resets differ and no 200G value is given. CI runs only the unit
-testbenches at 288 lanes (``make test-unit BUILD=200g``), because a verilated 288-lane top is beyond
-a CI run.
+commits and register writes in traffic, resets of each domain alone, saturation bursts, gain writes,
+signal loss and relock, the phase-lock timeout, phase wraps on a commit edge, the model comparison
+and the eye histogram) and adds cases of its own: ``jitter_postcursor_minus`` (the
+strong-postcursor channel under the tone at -150 ppm), ``model_match_frozen`` (the model comparison
+with adaptation frozen), ``model_match_slope`` (the model comparison with the slope weights -8, 16,
+-64, 0, 64, -16 and 8 written through ``RETIME_SLOPE0`` and ``RETIME_SLOPE1``, so that weights in
+the wrong field or order show) and ``build_read``, which requires ``BUILD.LANES`` to read 288 and
+``BUILD.DECODERS`` 16.
+
+The four ``cdr_hold`` cases of ``top_tests.txt`` run in the 200G build with four times their symbols.
+With the symbols of ``top_tests.txt`` a 288-lane run ends 50 cycles after the single-level run, and
+with four times as many about 5,000 cycles of traffic follow it, as in the small build.
+``cdr_hold_high_rail_plus`` and ``cdr_hold_high_rail_minus`` run at 28 dB and +133 or -133 ppm with
+``ADAPT_MIN`` 128, ``DET_MIN`` 8 and ``LOCK_WIN`` 6. Every sample of a burst of 181 ADC words is held
+at +127 (``--sat-rail high``) from 100 cycles after data valid, and a single-level run of 1,500 cycles
+at level 3 (+133 ppm) or level 2 (-133 ppm) starts 400 cycles after data valid. They are checked as
+cdr_hold_burst_minus, and about 6,000 cycles of traffic follow the run.
+
+The harness takes the 200G reset of a register from the header's ``<NAME>_RST_200G`` where the map
+gives one and stops with "cannot run" where a field's large and small resets differ and no 200G
+value is given. CI runs only the unit testbenches at 288 lanes (``make test-unit BUILD=200g``),
+because a verilated 288-lane top is beyond a CI run.
 
 Random top-level tests
 ----------------------
