@@ -88,12 +88,16 @@ Targets and tests
      - ``make synth BUILD=200g`` ran on revision cf0d3e4, before the seven-weight timing correction.
        Its ``u_retime`` row was replaced by a unit run of the new ``arx_retime`` at 288 lanes
        (build document, 200G build), and the whole block has not been synthesized again. The 200G
-       simulator of the suite, the sweeps and the jitter runs was built from revision 25453a6. The
-       present RTL differs from it by the register file's port of the weights in force, which the
-       top leaves unconnected, and by the fixes of the register-file reset handshake, the restart
-       gate and the blind gate of the sequencer, the gain of the last four ingress lanes at a gain
-       write, the main-tap feed of adaptation and the clock loop's hold, none of which has been run
-       in the 200G top-level simulator.
+       sweeps and jitter runs were made with a simulator of revision 25453a6, before the fixes of
+       the register-file reset handshake, the restart and blind gates of the sequencer, the gain of
+       the last four ingress lanes at a gain write, the main-tap feed of adaptation and the clock
+       loop's hold, and have not been repeated. The suite of ``make test BUILD=200g`` passed on the
+       present RTL (revision 9f81b24).
+   * - relock around a burst in the hold cases
+     - The harness excuses a fall of data valid and a relock within about 2,400 cycles of a
+       saturation burst, so a ``cdr_hold`` case would not fail if the link relocked there instead
+       of holding. In every run of these cases in the three builds data valid stayed high (the
+       delivered words equal the cycles since data valid), which the cases do not check.
    * - inputs above the input range
      - No digital receiver can undo the ADC's clipping at twice the harness's analog gain (interface
        specification, Input range). The block has no status bit or interrupt for such an input, so

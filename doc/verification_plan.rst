@@ -1049,7 +1049,9 @@ no delivered error.
      - 32
      - With ``ADAPT_MIN`` 128, ``DET_MIN`` 8 and ``LOCK_WIN`` 6 at -150 ppm and 26 dB, a burst of
        180 rail words 100 cycles after data valid and a run of 10,000 cycles at level 2 from 400
-       cycles, checked as single_level and saturation_burst.
+       cycles, checked as single_level and saturation_burst. The symbols of the run leave about
+       5,000 cycles of traffic after the single-level run in the large build and about 20,000 in
+       the small build.
    * - cdr_hold_burst_plus
      - 37
      - As cdr_hold_burst_minus at +150 ppm, with a run of 12,000 cycles at the top level.
@@ -1623,9 +1625,9 @@ with adaptation frozen), ``model_match_slope`` (the model comparison with the sl
 the wrong field or order show) and ``build_read``, which requires ``BUILD.LANES`` to read 288 and
 ``BUILD.DECODERS`` 16.
 
-The four ``cdr_hold`` cases of ``top_tests.txt`` run in the 200G build with four times their symbols.
+The four ``cdr_hold`` cases of ``top_tests.txt`` run in the 200G build with twice their symbols.
 With the symbols of ``top_tests.txt`` a 288-lane run ends 50 cycles after the single-level run, and
-with four times as many about 5,000 cycles of traffic follow it, as in the small build.
+with twice as many about 5,000 cycles of traffic follow it, as in the large build.
 ``cdr_hold_high_rail_plus`` and ``cdr_hold_high_rail_minus`` run at 28 dB and +133 or -133 ppm with
 ``ADAPT_MIN`` 128, ``DET_MIN`` 8 and ``LOCK_WIN`` 6. Every sample of a burst of 181 ADC words is held
 at +127 (``--sat-rail high``) from 100 cycles after data valid, and a single-level run of 1,500 cycles
