@@ -1881,20 +1881,27 @@ not been synthesized again with it (known issues).
 200G top-level measurements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The figures below were taken with ``build/200g/arx_sim`` built from revision 25453a6, whose RTL
-differs from the present one only by the register file's port of the weights in force, which the top
-leaves unconnected. The suite was run with ``dv/harness/run_top.sh`` on the case list that ``make
-test BUILD=200g`` writes, two jobs at a time.
+The suite was run with ``build/200g/arx_sim`` built from revision 9f81b24, whose RTL is the present
+one, with ``dv/harness/run_top.sh`` on the case list that ``make test BUILD=200g`` writes, three
+jobs at a time (``cal_gain_write`` and ``main_force_commit`` with the harness of revision b9495cd,
+which differs only by an option that they do not use). The simulator took 34 minutes to build with two jobs (about 10 minutes to verilate,
+at a peak of 6.1 GB).
 
-Every one of the 57 cases passed: 41 directed (``top_200g.txt`` with the cases it takes from
-``top_tests.txt``) and 16 random. Every delivered word was PRBS-checked, every case from data valid
-on delivered 576 bits per cycle, and ``model_match``, ``model_match_frozen``, ``model_match_slope``
-and ``commit_traffic`` compared 3,154 to 6,657 words each with the bit-exact model with no
-difference. The slowest cold start to data valid is ``flock_tone_postcursor_minus_det_on`` at cycle
-58,083, after one timeout of FFE adaptation (known issues), and every other case reaches it by
-cycle 22,902. ``commit_traffic``, ``reg_traffic``, ``commit_fields`` and ``commit_data_fields`` run
-twice the symbols of the other builds, because they count events per valid cycle and a word holds
-twice the symbols.
+Every one of the 67 cases passed: 51 directed (``top_200g.txt`` with the cases it takes from
+``top_tests.txt``) and 16 random. Every case delivered 576 bits per cycle from data valid on, except
+where data valid falls by design (signal loss, and the resets and signal losses that some random
+cases draw), and the model comparisons (``model_match``, ``model_match_frozen``,
+``model_match_slope``, ``commit_traffic`` and ``main_force_commit``) found no difference. The
+slowest cold start to data valid is ``flock_tone_postcursor_minus_det_on`` at cycle 58,083, after
+one timeout of FFE adaptation (known issues), and every other case reaches it by cycle 22,902.
+``commit_traffic``, ``reg_traffic``, ``commit_fields`` and ``commit_data_fields`` run twice the
+symbols of the other builds, because they count events per valid cycle and a word holds twice the
+symbols. In the hold cases data valid stayed high throughout, and the phase moved by at most
+0.0531 UI over a single-level run.
+
+The sweeps and jitter runs below were made with a simulator of revision 25453a6, before the fixes
+of the register file, the sequencer, the gain write, adaptation's main-tap feed and the clock loop's
+hold (known issues).
 
 .. list-table:: SNR at SER 2e-4, 200G build, revision 25453a6
    :header-rows: 1

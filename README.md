@@ -191,7 +191,7 @@ loop's hold (known issues).
 | SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm against no jitter, flat, optical and strong postcursor | at most 2 | 1.49, 1.57 and 2.42 (missed) | `make jitter BUILD=200g` and its `--channel` runs | 25453a6 |
 | cold start to data valid, worst case | within 60,000 cycles | 58,083 cycles | `make test BUILD=200g` (`cold_*`, `flock_tone_*`, `jitter_*`) | 9f81b24 |
 | bits per cycle from data valid on, no gap, loss or duplicate | 576 | met | `make test BUILD=200g` (`prbs_wraps`, `commit_*`) | 9f81b24 |
-| directed and random top-level cases | every case passes | 65 of 65 | `make test BUILD=200g` | 9f81b24 |
+| directed and random top-level cases | every case passes | 67 of 67 | `make test BUILD=200g` | 9f81b24 |
 | unit testbenches at 288 lanes, the retime testbench included | every run passes | 18 of 18 | `make test-unit BUILD=200g` | b9495cd |
 | whole-block synthesis at the slow corner | no negative slack | +527 ps, 6,104,974 cells | `make synth BUILD=200g` | cf0d3e4 |
 | `.ci/run` on two cores | under 100 minutes | 85 minutes | `bash .ci/run` under `taskset -c 0,1` | cf0d3e4 |
