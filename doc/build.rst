@@ -2707,15 +2707,13 @@ testbenches at 288 lanes 8 s (built during lint), elab 372 s, formal 46 s, model
 coverage-build 711 s, coverage 584 s and mutants 1,219 s. The retime testbench at 288 lanes, added
 later, adds the compile and three runs of one testbench, which have not been timed on two cores.
 
-A run of revision b9495cd in a clean clone with an empty ``HOME`` and no standard input, on the eight
-cores of the host (``nproc`` gave 8), beside two layouts and the build of the 288-lane simulator,
-passed every step up to mutants: lint 1,265 s (three builds), with ``make test-build-all`` beside it
-ending 1,397 s after the start, test of the small build 417 s (126 of 126 cases), test of the large
-build 903 s (118 of 118), the unit testbenches at 288 lanes 13 s, elab 764 s, formal 49 s,
-model-checks 26 s, coverage-build 839 s and coverage 752 s (99.7 percent of lines, 99.3 percent of
-branches, 40 of 40 cover points). Its mutant step stopped before any mutant, because the rows of the
-clock loop ran its testbench for 10,000 cycles, too few for the stimulus goals of its rate estimate.
-With those rows at 20,000 cycles (revision 10af615), ``make mutants`` in the same clone killed 34 of
-35 rows in 1,043 s, with M22 waived as equivalent. The lines that coverage misses are the full-adder
-row of the seven-weight timing correction, which only the 288-lane form uses (verification plan,
-Code coverage).
+A run of revision bda4778 in a clean clone with an empty ``HOME`` and no standard input, on the eight
+cores of the host (``nproc`` gave 8) with no other job, passed every step in 3,551 s: lint 599 s
+(three builds), with ``make test-build-all`` beside it ending 756 s after the start, test of the
+small build 318 s (126 of 126 cases), test of the large build 618 s (118 of 118), the unit testbenches
+at 288 lanes 8 s, elab 468 s, formal 58 s, model-checks 25 s, coverage-build 551 s, coverage 403 s
+(99.7 percent of lines, 99.3 percent of branches, 40 of 40 cover points) and mutants 897 s (34 of 35
+rows killed, M22 waived as equivalent). The mutant rows of the clock loop run its testbench for
+20,000 cycles, because 10,000 no longer reach the stimulus goals of its rate estimate. The lines
+that coverage misses are the full-adder row of the seven-weight timing correction, which only the
+288-lane form uses (verification plan, Code coverage).
