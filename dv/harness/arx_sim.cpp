@@ -76,6 +76,9 @@ void usage() {
           "  --gain-refused +CYCLE (refused gain writes in ADC calibration and from CYCLE on)\n"
           "  --gain-step on|off (CAL_SCALE.STEP_ENABLE, the background gain step)\n"
           "  --cal-min CYCLES (SEQ_MIN0.CAL_MIN)  --cal-window N (CAL_CTRL.WINDOW)\n"
+          "  --sigdet-min CYCLES (SEQ_MIN0.SIGDET_MIN)\n"
+          "  --cal-samples N|min (CAL_CTRL.WINDOW for N samples of each slice in a window, or 0;\n"
+          "      CAL_LEVEL.LEVEL_MIN and SAT_MAX scaled from their resets to that window)\n"
           "  --plock-timeout +CYCLE (a phase-lock timeout forced through the SEQ set, then undone;\n"
           "      a full ADC calibration, ST_GAIN.COMMON as before and data valid again expected)\n"
           "  --main-force +CYCLE[,STEP[,TRIALS]] (taps, targets and rho forced, then TRIALS times\n"
@@ -762,6 +765,22 @@ int main(int argc, char** argv) {
     } else if (key == "--cal-min") {
       options.cal_min = std::atoi(value());
       good = options.cal_min >= 0 && options.cal_min <= 0xffff;
+    } else if (key == "--sigdet-min") {
+      options.sigdet_min = std::atoi(value());
+      good = options.sigdet_min >= 0 && options.sigdet_min <= 0xffff;
+    } else if (key == "--cal-samples") {
+      // samples of one slice in a window are 2^(WINDOW + 4) times the lanes per slice
+      const std::string text = value();
+      int window = 0;
+      if (text != "min") {
+        const long long samples = std::atoll(text.c_str());
+        const long long base = 16LL * (kLanes / 36);
+        good = samples >= base && samples % base == 0 && ((samples / base) & (samples / base - 1)) == 0;
+        while (good && (base << window) < samples) ++window;
+      }
+      good = good && window <= 15;
+      options.cal_window = window;
+      options.cal_scaled = true;
     } else if (key == "--cal-window") {
       options.cal_window = std::atoi(value());
       good = options.cal_window >= 0 && options.cal_window <= 15;

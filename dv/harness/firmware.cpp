@@ -246,6 +246,22 @@ void Link::apply_options(std::map<uint32_t, uint32_t>* values) const {
     set_field(ARX_CAL_CTRL_ADDR, ARX_CAL_CTRL_WINDOW_MASK, uint32_t(options_.cal_window));
   if (options_.cal_min >= 0)
     set_field(ARX_SEQ_MIN0_ADDR, ARX_SEQ_MIN0_CAL_MIN_MASK, uint32_t(options_.cal_min));
+  if (options_.sigdet_min >= 0)
+    set_field(ARX_SEQ_MIN0_ADDR, ARX_SEQ_MIN0_SIGDET_MIN_MASK, uint32_t(options_.sigdet_min));
+  if (options_.cal_scaled) {
+    // the level minimum and the saturation limit count samples of a window, so they follow its
+    // length from their reset values at the reset window
+    const uint32_t level = (*values)[ARX_CAL_LEVEL_ADDR];
+    const auto scaled = [this](uint32_t reset) {
+      const int shift = options_.cal_window - int(ARX_CAL_CTRL_WINDOW_RST);
+      const uint64_t value = shift >= 0 ? uint64_t(reset) << shift : uint64_t(reset) >> -shift;
+      return uint32_t(std::min<uint64_t>(value, 0xffff));
+    };
+    set_field(ARX_CAL_LEVEL_ADDR, ARX_CAL_LEVEL_LEVEL_MIN_MASK,
+              scaled(field_of(level, ARX_CAL_LEVEL_LEVEL_MIN_MASK)));
+    set_field(ARX_CAL_LEVEL_ADDR, ARX_CAL_LEVEL_SAT_MAX_MASK,
+              scaled(field_of(level, ARX_CAL_LEVEL_SAT_MAX_MASK)));
+  }
   if (!options_.gain_step) set_field(ARX_CAL_SCALE_ADDR, ARX_CAL_SCALE_STEP_ENABLE_MASK, 0);
   if (options_.skew_interval >= 0)
     set_field(ARX_CAL_SKEW_ADDR, ARX_CAL_SKEW_INTERVAL_MASK, uint32_t(options_.skew_interval));

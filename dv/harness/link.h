@@ -226,9 +226,12 @@ struct Options {
   When force;
   int force_groups = 0;
   long long force_hold = 1000;
-  // SEQ_MIN0.CAL_MIN and CAL_CTRL.WINDOW at bring-up
+  // SEQ_MIN0.CAL_MIN, SEQ_MIN0.SIGDET_MIN and CAL_CTRL.WINDOW at bring-up, and CAL_LEVEL scaled
+  // from its resets to the window
   int cal_min = -1;
+  int sigdet_min = -1;
   int cal_window = -1;
+  bool cal_scaled = false;
   // a phase-lock timeout forced in data valid, and ADAPT_MAIN moved with the forced values
   When plock_timeout;
   When main_force;
