@@ -228,14 +228,6 @@ void Link::apply_options(std::map<uint32_t, uint32_t>* values) const {
   set_field(ARX_CTRL_ADDR, ARX_CTRL_DET_ENABLE_MASK, options_.det_enable ? 1 : 0);
   const uint32_t pattern = options_.pattern == 7 ? 0 : options_.pattern == 15 ? 1 : 2;
   set_field(ARX_MON_CTRL_ADDR, ARX_MON_CTRL_PRBS_SEL_MASK, pattern);
-  // A build below the small one has fewer samples of a slice in each calibration window, and at
-  // the reset settle step the noisier estimates rarely settle, so the step grows with the noise of a
-  // window's estimate. The level minimum needs no setting, because its reset follows the lanes.
-  if (kLanes < int(kSmallLanes)) {
-    const double ratio = double(kSmallLanes) / kLanes;
-    set_field(ARX_CAL_GAIN_ADDR, ARX_CAL_GAIN_SETTLE_STEP_MASK,
-              uint32_t(std::lround(ARX_CAL_GAIN_SETTLE_STEP_RST * std::sqrt(ratio))));
-  }
   if (options_.sat_threshold >= 0)
     set_field(ARX_MON_THR_ADDR, ARX_MON_THR_SAT_THR_MASK, uint32_t(options_.sat_threshold));
   if (options_.adapt_freeze >= 0)

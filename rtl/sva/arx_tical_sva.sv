@@ -238,11 +238,16 @@ module arx_tical_sva #(
         7'(track) - 7'd3;
     automatic logic [6:0] gain_exponent = window_log + 7'(prev_gain_shift_next_reg) + 7'(track) +
         7'd2;
-    /* verilator lint_off UNUSEDSIGNAL */
-    automatic logic [17:0] settle_product = 18'(prev_settle_next_reg) * 18'(prev_common_reg) +
-        18'd256;
-    /* verilator lint_on UNUSEDSIGNAL */
-    automatic logic [7:0] settle_limit = settle_product[17] ? 8'hff : settle_product[16:9];
+    automatic int settle_gap = `ARX_TICAL_SETTLE_LOG - int'(window_log);
+    automatic longint settle_wide;
+    automatic logic [7:0] settle_limit;
+    if (settle_gap < 0) settle_gap = 0;
+    // the limit grows by the root of two, 181/128, for each halving of the window below the reference
+    settle_wide = longint'(prev_settle_next_reg) * longint'(prev_common_reg) *
+        (settle_gap % 2 == 1 ? longint'(`ARX_TICAL_ROOT_TWO) : 128) *
+        (longint'(1) << (settle_gap / 2));
+    settle_wide = (settle_wide + 32768) / 65536;
+    settle_limit = settle_wide > 255 ? 8'hff : 8'(settle_wide);
     copies_in_step = 1'b1;
     for (int g = 0; g < GROUPS; g++) begin
       if (level_min_copy[g*TIMER_W+:TIMER_W] != prev_level_min_next_reg) copies_in_step = 1'b0;

@@ -378,14 +378,29 @@ module arx_tical_common #(
   end
 
   // the settling limit of the slices scales with the common gain, because their steps are taken at
-  // the ingress output, where the pattern noise of a window grows with the gain
-  // the fraction bits of the product only carry into the rounded limit
-  // verilator lint_off UNUSEDSIGNAL
-  wire [17:0] settle_product = cfg_settle_step_next * common_reg + 18'd256;
-  // verilator lint_on UNUSEDSIGNAL
-  wire [ 8:0] settle_scaled = settle_product[17:9];
+  // the ingress output, where the pattern noise of a window grows with the gain, and by sqrt(2)
+  // (181/128) for each halving of a slice's samples in a window below 2^SETTLE_LOG, because that
+  // noise grows as the square root of the samples falls
+  localparam integer SETTLE_LOG = `ARX_TICAL_SETTLE_LOG;
+  localparam [7:0] ROOT_TWO = `ARX_TICAL_ROOT_TWO;
+  localparam [28:0] SETTLE_HALF = 29'h8000;
 
-  assign settle_limit = settle_scaled[8] ? 8'hff : settle_scaled[7:0];
+  // the window log is at least WINDOW_BASE + PER_LOG, so the gap below the reference is at most 6
+  // verilator lint_off UNUSEDSIGNAL
+  wire [ 5:0] settle_gap_full =
+      window_log_next < SETTLE_LOG[5:0] ? SETTLE_LOG[5:0] - window_log_next : 6'd0;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [ 2:0] settle_gap = settle_gap_full[2:0];
+  wire [17:0] settle_base = cfg_settle_step_next * common_reg;
+  wire [25:0] settle_root = settle_gap[0] ? settle_base * ROOT_TWO : {1'b0, settle_base, 7'd0};
+  wire [28:0] settle_wide = {3'd0, settle_root} << settle_gap[2:1];
+  // the fraction bits of the scaled limit only carry into its rounding
+  // verilator lint_off UNUSEDSIGNAL
+  wire [28:0] settle_rounded = settle_wide + SETTLE_HALF;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [12:0] settle_scaled = settle_rounded[28:16];
+
+  assign settle_limit = |settle_scaled[12:8] ? 8'hff : settle_scaled[7:0];
 
   // common gain from the window peak against the peak target, in ADC calibration only
   reg signed [PRODUCT_W-1:0] common_product_reg;
