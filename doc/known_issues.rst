@@ -66,9 +66,12 @@ Targets and tests
      - ``arx_cdr`` forms its frequency-lock limit from ``FLOCK_THR`` and ``FLOCK_WIN`` in force, so
        it changes at N + 1, while the interface specification gives N for every field of the
        ``CDR`` set (Commit edges). This was found by reading the clock loop, and no test covers it.
-   * - ``CAL_CTRL.WINDOW`` 3 in the small build
-     - In one small-build run with this window the first lock did not come within 60,000 cycles.
-       The cause has not been examined, and ``plock_timeout_relock`` runs with the reset window.
+   * - settling limit and the loop shifts
+     - The settling limit of ADC calibration follows the window and the common gain, but not
+       ``CAL_GAIN.OFFSET_SHIFT`` or ``GAIN_SHIFT``. At a shift of 0, below their reset of 1, the
+       pattern noise of the steps doubles while the limit stays, so four quiet windows in a row can
+       come too seldom for the stage timeout. This was found by reading the calibration, and no test
+       runs a shift below 1.
    * - 200G jitter on the strong-postcursor channel
      - ``make jitter BUILD=200g`` with ``--channel postcursor --snr 19.0`` gives an SER ratio of 2.42
        against the required 2 with the reset weights (revision 25453a6). The other weight sets tried

@@ -2434,14 +2434,29 @@ gains equal the slice gains outside a gain write), so an update falls between tw
 gap, loss or duplicate.
 
 Offset and gain have settled after four windows in a row in which every slice had abs(do) and
-abs(dm), taken before the clamp, no larger than the settling limit ``cfg_settle_step`` x C/512, and,
-while ``gain_hold`` is low, 2 abs(T - Pk) was no larger than ``cfg_settle_step`` or C did not change.
-The steps of the slices are taken at the ingress output, where the pattern noise of a window grows
-with C, so their limit scales with C, and a fixed limit would keep a gain of 1.7 from settling within
-the stage timeout. The peak of a window jitters by several LSB at low SNR, so the limit of the common
-gain is wider (8 LSB, 6 percent at the reset settings). A common gain held at 0 or 1023 counts as
-settled, so a weak signal still ends the stage. A discarded window neither counts nor breaks the run. When the fourth such
-window ends in cycle k, ``m_cal_done`` rises at edge k + 6. ``m_cal_done`` then stays high until
+abs(dm), taken before the clamp, no larger than the settling limit L, and, while ``gain_hold`` is
+low, 2 abs(T - Pk) was no larger than ``cfg_settle_step`` or C did not change. The steps of the slices
+are taken at the ingress output, where the pattern noise of a window grows with C, and that noise
+grows by the square root of two for each halving of the samples of a slice in a window. The limit
+follows both:
+
+.. code-block:: text
+
+   g = max(10 - n, 0)
+   L = min(round(cfg_settle_step x C x 2^floor(g/2) x (181 when g is odd, else 128), 16), 255)
+
+L is ``cfg_settle_step`` x C/512 at 1,024 samples of a slice or more, and it grows by 181/128 (the
+root of two within 0.01 percent) for each halving below. At 1,024 samples and the reset shift the
+standard deviation of do is about 4.5 codes, so the reset limit of 16 codes lies 3.5 of them out,
+and every shorter window keeps that ratio. A limit fixed in codes would keep short windows from
+settling. With 256 samples of a slice the deviation is about 9 codes, and four windows in a row with
+all 72 steps within 16 codes seldom come before the stage timeout. Longer windows keep the limit of
+1,024 samples, so the reset windows of the three builds (1,024, 2,048 and 4,096 samples) settle on
+``cfg_settle_step`` x C/512. The limit scales with C because a fixed limit would keep a gain of 1.7
+from settling within the stage timeout. The peak of a window jitters by several LSB at low SNR, so
+the limit of the common gain is wider (8 LSB, 6 percent at the reset settings). A common gain held at
+0 or 1023 counts as settled, so a weak signal still ends the stage. A discarded window neither counts
+nor breaks the run. When the fourth such window ends in cycle k, ``m_cal_done`` rises at edge k + 6. ``m_cal_done`` then stays high until
 ``enable`` falls, ``restart`` or reset. With ``cfg_freeze[0]`` set, offsets, matches and C hold and
 ``m_cal_done`` is high.
 
@@ -2610,7 +2625,7 @@ the same names. Window sums, estimates and snapshots are datapath registers with
      - loop gain shifts, 5 bits each
      - 1, 1
    * - ``cfg_settle_step``, ``cfg_settle_step_next``
-     - largest step of a settled window, codes, 8 bits
+     - largest step of a settled window of 1,024 samples of a slice, codes, 8 bits
      - 16
    * - ``cfg_skew_interval``
      - windows per skew interval, 16 bits

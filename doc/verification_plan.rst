@@ -309,7 +309,7 @@ moved, and commit_data_fields changes ``PRECODE`` and ``BIT_SWAP`` (Top-level te
    * - ``group_copies_apply_together`` (``arx_tical_sva``)
      - every group copy of the level minimum, the offset and gain exponents and the settling limit
        equals the value computed by the checker from the next values, ``m_cal_done`` and C of the
-       cycle before
+       cycle before, the settling limit with its window factor
    * - ``thresholds_apply_with_set`` (``arx_seq_sva``)
      - L, U and P equal (threshold input x ``s_outer``) >> 7 of the cycle before, the threshold inputs
        being the next values at the top
@@ -1349,6 +1349,22 @@ no delivered error.
        otherwise, with the background step off. Every write must be accepted with
        ``ST_GAIN.COMMON`` at C', no delivered symbol from 64 words before the step to 256 after
        it may be wrong, and the model replay must stay exact across each step.
+   * - cal_window_256_plus, cal_window_256_minus, cal_window_256_low, cal_window_256_mid
+     - 151 to 154
+     - Cold start on the flat channel at 28 dB and an outer level of 84 LSB, with slice offsets up
+       to 4 LSB, gain errors up to 3 percent and skews up to 0.03 UI, at +150, -150, +40 and
+       -95 ppm. ``SEQ_MIN0`` has ``SIGDET_MIN`` 8 and ``CAL_MIN`` 0, and ``CAL_CTRL.WINDOW`` gives
+       256 samples of each slice in a window (3 in the small build, 2 in the large build, 1 in the
+       200G build), with ``CAL_LEVEL.LEVEL_MIN`` and ``SAT_MAX`` scaled from their resets to that
+       window. Every stay in ADC calibration must be shorter than its timeout of 6,000 cycles,
+       data valid must come within 60,000 cycles, and 288,000 symbols of PRBS31 must follow
+       without error.
+   * - cal_window_512
+     - 155
+     - The same at +120 ppm with 512 samples of each slice in a window.
+   * - cal_window_shortest
+     - 156
+     - The same at -130 ppm with ``CAL_CTRL.WINDOW`` 0 (16 cycles).
    * - rails_optical_half
      - 119
      - The rail check of rails_optical at an analog gain of 0.5.
@@ -2029,7 +2045,7 @@ All 40 cover point rows are hit.
    * - ``arx_adapt_gain.v`` line 122
      - The background gain step's window count since the last step, held at 65,535. No case runs
        that many calibration windows after a step.
-   * - ``arx_tical_common.v`` line 465
+   * - ``arx_tical_common.v`` line 480
      - The calibration's mean magnitude saturated at 255. No case has a mean ingress magnitude of
        256 or more, which the 8-bit samples cannot reach.
    * - ``arx_retime.v`` lines 200 to 207
