@@ -1528,8 +1528,10 @@ flow settings of each row. The units were not run in one ``make pnr`` call, beca
 memory holds two large routers beside other work but not sixteen.
 
 The rows of ``arx_seq``, ``arx_csr``, ``arx_cdr``, ``arx_adapt`` and ``arx_tical_common`` are of
-the present RTL (revisions a764fc3, e509dd0 and 48bde0e, of which ``arx_cdr`` at a764fc3 differs from
-the present one by a comment), run two or three at a time beside ``make synth`` or a CI run. The
+the present RTL (revisions a764fc3, e509dd0, 48bde0e and 606ec56, of which ``arx_cdr`` at a764fc3
+differs from the present one by a comment), run two or three at a time beside ``make synth`` or a CI
+run. The worst setup path of ``arx_tical_common`` at WC runs from its input ``cfg_settle_step_next``
+through the settling limit and its window factor to a group copy (+490.5 ps). The
 layout of ``arx_adapt`` came out cell for cell as on the release RTL, whose ``arx_adapt`` differs from
 the present one by a comment, in 96 minutes on the loaded host. The rows of ``arx_ingress`` and
 ``arx_tical_slice`` are of revision 3161d89, whose RTL of those units is the present one. Of the
@@ -1697,16 +1699,16 @@ includes them.
      - 3161d89
    * - ``arx_tical_common``
      - ``LANES 72 PER_LOG 1``
-     - 11,627
-     - 1,555.4
-     - +748.0
-     - +29.8
-     - +1,346.8
-     - +34.6
-     - 12,751, 0, 0
-     - 38 min
-     - 4.2 GB
-     - 48bde0e
+     - 11,245
+     - 1,519.9
+     - +490.5
+     - +25.9
+     - +1,370.0
+     - +27.8
+     - 12,372, 0, 0
+     - 17 min
+     - 3.6 GB
+     - 606ec56
    * - ``arx_tical_skew``
      - whole
      - 24,934

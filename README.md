@@ -135,7 +135,7 @@ issues).
 | arx_cdr | whole | 33,149 | 3,945.4 | +115.6 | +51.8 | +1,228.1 | +46.4 | every net, 0 | a764fc3 | `make pnr-arx_cdr` |
 | arx_retime | `LANES 8` | 22,459 | 2,882.3 | +880.2 | +28.7 | +1,586.1 | +22.4 | every net, 0 | 5e249d8 | `make pnr-arx_retime` |
 | arx_tical_slice | `PER_SLICE 2 PER_LOG 1 TAIL 1` | 3,531 | 447.6 | +952.2 | +18.3 | +1,296.9 | +51.2 | every net, 0 | 3161d89 | `make pnr-arx_tical_slice` |
-| arx_tical_common | `LANES 72 PER_LOG 1` | 11,627 | 1,555.4 | +748.0 | +29.8 | +1,346.8 | +34.6 | every net, 0 | 48bde0e | `make pnr-arx_tical_common` |
+| arx_tical_common | `LANES 72 PER_LOG 1` | 11,245 | 1,519.9 | +490.5 | +25.9 | +1,370.0 | +27.8 | every net, 0 | 606ec56 | `make pnr-arx_tical_common` |
 | arx_tical_skew | whole | 24,934 | 3,719.1 | +1,115.0 | +50.7 | +1,698.4 | +38.9 | every net, 0 | 5e249d8 | `make pnr-arx_tical_skew` |
 | arx_ffe_group | `GROUP_LANES 3` | 12,976 | 1,841.7 | +1,260.0 | +19.9 | +1,740.7 | +69.2 | every net, 0 | d45b5f9, corner step of 60fa3a2 | `make pnr-arx_ffe_group` |
 | arx_ffe_word | `LANES 72 GROUP_LANES 9` | 3,749 | 513.4 | +1,375.2 | +19.4 | +1,799.1 | +37.4 | every net, 0 | c3b962a | `make pnr-arx_ffe_word` |
