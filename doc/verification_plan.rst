@@ -1362,6 +1362,10 @@ no delivered error.
    * - cal_window_512
      - 155
      - The same at +120 ppm with 512 samples of each slice in a window.
+   * - cal_window_128, cal_window_64
+     - 157, 158
+     - The same at -60 and +100 ppm with 128 and 64 samples of each slice in a window. The 200G
+       build runs cal_window_128 alone, because its shortest window holds 128 samples of a slice.
    * - cal_window_shortest
      - 156
      - The same at -130 ppm with ``CAL_CTRL.WINDOW`` 0 (16 cycles).
