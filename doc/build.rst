@@ -1136,49 +1136,26 @@ report, and the other targets start from its netlist. It is hierarchical by defa
 Harness at 36 lanes
 ~~~~~~~~~~~~~~~~~~~
 
-The register map gives the resets of the two shipped builds. For another lane count the harness
-takes a reset that differs between them as the register file derives it, in proportion to the lanes
-(``BUILD.LANES``, ``BUILD.DECODERS``, ``CAL_LEVEL.SAT_MAX``) or inversely (``RETIME.GAIN``). Below
-72 lanes the harness firmware also programs two calibration settings at bring-up.
-
-.. list-table:: Calibration settings below 72 lanes
-   :header-rows: 1
-
-   * - field
-     - reset
-     - at 36 lanes
-     - rule
-   * - ``CAL_LEVEL.LEVEL_MIN``
-     - 96
-     - 48
-     - 96 × lanes / 72
-   * - ``CAL_GAIN.SETTLE_STEP``
-     - 16
-     - 23
-     - 16 × sqrt(72 / lanes), rounded
-
-At 36 lanes a calibration slice takes one sample per cycle, so a window of the reset length (512
-cycles) holds half the samples of a slice that the small build gives it, 128 per level on average.
-While the gain is still below its target, some slice had fewer than 96 samples on an outer level in
-every window, so every window was discarded, no correction was applied and the sequencer stayed in
-ADC calibration. With the minimum at 48 the windows are kept, but the offset estimate of a window is
-noisier by the square root of two, and at the reset settle step four quiet windows in a row on all 36
-slices came seldom. Calibration then ran into its 6,000-cycle timeout one to three times in three
-of four starts, and the fourth did not reach data valid within 60,000 cycles.
-Both are settings and not faults of the RTL. Note that the register file scales the reset of
-``SAT_MAX`` with the lane count but not that of ``LEVEL_MIN``.
+The register map gives the resets of the shipped builds. For another lane count the harness takes a
+reset that differs between them as the register file derives it, in proportion to the lanes
+(``BUILD.LANES``, ``BUILD.DECODERS``, ``CAL_LEVEL.LEVEL_MIN``, ``CAL_LEVEL.SAT_MAX``) or inversely
+(``RETIME.GAIN``), and programs no other setting for the lane count. At 36 lanes a calibration slice
+takes one sample per cycle, so the reset window holds 512 samples of a slice, and the settling limit
+takes its window factor of 181/128 (microarchitecture document, Offset and gain).
 
 ``make gate-sim-rtl`` builds ``arx_sim`` on the RTL at ``GATE_LANES`` and runs the cold start of
 ``make gate-sim`` with the bit-exact model checked (``--check-model``), as the reference for the
-netlist.
+netlist. At 36 lanes Verilator's ``-Wall`` stops the build on the slice gains of the last four lanes,
+which ``arx_ingress`` does not read at that lane count because those lanes take the tail gains
+(known issues), so the run below gave ``VFLAGS_COMMON`` with ``-Wno-UNUSEDSIGNAL`` added.
 
-``make gate-sim-rtl GATE_LANES=36`` passed on revision 7f02eea with the calibration settings
-above. The same cold start was then run with four more seeds on the binary that the target builds
+``make gate-sim-rtl GATE_LANES=36`` passed on revision 3083732, whose RTL is the present one. The
+same cold start was then run with four more seeds on the binary that the target builds
 (``build/gate/arx_top_36/arx_sim_rtl``), with the options of ``GATE_RUN``, ``--check-model``,
 ``--seed N`` and ``+verilator+seed+N``. Every run reached data valid without a calibration timeout,
 a discarded calibration window or an error in the delivered data, and its words matched the model.
 
-.. list-table:: Cold start at 36 lanes, flat channel, +150 ppm, revision 7f02eea
+.. list-table:: Cold start at 36 lanes, flat channel, +150 ppm, revision 3083732
    :header-rows: 1
 
    * - seed (harness, Verilator)
@@ -1187,35 +1164,33 @@ a discarded calibration window or an error in the delivered data, and its words 
      - bit errors
      - words against the model
    * - 31, 1 (``make gate-sim-rtl``)
+     - 25,461
+     - 0
+     - 0 of 698,400
+     - 9,700, none differ
+   * - 2, 2
+     - 21,365
+     - 0
+     - 0 of 698,256
+     - 9,698, none differ
+   * - 3, 3
+     - 21,365
+     - 0
+     - 0 of 698,328
+     - 9,699, none differ
+   * - 4, 4
      - 23,413
      - 0
-     - 0 of 695,232
-     - 9,656, none differ
-   * - 2, 2
-     - 21,877
-     - 0
-     - 0 of 695,160
-     - 9,655, none differ
-   * - 3, 3
-     - 21,877
-     - 0
-     - 0 of 695,232
-     - 9,656, none differ
-   * - 4, 4
-     - 21,877
-     - 0
-     - 0 of 695,304
-     - 9,657, none differ
+     - 0 of 698,400
+     - 9,700, none differ
    * - 5, 5
-     - 21,877
+     - 21,365
      - 0
-     - 0 of 695,160
-     - 9,655, none differ
+     - 0 of 698,256
+     - 9,698, none differ
 
 The data valid cycle is counted from the release of ``rx_rst_n``, and the timeouts are
-``ST_EVENTS.TIMEOUTS`` at the end of the run. With the compiler cache filled by other builds, the
-target took 2 min 44 s to build ``arx_sim`` at a peak of 0.88 GB, and each run took about 3 s at
-19 MB (``/usr/bin/time -v``).
+``ST_EVENTS.TIMEOUTS`` at the end of the run.
 
 Cold start
 ~~~~~~~~~~

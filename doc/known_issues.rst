@@ -66,6 +66,11 @@ Targets and tests
      - ``arx_cdr`` forms its frequency-lock limit from ``FLOCK_THR`` and ``FLOCK_WIN`` in force, so
        it changes at N + 1, while the interface specification gives N for every field of the
        ``CDR`` set (Commit edges). This was found by reading the clock loop, and no test covers it.
+   * - ``make gate-sim-rtl`` at 36 lanes
+     - Verilator's ``-Wall`` stops the 36-lane build, because ``arx_ingress`` leaves the slice gains
+       of the last four lanes unread at that lane count (those lanes take the tail gains). The
+       shipped builds read every bit. The 36-lane runs of the build document add
+       ``-Wno-UNUSEDSIGNAL`` to ``VFLAGS_COMMON``.
    * - settling limit and the loop shifts
      - The settling limit of ADC calibration follows the window and the common gain, but not
        ``CAL_GAIN.OFFSET_SHIFT`` or ``GAIN_SHIFT``. At a shift of 0, below their reset of 1, the
