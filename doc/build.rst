@@ -2230,6 +2230,51 @@ and only one of them (seed 329 at -150 ppm) timed out once in frequency acquisit
 timeouts and two misses of data valid before. Seed 304 still ends with its detector error. The
 small build's threshold stays at 128, so its rows stand.
 
+Calibration window
+~~~~~~~~~~~~~~~~~~
+
+The ``cal_window_*`` cases start the link with calibration windows below the reset (verification
+plan, Top-level tests). They were run with ``dv/harness/run_top.sh``, as ``make test`` runs them, on
+the simulators of revision 606ec56 in each build. Every case passed with one stay in ADC calibration,
+which ended without a timeout.
+
+.. list-table:: ``cal_window_*``, revision 606ec56, data valid and the stay in ADC calibration, cycles
+   :header-rows: 1
+
+   * - samples of a slice in a window
+     - small build
+     - large build
+     - 200G build
+   * - 512
+     - 20,853, 1,543
+     - 20,469, 1,159
+     - 20,278, 967
+   * - 256 (four starts)
+     - 20,469 to 20,597, 1,159 to 1,287
+     - 20,277, 967
+     - 20,118 to 20,662, 807 to 839
+   * - 128
+     - 20,277, 967
+     - 20,117, 807
+     - 20,134, 823
+   * - 64
+     - 20,149, 839
+     - 20,053, 743
+     - not run (below the shortest window)
+   * - shortest window (``CAL_CTRL.WINDOW`` 0)
+     - 20,277, 967 (32 samples)
+     - 20,149, 839 (64 samples)
+     - 20,086, 775 (128 samples)
+
+A wider run of the same input, four starts (+150, -150, +60 and -110 ppm, seeds 1001 to 1004) at
+every ``CAL_CTRL.WINDOW`` from 0 to the reset of 5 in the small and large builds, 48 runs of
+``arx_sim`` of revision 606ec56, passed in every run with one stay in ADC calibration. Data valid
+came at 20,053 to 21,877 cycles, the latest at the reset window, whose runs matched those of the
+RTL before the window factor start for start. On the RTL before the window factor (revision
+ce7e331) the same 48 runs failed at every window of 256 samples of a slice or fewer and passed at
+512 and more, and the ``cal_window_*`` cases failed in both builds at 256 samples and fewer, but for
+one of the four 256-sample starts of the small build.
+
 Input range and gain
 ~~~~~~~~~~~~~~~~~~~~
 
