@@ -391,8 +391,9 @@ module arx_tical_common #(
       window_log_next < SETTLE_LOG[5:0] ? SETTLE_LOG[5:0] - window_log_next : 6'd0;
   // verilator lint_on UNUSEDSIGNAL
   wire [ 2:0] settle_gap = settle_gap_full[2:0];
-  wire [17:0] settle_base = cfg_settle_step_next * common_reg;
-  wire [25:0] settle_root = settle_gap[0] ? settle_base * ROOT_TWO : {1'b0, settle_base, 7'd0};
+  wire [17:0] settle_base = {10'd0, cfg_settle_step_next} * {8'd0, common_reg};
+  wire [25:0] settle_root =
+      settle_gap[0] ? {8'd0, settle_base} * {18'd0, ROOT_TWO} : {1'b0, settle_base, 7'd0};
   wire [28:0] settle_wide = {3'd0, settle_root} << settle_gap[2:1];
   // the fraction bits of the scaled limit only carry into its rounding
   // verilator lint_off UNUSEDSIGNAL

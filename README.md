@@ -45,11 +45,15 @@ target.
 
 SER is that of the delivered data (`m_rx_data`, decided by the sequence detector) against the
 transmitted symbols. Each row names the revision it was measured on. Revision 61e3a77 is the
-release, and b9495cd holds the present RTL, which differs from it by the fixes of the register-file
-reset handshake, the restart and blind gates of the sequencer, the gain of the last four ingress
-lanes at a gain write, the main-tap feed of adaptation and the clock loop's hold. The SNR sweeps have
-not been run on it (known issues). The build document gives the figures behind each row (Top-level
-measurements, SER, Reliability grades and Continuous integration).
+release. Revision b9495cd differs from it by the fixes of the register-file reset handshake, the
+restart and blind gates of the sequencer, the gain of the last four ingress lanes at a gain write,
+the main-tap feed of adaptation and the clock loop's hold. The present RTL (revision 606ec56) adds
+the window factor of the calibration's settling limit, which changes nothing while a slice has 1,024
+samples or more in a window. Only the `cal_window_*` cases run a shorter window, and every other
+directed and random case of the small and large builds gave the same log on the two RTLs, so the
+rows of b9495cd hold for the present RTL. The SNR sweeps have not been run on either (known issues).
+The build document gives the figures behind each row (Top-level measurements, SER, Reliability
+grades and Continuous integration).
 
 | target | required | measured | make target | revision |
 |---|---|---|---|---|
@@ -61,6 +65,7 @@ measurements, SER, Reliability grades and Continuous integration).
 | SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm against no jitter, worst of the flat, optical and strong-postcursor channels, large build | at most 2 | 1.15 | `make jitter BUILD=large` and its `--channel` runs | b9495cd |
 | cold start to data valid, worst case, small build | within 60,000 cycles | 34,022 cycles | `make test BUILD=small` (`cold_*`, `flock_tone_*`, `jitter_*`) | b9495cd |
 | cold start to data valid, worst case, large build | within 60,000 cycles | 31,095 cycles | `make test BUILD=large` (`cold_*`, `flock_tone_*`, `jitter_*`) | b9495cd |
+| cold start to data valid with calibration windows of 512 samples of a slice down to the shortest window, every build | within 60,000 cycles, no calibration timeout | 20,853 cycles at the latest, no timeout | `make test` (`cal_window_*`) in each build | 606ec56 |
 | bits per cycle from data valid on, no gap, loss or duplicate, small build | 144 | met | `make test BUILD=small` (`prbs_wraps`, `commit_*`) | b9495cd |
 | bits per cycle from data valid on, no gap, loss or duplicate, large build | 288 | met | `make test BUILD=large` (`prbs_wraps`, `commit_*`) | b9495cd |
 | directed and random top-level cases, small build | every case passes | 126 of 126 | `make test BUILD=small` | b9495cd |
