@@ -2235,7 +2235,8 @@ Calibration window
 
 The ``cal_window_*`` cases start the link with calibration windows below the reset (verification
 plan, Top-level tests). They were run with ``dv/harness/run_top.sh``, as ``make test`` runs them, on
-the simulators of revision 606ec56 in each build. Every case passed with one stay in ADC calibration,
+the simulators of revision 606ec56 in each build, whose RTL is logically the present one
+(Synthesis, Results). Every case passed with one stay in ADC calibration,
 which ended without a timeout.
 
 .. list-table:: ``cal_window_*``, revision 606ec56, data valid and the stay in ADC calibration, cycles
@@ -2273,7 +2274,8 @@ came at 20,053 to 21,877 cycles, the latest at the reset window, whose runs matc
 RTL before the window factor start for start. On the RTL before the window factor (revision
 ce7e331) the same 48 runs failed at every window of 256 samples of a slice or fewer and passed at
 512 and more, and the ``cal_window_*`` cases failed in both builds at 256 samples and fewer, but for
-one of the four 256-sample starts of the small build.
+one of the four 256-sample starts of the small build. In the 200G build five of the six cases that
+it then ran failed on that RTL (all but ``cal_window_512``), with ADC calibration past its timeout.
 
 Input range and gain
 ~~~~~~~~~~~~~~~~~~~~
