@@ -1858,13 +1858,13 @@ not been synthesized again with it (known issues).
 200G top-level measurements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The suite was run with ``build/200g/arx_sim`` built from revision 9f81b24, whose RTL is the present
-one, with ``dv/harness/run_top.sh`` on the case list that ``make test BUILD=200g`` writes, three
-jobs at a time (``cal_gain_write`` and ``main_force_commit`` with the harness of revision b9495cd,
-which differs only by an option that they do not use). The simulator took 34 minutes to build with two jobs (about 10 minutes to verilate,
-at a peak of 6.1 GB).
+The suite was run with ``build/200g/arx_sim`` built from revision 606ec56, whose RTL is logically
+the present one (Synthesis, Results) and whose harness is the present one, with
+``dv/harness/run_top.sh`` on the case list that ``make test BUILD=200g`` writes at revision ac4387a,
+three jobs at a time. The simulator took about 20 minutes to build with two jobs (about 7 minutes to
+verilate, at a peak of 6.1 GB).
 
-Every one of the 67 cases passed: 51 directed (``top_200g.txt`` with the cases it takes from
+Every one of the 74 cases passed: 58 directed (``top_200g.txt`` with the cases it takes from
 ``top_tests.txt``) and 16 random. Every case delivered 576 bits per cycle from data valid on, except
 where data valid falls by design (signal loss, and the resets and signal losses that some random
 cases draw), and the model comparisons (``model_match``, ``model_match_frozen``,

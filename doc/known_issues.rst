@@ -98,9 +98,9 @@ Targets and tests
        (build document, 200G build), and the whole block has not been synthesized again. The 200G
        sweeps and jitter runs were made with a simulator of revision 25453a6, before the fixes of
        the register-file reset handshake, the restart and blind gates of the sequencer, the gain of
-       the last four ingress lanes at a gain write, the main-tap feed of adaptation and the clock
-       loop's hold, and have not been repeated. The suite of ``make test BUILD=200g`` passed on the
-       present RTL (revision 9f81b24).
+       the last four ingress lanes at a gain write, the main-tap feed of adaptation, the clock
+       loop's hold and the settling limit's window factor, and have not been repeated. The suite of ``make test BUILD=200g`` passed on the
+       present RTL (revision ac4387a).
    * - relock around a burst in the hold cases
      - The harness excuses a fall of data valid and a relock within about 2,400 cycles of a
        saturation burst, so a ``cdr_hold`` case would not fail if the link relocked there instead

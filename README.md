@@ -185,7 +185,7 @@ lane draw, the 200G resets of the register map and the timing correction's slope
 programmed weights over the decisions at offsets -3 to +3 and one more cycle of latency at 288 lanes.
 Every unit changed for the build was proved equivalent to the earlier RTL at 72 and 144 lanes with
 Yosys's equivalence flow or eqy (build document, 200G build). The top-level rows are of a simulator
-of the present RTL (revision 9f81b24). The sweeps, jitter runs and synthesis are of earlier RTL, before the
+of the present RTL (revision ac4387a). The sweeps, jitter runs and synthesis are of earlier RTL, before the
 fixes of the register file, the sequencer, the gain write, adaptation's main-tap feed and the clock
 loop's hold (known issues).
 
@@ -194,9 +194,9 @@ loop's hold (known issues).
 | SNR at SER 2e-4, flat channel | within 0.2 dB of theory, 18.225 dB | 18.317 dB | `make sweep BUILD=200g`, 17.5 to 19.5 dB | 25453a6 |
 | SNR at SER 2e-4, optical channel | within 0.3 dB of the float model, 18.737 dB | 18.907 dB | `make sweep BUILD=200g CHANNEL=optical`, 17.5 to 19.5 dB | 25453a6 |
 | SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm against no jitter, flat, optical and strong postcursor | at most 2 | 1.49, 1.57 and 2.42 (missed) | `make jitter BUILD=200g` and its `--channel` runs | 25453a6 |
-| cold start to data valid, worst case | within 60,000 cycles | 58,083 cycles | `make test BUILD=200g` (`cold_*`, `flock_tone_*`, `jitter_*`) | 9f81b24 |
-| bits per cycle from data valid on, no gap, loss or duplicate | 576 | met | `make test BUILD=200g` (`prbs_wraps`, `commit_*`) | 9f81b24 |
-| directed and random top-level cases | every case passes | 67 of 67 | `make test BUILD=200g` | 9f81b24 |
+| cold start to data valid, worst case | within 60,000 cycles | 58,083 cycles | `make test BUILD=200g` (`cold_*`, `flock_tone_*`, `jitter_*`) | ac4387a |
+| bits per cycle from data valid on, no gap, loss or duplicate | 576 | met | `make test BUILD=200g` (`prbs_wraps`, `commit_*`) | ac4387a |
+| directed and random top-level cases | every case passes | 74 of 74 | `make test BUILD=200g` | ac4387a |
 | unit testbenches at 288 lanes, the retime testbench included | every run passes | 18 of 18 | `make test-unit BUILD=200g` | b9495cd |
 | whole-block synthesis at the slow corner | no negative slack | +527 ps, 6,104,974 cells | `make synth BUILD=200g` | cf0d3e4 |
 | `.ci/run` on two cores | under 100 minutes | 85 minutes | `bash .ci/run` under `taskset -c 0,1` | cf0d3e4 |
