@@ -186,8 +186,8 @@ programmed weights over the decisions at offsets -3 to +3 and one more cycle of 
 Every unit changed for the build was proved equivalent to the earlier RTL at 72 and 144 lanes with
 Yosys's equivalence flow or eqy (build document, 200G build). The top-level rows are of a simulator
 of the present RTL (revision ac4387a). The sweeps, jitter runs and synthesis are of earlier RTL, before the
-fixes of the register file, the sequencer, the gain write, adaptation's main-tap feed and the clock
-loop's hold (known issues).
+fixes of the register file, the sequencer, the gain write, adaptation's main-tap feed, the clock
+loop's hold and the settling limit's window factor (known issues).
 
 | target | required | measured | make target | revision |
 |---|---|---|---|---|
