@@ -377,9 +377,10 @@ it changed. Every path from pclk to rx_clk is therefore bounded by one rx_clk pe
 across the domains, because the handshake and not a clock edge keeps the data stable at the receiving
 register.
 
-``make synth`` of the large build on revision a764fc3 timed every crossing. The worst path from pclk
-to rx_clk, from the command payload register of ``arx_csr_apb`` to the registered threshold product
-``ted_thr_reg`` of ``arx_seq``, has +1,278.3 ps of slack against the bound of 2,711 ps. Layout
+``make synth`` of the large build on revision 606ec56 timed every crossing. The worst path from pclk
+to rx_clk, from the command payload register of ``arx_csr_apb`` through the settling limit of
+``arx_tical_common`` to its group copy ``settle_copy``, has +850.4 ps of slack against the bound of
+2,711 ps. Layout
 times the crossings in parts at both corners. The layout of ``arx_csr`` times each path from a pclk
 register to an rx_clk output port against the bound less the port's output delay, and every unit
 behind it times the rest from its input ports as an rx_clk path within the input delay. A whole
@@ -493,146 +494,25 @@ limits, for example), so it times paths that the flat run drops.
 Results
 -------
 
-``make synth`` on revision a764fc3, whose RTL differs from the present one only by a comment, signs
-off the large build with a worst setup slack of +440 ps at the slow corner (``u_cdr``) and
-3,197,489 cells. Its per-unit figures are in the README (Synthesis). The run took 51 minutes to the
-netlist at a peak resident set of 3.0 GB. Its slew check finds no model pin over the libraries'
-320 ps limit and no driver over its capacitance limit outside the reset nets. On the reset nets,
-which layout buffers, the worst slew is 443.9 ps (``u_adapt/rst_n`` and the synchronized rx_clk
-reset), and one driver is over its capacitance limit (123.1 on ``u_adapt/rst_n``). The worst path
-from pclk to rx_clk, from the command payload of the register file to a threshold product of the
-sequencer, has +1,278.3 ps against its bound of 2,711 ps (Synthesis).
+``make synth`` on revision 606ec56 signs off the large build with a worst setup slack of +440 ps at
+the slow corner (``u_cdr``) and 3,196,609 cells. Its per-unit figures are in the README (Synthesis).
+The RTL of that revision is logically the present one. The present ``arx_tical_common`` only writes
+out the operand widths of the settling limit, and Yosys proved the two forms equivalent at 72, 144
+and 288 lanes (``equiv_make``, ``equiv_simple -seq 2`` and ``equiv_induct -seq 2`` on the flattened
+unit after ``proc``, every ``$equiv`` cell proven). The run took 44 minutes to the netlist at a peak
+resident set of 3.0 GB and 19 minutes of hierarchical timing at 4.0 GB, beside a layout and the
+simulator runs of the top-level suites.
 
-Against the run of revision 5e249d8, whose RTL was that of the release (3,280,446 cells, +476 ps),
-the clock loop grew from 44,702 to 52,713 cells with the two-block rate estimate of its frequency
-hold, and the detector fell from 1,780,376 to 1,688,060 cells, although its RTL is the same. The
-cause of the detector's change has not been looked into; the runs of revisions 368b7d2 and be58622
-below show the same spread of the decoder between runs of one RTL.
+Its slew check finds no model pin over the libraries' 320 ps limit and no driver over its
+capacitance limit outside the reset nets. On the reset nets, which layout buffers, 53 model pins
+are over the slew limit (443.9 ps at the worst, on ``u_adapt/rst_n`` and the synchronized rx_clk
+reset), and one driver is over its capacitance limit (123.1 against 92.2, the synchronizer stage
+that drives ``u_adapt/rst_n``). The worst path from pclk to rx_clk, from the command payload of the
+register file through the calibration's settling limit to its group copy, has +850.4 ps against its
+bound of 2,711 ps (Synthesis). The worst path of ``u_tical.u_common`` inside rx_clk takes the same
+route from the handshake's acknowledge toggle (+751 ps).
 
-``make synth`` on revision 368b7d2, before the one-sided branch metric and the skew walk, signed off
-the large build with a worst setup slack of +471 ps (``u_cdr``) and 3,222,622 cells, in 57 minutes
-to the netlist and 17 minutes of hierarchical timing at a peak of 4.2 GB, with the same 53 reset
-pins over the slew limit (483.7 ps at the worst) and ``u_adapt/rst_n`` over its capacitance limit
-(134.3). Its decoder came out at 106,192 cells against 102,560 in the run of revision be58622 below,
-although its RTL is the same. The cause has not been looked into.
-
-``make synth`` on revision be58622 signed off the large build with a worst setup slack of +497 ps
-(``u_cdr``), 3,169,847 cells, in 45 minutes to the netlist (3.4 GB) and about 7 minutes of
-hierarchical timing (3.9 GB), with 53 reset pins over the slew limit (461.2 ps at the worst) and the
-driver ``u_rx_reset_sync.stage_reg[1]`` over its capacitance limit (128.0 against 92.2).
-
-The net ``u_adapt/load_group[0]``, which drove the ``load`` input of the 15 free tap integrators,
-was 437.7 ps at the model pins in the run of revision 15ddeaa (+446 ps, 42 minutes to the netlist
-and 15 minutes of timing). The load now reaches each group of three integrators from its own
-registered copy (microarchitecture, Adaptation), and ``make synth-hier UNIT=arx_adapt
-UNIT_LANES=144`` measured the ``load`` pins at 47.8 ps, against 792.7 ps in the same run of the
-unreplicated net. The calibration's window-start strobe is no longer over the limit, because the
-flow splits kept registers into single bits before synthesis (Synthesis).
-
-``make synth`` on revision 94be129, whose RTL is the same, wrote its netlist in 130 minutes at a
-peak of 3.4 GB beside two layouts and a CI run (3,134,446 cells, with the detector at 1,602,769, the
-equalizer at 622,893 and the calibration at 214,029), but its hierarchical timing had not finished
-when these results were written.
-
-The per-unit table below is of revision 0dc803e, whose RTL is that of 1e04409, with its register
-copies per lane group, per tap integrator and per group of calibration slices, the detector cut and
-the clock loop's hold mean. Its netlist of 3,112,789 cells was signed off with a worst setup slack
-of +518 ps. The RTL has changed since in every unit but ``arx_decode``, ``arx_ingress``,
-``arx_slicer`` and ``arx_ffe`` (among the changes the gain write, the background gain step, the
-frequency lock, the counter alignment, the commit edges and the leading-one cell). That run took 87
-minutes to the netlist and 45 minutes of timing, in a memory cgroup capped at 9 GB on the 8-core
-host beside two layout runs and other jobs, at a load average of 7 to 10.
-
-.. list-table:: ``make synth``, large build, slow corner, per unit of ``arx_top``, revision 0dc803e
-   :header-rows: 1
-
-   * - unit
-     - module
-     - cells
-     - worst setup slack at the top, ps
-     - worst setup slack inside its blocks, ps
-   * - ``u_adapt``
-     - arx_adapt
-     - 36,858
-     - +953
-     - +1,673
-   * - ``u_cdr``
-     - arx_cdr
-     - 39,969
-     - +518
-     - none
-   * - ``u_csr.u_apb``
-     - arx_csr_apb
-     - 12,544
-     - +7,444
-     - none
-   * - ``u_csr.u_rx``
-     - arx_csr_rx
-     - 9,659
-     - +2,107
-     - none
-   * - ``u_decode``
-     - arx_decode
-     - 2,886
-     - +2,239
-     - none
-   * - ``u_ffe``
-     - arx_ffe
-     - 623,508
-     - +1,708
-     - +1,836
-   * - ``u_ingress``
-     - arx_ingress
-     - 140,850
-     - +1,095
-     - none
-   * - ``u_mlse``
-     - arx_mlse
-     - 1,584,087
-     - +909
-     - +922
-   * - ``u_mon``
-     - arx_mon
-     - 20,385
-     - +1,447
-     - none
-   * - ``u_retime``
-     - arx_retime
-     - 64,190
-     - +1,272
-     - none
-   * - ``u_seq``
-     - arx_seq
-     - 5,259
-     - +1,484
-     - none
-   * - ``u_slicer``
-     - arx_slicer
-     - 171,198
-     - +1,400
-     - +865
-   * - ``u_slicer_final``
-     - arx_slicer
-     - 171,198
-     - +1,400
-     - +865
-   * - ``u_table``
-     - arx_table
-     - 9,925
-     - +1,316
-     - none
-   * - ``u_tical``
-     - arx_tical
-     - 220,006
-     - +1,081
-     - +1,722
-   * - whole block
-     -
-     - 3,112,789
-     - +518
-     - +865
-
-.. list-table:: Repeated blocks of the large build, revision 0dc803e
+.. list-table:: Repeated blocks of the large build, ``make synth``, revision 606ec56
    :header-rows: 1
 
    * - block
@@ -644,127 +524,54 @@ host beside two layout runs and other jobs, at a load average of 7 to 10.
      - longest delay after an output, ps
    * - ``arx_adapt_integrator`` (free taps)
      - 15
-     - 1,128
-     - 526.3
-     - +1,673
-     - 998
-     - 866
+     - 1,020
+     - 443.9
+     - +1,630
+     - 900
+     - 897
    * - ``arx_ffe_group``
      - 16
-     - 38,745
-     - 70.6
-     - +1,836
-     - 131
-     - 692
+     - 38,861
+     - 127.1
+     - +1,879
+     - 181
+     - 706
    * - ``arx_mlse_decoder``
      - 8
-     - 96,046
+     - 101,844
      - 134.9
-     - +922
+     - +961
      - 161
      - 91
    * - ``arx_slicer``
      - 2
-     - 171,198
-     - 526.3
-     - +865
+     - 170,696
+     - 443.9
+     - +852
      - 114
-     - 2,086
+     - 2,162
    * - ``arx_tical_slice``
-     - 36
-     - 4,009
-     - 590.0
-     - +1,722
-     - 366
-     - 1,510
+     - 32
+     - 4,086
+     - 443.9
+     - +1,683
+     - 211
+     - 1,543
+   * - ``arx_tical_slice`` (tail slices)
+     - 4
+     - 3,814
+     - 443.9
+     - +1,590
+     - 314
+     - 1,507
 
-The worst top-level path is that of ``u_cdr``, u_slicer/m_dec[85] -> u_cdr/u_ted/m_ted[17] (+518
-ps), and the worst path inside a block is that of ``arx_slicer`` (+865 ps). The limits at the model
-pins leave 36 pins over the 320 ps slew limit and one driver over its capacitance limit, all on one
-net. Synthesis merged the six copies of the calibration's window-start strobe (``first_group_reg``)
-into one flip-flop and buffers, although the register carries the ``keep`` attribute, so one
-flip-flop drives the 36 slices. The cause is Yosys ``wreduce``, which the flow now avoids
-(Synthesis). The calibration's other one-bit strobes are folded in the same way but stayed within
-the limits here. The copies of wider settings were kept, and the equalizer's correction word and the
-tap steps no longer appear. Reset nets over the limits are counted apart. The report lines are
-these, and ``top.rpt`` lists every pin and net:
-
-.. code-block:: text
-
-   model pins over the slew limit: 36
-   drivers of model pins over the capacitance limit: 1
-   model pins of reset nets over the slew limit, left to layout: 53
-   drivers of reset nets over the capacitance limit, left to layout: 1
-     capacitance over the driver's limit: 1 drivers of model inputs, worst 164.1, on 1 nets, the worst u_tical/first_group_reg[0]
-     reset nets, capacitance over the driver's limit: 1 drivers of model inputs, worst 146.2, on 1 nets, the worst u_adapt/rst_n
-     reset nets, slew over 320 ps: 15 pins of arx_adapt_integrator_arx_top_u_adapt_g_tap_0__g_free_u_tap, worst 526.3, on 1 nets, the worst u_adapt/rst_n
-     reset nets, slew over 320 ps: 2 pins of arx_slicer, worst 526.3, on 1 nets, the worst rx_rst_sync_n
-     reset nets, slew over 320 ps: 36 pins of arx_tical_slice, worst 526.3, on 1 nets, the worst u_tical/rst_n
-     slew over 320 ps: 36 pins of arx_tical_slice, worst 589.9, on 1 nets, the worst u_tical/first_group_reg[0]
-
-.. list-table:: Run time and peak memory of ``make synth``, large build, revision 0dc803e
-   :header-rows: 1
-
-   * - step
-     - wall time, s
-     - peak resident set, GB
-     - cgroup peak, GB
-   * - ``netlist``
-     - 5,242
-     - 3.27
-     - 3.60
-   * - ``split``
-     - 25
-     - 0.66
-     - 1.17
-   * - ``blocks-first arx_slicer``
-     - 119
-     - 0.58
-     - 1.12
-   * - ``blocks-first arx_mlse_decoder``
-     - 193
-     - 0.43
-     - 0.97
-   * - ``blocks-first arx_ffe_group``
-     - 18
-     - 0.21
-     - 0.75
-   * - ``blocks-first arx_tical_slice``
-     - 5
-     - 0.14
-     - 0.67
-   * - ``blocks-first arx_adapt_integrator``
-     - 5
-     - 0.13
-     - 0.66
-   * - ``top-first``
-     - 300
-     - 3.86
-     - 4.40
-   * - ``blocks arx_slicer``
-     - 390
-     - 0.71
-     - 1.24
-   * - ``blocks arx_mlse_decoder``
-     - 1,044
-     - 0.53
-     - 1.06
-   * - ``blocks arx_ffe_group``
-     - 249
-     - 0.25
-     - 0.77
-   * - ``blocks arx_tical_slice``
-     - 11
-     - 0.14
-     - 0.67
-   * - ``blocks arx_adapt_integrator``
-     - 10
-     - 0.13
-     - 0.66
-   * - ``top``
-     - 360
-     - 3.90
-     - 4.44
+The input slews of 443.9 ps are those of the reset pins. The net ``u_adapt/load_group[0]``, which
+once drove the ``load`` input of all 15 free tap integrators, reached 437.7 ps at the model pins. The
+load now reaches each group of three integrators from its own registered copy (microarchitecture,
+Adaptation), and ``make synth-hier UNIT=arx_adapt UNIT_LANES=144`` measured the ``load`` pins at
+47.8 ps, against 792.7 ps in the same run of the unreplicated net. The calibration's window-start
+strobe stays within the limits, because the flow splits kept registers into single bits before
+synthesis (Synthesis).
 
 The unit runs below were taken on the RTL of revision 3bc9711, which adds the copies and keeps
 their flip-flops, at 144 lanes. Reset nets were counted apart and none was over either limit.
@@ -1503,10 +1310,12 @@ flow settings of each row. The units were not run in one ``make pnr`` call, beca
 memory holds two large routers beside other work but not sixteen.
 
 The rows of ``arx_seq``, ``arx_csr``, ``arx_cdr``, ``arx_adapt`` and ``arx_tical_common`` are of
-the present RTL (revisions a764fc3, e509dd0, 48bde0e and 606ec56, of which ``arx_cdr`` at a764fc3
+the present RTL (revisions a764fc3, e509dd0, 48bde0e and ee1ba16, of which ``arx_cdr`` at a764fc3
 differs from the present one by a comment), run two or three at a time beside ``make synth`` or a CI
 run. The worst setup path of ``arx_tical_common`` at WC runs from its input ``cfg_settle_step_next``
-through the settling limit and its window factor to a group copy (+490.5 ps). The
+through the settling limit and its window factor to a group copy (+490.5 ps). The layout of
+revision 606ec56, whose ``arx_tical_common`` differs only by the written-out operand widths, gave the
+same figures. The
 layout of ``arx_adapt`` came out cell for cell as on the release RTL, whose ``arx_adapt`` differs from
 the present one by a comment, in 96 minutes on the loaded host. The rows of ``arx_ingress`` and
 ``arx_tical_slice`` are of revision 3161d89, whose RTL of those units is the present one. Of the
@@ -1682,8 +1491,8 @@ includes them.
      - +27.8
      - 12,372, 0, 0
      - 17 min
-     - 3.6 GB
-     - 606ec56
+     - 3.7 GB
+     - ee1ba16
    * - ``arx_tical_skew``
      - whole
      - 24,934

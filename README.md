@@ -88,7 +88,7 @@ grades and Continuous integration).
 
 | unit of arx_top, large build, slow corner (ASAP7 WC, 2,711 ps) | cells | worst setup slack, ps | make target |
 |---|---|---|---|
-| arx_top, whole block, hierarchical timing | 3,197,489 | +440 | `make synth` |
+| arx_top, whole block, hierarchical timing | 3,196,609 | +440 | `make synth` |
 | u_adapt (arx_adapt) | 38,308 | +1,045 | `make synth` |
 | u_cdr (arx_cdr) | 52,713 | +440 | `make synth` |
 | u_csr.u_apb (arx_csr_apb) | 12,784 | +7,450 | `make synth` |
@@ -103,12 +103,13 @@ grades and Continuous integration).
 | u_slicer (arx_slicer) | 170,696 | +852 | `make synth` |
 | u_slicer_final (arx_slicer) | 170,696 | +852 | `make synth` |
 | u_table (arx_table) | 9,393 | +1,414 | `make synth` |
-| u_tical (arx_tical) | 182,468 | +1,225 | `make synth` |
+| u_tical (arx_tical) | 181,588 | +751 | `make synth` |
 
-Every row comes from one run of `make synth` on revision a764fc3, whose RTL differs from the present
-one only by a comment. The crossings between pclk and rx_clk are bounded (build document,
-Synthesis), and the worst of them, from the command payload of the register file to a threshold
-product of the sequencer, has +1,278 ps against its bound of 2,711 ps.
+Every row comes from one run of `make synth` on revision 606ec56, whose RTL is logically the present
+one (the present `arx_tical_common` writes out operand widths, proved equivalent). The crossings
+between pclk and rx_clk are bounded (build document, Synthesis), and the worst of them, from the
+command payload of the register file to the calibration's settling limit, has +850 ps against its
+bound of 2,711 ps.
 `make synth` checks setup only, and times every
 repeated block alone against its timing model at the top. The slack of a unit is the worse of its
 paths at the top and inside its repeated blocks. `u_ffe` counts its 16 lane groups and its word
@@ -140,7 +141,7 @@ issues).
 | arx_cdr | whole | 33,149 | 3,945.4 | +115.6 | +51.8 | +1,228.1 | +46.4 | every net, 0 | a764fc3 | `make pnr-arx_cdr` |
 | arx_retime | `LANES 8` | 22,459 | 2,882.3 | +880.2 | +28.7 | +1,586.1 | +22.4 | every net, 0 | 5e249d8 | `make pnr-arx_retime` |
 | arx_tical_slice | `PER_SLICE 2 PER_LOG 1 TAIL 1` | 3,531 | 447.6 | +952.2 | +18.3 | +1,296.9 | +51.2 | every net, 0 | 3161d89 | `make pnr-arx_tical_slice` |
-| arx_tical_common | `LANES 72 PER_LOG 1` | 11,245 | 1,519.9 | +490.5 | +25.9 | +1,370.0 | +27.8 | every net, 0 | 606ec56 | `make pnr-arx_tical_common` |
+| arx_tical_common | `LANES 72 PER_LOG 1` | 11,245 | 1,519.9 | +490.5 | +25.9 | +1,370.0 | +27.8 | every net, 0 | ee1ba16 | `make pnr-arx_tical_common` |
 | arx_tical_skew | whole | 24,934 | 3,719.1 | +1,115.0 | +50.7 | +1,698.4 | +38.9 | every net, 0 | 5e249d8 | `make pnr-arx_tical_skew` |
 | arx_ffe_group | `GROUP_LANES 3` | 12,976 | 1,841.7 | +1,260.0 | +19.9 | +1,740.7 | +69.2 | every net, 0 | d45b5f9, corner step of 60fa3a2 | `make pnr-arx_ffe_group` |
 | arx_ffe_word | `LANES 72 GROUP_LANES 9` | 3,749 | 513.4 | +1,375.2 | +19.4 | +1,799.1 | +37.4 | every net, 0 | c3b962a | `make pnr-arx_ffe_word` |
