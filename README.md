@@ -47,9 +47,9 @@ SER is that of the delivered data (`m_rx_data`, decided by the sequence detector
 transmitted symbols. Each row names the revision it was measured on. Revision 61e3a77 is the
 release. Revision b9495cd differs from it by the fixes of the register-file reset handshake, the
 restart and blind gates of the sequencer, the gain of the last four ingress lanes at a gain write,
-the main-tap feed of adaptation and the clock loop's hold. The present RTL (revision 606ec56) adds
-the window factor of the calibration's settling limit, which changes nothing while a slice has 1,024
-samples or more in a window. Only the `cal_window_*` cases run a shorter window, and every other
+the main-tap feed of adaptation and the clock loop's hold. The present RTL adds the window factor of
+the calibration's settling limit (revision 606ec56, whose RTL is logically the present one), which
+changes nothing while a slice has 1,024 samples or more in a window. Only the `cal_window_*` cases run a shorter window, and every other
 directed and random case of the small and large builds gave the same log on the two RTLs, so the
 rows of b9495cd hold for the present RTL. The SNR sweeps have not been run on either (known issues).
 The build document gives the figures behind each row (Top-level measurements, SER, Reliability
