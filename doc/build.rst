@@ -1757,15 +1757,14 @@ FFE adaptation stage timed out and data valid came at cycle 58,083.
 Top-level measurements
 ----------------------
 
-The figures of ``make test`` below were taken by ``bash .ci/run`` of revision 5e249d8, whose RTL,
-harness and models are those of the release revision 61e3a77, in a clean clone with an empty ``HOME`` (Continuous integration). ``make test`` runs the directed
-cases and the random seeds of ``dv/tests/cases/random_<build>.txt`` together, and every delivered
-word is PRBS-checked. A random case draws its link and its events in traffic from the seed (signal
-loss, saturation bursts, resets of either domain, register writes and commits, freeze, force and
-snapshots). In that run no ingress output sample of ``rails_optical`` was at the rails in either
-build, and ``cal_gain_write`` and ``snapshot_counts`` passed in both builds.
+The figures of ``make test`` below were taken by ``bash .ci/run`` of revision 9e3126f in a clean
+clone with an empty ``HOME`` (Continuous integration). ``make test`` runs the directed cases and the
+random seeds of ``dv/tests/cases/random_<build>.txt`` together, and every delivered word is
+PRBS-checked. A random case draws its link and its events in traffic from the seed (signal loss,
+saturation bursts, resets of either domain, register writes and commits, freeze, force and
+snapshots).
 
-.. list-table:: ``make test``, revision 5e249d8
+.. list-table:: ``make test``, revision 9e3126f
    :header-rows: 1
 
    * - build
@@ -1774,15 +1773,22 @@ build, and ``cal_gain_write`` and ``snapshot_counts`` passed in both builds.
      - passed
      - known-failing
    * - small
-     - 103
+     - 118
      - 16
-     - 119 of 119
+     - 134 of 134
      - none
    * - large
-     - 103
+     - 118
      - 8
-     - 111 of 111
+     - 126 of 126
      - none
+
+The settling limit's window factor changes the RTL only where a slice has fewer than 1,024 samples in
+a calibration window, which only the ``cal_window_*`` cases set up. Every other directed case (110)
+and every random case (16 small, 8 large) was run with ``dv/harness/run_top.sh`` on the simulators
+of revisions ce7e331 (the RTL before the window factor, which is that of b9495cd) and 606ec56 in both
+builds, and each case's log was the same on the two but for the run time. The figures below and in
+the README that were measured on b9495cd therefore hold for the present RTL.
 
 SER
 ~~~
@@ -2540,13 +2546,13 @@ testbenches at 288 lanes 8 s (built during lint), elab 372 s, formal 46 s, model
 coverage-build 711 s, coverage 584 s and mutants 1,219 s. The retime testbench at 288 lanes, added
 later, adds the compile and three runs of one testbench, which have not been timed on two cores.
 
-A run of revision bda4778 in a clean clone with an empty ``HOME`` and no standard input, on the eight
-cores of the host (``nproc`` gave 8) with no other job, passed every step in 3,551 s: lint 599 s
-(three builds), with ``make test-build-all`` beside it ending 756 s after the start, test of the
-small build 318 s (126 of 126 cases), test of the large build 618 s (118 of 118), the unit testbenches
-at 288 lanes 8 s, elab 468 s, formal 58 s, model-checks 25 s, coverage-build 551 s, coverage 403 s
-(99.7 percent of lines, 99.3 percent of branches, 40 of 40 cover points) and mutants 897 s (34 of 35
-rows killed, M22 waived as equivalent). The mutant rows of the clock loop run its testbench for
-20,000 cycles, because 10,000 no longer reach the stimulus goals of its rate estimate. The lines
-that coverage misses are the full-adder row of the seven-weight timing correction, which only the
-288-lane form uses (verification plan, Code coverage).
+A run of revision 9e3126f in a clean clone with an empty ``HOME`` and no standard input, on the eight
+cores of the host (``nproc`` gave 8) with no other job, passed every step in 1,892 s: lint 499 s
+(three builds), with ``make test-build-all`` beside it ending with it, test of the small build 143 s
+(134 of 134 cases), test of the large build 269 s (126 of 126), the unit testbenches at 288 lanes
+4 s (18 of 18 runs), elab 262 s, formal 25 s, model-checks 11 s, coverage-build 298 s, coverage
+184 s (99.7 percent of lines, 99.3 percent of branches, 40 of 40 cover points) and mutants 495 s
+(34 of 35 rows killed, M22 waived as equivalent). The mutant rows of the clock loop run its
+testbench for 20,000 cycles, because 10,000 no longer reach the stimulus goals of its rate estimate.
+The lines that coverage misses are the full-adder row of the seven-weight timing correction, which
+only the 288-lane form uses, and the saturations listed in the verification plan (Code coverage).

@@ -2009,7 +2009,7 @@ exclusion with its reason.
 The coverage data holds no cover point of the test plan, because the checkers have no ``cover
 property`` and no covergroup, so the cover points are checked from the logs as described above.
 
-.. list-table:: ``make coverage`` of revision b9495cd, 39 unit testbench runs and the 126 top-level cases of the small build
+.. list-table:: ``make coverage`` of revision 9e3126f, 39 unit testbench runs and the 134 top-level cases of the small build
    :header-rows: 1
    :widths: 20 40 40
 
@@ -2026,14 +2026,14 @@ property`` and no covergroup, so the cover points are checked from the logs as d
      - 42 of 47
      - 14 of 14
    * - ``tical``
-     - 349 of 349
-     - 173 of 174
+     - 351 of 351
+     - 177 of 178
    * - every other unit
      - all
      - all
    * - whole design
-     - 1,736 of 1,741 (99.7 percent)
-     - 725 of 730 (99.3 percent)
+     - 1,738 of 1,743 (99.7 percent)
+     - 729 of 734 (99.3 percent)
 
 All 40 cover point rows are hit.
 
@@ -2049,7 +2049,7 @@ All 40 cover point rows are hit.
    * - ``arx_adapt_gain.v`` line 122
      - The background gain step's window count since the last step, held at 65,535. No case runs
        that many calibration windows after a step.
-   * - ``arx_tical_common.v`` line 480
+   * - ``arx_tical_common.v`` line 481
      - The calibration's mean magnitude saturated at 255. No case has a mean ingress magnitude of
        256 or more, which the 8-bit samples cannot reach.
    * - ``arx_retime.v`` lines 200 to 207

@@ -68,8 +68,8 @@ grades and Continuous integration).
 | cold start to data valid with calibration windows of 512 samples of a slice down to the shortest window, every build | within 60,000 cycles, no calibration timeout | 20,853 cycles at the latest, no timeout | `make test` (`cal_window_*`) in each build | 606ec56 |
 | bits per cycle from data valid on, no gap, loss or duplicate, small build | 144 | met | `make test BUILD=small` (`prbs_wraps`, `commit_*`) | b9495cd |
 | bits per cycle from data valid on, no gap, loss or duplicate, large build | 288 | met | `make test BUILD=large` (`prbs_wraps`, `commit_*`) | b9495cd |
-| directed and random top-level cases, small build | every case passes | 126 of 126 | `make test BUILD=small` | b9495cd |
-| directed and random top-level cases, large build | every case passes | 118 of 118 | `make test BUILD=large` | b9495cd |
+| directed and random top-level cases, small build | every case passes | 134 of 134 | `make test BUILD=small` | 9e3126f |
+| directed and random top-level cases, large build | every case passes | 126 of 126 | `make test BUILD=large` | 9e3126f |
 | equalizer, corrected word, detector output, reliability and decoded bits against the bit-exact model | exact | exact | `make test` (`model_match`, `commit_traffic`, unit testbenches) | b9495cd |
 | sliding-block decisions against a full-length Viterbi, 10 million symbols per case | under 1e-5 | 0 | `make invariant` | 61e3a77 |
 | phase drift over a 60,000-cycle single-level run, flat channel, +150 ppm, worst build | clock loop holds, no error | 0.0313 UI | `make test-top-long` (`single_level_long`) | b9495cd |
@@ -79,9 +79,9 @@ grades and Continuous integration).
 | samples at the rails at half the analog gain, from 10,240 cycles after a fall of the SNR or a rise of the gain | no higher | none in both builds, with a gain step after the fall | `make test` (`rails_optical_half_low_snr`, `rails_optical_ramp`) | b9495cd |
 | a gain of 1.25 written in traffic (`CAL_SCALE.FACTOR` 320, `COMMAND.GAIN_WRITE`) | exact, no error, gap or slip | met in both builds | `make test` (`cal_gain_write`, `cal_gain_refused`) | b9495cd |
 | monitor counters in a snapshot against the testbench's counts | exact | exact in both builds | `make test` (`snapshot_counts`) | b9495cd |
-| line coverage of the RTL, small build | 90 percent | 99.7 percent | `make coverage` | b9495cd |
-| branch coverage of the RTL, small build | 90 percent | 99.3 percent | `make coverage` | b9495cd |
-| cover points of the verification plan | every cover point | 40 of 40 | `make coverage` | b9495cd |
+| line coverage of the RTL, small build | 90 percent | 99.7 percent | `make coverage` | 9e3126f |
+| branch coverage of the RTL, small build | 90 percent | 99.3 percent | `make coverage` | 9e3126f |
+| cover points of the verification plan | every cover point | 40 of 40 | `make coverage` | 9e3126f |
 | SER per reliability grade (`m_rx_rel`), flat channel at 16.0 dB and optical at 16.5 dB, nominal gain and after a gain write of 1.25 | a higher grade never has a higher SER | met in both builds | `make grades` | b9495cd |
 
 ## Synthesis
@@ -198,7 +198,7 @@ loop's hold and the settling limit's window factor (known issues).
 | cold start to data valid, worst case | within 60,000 cycles | 58,083 cycles | `make test BUILD=200g` (`cold_*`, `flock_tone_*`, `jitter_*`) | ac4387a |
 | bits per cycle from data valid on, no gap, loss or duplicate | 576 | met | `make test BUILD=200g` (`prbs_wraps`, `commit_*`) | ac4387a |
 | directed and random top-level cases | every case passes | 74 of 74 | `make test BUILD=200g` | ac4387a |
-| unit testbenches at 288 lanes, the retime testbench included | every run passes | 18 of 18 | `make test-unit BUILD=200g` | b9495cd |
+| unit testbenches at 288 lanes, the retime testbench included | every run passes | 18 of 18 | `make test-unit BUILD=200g` | 9e3126f |
 | whole-block synthesis at the slow corner | no negative slack | +527 ps, 6,104,974 cells | `make synth BUILD=200g` | cf0d3e4 |
 | `.ci/run` on two cores | under 100 minutes | 85 minutes | `bash .ci/run` under `taskset -c 0,1` | cf0d3e4 |
 
@@ -238,8 +238,8 @@ make -j"$jobs" lint && make -j"$jobs" test BUILD=small && make -j"$jobs" test BU
   && make -j"$jobs" coverage && make mutants MUTANT_JOBS="$jobs"
 ```
 
-`bash .ci/run` of revision 3b1f69d passed every step in 32 minutes on the eight cores of the host,
-with the last cases of the 200G suite beside its first steps. Pinned to two cores that no other job
+`bash .ci/run` of revision 9e3126f passed every step in 32 minutes on the eight cores of the host,
+with no other job beside it. Pinned to two cores that no other job
 used, the run of revision cf0d3e4 took 85 minutes (build document, Continuous integration).
 
 `make test BUILD=200g` builds the 288-lane simulator and runs the 200G suite outside CI.
