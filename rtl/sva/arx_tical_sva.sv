@@ -43,7 +43,8 @@ module arx_tical_sva #(
     input logic [`ARX_TICAL_GROUPS*`ARX_TIMER_W-1:0] level_min_copy,
     input logic [           `ARX_TICAL_GROUPS*7-1:0] offset_exponent_copy,
     input logic [           `ARX_TICAL_GROUPS*7-1:0] gain_exponent_copy,
-    input logic [           `ARX_TICAL_GROUPS*8-1:0] settle_copy
+    input logic [           `ARX_TICAL_GROUPS*8-1:0] offset_settle_copy,
+    input logic [           `ARX_TICAL_GROUPS*8-1:0] gain_settle_copy
 );
 
   localparam int SLICES = `ARX_SLICES;
@@ -239,21 +240,32 @@ module arx_tical_sva #(
     automatic logic [6:0] gain_exponent = window_log + 7'(prev_gain_shift_next_reg) + 7'(track) +
         7'd2;
     automatic int settle_gap = `ARX_TICAL_SETTLE_LOG - int'(window_log);
+    automatic int offset_widen = int'(prev_offset_shift_next_reg) + int'(track) <
+        `ARX_TICAL_SETTLE_SHIFT ? `ARX_TICAL_SETTLE_SHIFT - int'(prev_offset_shift_next_reg) -
+        int'(track) : 0;
+    automatic int gain_widen = int'(prev_gain_shift_next_reg) + int'(track) <
+        `ARX_TICAL_SETTLE_SHIFT ? `ARX_TICAL_SETTLE_SHIFT - int'(prev_gain_shift_next_reg) -
+        int'(track) : 0;
     automatic longint settle_wide;
-    automatic logic [7:0] settle_limit;
+    automatic logic [7:0] offset_limit;
+    automatic logic [7:0] gain_limit;
     if (settle_gap < 0) settle_gap = 0;
-    // the limit grows by the root of two, 181/128, for each halving of the window below the reference
+    // the limit grows by the root of two, 181/128, for each halving of the window below the
+    // reference, and doubles for each code of a loop shift below the reference shift
     settle_wide = longint'(prev_settle_next_reg) * longint'(prev_common_reg) *
         (settle_gap % 2 == 1 ? longint'(`ARX_TICAL_ROOT_TWO) : 128) *
         (longint'(1) << (settle_gap / 2));
-    settle_wide = (settle_wide + 32768) / 65536;
-    settle_limit = settle_wide > 255 ? 8'hff : 8'(settle_wide);
+    offset_limit = ((settle_wide << offset_widen) + 32768) / 65536 > 255 ? 8'hff :
+        8'(((settle_wide << offset_widen) + 32768) / 65536);
+    gain_limit = ((settle_wide << gain_widen) + 32768) / 65536 > 255 ? 8'hff :
+        8'(((settle_wide << gain_widen) + 32768) / 65536);
     copies_in_step = 1'b1;
     for (int g = 0; g < GROUPS; g++) begin
       if (level_min_copy[g*TIMER_W+:TIMER_W] != prev_level_min_next_reg) copies_in_step = 1'b0;
       if (offset_exponent_copy[g*7+:7] != offset_exponent) copies_in_step = 1'b0;
       if (gain_exponent_copy[g*7+:7] != gain_exponent) copies_in_step = 1'b0;
-      if (settle_copy[g*8+:8] != settle_limit) copies_in_step = 1'b0;
+      if (offset_settle_copy[g*8+:8] != offset_limit) copies_in_step = 1'b0;
+      if (gain_settle_copy[g*8+:8] != gain_limit) copies_in_step = 1'b0;
     end
   end
 
@@ -464,5 +476,6 @@ bind arx_tical arx_tical_sva #(
     .level_min_copy    (level_min_copy),
     .offset_exponent_copy(offset_exponent_copy),
     .gain_exponent_copy(gain_exponent_copy),
-    .settle_copy       (settle_copy)
+    .offset_settle_copy(offset_settle_copy),
+    .gain_settle_copy  (gain_settle_copy)
 );

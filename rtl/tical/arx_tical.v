@@ -71,7 +71,8 @@ module arx_tical #(
   wire [GROUPS*MAG_W-1:0] level_edge_copy;
   wire [GROUPS*7-1:0] offset_exponent_copy;
   wire [GROUPS*7-1:0] gain_exponent_copy;
-  wire [GROUPS*8-1:0] settle_copy;
+  wire [GROUPS*8-1:0] offset_settle_copy;
+  wire [GROUPS*8-1:0] gain_settle_copy;
   wire [GROUPS*TOTAL_W-1:0] total_copy;
   wire [GROUPS*GAIN_W-1:0] common_copy;
   wire [GROUPS*2-1:0] recentre_copy;
@@ -121,7 +122,8 @@ module arx_tical #(
       .level_edge_copy      (level_edge_copy),
       .offset_exponent_copy (offset_exponent_copy),
       .gain_exponent_copy   (gain_exponent_copy),
-      .settle_copy          (settle_copy),
+      .offset_settle_copy   (offset_settle_copy),
+      .gain_settle_copy     (gain_settle_copy),
       .total_copy           (total_copy),
       .common_copy          (common_copy),
       .recentre_copy        (recentre_copy),
@@ -174,7 +176,8 @@ module arx_tical #(
             .level_edge     (level_edge_copy[group*MAG_W+:MAG_W]),
             .offset_exponent(offset_exponent_copy[group*7+:7]),
             .gain_exponent  (gain_exponent_copy[group*7+:7]),
-            .cfg_settle_step(settle_copy[group*8+:8]),
+            .offset_settle  (offset_settle_copy[group*8+:8]),
+            .gain_settle    (gain_settle_copy[group*8+:8]),
             .s_total        (total_copy[group*TOTAL_W+:TOTAL_W]),
             .common_gain    (common_copy[group*GAIN_W+:GAIN_W]),
             .recentre       (recentre_copy[group*2+:2]),

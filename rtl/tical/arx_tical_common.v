@@ -38,7 +38,8 @@ module arx_tical_common #(
     output wire [                `ARX_TICAL_GROUPS*`ARX_MAG_W-1:0] level_edge_copy,
     output wire [                         `ARX_TICAL_GROUPS*7-1:0] offset_exponent_copy,
     output wire [                         `ARX_TICAL_GROUPS*7-1:0] gain_exponent_copy,
-    output wire [                         `ARX_TICAL_GROUPS*8-1:0] settle_copy,
+    output wire [                         `ARX_TICAL_GROUPS*8-1:0] offset_settle_copy,
+    output wire [                         `ARX_TICAL_GROUPS*8-1:0] gain_settle_copy,
     output wire [`ARX_TICAL_GROUPS*(`ARX_SAMPLE_W+PER_LOG+27)-1:0] total_copy,
     output wire [               `ARX_TICAL_GROUPS*`ARX_GAIN_W-1:0] common_copy,
     output wire [                         `ARX_TICAL_GROUPS*2-1:0] recentre_copy,
@@ -252,12 +253,14 @@ module arx_tical_common #(
   (* keep *) reg [GROUPS*MAG_W-1:0] level_edge_group_reg;
   (* keep *) reg [GROUPS*7-1:0] offset_exponent_group_reg;
   (* keep *) reg [GROUPS*7-1:0] gain_exponent_group_reg;
-  (* keep *) reg [GROUPS*8-1:0] settle_group_reg;
+  (* keep *) reg [GROUPS*8-1:0] offset_settle_group_reg;
+  (* keep *) reg [GROUPS*8-1:0] gain_settle_group_reg;
   (* keep *) reg [GROUPS*TOTAL_W-1:0] total_group_reg;
   (* keep *) reg [GROUPS*GAIN_W-1:0] common_group_reg;
   (* keep *) reg [GROUPS*2-1:0] recentre_group_reg;
 
-  wire [7:0] settle_limit;
+  wire [7:0] offset_settle_limit;
+  wire [7:0] gain_settle_limit;
   reg [MAG_W-1:0] level_edge_reg;
   reg [TOTAL_W-1:0] total_reg;
   reg [TOTAL_W-1:0] total_acc_reg;
@@ -307,7 +310,8 @@ module arx_tical_common #(
     level_edge_group_reg      <= {GROUPS{level_edge_reg}};
     offset_exponent_group_reg <= {GROUPS{offset_exponent}};
     gain_exponent_group_reg   <= {GROUPS{gain_exponent}};
-    settle_group_reg          <= {GROUPS{settle_limit}};
+    offset_settle_group_reg   <= {GROUPS{offset_settle_limit}};
+    gain_settle_group_reg     <= {GROUPS{gain_settle_limit}};
     if (end_pipe_reg[1]) begin
       total_group_reg <= {GROUPS{total_next}};
       total_reg       <= total_next;
@@ -377,31 +381,39 @@ module arx_tical_common #(
     end
   end
 
-  // the settling limit of the slices scales with the common gain, because their steps are taken at
+  // the settling limits of the slices scale with the common gain, because their steps are taken at
   // the ingress output, where the pattern noise of a window grows with the gain, and by sqrt(2)
   // (181/128) for each halving of a slice's samples in a window below 2^SETTLE_LOG, because that
-  // noise grows as the square root of the samples falls
+  // noise grows as the square root of the samples falls. A loop shift below SETTLE_SHIFT doubles
+  // the noise of its step for each code, so it doubles that step's limit too.
   localparam integer SETTLE_LOG = `ARX_TICAL_SETTLE_LOG;
+  localparam integer SETTLE_SHIFT = `ARX_TICAL_SETTLE_SHIFT;
   localparam [7:0] ROOT_TWO = `ARX_TICAL_ROOT_TWO;
-  localparam [28:0] SETTLE_HALF = 29'h8000;
+  localparam [30:0] SETTLE_HALF = 31'h8000;
 
   // the window log is at least WINDOW_BASE + PER_LOG, so the gap below the reference is at most 6
   // verilator lint_off UNUSEDSIGNAL
-  wire [ 5:0] settle_gap_full =
+  wire [5:0] settle_gap_full =
       window_log_next < SETTLE_LOG[5:0] ? SETTLE_LOG[5:0] - window_log_next : 6'd0;
   // verilator lint_on UNUSEDSIGNAL
-  wire [ 2:0] settle_gap = settle_gap_full[2:0];
+  wire [2:0] settle_gap = settle_gap_full[2:0];
+  wire offset_widen = offset_shift < SETTLE_SHIFT[`ARX_SHIFT_W:0];
+  wire gain_widen = gain_shift < SETTLE_SHIFT[`ARX_SHIFT_W:0];
   wire [17:0] settle_base = {10'd0, cfg_settle_step_next} * {8'd0, common_reg};
   wire [25:0] settle_root =
       settle_gap[0] ? {8'd0, settle_base} * {18'd0, ROOT_TWO} : {1'b0, settle_base, 7'd0};
-  wire [28:0] settle_wide = {3'd0, settle_root} << settle_gap[2:1];
-  // the fraction bits of the scaled limit only carry into its rounding
+  wire [30:0] offset_settle_wide =
+      {5'd0, settle_root} << ({1'b0, settle_gap[2:1]} + {2'd0, offset_widen});
+  wire [30:0] gain_settle_wide =
+      {5'd0, settle_root} << ({1'b0, settle_gap[2:1]} + {2'd0, gain_widen});
+  // the fraction bits of the scaled limits only carry into their rounding
   // verilator lint_off UNUSEDSIGNAL
-  wire [28:0] settle_rounded = settle_wide + SETTLE_HALF;
+  wire [30:0] offset_settle_rounded = offset_settle_wide + SETTLE_HALF;
+  wire [30:0] gain_settle_rounded = gain_settle_wide + SETTLE_HALF;
   // verilator lint_on UNUSEDSIGNAL
-  wire [12:0] settle_scaled = settle_rounded[28:16];
 
-  assign settle_limit = |settle_scaled[12:8] ? 8'hff : settle_scaled[7:0];
+  assign offset_settle_limit = |offset_settle_rounded[30:24] ? 8'hff : offset_settle_rounded[23:16];
+  assign gain_settle_limit = |gain_settle_rounded[30:24] ? 8'hff : gain_settle_rounded[23:16];
 
   // common gain from the window peak against the peak target, in ADC calibration only
   reg signed [PRODUCT_W-1:0] common_product_reg;
@@ -534,7 +546,8 @@ module arx_tical_common #(
   assign level_edge_copy = level_edge_group_reg;
   assign offset_exponent_copy = offset_exponent_group_reg;
   assign gain_exponent_copy = gain_exponent_group_reg;
-  assign settle_copy = settle_group_reg;
+  assign offset_settle_copy = offset_settle_group_reg;
+  assign gain_settle_copy = gain_settle_group_reg;
   assign total_copy = total_group_reg;
   assign common_copy = common_group_reg;
   assign recentre_copy = recentre_group_reg;

@@ -17,7 +17,8 @@ module arx_tical_slice #(
     input  wire [             `ARX_MAG_W-1:0] level_edge,
     input  wire [                        6:0] offset_exponent,
     input  wire [                        6:0] gain_exponent,
-    input  wire [                        7:0] cfg_settle_step,
+    input  wire [                        7:0] offset_settle,
+    input  wire [                        7:0] gain_settle,
     input  wire [ `ARX_SAMPLE_W+PER_LOG+26:0] s_total,
     input  wire [            `ARX_GAIN_W-1:0] common_gain,
     input  wire [                        1:0] recentre,
@@ -184,7 +185,8 @@ module arx_tical_slice #(
 
   wire [DELTA_W-1:0] offset_magnitude = offset_delta[DELTA_W-1] ? -offset_delta : offset_delta;
   wire [DELTA_W-1:0] gain_magnitude = gain_delta[DELTA_W-1] ? -gain_delta : gain_delta;
-  wire [DELTA_W-1:0] settle_limit = {{(DELTA_W - 8) {1'b0}}, cfg_settle_step};
+  wire [DELTA_W-1:0] offset_limit = {{(DELTA_W - 8) {1'b0}}, offset_settle};
+  wire [DELTA_W-1:0] gain_limit = {{(DELTA_W - 8) {1'b0}}, gain_settle};
 
   // one window moves a correction by a limited step, so a window that mixes a long single-level
   // run with traffic and still qualifies cannot throw the levels out of their coarse bins
@@ -197,7 +199,7 @@ module arx_tical_slice #(
     if (estimate) begin
       offset_delta_reg <= offset_step;
       gain_delta_reg   <= gain_step;
-      quiet_reg        <= offset_magnitude <= settle_limit && gain_magnitude <= settle_limit;
+      quiet_reg        <= offset_magnitude <= offset_limit && gain_magnitude <= gain_limit;
     end
   end
 
