@@ -587,8 +587,9 @@ down a pipeline that use the field are not counted.
 
 A relative field is combined with a signal scale or gain. ``LOCK_THR``, ``UNLOCK_THR`` and
 ``TED_THR`` are multiplied by the scale of the newest bank, ``REL_THR`` and ``SREL_THR`` by the
-scale of each bank, and ``CAL_GAIN.SETTLE_STEP`` by the common gain C and a factor of the window
-length that ``CAL_CTRL.WINDOW`` sets after N (microarchitecture document, Offset and gain).
+scale of each bank, and ``CAL_GAIN.SETTLE_STEP`` by the common gain C, a factor of the window
+length that ``CAL_CTRL.WINDOW`` sets after N and a factor of each loop shift that ``OFFSET_SHIFT``
+and ``GAIN_SHIFT`` set after N (microarchitecture document, Offset and gain).
 ``RETIME.GAIN`` and the ``CDR_GAIN`` fields are folded with the reciprocal of the scale, and
 ``LEVEL_ACQ`` and ``LEVEL_TRK`` with its octave. The product that changes at N is the new field combined with the scale or gain as
 the unit holds it in the cycle before N, and a later change of the scale or gain reaches the product
@@ -1576,7 +1577,7 @@ complete with PSLVERR like any other address without a register.
      - 31:24
      - RW
      - 16
-     - largest step of a settled window of 1,024 samples of a slice
+     - largest step of a settled window of 1,024 samples of a slice at a loop shift of 1
    * - 0x18C
      - ``CAL_SKEW``
      - ``INTERVAL``

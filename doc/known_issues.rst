@@ -71,12 +71,6 @@ Targets and tests
        of the last four lanes unread at that lane count (those lanes take the tail gains). The
        shipped builds read every bit. The 36-lane runs of the build document add
        ``-Wno-UNUSEDSIGNAL`` to ``VFLAGS_COMMON``.
-   * - settling limit and the loop shifts
-     - The settling limit of ADC calibration follows the window and the common gain, but not
-       ``CAL_GAIN.OFFSET_SHIFT`` or ``GAIN_SHIFT``. At a shift of 0, below their reset of 1, the
-       pattern noise of the steps doubles while the limit stays, so four quiet windows in a row can
-       come too seldom for the stage timeout. This was found by reading the calibration, and no test
-       runs a shift below 1.
    * - 200G jitter on the strong-postcursor channel
      - ``make jitter BUILD=200g`` with ``--channel postcursor --snr 19.0`` gives an SER ratio of 2.42
        against the required 2 with the reset weights (revision 25453a6). The other weight sets tried

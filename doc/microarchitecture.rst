@@ -2433,25 +2433,30 @@ edge k + 5. The ingress applies the offset and gain present in a cycle to the wh
 gains equal the slice gains outside a gain write), so an update falls between two words and causes no
 gap, loss or duplicate.
 
-Offset and gain have settled after four windows in a row in which every slice had abs(do) and
-abs(dm), taken before the clamp, no larger than the settling limit L, and, while ``gain_hold`` is
-low, 2 abs(T - Pk) was no larger than ``cfg_settle_step`` or C did not change. The steps of the slices
-are taken at the ingress output, where the pattern noise of a window grows with C, and that noise
-grows by the square root of two for each halving of the samples of a slice in a window. The limit
-follows both:
+Offset and gain have settled after four windows in a row in which every slice had abs(do) no larger
+than the offset limit Lo and abs(dm) no larger than the match limit Lg, both taken before the clamp,
+and, while ``gain_hold`` is low, 2 abs(T - Pk) was no larger than ``cfg_settle_step`` or C did not
+change. The steps of the slices are taken at the ingress output, where the pattern noise of a window
+grows with C. That noise grows by the square root of two for each halving of the samples of a slice
+in a window, and it doubles for each code of a loop shift below the reference shift of 1, the reset
+of both shift fields. The limits follow all three:
 
 .. code-block:: text
 
-   g = max(10 - n, 0)
-   L = min(round(cfg_settle_step x C x 2^floor(g/2) x (181 when g is odd, else 128), 16), 255)
+   g  = max(10 - n, 0)
+   L  = cfg_settle_step x C x 2^floor(g/2) x (181 when g is odd, else 128)
+   Lo = min(round(L x 2^max(1 - so, 0), 16), 255)
+   Lg = min(round(L x 2^max(1 - sg, 0), 16), 255)
 
-L is ``cfg_settle_step`` x C/512 at 1,024 samples of a slice or more, and it grows by 181/128 (the
-root of two within 0.01 percent) for each halving below. At 1,024 samples and the reset shift the
-standard deviation of do is about 4.5 codes, so the reset limit of 16 codes lies 3.5 of them out,
-and every shorter window keeps that ratio. A limit fixed in codes would keep short windows from
-settling. With 256 samples of a slice the deviation is about 9 codes, and four windows in a row with
-all 72 steps within 16 codes seldom come before the stage timeout. Longer windows keep the limit of
-1,024 samples, so the reset windows of the three builds (1,024, 2,048 and 4,096 samples) settle on
+Lo and Lg are ``cfg_settle_step`` x C/512 at 1,024 samples of a slice or more and a shift of 1 or
+more, and they grow by 181/128 (the root of two within 0.01 percent) for each halving below. So
+and sg include the tracking shift a, which is 0 until offset and gain have settled, so only a shift
+field of 0 doubles a limit. At 1,024 samples and the reset shift the standard deviation of do is
+about 4.5 codes, so the reset limit of 16 codes lies 3.5 of them out, and every shorter window or
+smaller shift keeps that ratio. A limit fixed in codes would keep short windows and a shift of 0
+from settling. With 256 samples of a slice the deviation is about 9 codes, and four windows in a row
+with all 72 steps within 16 codes seldom come before the stage timeout. Longer windows keep the limit
+of 1,024 samples, so the reset windows of the three builds (1,024, 2,048 and 4,096 samples) settle on
 ``cfg_settle_step`` x C/512. The limit scales with C because a fixed limit would keep a gain of 1.7
 from settling within the stage timeout. The peak of a window jitters by several LSB at low SNR, so
 the limit of the common gain is wider (8 LSB, 6 percent at the reset settings). A common gain held at
@@ -2463,11 +2468,11 @@ nor breaks the run. When the fourth such window ends in cycle k, ``m_cal_done`` 
 The settings, the strobes and the window total reach the slices through one registered copy per
 group of six slices, so no driver carries all 36. The copies carry the ``keep`` attribute, so
 synthesis does not merge them. The copies of the settings (level minimum, offset and gain exponents,
-settling limit) load from the register file's next values (``cfg_*_next``), which are the settings in
+offset and match limits) load from the register file's next values (``cfg_*_next``), which are the settings in
 force after the coming edge. A commit therefore changes every copy at its own edge, together with the
 settings that the unit reads in place (``cfg_window``, ``cfg_sat_max``, ``cfg_peak_target``,
 ``cfg_settle_step``, the skew settings and ``cfg_freeze``). The exponents take ``m_cal_done`` of the
-cycle before, and the settling limit takes C of the cycle before, so a change of either reaches the
+cycle before, and the two limits take C of the cycle before, so a change of either reaches the
 copies one edge later. Because the apply strobe is registered, an update due in the first cycle after
 the unit stops is still applied.
 

@@ -307,9 +307,9 @@ moved, and commit_data_fields changes ``PRECODE`` and ``BIT_SWAP`` (Top-level te
    * - ``settings_apply_together`` (``arx_tical_sva``)
      - ``cfg_window`` and ``cfg_settle_step`` equal their next values of the cycle before
    * - ``group_copies_apply_together`` (``arx_tical_sva``)
-     - every group copy of the level minimum, the offset and gain exponents and the settling limit
-       equals the value computed by the checker from the next values, ``m_cal_done`` and C of the
-       cycle before, the settling limit with its window factor
+     - every group copy of the level minimum, the offset and gain exponents and the offset and match
+       limits equals the value computed by the checker from the next values, ``m_cal_done`` and C of
+       the cycle before, each limit with its window factor and the factor of its loop shift
    * - ``thresholds_apply_with_set`` (``arx_seq_sva``)
      - L, U and P equal (threshold input x ``s_outer``) >> 7 of the cycle before, the threshold inputs
        being the next values at the top
