@@ -1309,20 +1309,19 @@ up to four flow runs side by side beside CI runs and the whole-block synthesis, 
 flow settings of each row. The units were not run in one ``make pnr`` call, because the host's
 memory holds two large routers beside other work but not sixteen.
 
-The rows of ``arx_seq``, ``arx_csr``, ``arx_cdr``, ``arx_adapt`` and ``arx_tical_common`` are of
-the present RTL (revisions a764fc3, e509dd0, 48bde0e and ee1ba16, of which ``arx_cdr`` at a764fc3
-differs from the present one by a comment), run two or three at a time beside ``make synth`` or a CI
-run. The worst setup path of ``arx_tical_common`` at WC runs from its input ``cfg_settle_step_next``
-through the settling limit and its window factor to a group copy (+490.5 ps). The layout of
-revision 606ec56, whose ``arx_tical_common`` differs only by the written-out operand widths, gave the
-same figures. The
-layout of ``arx_adapt`` came out cell for cell as on the release RTL, whose ``arx_adapt`` differs from
-the present one by a comment, in 96 minutes on the loaded host. The rows of ``arx_ingress`` and
-``arx_tical_slice`` are of revision 3161d89, whose RTL of those units is the present one. Of the
-other rows, ``arx_decode``, ``arx_slicer``, ``arx_table``, ``arx_tical_skew`` and ``arx_ffe_group``
-and ``arx_ffe_word`` hold the RTL of the release, and ``arx_mon``, ``arx_retime`` and the shared files
-differ from it only in logic of the 200G build that was proved equivalent at 72 and 144 lanes (200G
-build). The layout of ``arx_mlse`` on the release RTL was started twice and both runs were stopped in
+The rows of ``arx_seq``, ``arx_csr``, ``arx_cdr`` and ``arx_adapt`` are of the present RTL
+(revisions a764fc3, e509dd0 and 48bde0e, of which ``arx_cdr`` at a764fc3 differs from the present one
+by a comment), run two or three at a time beside ``make synth`` or a CI run. The layout of
+``arx_adapt`` came out cell for cell as on the release RTL, whose ``arx_adapt`` differs from the
+present one by a comment, in 96 minutes on the loaded host. The rows of ``arx_tical_slice`` and
+``arx_tical_common`` are of revision 390603d, the present RTL of both, run side by side. The worst
+setup path of ``arx_tical_common`` at WC runs from its input ``cfg_settle_step_next`` through the
+settling limit, its window factor and the factor of the match loop's shift to a group copy of the
+match limit (+461.1 ps). The row of ``arx_ingress`` is of revision 3161d89, whose RTL of that unit is
+the present one. Of the other rows, ``arx_decode``, ``arx_slicer``, ``arx_table``, ``arx_tical_skew``
+and ``arx_ffe_group`` and ``arx_ffe_word`` hold the RTL of the release, and ``arx_mon``,
+``arx_retime`` and the shared files differ from it only in logic of the 200G build that was proved
+equivalent at 72 and 144 lanes (200G build). The layout of ``arx_mlse`` on the release RTL was started twice and both runs were stopped in
 detailed routing by the host's out-of-memory killer, at 7.4 GB and at 10.5 GB after 53 minutes, when
 CI builds ran beside them. Its row is therefore that of revision 45d2275, before the clip flags of the
 timing correction and the detector (known issues).
@@ -1471,28 +1470,28 @@ includes them.
      - 5e249d8
    * - ``arx_tical_slice``
      - ``PER_SLICE 2 PER_LOG 1 TAIL 1``
-     - 3,531
-     - 447.6
-     - +952.2
-     - +18.3
-     - +1,296.9
-     - +51.2
-     - 3,641, 0, 0
-     - 12 min
-     - 3.1 GB
-     - 3161d89
+     - 3,459
+     - 441.5
+     - +909.7
+     - +28.1
+     - +1,264.2
+     - +51.4
+     - 3,581, 0, 0
+     - 8 min
+     - 1.8 GB
+     - 390603d
    * - ``arx_tical_common``
      - ``LANES 72 PER_LOG 1``
-     - 11,245
-     - 1,519.9
-     - +490.5
-     - +25.9
-     - +1,370.0
-     - +27.8
-     - 12,372, 0, 0
-     - 17 min
+     - 11,870
+     - 1,606.0
+     - +461.1
+     - +29.0
+     - +1,356.2
+     - +25.4
+     - 12,995, 0, 0
+     - 24 min
      - 3.7 GB
-     - ee1ba16
+     - 390603d
    * - ``arx_tical_skew``
      - whole
      - 24,934
