@@ -33,7 +33,8 @@ void usage() {
           "  --seed N                            --phase UI          --cases DIR\n"
           "  --adc-offset LSB                    --adc-skew UI       --adc-gain FRACTION\n"
           "  --sigloss AT,LEN                    --sat-burst AT,LEN[,COUNT,GAP]\n"
-          "  --sat-rail both|high (burst samples at the rail of their sign, or all at +127)\n"
+          "  --sat-rail both|high|low (burst samples at the rail of their sign, all at +127 or\n"
+          "      all at -128)\n"
           "  --inject-error SYMBOL               --idle-pattern AT,LEN[,LEVEL]\n"
           "  --reset-rx AT                       --reset-p AT        --check-model\n"
           "  --watchdog N                        --expect-errors N   --min-wraps N\n"
@@ -71,12 +72,19 @@ void usage() {
           "  --expect-step-after-event (ST_GAIN.STEPS higher 10,240 cycles after the SNR step or\n"
           "      the end of the gain ramp than just before the step or the ramp)\n"
           "  --cal-readback +CYCLE,+CYCLE (offsets and gains read twice inside an event)\n"
-          "  --gain-write +CYCLE,GAIN (common gain through the registers, targets scaled with it)\n"
+          "  --gain-write +CYCLE,GAIN[,SER] (common gain through the registers, targets scaled with\n"
+          "      it; delivered SER around the step at most SER, 0 by default)\n"
           "  --gain-series +CYCLE,COUNT,GAP (accepted gain writes of 2.0 or 0.5, GAP cycles apart)\n"
           "  --gain-refused +CYCLE (refused gain writes in ADC calibration and from CYCLE on)\n"
           "  --gain-step on|off (CAL_SCALE.STEP_ENABLE, the background gain step)\n"
-          "  --cal-min CYCLES (SEQ_MIN0.CAL_MIN)  --cal-window N (CAL_CTRL.WINDOW)\n"
-          "  --sigdet-min CYCLES (SEQ_MIN0.SIGDET_MIN)\n"
+          "  --cal-min CYCLES (SEQ_MIN0.CAL_MIN)  --sigdet-min CYCLES (SEQ_MIN0.SIGDET_MIN)\n"
+          "  --cal-window N[,scaled] (CAL_CTRL.WINDOW, with CAL_LEVEL.LEVEL_MIN and SAT_MAX\n"
+          "      scaled from their resets to that window)\n"
+          "  --cal-shifts OFFSET,GAIN (CAL_GAIN.OFFSET_SHIFT and GAIN_SHIFT)\n"
+          "  --adapt-timeout CYCLES (SEQ_TIMEOUT1.ADAPT)  --flock-window LOG2 (CDR_FREQ.FLOCK_WIN)\n"
+          "  --sigdet-after-commit (sig_det low from power-up until the bring-up COMMIT completes)\n"
+          "  --idle-drift UI (largest phase move over a single-level run, 0.25 by default)\n"
+          "  --max-relocks N (ST_EVENTS.RELOCKS at the end of the run)\n"
           "  --cal-samples N|min (CAL_CTRL.WINDOW for N samples of each slice in a window, or 0;\n"
           "      CAL_LEVEL.LEVEL_MIN and SAT_MAX scaled from their resets to that window)\n"
           "  --plock-timeout +CYCLE (a phase-lock timeout forced through the SEQ set, then undone;\n"
@@ -342,6 +350,15 @@ int run_link(arx::Options options) {
              options.expect_rho, options.rho_tolerance);
     if (!status.read || std::fabs(rho - options.expect_rho) > options.rho_tolerance)
       link.fail(text);
+  }
+  if (options.max_relocks >= 0) {
+    const long long relocks = field(status.events, ARX_ST_EVENTS_RELOCKS_MASK);
+    if (!status.read)
+      link.fail("ST_EVENTS was not read at the end of the run, so the relock bound of " +
+                std::to_string(options.max_relocks) + " was not checked");
+    else if (relocks > options.max_relocks)
+      link.fail("ST_EVENTS.RELOCKS reads " + std::to_string(relocks) + ", more than " +
+                std::to_string(options.max_relocks));
   }
   link.finish();
 
@@ -782,8 +799,34 @@ int main(int argc, char** argv) {
       options.cal_window = window;
       options.cal_scaled = true;
     } else if (key == "--cal-window") {
-      options.cal_window = std::atoi(value());
-      good = options.cal_window >= 0 && options.cal_window <= 15;
+      const auto parts = split(value(), ',');
+      good = parts.size() == 1 || (parts.size() == 2 && parts[1] == "scaled");
+      options.cal_window = std::atoi(parts[0].c_str());
+      options.cal_scaled = parts.size() == 2;
+      good = good && options.cal_window >= 0 && options.cal_window <= 15;
+    } else if (key == "--cal-shifts") {
+      const auto parts = split(value(), ',');
+      good = parts.size() == 2;
+      if (good) {
+        options.offset_shift = std::atoi(parts[0].c_str());
+        options.gain_shift = std::atoi(parts[1].c_str());
+        good = options.offset_shift >= 0 && options.offset_shift <= 31 &&
+               options.gain_shift >= 0 && options.gain_shift <= 31;
+      }
+    } else if (key == "--adapt-timeout") {
+      options.adapt_timeout = std::atoll(value());
+      good = options.adapt_timeout >= 0 && options.adapt_timeout <= 0xffff;
+    } else if (key == "--flock-window") {
+      options.flock_window = std::atoi(value());
+      good = options.flock_window >= 0 && options.flock_window <= 15;
+    } else if (key == "--sigdet-after-commit") {
+      options.sigdet_after_commit = true;
+    } else if (key == "--idle-drift") {
+      options.idle_drift = std::atof(value());
+      good = options.idle_drift > 0.0;
+    } else if (key == "--max-relocks") {
+      options.max_relocks = std::atoll(value());
+      good = options.max_relocks >= 0;
     } else if (key == "--plock-timeout") {
       good = parse_when(value(), &options.plock_timeout) && options.plock_timeout.relative;
     } else if (key == "--main-force") {
@@ -863,10 +906,12 @@ int main(int argc, char** argv) {
              options.readback[1].value > options.readback[0].value;
     } else if (key == "--gain-write") {
       const auto parts = split(value(), ',');
-      good = parts.size() == 2 && parse_when(parts[0].c_str(), &options.gain_write) &&
-             options.gain_write.relative;
+      good = (parts.size() == 2 || parts.size() == 3) &&
+             parse_when(parts[0].c_str(), &options.gain_write) && options.gain_write.relative;
       if (good) options.gain_write_value = std::atof(parts[1].c_str());
-      good = good && options.gain_write_value > 0.0;
+      if (good && parts.size() == 3) options.gain_write_ser = std::atof(parts[2].c_str());
+      good = good && options.gain_write_value > 0.0 && options.gain_write_ser >= 0.0 &&
+             options.gain_write_ser < 1.0;
     } else if (key == "--gain-series") {
       const auto parts = split(value(), ',');
       good = parts.size() == 3 && parse_when(parts[0].c_str(), &options.gain_series) &&
@@ -927,7 +972,8 @@ int main(int argc, char** argv) {
     } else if (key == "--sat-rail") {
       const std::string rail = value();
       options.sat_high = rail == "high";
-      good = rail == "high" || rail == "both";
+      options.sat_low = rail == "low";
+      good = rail == "high" || rail == "low" || rail == "both";
     } else if (key == "--inject-error") {
       good = parse_when(value(), &options.inject);
     } else if (key == "--idle-pattern") {

@@ -254,6 +254,10 @@ void Link::apply_options(std::map<uint32_t, uint32_t>* values) const {
     set_field(ARX_CAL_LEVEL_ADDR, ARX_CAL_LEVEL_SAT_MAX_MASK,
               scaled(field_of(level, ARX_CAL_LEVEL_SAT_MAX_MASK)));
   }
+  if (options_.offset_shift >= 0)
+    set_field(ARX_CAL_GAIN_ADDR, ARX_CAL_GAIN_OFFSET_SHIFT_MASK, uint32_t(options_.offset_shift));
+  if (options_.gain_shift >= 0)
+    set_field(ARX_CAL_GAIN_ADDR, ARX_CAL_GAIN_GAIN_SHIFT_MASK, uint32_t(options_.gain_shift));
   if (!options_.gain_step) set_field(ARX_CAL_SCALE_ADDR, ARX_CAL_SCALE_STEP_ENABLE_MASK, 0);
   if (options_.skew_interval >= 0)
     set_field(ARX_CAL_SKEW_ADDR, ARX_CAL_SKEW_INTERVAL_MASK, uint32_t(options_.skew_interval));
@@ -269,6 +273,11 @@ void Link::apply_options(std::map<uint32_t, uint32_t>* values) const {
   }
   if (options_.lock_window >= 0)
     set_field(ARX_SEQ_LOCK_ADDR, ARX_SEQ_LOCK_LOCK_WIN_MASK, uint32_t(options_.lock_window));
+  if (options_.adapt_timeout >= 0)
+    set_field(ARX_SEQ_TIMEOUT1_ADDR, ARX_SEQ_TIMEOUT1_ADAPT_MASK,
+              uint32_t(options_.adapt_timeout));
+  if (options_.flock_window >= 0)
+    set_field(ARX_CDR_FREQ_ADDR, ARX_CDR_FREQ_FLOCK_WIN_MASK, uint32_t(options_.flock_window));
   if (options_.blind_windows >= 0)
     set_field(ARX_ADAPT_SHIFT1_ADDR, ARX_ADAPT_SHIFT1_BLIND_WINDOWS_MASK,
               uint32_t(options_.blind_windows));
@@ -796,6 +805,7 @@ void Link::bring_up_settings() {
   commit_all("COMMIT of every set", [this](const Response& response) {
     if (response.error) fail("the bring-up commit completed with pslverr");
     bring_up_last_ = response.last_cycle;
+    if (options_.sigdet_after_commit && !top_->sig_det) raise_sigdet();
   });
   write(ARX_COMMAND_ADDR, ARX_COMMAND_CLEAR_COUNTERS_MASK | ARX_COMMAND_CLEAR_HIST_MASK,
         "COMMAND clear counters and histograms", [this](const Response& response) {

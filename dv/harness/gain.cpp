@@ -687,17 +687,27 @@ void Link::check_gain_write(size_t index) {
     }
 
     // words around the step
+    auto around = [&entry](long long word_index) {
+      return word_index >= entry.step - kAroundBefore && word_index <= entry.step + kAroundAfter;
+    };
     long long wrong = 0;
-    for (long long word_index : error_words_)
-      wrong += word_index >= entry.step - kAroundBefore && word_index <= entry.step + kAroundAfter;
+    long long symbols = 0;
+    for (long long word_index : error_words_) wrong += around(word_index);
+    for (const auto& lane : error_lanes_) symbols += around(lane.first);
+    const long long allowed = (long long)std::floor(
+        options_.gain_write_ser * double((kAroundBefore + kAroundAfter + 1) * kLanes));
     snprintf(text, sizeof text,
-             "%s: %lld delivered words with a symbol error from %lld words before the step to "
-             "%lld after; tentative slicer of %lld words from the command to %lld after the step "
-             "compared with the model, %lld differ",
-             name.c_str(), wrong, kAroundBefore, kAroundAfter, entry.slicer_words, kSlicerAfter,
-             entry.slicer_bad);
+             "%s: %lld delivered words with %lld symbol errors from %lld words before the step to "
+             "%lld after (at most %lld allowed); tentative slicer of %lld words from the command "
+             "to %lld after the step compared with the model, %lld differ",
+             name.c_str(), wrong, symbols, kAroundBefore, kAroundAfter, allowed,
+             entry.slicer_words, kSlicerAfter, entry.slicer_bad);
     notes_.push_back(text);
-    if (wrong) fail(text);
+    if (error_lanes_.size() >= kErrorLanes)
+      fail(name + ": the list of wrong symbols filled before the step, so the words around it "
+           "cannot be judged");
+    else if (symbols > allowed)
+      fail(text);
     if (options_.check_model &&
         entry.slicer_words != entry.step + kSlicerAfter - entry.command_first + kAdcToSlicer)
       fail(std::string(text) + ", not every word from the command on was compared");

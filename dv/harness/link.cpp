@@ -285,7 +285,8 @@ bool Link::setup(std::string* error) {
   top_->pclk = 0;
   top_->rx_rst_n = 0;
   top_->presetn = 0;
-  top_->sig_det = 1;
+  top_->sig_det = options_.sigdet_after_commit ? 0 : 1;
+  if (options_.sigdet_after_commit) status_causes_ |= ARX_INT_STATUS_SIGNAL_LOSS_MASK;
   top_->s_apb_psel = 0;
   top_->s_apb_penable = 0;
   top_->s_apb_pwrite = 0;
@@ -487,7 +488,8 @@ void Link::make_word(long long index) {
       signal *= scale_;
     }
     double value = (1.0 + gain_[slice]) * (signal + noise_sigma_ * gauss_(random_)) + offset_[slice];
-    if (rail) value = (options_.sat_high || value >= 0.0) ? 127.0 : -128.0;
+    if (rail)
+      value = options_.sat_high ? 127.0 : options_.sat_low ? -128.0 : value >= 0.0 ? 127.0 : -128.0;
     const long quantized = std::lround(value);
     info.adc[lane] = int8_t(std::min(127L, std::max(-128L, quantized)));
   }
@@ -849,9 +851,10 @@ void Link::observe() {
       const int wrong = seen ^ expected_data(sent.data);
       wrong_lanes += wrong != 0;
       if (wrong && (error_words_.empty() || error_words_.back() != data_word.index) &&
-          error_words_.size() < 4096)
+          error_words_.size() < kErrorLanes)
         error_words_.push_back(data_word.index);
-      if (wrong && error_lanes_.size() < 4096) error_lanes_.push_back({data_word.index, lane});
+      if (wrong && error_lanes_.size() < kErrorLanes)
+        error_lanes_.push_back({data_word.index, lane});
       if (!counted) continue;
       ++counters_.symbols;
       ++counters_.grade_symbols[grade];
@@ -1522,6 +1525,14 @@ void Link::start_rx_reset() {
   note_rx_reset(true);
   status_causes_ |= ARX_INT_STATUS_RX_RESET_MASK;
   ++rx_resets_driven_;
+}
+
+// the settings of the bring-up are in force before the sequencer leaves signal detect
+void Link::raise_sigdet() {
+  top_->sig_det = 1;
+  status_causes_ |= ARX_INT_STATUS_SIGNAL_LOSS_MASK;
+  notes_.push_back("sig_det raised at cycle " + std::to_string(cycle_) +
+                   ", after the bring-up COMMIT");
 }
 
 void Link::drive_events() {

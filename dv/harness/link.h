@@ -56,6 +56,8 @@ constexpr int kPiLatency = 2;
 constexpr int kSatRelockWindow = 2000;
 // a commit edge is followed by at least this many edges without one while the table stage drains
 constexpr int kTableDrain = 64;
+// wrong words and wrong symbols kept for the checks around gain writes
+constexpr size_t kErrorLanes = 4096;
 
 // register fields by mask
 inline uint32_t field_of(uint32_t value, uint32_t mask) {
@@ -155,6 +157,7 @@ struct Options {
   long long sat_count = 1;
   long long sat_gap = 200;
   bool sat_high = false;
+  bool sat_low = false;
   When inject;
   When idle;
   long long idle_len = 2000;
@@ -232,6 +235,15 @@ struct Options {
   int sigdet_min = -1;
   int cal_window = -1;
   bool cal_scaled = false;
+  // CAL_GAIN.OFFSET_SHIFT and GAIN_SHIFT, SEQ_TIMEOUT1.ADAPT and CDR_FREQ.FLOCK_WIN at bring-up
+  int offset_shift = -1;
+  int gain_shift = -1;
+  long long adapt_timeout = -1;
+  int flock_window = -1;
+  // sig_det held low from power-up until the bring-up COMMIT completes
+  bool sigdet_after_commit = false;
+  // most ST_EVENTS.RELOCKS at the end of the run
+  long long max_relocks = -1;
   // a phase-lock timeout forced in data valid, and ADAPT_MAIN moved with the forced values
   When plock_timeout;
   When main_force;
@@ -269,6 +281,8 @@ struct Options {
   // a common gain written through the registers after data valid
   When gain_write;
   double gain_write_value = 1.0;
+  // delivered SER allowed in the words around the step of each accepted write
+  double gain_write_ser = 0.0;
   // gain writes that must be refused, in ADC calibration and from this cycle after data valid on,
   // each followed by one that is accepted
   When gain_refused;
@@ -642,6 +656,7 @@ class Link {
   void resolve_events();
   void add_windows();
   long long excused_last(long long index) const;
+  void raise_sigdet();
   void drive_events();
   void pclk_edge();
   void rx_edge();
