@@ -823,7 +823,9 @@ the testbench brings the link up as firmware would.
        ``--det-enable``, the PRBS pattern, ``--sat-threshold``, ``--force-rho``, ``--adapt-freeze``,
        ``--cal-freeze``, ``--post-window``, ``--snr-window``, ``--stage-min`` (``SEQ_MIN1``),
        ``--lock-window`` (``SEQ_LOCK.LOCK_WIN``), ``--blind-windows``
-       (``ADAPT_SHIFT1.BLIND_WINDOWS``), and in the 200G build ``--slope-weights``)
+       (``ADAPT_SHIFT1.BLIND_WINDOWS``), ``--sigdet-min``, ``--cal-min``, ``--cal-window``,
+       ``--cal-samples``, ``--cal-shifts``, ``--adapt-timeout``, ``--flock-window``,
+       ``--gain-step``, ``--skew-interval``, and in the 200G build ``--slope-weights``)
    * - ``COMMIT`` with all seven bits
      - no error, and the control set is then in force for the data check and the model
    * - ``COMMAND`` with ``CLEAR_COUNTERS`` and ``CLEAR_HIST``, then ``INT_ENABLE`` 0
@@ -1467,6 +1469,59 @@ no delivered error.
        samples sit up to 20 codes below their expected value. With a two-sided branch metric the
        sequence 3 3 3 tied with 3 2 3 and the detector delivered one wrong symbol 658 cycles after
        data valid while the final slicer had none. The case requires no detector error.
+   * - lock_gain_write_quarter_plus, lock_gain_write_quarter_minus, lock_gain_write_quarter_low,
+       lock_gain_write_quarter_mid
+     - 501 to 504
+     - Cold start on the flat channel at 19 dB and an outer level of 84 LSB, with slice offsets up
+       to 4 LSB, gain errors up to 3 percent and skews up to 0.03 UI, at +150, -150, +95 and
+       -60 ppm, through the short stages described below the table with ``ADAPT_MIN`` 12288 and
+       the background gain step off. Data valid comes at about 16,000 cycles, and a gain write of
+       0.25 (``CAL_SCALE.FACTOR`` 64) is made after the readout that starts there, with its
+       command about 1,050 cycles after data valid. At 19 dB the error level of the link lies
+       above a quarter of the unlock threshold, and the lock-monitor window that is open at the
+       write holds error sums of words taken at the old gain. ``m_rx_valid`` must stay high (a
+       fall is a gap), ``ST_EVENTS.RELOCKS`` must read 0 at the end, and the write is checked as in
+       cal_gain_write, except that the words around the step may carry a delivered SER of up to
+       1e-3, about four times the SER of these starts. The block's PRBS count must agree.
+   * - lock_gain_write_half
+     - 513
+     - The link of lock_gain_write_quarter_plus at 30 dB and +120 ppm with ``ADAPT_MIN`` 128 and
+       ``LOCK_WIN`` 6, so that data valid comes at about 7,200 cycles with the error level still
+       high, and a write of 0.5 about 1,050 cycles later. It is checked as the cases above, with an
+       SER of up to 1e-4 around the step.
+   * - cdr_hold_pullin_plus_603, cdr_hold_pullin_plus_613, cdr_hold_pullin_plus_632,
+       cdr_hold_pullin_plus_636
+     - 603, 613, 632, 636
+     - Cold start on the strong-postcursor channel at 28 dB, +150 ppm and an outer level of 66 LSB,
+       with slice offsets up to 6 LSB, gain errors up to 4 percent and skews up to 0.05 UI, through
+       the short stages with ``ADAPT_MIN`` 8192. From 320 cycles after data valid the transmitter
+       repeats level 3 (seeds 603 and 613) or level 0 (632 and 636) for 400 cycles, and the
+       sampling phase must move by at most 0.1 UI over the run (``--idle-drift 0.1``). In the small
+       and large builds these seeds lock the frequency loop at a steady wrong rate, and adaptation
+       pulls it to the line rate in the last few thousand cycles before data valid, so the run
+       lies within the 2^``CDR_TRANS.HOLD_SHIFT`` words (4,096) over which the hold fits its rate.
+       A slip or a gap fails, and the detector SER from data valid on must be at most 1e-5.
+   * - cdr_hold_pullin_burst_658, cdr_hold_pullin_burst_661
+     - 658, 661
+     - The link of cdr_hold_pullin_plus_603 at 32 dB, with a burst of 50 ADC words at -128
+       (``--sat-rail low``) 1,500 cycles after data valid in place of the single-level run. In
+       the small and large builds these seeds also reach data valid shortly after such a pull-in.
+       The delivered words that the burst may corrupt are not compared, and every other word must
+       be free of errors.
+   * - cal_offset_shift_zero_plus, cal_offset_shift_zero_minus, cal_offset_shift_zero_low,
+       cal_offset_shift_zero_mid
+     - 701 to 704
+     - Cold start on the flat channel at 28 dB with the outer level and slice errors of
+       lock_gain_write_quarter_plus, at +150, -150, +95 and -60 ppm. ``CAL_GAIN.OFFSET_SHIFT`` 0 is committed before ``sig_det``
+       rises (``--sigdet-after-commit``), and every other register keeps its reset value, so ADC
+       calibration runs at ``CAL_CTRL.WINDOW`` 5. Every stay in ADC calibration must be shorter
+       than its timeout of 6,000 cycles, data valid must come within 60,000 cycles, and 288,000
+       symbols of PRBS31 must follow without error, with the PRBS count in agreement.
+   * - cal_gain_shift_zero_plus, cal_gain_shift_zero_minus, cal_gain_shift_zero_low,
+       cal_gain_shift_zero_mid
+     - 711 to 714
+     - The same with ``GAIN_SHIFT`` 0 in place of ``OFFSET_SHIFT`` 0, so that the gain loop at its
+       lowest shift is held to the same timeout and lock bound.
 
 A build without the sequence detector stops every case run with ``--expect-detector`` at once with a
 "cannot run" message.
@@ -1606,7 +1661,9 @@ window's steps of t', and the step inverts the expected table version as a commi
 The late snapshot must show ``ST_DISCARDS.ADAPT`` and ``ST_DISCARDS.CAL`` each risen by at least one.
 The ingress output over the 64 words after the step, from the model's ingress with the corrections
 seen at the observation points, must be C'/C times that over the 64 words before, within 3 percent.
-No delivered word from 64 words before the step to 256 after may hold a symbol error.
+No delivered word from 64 words before the step to 256 after may hold a symbol error. A write made
+where noise gives errors anyway takes an SER as a third field of ``--gain-write``, and the symbol
+errors of those 321 words may then be at most that SER times their symbols, rounded down.
 
 In ADC calibration the peak servo moves C by itself. The write there must see ``seq_state`` in ADC
 calibration from the command to the end of the watch and ``ST_LINK.STATE`` 1 in both snapshots. Because
@@ -1614,6 +1671,24 @@ the window peak at the ingress output is at most 128, the servo lowers C by at m
 C (128 - ``PEAK_TARGET``) / 128 + 1 in a window. No edge may lower the mean gain by more than that and
 17 codes for the matches, and ``ST_GAIN.COMMON`` may not fall by more than the servo's fall for every
 window between the snapshots. A halving is far outside both bounds.
+
+Some cases bring the link up through short stages. ``--sigdet-after-commit`` holds ``sig_det`` low
+from power-up until the bring-up ``COMMIT`` has completed, so that the sequencer leaves signal
+detect with every set in force. The short stages are ``SIGDET_MIN`` 8 and ``CAL_MIN`` 0
+(``--sigdet-min``, ``--cal-min``), ``DET_MIN`` 8 and the ``ADAPT_MIN`` of the case
+(``--stage-min``), ``SEQ_TIMEOUT1.ADAPT`` the larger of 8,000 and ``ADAPT_MIN`` + 6,000
+(``--adapt-timeout``), ``LOCK_WIN`` 7, or 6 with ``ADAPT_MIN`` below 4,096 (``--lock-window``),
+``CAL_CTRL.WINDOW`` 3 with ``CAL_LEVEL.LEVEL_MIN`` and ``SAT_MAX`` scaled from their resets by 1/4
+(``--cal-window 3,scaled``, which gives 24 and 2,048 in the small build, 48 and 4,096 in the large
+build and 96 and 8,192 in the 200G build) and ``CDR_FREQ.FLOCK_WIN`` 5 (``--flock-window``). Every
+other field keeps its reset value. ``--cal-samples`` is not used for them, because it chooses the
+window by the samples of a slice and so gives a different window in each build.
+
+``--cal-shifts OFFSET,GAIN`` writes ``CAL_GAIN.OFFSET_SHIFT`` and ``GAIN_SHIFT`` at bring-up.
+``--idle-drift UI`` sets the bound on the phase move over a single-level run, 0.25 UI unless
+given. ``--max-relocks N`` fails a run whose ``ST_EVENTS.RELOCKS`` reads more than N at the end,
+and also a run that ends without that read. ``--sat-rail low`` holds every sample of a burst at
+-128.
 
 ``make test-top-long`` runs the longer runs of ``dv/tests/cases/top_long.txt`` in the same way,
 outside CI, with a time-out of 7,200 s: a single-level run of 60,000 cycles, trim centring over
@@ -1653,6 +1728,13 @@ with twice as many about 5,000 cycles of traffic follow it, as in the large buil
 at +127 (``--sat-rail high``) from 100 cycles after data valid, and a single-level run of 1,500 cycles
 at level 3 (+133 ppm) or level 2 (-133 ppm) starts 400 cycles after data valid. They are checked as
 cdr_hold_burst_minus, and about 6,000 cycles of traffic follow the run.
+
+The short-stage cases run in the 200G build too. lock_gain_write_quarter_plus to
+lock_gain_write_quarter_mid, lock_gain_write_half, cal_offset_shift_zero_plus to
+cal_offset_shift_zero_mid and cal_gain_shift_zero_plus to cal_gain_shift_zero_mid run by name. The
+cdr_hold_pullin cases run with twice their symbols, so that about 1,300 cycles of traffic follow
+the single-level run as in the large build, and the 200G build adds ``cdr_hold_pullin_plus_609``
+(level 3).
 
 The harness takes the 200G reset of a register from the header's ``<NAME>_RST_200G`` where the map
 gives one and stops with "cannot run" where a field's large and small resets differ and no 200G
