@@ -3,44 +3,45 @@
 module arx_seq #(
     parameter integer LANES = 144
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     sig_det,
-    input  wire                     cal_done,
-    input  wire                     freq_lock,
-    input  wire [`ARX_ERRSUM_W-1:0] err_sum,
-    input  wire [   `ARX_TED_W-1:0] ted,
-    input  wire                     ted_update,
-    input  wire                     adapt_blind,
-    input  wire [ `ARX_OUTER_W-1:0] s_outer,
-    input  wire [ `ARX_TIMER_W-1:0] cfg_sigdet_min,
-    input  wire [ `ARX_TIMER_W-1:0] cfg_cal_min,
-    input  wire [ `ARX_TIMER_W-1:0] cfg_adapt_min,
-    input  wire [ `ARX_TIMER_W-1:0] cfg_det_min,
-    input  wire [ `ARX_TIMER_W-1:0] cfg_timeout_cal,
-    input  wire [ `ARX_TIMER_W-1:0] cfg_timeout_facq,
-    input  wire [ `ARX_TIMER_W-1:0] cfg_timeout_plock,
-    input  wire [ `ARX_TIMER_W-1:0] cfg_timeout_adapt,
-    input  wire [ `ARX_TIMER_W-1:0] cfg_timeout_det,
-    input  wire [              3:0] cfg_lock_win,
-    input  wire [`ARX_ERRSUM_W-1:0] cfg_lock_thr,
-    input  wire [`ARX_ERRSUM_W-1:0] cfg_unlock_thr,
-    input  wire [`ARX_ERRSUM_W-1:0] cfg_ted_thr,
-    output wire [ `ARX_STATE_W-1:0] m_state,
-    output wire                     en_cal,
-    output wire                     en_cdr,
-    output wire                     cdr_track,
-    output wire                     en_skew,
-    output wire                     en_adapt,
-    output wire                     adapt_track,
-    output wire                     en_det,
-    output wire                     hold,
-    output wire                     restart,
-    output wire                     restart_next,
-    output wire                     link_up,
-    output wire                     lock_loss,
-    output wire [ `ARX_EVENT_W-1:0] timeout_count,
-    output wire [ `ARX_EVENT_W-1:0] relock_count
+    input  wire                               clk,
+    input  wire                               rst_n,
+    input  wire                               sig_det,
+    input  wire                               cal_done,
+    input  wire                               freq_lock,
+    input  wire [          `ARX_ERRSUM_W-1:0] err_sum,
+    input  wire [             `ARX_TED_W-1:0] ted,
+    input  wire                               ted_update,
+    input  wire                               adapt_blind,
+    input  wire [`ARX_BANKS*`ARX_OUTER_W-1:0] outer,
+    input  wire                               version_next,
+    input  wire [           `ARX_TIMER_W-1:0] cfg_sigdet_min,
+    input  wire [           `ARX_TIMER_W-1:0] cfg_cal_min,
+    input  wire [           `ARX_TIMER_W-1:0] cfg_adapt_min,
+    input  wire [           `ARX_TIMER_W-1:0] cfg_det_min,
+    input  wire [           `ARX_TIMER_W-1:0] cfg_timeout_cal,
+    input  wire [           `ARX_TIMER_W-1:0] cfg_timeout_facq,
+    input  wire [           `ARX_TIMER_W-1:0] cfg_timeout_plock,
+    input  wire [           `ARX_TIMER_W-1:0] cfg_timeout_adapt,
+    input  wire [           `ARX_TIMER_W-1:0] cfg_timeout_det,
+    input  wire [                        3:0] cfg_lock_win,
+    input  wire [          `ARX_ERRSUM_W-1:0] cfg_lock_thr,
+    input  wire [          `ARX_ERRSUM_W-1:0] cfg_unlock_thr,
+    input  wire [          `ARX_ERRSUM_W-1:0] cfg_ted_thr,
+    output wire [           `ARX_STATE_W-1:0] m_state,
+    output wire                               en_cal,
+    output wire                               en_cdr,
+    output wire                               cdr_track,
+    output wire                               en_skew,
+    output wire                               en_adapt,
+    output wire                               adapt_track,
+    output wire                               en_det,
+    output wire                               hold,
+    output wire                               restart,
+    output wire                               restart_next,
+    output wire                               link_up,
+    output wire                               lock_loss,
+    output wire [           `ARX_EVENT_W-1:0] timeout_count,
+    output wire [           `ARX_EVENT_W-1:0] relock_count
 );
 
   localparam integer STATE_W = `ARX_STATE_W;
@@ -59,6 +60,9 @@ module arx_seq #(
   localparam integer RELATIVE_FRAC = `ARX_RELATIVE_FRAC;
   localparam integer PRODUCT_W = ERRSUM_W + OUTER_W;
   localparam integer THR_W = PRODUCT_W - RELATIVE_FRAC;
+  localparam integer THR_SUM_W = THR_W + WINDOW_W;
+  localparam integer LIMIT_W = THR_SUM_W + LANES_W;
+  localparam integer TED_LIMIT_W = LIMIT_W + 1;
 
   reg  [     STATE_W-1:0] state_reg;
   reg  [     STATE_W-1:0] state_next;
@@ -73,6 +77,12 @@ module arx_seq #(
   reg  [    WINDOW_W-1:0] window_timer_reg;
   reg  [WINDOW_SUM_W-1:0] window_acc_reg;
   reg  [WINDOW_SUM_W-1:0] window_sum_reg;
+  reg  [   THR_SUM_W-1:0] lock_thr_acc_reg;
+  reg  [   THR_SUM_W-1:0] lock_thr_sum_reg;
+  reg  [   THR_SUM_W-1:0] unlock_thr_acc_reg;
+  reg  [   THR_SUM_W-1:0] unlock_thr_sum_reg;
+  reg  [   THR_SUM_W-1:0] ted_thr_acc_reg;
+  reg  [   THR_SUM_W-1:0] ted_thr_sum_reg;
   reg                     window_ready_reg;
   reg                     result_ready_reg;
   reg                     below_lock_reg;
@@ -200,17 +210,21 @@ module arx_seq #(
   wire [WINDOW_SUM_W-1:0] window_total =
       window_acc_reg + {{(WINDOW_SUM_W - ERRSUM_W) {1'b0}}, err_sum};
 
-  // thresholds at the newest signal scale
+  // applied thresholds, one word ahead
   //
-  // The threshold inputs carry the setting in force after the coming edge, so that a commit reaches
-  // these products at its own edge, with the rest of its set.
+  // version_next names the bank of the word on err_sum and ted in the next cycle, so every word
+  // enters the window with thresholds at the scale of its own bank. The threshold inputs carry the
+  // setting in force after the coming edge, so that a commit reaches these products at its own
+  // edge, with the rest of its set.
+  wire [OUTER_W-1:0] word_outer = version_next ? outer[OUTER_W+:OUTER_W] : outer[0+:OUTER_W];
+
   /* verilator lint_off UNUSEDSIGNAL */
   wire [PRODUCT_W-1:0] lock_product =
-      {{OUTER_W{1'b0}}, cfg_lock_thr} * {{ERRSUM_W{1'b0}}, s_outer};
+      {{OUTER_W{1'b0}}, cfg_lock_thr} * {{ERRSUM_W{1'b0}}, word_outer};
   wire [PRODUCT_W-1:0] unlock_product =
-      {{OUTER_W{1'b0}}, cfg_unlock_thr} * {{ERRSUM_W{1'b0}}, s_outer};
+      {{OUTER_W{1'b0}}, cfg_unlock_thr} * {{ERRSUM_W{1'b0}}, word_outer};
   wire [PRODUCT_W-1:0] ted_product =
-      {{OUTER_W{1'b0}}, cfg_ted_thr} * {{ERRSUM_W{1'b0}}, s_outer};
+      {{OUTER_W{1'b0}}, cfg_ted_thr} * {{ERRSUM_W{1'b0}}, word_outer};
   /* verilator lint_on UNUSEDSIGNAL */
   reg [THR_W-1:0] lock_thr_reg;
   reg [THR_W-1:0] unlock_thr_reg;
@@ -222,44 +236,69 @@ module arx_seq #(
     ted_thr_reg    <= ted_product[PRODUCT_W-1:RELATIVE_FRAC];
   end
 
-  // mean per lane in 1/16 LSB, compared without a divide
-  wire [SCALED_W-1:0] window_scaled = {window_sum_reg, {MEAN_FRAC{1'b0}}} >> cfg_lock_win;
-  wire [SCALED_W-1:0] lanes_constant = {{(SCALED_W - LANES_W) {1'b0}}, LANES[LANES_W-1:0]};
-  wire [SCALED_W-1:0] lock_limit = {{(SCALED_W - THR_W) {1'b0}}, lock_thr_reg} * lanes_constant;
-  wire [SCALED_W-1:0] unlock_limit =
-      {{(SCALED_W - THR_W) {1'b0}}, unlock_thr_reg} * lanes_constant;
+  // threshold sums over the window
+  wire [THR_SUM_W-1:0] lock_thr_total =
+      lock_thr_acc_reg + {{(THR_SUM_W - THR_W) {1'b0}}, lock_thr_reg};
+  wire [THR_SUM_W-1:0] unlock_thr_total =
+      unlock_thr_acc_reg + {{(THR_SUM_W - THR_W) {1'b0}}, unlock_thr_reg};
+  wire [THR_SUM_W-1:0] ted_thr_total =
+      ted_thr_acc_reg + {{(THR_SUM_W - THR_W) {1'b0}}, ted_thr_reg};
 
-  // timing detector mean per lane in 1/16 of its unit, signed
+  // window sum in 1/16 LSB against the threshold sums, without a divide
+  wire [LIMIT_W-1:0] lanes_constant = {{(LIMIT_W - LANES_W) {1'b0}}, LANES[LANES_W-1:0]};
+  wire [LIMIT_W-1:0] window_scaled = {
+    {(LIMIT_W - SCALED_W) {1'b0}}, window_sum_reg, {MEAN_FRAC{1'b0}}
+  };
+  wire [LIMIT_W-1:0] lock_limit =
+      {{(LIMIT_W - THR_SUM_W) {1'b0}}, lock_thr_sum_reg} * lanes_constant;
+  wire [LIMIT_W-1:0] unlock_limit =
+      {{(LIMIT_W - THR_SUM_W) {1'b0}}, unlock_thr_sum_reg} * lanes_constant;
+
+  // timing detector sum in 1/16 of its unit, signed
+  //
+  // The lower bound lies one window length above the negated limit, where a window mean rounded
+  // down would put it.
   wire [TED_SUM_W-1:0] ted_wide = {{(TED_SUM_W - TED_W) {ted[TED_W-1]}}, ted};
   wire [TED_SUM_W-1:0] ted_total = ted_acc_reg + ted_wide;
-  wire signed [TED_SCALED_W-1:0] ted_scaled = $signed(
-      {ted_sum_reg, {MEAN_FRAC{1'b0}}}
-  ) >>> cfg_lock_win;
-  wire signed [TED_SCALED_W-1:0] ted_limit = {
-    {(TED_SCALED_W - THR_W) {1'b0}}, ted_thr_reg
-  } * {{(TED_SCALED_W - LANES_W) {1'b0}}, LANES[LANES_W-1:0]};
-  wire ted_inside = ted_scaled < ted_limit && ted_scaled > -ted_limit;
+  wire signed [TED_LIMIT_W-1:0] ted_scaled = {
+    {(TED_LIMIT_W - TED_SCALED_W) {ted_sum_reg[TED_SUM_W-1]}}, ted_sum_reg, {MEAN_FRAC{1'b0}}
+  };
+  wire signed [TED_LIMIT_W-1:0] ted_limit = {
+    1'b0, {{(LIMIT_W - THR_SUM_W) {1'b0}}, ted_thr_sum_reg} * lanes_constant
+  };
+  wire signed [TED_LIMIT_W-1:0] window_length = {{(TED_LIMIT_W - 1) {1'b0}}, 1'b1} << cfg_lock_win;
+  wire signed [TED_LIMIT_W-1:0] ted_margin = ted_scaled + ted_limit;
+  wire ted_inside = ted_scaled < ted_limit && ted_margin >= window_length;
 
   always @(posedge clk) begin
     if (window_end) begin
-      window_sum_reg <= window_total;
-      ted_sum_reg    <= ted_total;
+      window_sum_reg     <= window_total;
+      lock_thr_sum_reg   <= lock_thr_total;
+      unlock_thr_sum_reg <= unlock_thr_total;
+      ted_thr_sum_reg    <= ted_thr_total;
+      ted_sum_reg        <= ted_total;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n || stage_change) begin
-      window_timer_reg <= {WINDOW_W{1'b0}};
-      window_acc_reg   <= {WINDOW_SUM_W{1'b0}};
-      window_ready_reg <= 1'b0;
-      result_ready_reg <= 1'b0;
-      below_lock_reg   <= 1'b0;
-      above_unlock_reg <= 1'b0;
+      window_timer_reg   <= {WINDOW_W{1'b0}};
+      window_acc_reg     <= {WINDOW_SUM_W{1'b0}};
+      lock_thr_acc_reg   <= {THR_SUM_W{1'b0}};
+      unlock_thr_acc_reg <= {THR_SUM_W{1'b0}};
+      ted_thr_acc_reg    <= {THR_SUM_W{1'b0}};
+      window_ready_reg   <= 1'b0;
+      result_ready_reg   <= 1'b0;
+      below_lock_reg     <= 1'b0;
+      above_unlock_reg   <= 1'b0;
     end else begin
-      window_timer_reg <= window_end ? {WINDOW_W{1'b0}} : window_timer_reg + 1'b1;
-      window_acc_reg   <= window_end ? {WINDOW_SUM_W{1'b0}} : window_total;
-      window_ready_reg <= window_end;
-      result_ready_reg <= window_ready_reg;
+      window_timer_reg   <= window_end ? {WINDOW_W{1'b0}} : window_timer_reg + 1'b1;
+      window_acc_reg     <= window_end ? {WINDOW_SUM_W{1'b0}} : window_total;
+      lock_thr_acc_reg   <= window_end ? {THR_SUM_W{1'b0}} : lock_thr_total;
+      unlock_thr_acc_reg <= window_end ? {THR_SUM_W{1'b0}} : unlock_thr_total;
+      ted_thr_acc_reg    <= window_end ? {THR_SUM_W{1'b0}} : ted_thr_total;
+      window_ready_reg   <= window_end;
+      result_ready_reg   <= window_ready_reg;
       if (window_ready_reg) begin
         below_lock_reg   <= window_scaled < lock_limit;
         above_unlock_reg <= window_scaled >= unlock_limit;

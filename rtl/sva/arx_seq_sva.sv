@@ -1,6 +1,9 @@
 `include "arx_defs.vh"
 
-module arx_seq_sva (
+module arx_seq_sva #(
+    parameter int LANES    = 144,
+    parameter int WINDOW_W = 15
+) (
     input logic                    clk,
     input logic                    rst_n,
     input logic                    sig_det,
@@ -27,13 +30,27 @@ module arx_seq_sva (
     input logic [`ARX_TIMER_W-1:0] cfg_timeout_det,
     input logic [`ARX_EVENT_W-1:0] timeout_count,
     input logic [`ARX_EVENT_W-1:0] relock_count,
-    input logic [`ARX_OUTER_W-1:0] s_outer,
+    input logic [`ARX_BANKS*`ARX_OUTER_W-1:0] outer,
+    input logic version_next,
+    input logic [`ARX_ERRSUM_W-1:0] err_sum,
+    input logic [`ARX_TED_W-1:0] ted,
+    input logic [3:0] cfg_lock_win,
     input logic [`ARX_ERRSUM_W-1:0] cfg_lock_thr,
     input logic [`ARX_ERRSUM_W-1:0] cfg_unlock_thr,
     input logic [`ARX_ERRSUM_W-1:0] cfg_ted_thr,
     input logic [`ARX_ERRSUM_W+`ARX_OUTER_W-`ARX_RELATIVE_FRAC-1:0] lock_thr,
     input logic [`ARX_ERRSUM_W+`ARX_OUTER_W-`ARX_RELATIVE_FRAC-1:0] unlock_thr,
-    input logic [`ARX_ERRSUM_W+`ARX_OUTER_W-`ARX_RELATIVE_FRAC-1:0] ted_thr
+    input logic [`ARX_ERRSUM_W+`ARX_OUTER_W-`ARX_RELATIVE_FRAC-1:0] ted_thr,
+    input logic window_end,
+    input logic stage_change,
+    input logic window_ready,
+    input logic result_ready,
+    input logic error_high,
+    input logic ted_steady,
+    input logic window_updated,
+    input logic [`ARX_ERRSUM_W+`ARX_OUTER_W-`ARX_RELATIVE_FRAC+WINDOW_W-1:0] lock_thr_sum,
+    input logic [`ARX_ERRSUM_W+`ARX_OUTER_W-`ARX_RELATIVE_FRAC+WINDOW_W-1:0] unlock_thr_sum,
+    input logic [`ARX_ERRSUM_W+`ARX_OUTER_W-`ARX_RELATIVE_FRAC+WINDOW_W-1:0] ted_thr_sum
 );
 
   localparam int TIMER_W = `ARX_TIMER_W;
@@ -271,9 +288,11 @@ module arx_seq_sva (
   state_known :
   assert property (@(posedge clk) reset_seen_reg |-> !$isunknown(state) && !$isunknown(link_up));
 
-  // The threshold inputs carry the setting in force after the edge, so each product changes at
-  // the edge that commits its field, formed with the signal scale of the cycle before.
-  localparam int PRODUCT_W = `ARX_ERRSUM_W + `ARX_OUTER_W;
+  // The threshold inputs carry the setting in force after the edge, and version_next names the
+  // bank of the word on err_sum and ted in the next cycle. Each product therefore changes at the
+  // edge that commits its field and belongs to the word that enters the window after that edge.
+  localparam int OUTER_W = `ARX_OUTER_W;
+  localparam int PRODUCT_W = `ARX_ERRSUM_W + OUTER_W;
 
   /* verilator lint_off PROCASSINIT */
   logic                         thr_seen_reg = 1'b0;
@@ -284,24 +303,120 @@ module arx_seq_sva (
   logic [        PRODUCT_W-1:0] unlock_product_reg;
   logic [        PRODUCT_W-1:0] ted_product_reg;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [          OUTER_W-1:0] word_outer;
+
+  assign word_outer = outer[version_next*OUTER_W+:OUTER_W];
 
   always_ff @(posedge clk) begin
     thr_seen_reg       <= started_reg;
-    lock_product_reg   <= PRODUCT_W'(cfg_lock_thr) * PRODUCT_W'(s_outer);
-    unlock_product_reg <= PRODUCT_W'(cfg_unlock_thr) * PRODUCT_W'(s_outer);
-    ted_product_reg    <= PRODUCT_W'(cfg_ted_thr) * PRODUCT_W'(s_outer);
+    lock_product_reg   <= PRODUCT_W'(cfg_lock_thr) * PRODUCT_W'(word_outer);
+    unlock_product_reg <= PRODUCT_W'(cfg_unlock_thr) * PRODUCT_W'(word_outer);
+    ted_product_reg    <= PRODUCT_W'(cfg_ted_thr) * PRODUCT_W'(word_outer);
   end
 
-  thresholds_apply_with_set :
-  assert property (@(posedge clk) thr_seen_reg |->
-      lock_thr == lock_product_reg[PRODUCT_W-1:`ARX_RELATIVE_FRAC] &&
+  // window sums of the words and of their own thresholds, on the design's window bounds
+  localparam int THR_W = PRODUCT_W - `ARX_RELATIVE_FRAC;
+  localparam int ERROR_SUM_W = `ARX_ERRSUM_W + WINDOW_W;
+  localparam int TED_SUM_W = `ARX_TED_W + WINDOW_W;
+  localparam int THR_SUM_W = THR_W + WINDOW_W;
+  localparam int MEAN_FRAC = 4;
+
+  logic        [ERROR_SUM_W-1:0] error_acc_reg;
+  logic signed [  TED_SUM_W-1:0] ted_acc_reg;
+  logic        [  THR_SUM_W-1:0] lock_acc_reg;
+  logic        [  THR_SUM_W-1:0] unlock_acc_reg;
+  logic        [  THR_SUM_W-1:0] ted_thr_acc_reg;
+  logic        [ERROR_SUM_W-1:0] error_done_reg;
+  logic signed [  TED_SUM_W-1:0] ted_done_reg;
+  logic        [  THR_SUM_W-1:0] lock_done_reg;
+  logic        [  THR_SUM_W-1:0] unlock_done_reg;
+  logic        [  THR_SUM_W-1:0] ted_thr_done_reg;
+  logic                          low_expected_reg;
+  logic                          high_expected_reg;
+  logic                          inside_expected_reg;
+
+  logic        [ERROR_SUM_W-1:0] error_total;
+  logic signed [  TED_SUM_W-1:0] ted_total;
+  logic        [  THR_SUM_W-1:0] lock_total;
+  logic        [  THR_SUM_W-1:0] unlock_total;
+  logic        [  THR_SUM_W-1:0] ted_thr_total;
+
+  assign error_total = error_acc_reg + ERROR_SUM_W'(err_sum);
+  assign ted_total = ted_acc_reg + TED_SUM_W'($signed(ted));
+  assign lock_total = lock_acc_reg + THR_SUM_W'(lock_product_reg[PRODUCT_W-1:`ARX_RELATIVE_FRAC]);
+  assign unlock_total =
+      unlock_acc_reg + THR_SUM_W'(unlock_product_reg[PRODUCT_W-1:`ARX_RELATIVE_FRAC]);
+  assign ted_thr_total =
+      ted_thr_acc_reg + THR_SUM_W'(ted_product_reg[PRODUCT_W-1:`ARX_RELATIVE_FRAC]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || stage_change || window_end) begin
+      error_acc_reg   <= '0;
+      ted_acc_reg     <= '0;
+      lock_acc_reg    <= '0;
+      unlock_acc_reg  <= '0;
+      ted_thr_acc_reg <= '0;
+    end else begin
+      error_acc_reg   <= error_total;
+      ted_acc_reg     <= ted_total;
+      lock_acc_reg    <= lock_total;
+      unlock_acc_reg  <= unlock_total;
+      ted_thr_acc_reg <= ted_thr_total;
+    end
+    if (window_end) begin
+      error_done_reg   <= error_total;
+      ted_done_reg     <= ted_total;
+      lock_done_reg    <= lock_total;
+      unlock_done_reg  <= unlock_total;
+      ted_thr_done_reg <= ted_thr_total;
+    end
+  end
+
+  // The sums are compared without a divide. The detector's lower bound lies one window length
+  // above the negated limit, as for a window mean rounded down.
+  longint error_scaled;
+  longint ted_scaled;
+  longint ted_limit;
+
+  assign error_scaled = longint'(error_done_reg) <<< MEAN_FRAC;
+  assign ted_scaled = longint'(ted_done_reg) <<< MEAN_FRAC;
+  assign ted_limit = longint'(LANES) * longint'(ted_thr_done_reg);
+
+  always_ff @(posedge clk) begin
+    low_expected_reg    <= error_scaled < longint'(LANES) * longint'(lock_done_reg);
+    high_expected_reg   <= error_scaled >= longint'(LANES) * longint'(unlock_done_reg);
+    inside_expected_reg <= ted_scaled < ted_limit &&
+        ted_scaled >= (longint'(1) << cfg_lock_win) - ted_limit;
+  end
+
+  logic thresholds_ok;
+  logic limits_ok;
+  logic results_ok;
+
+  assign thresholds_ok = lock_thr == lock_product_reg[PRODUCT_W-1:`ARX_RELATIVE_FRAC] &&
       unlock_thr == unlock_product_reg[PRODUCT_W-1:`ARX_RELATIVE_FRAC] &&
-      ted_thr == ted_product_reg[PRODUCT_W-1:`ARX_RELATIVE_FRAC]);
+      ted_thr == ted_product_reg[PRODUCT_W-1:`ARX_RELATIVE_FRAC];
+  assign limits_ok = lock_thr_sum == lock_done_reg && unlock_thr_sum == unlock_done_reg &&
+      ted_thr_sum == ted_thr_done_reg;
+  assign results_ok = error_low == low_expected_reg && error_high == high_expected_reg &&
+      ted_steady == (window_updated && inside_expected_reg);
+
+  thresholds_apply_with_set :
+  assert property (@(posedge clk) thr_seen_reg |-> thresholds_ok);
+
+  window_limits :
+  assert property (@(posedge clk) reset_seen_reg && window_ready |-> limits_ok);
+
+  window_results :
+  assert property (@(posedge clk) reset_seen_reg && result_ready |-> results_ok);
 `endif
 
 endmodule
 
-bind arx_seq arx_seq_sva u_arx_seq_sva (
+bind arx_seq arx_seq_sva #(
+    .LANES   (LANES),
+    .WINDOW_W(WINDOW_W)
+) u_arx_seq_sva (
     .clk              (clk),
     .rst_n            (rst_n),
     .sig_det          (sig_det),
@@ -328,11 +443,25 @@ bind arx_seq arx_seq_sva u_arx_seq_sva (
     .cfg_timeout_det  (cfg_timeout_det),
     .timeout_count    (timeout_count),
     .relock_count     (relock_count),
-    .s_outer          (s_outer),
+    .outer            (outer),
+    .version_next     (version_next),
+    .err_sum          (err_sum),
+    .ted              (ted),
+    .cfg_lock_win     (cfg_lock_win),
     .cfg_lock_thr     (cfg_lock_thr),
     .cfg_unlock_thr   (cfg_unlock_thr),
     .cfg_ted_thr      (cfg_ted_thr),
     .lock_thr         (lock_thr_reg),
     .unlock_thr       (unlock_thr_reg),
-    .ted_thr          (ted_thr_reg)
+    .ted_thr          (ted_thr_reg),
+    .window_end       (window_end),
+    .stage_change     (stage_change),
+    .window_ready     (window_ready_reg),
+    .result_ready     (result_ready_reg),
+    .error_high       (above_unlock_reg),
+    .ted_steady       (ted_steady_reg),
+    .window_updated   (window_updated_reg),
+    .lock_thr_sum     (lock_thr_sum_reg),
+    .unlock_thr_sum   (unlock_thr_sum_reg),
+    .ted_thr_sum      (ted_thr_sum_reg)
 );

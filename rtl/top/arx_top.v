@@ -203,6 +203,7 @@ module arx_top #(
   wire seq_adapt_track;
   wire adapt_blind;
   wire [`ARX_ERRSUM_W-1:0] slicer_err_sum;
+  wire slicer_version;
 
   // signal scale from the table stage
   wire [`ARX_BANKS*`ARX_OUTER_W-1:0] table_outer;
@@ -210,6 +211,7 @@ module arx_top #(
   wire [`ARX_OUTER_W-1:0] scale_outer;
   wire [`ARX_RECIP_W-1:0] scale_recip;
 
+  // the slicer's version leads its err_sum and the detector sum of the same word by one edge
   arx_seq #(
       .LANES(LANES)
   ) u_seq (
@@ -221,7 +223,8 @@ module arx_top #(
       .ted              (cdr_ted),
       .ted_update       (cdr_ted_update),
       .adapt_blind      (adapt_blind),
-      .s_outer          (scale_outer),
+      .outer            (table_outer),
+      .version_next     (slicer_version),
       .err_sum          (slicer_err_sum),
       .cfg_sigdet_min   (cfg_sigdet_min),
       .cfg_cal_min      (cfg_cal_min),
@@ -401,7 +404,6 @@ module arx_top #(
   wire [SYM_BITS-1:0] slicer_dec;
   wire [ERR_BITS-1:0] slicer_err;
   wire slicer_valid;
-  wire slicer_version;
   wire [`ARX_COUNT_W-1:0] slicer_trans;
 
   arx_slicer #(
@@ -951,7 +953,6 @@ module arx_top #(
 
   assign unused_ok = &{1'b0,
                        table_version,
-                       slicer_version,
                        final_version,
                        final_trans,
                        final_err_sum,
