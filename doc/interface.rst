@@ -190,11 +190,11 @@ threshold, which compares a difference of squared distances, applies as (R x o x
      - reset, and its applied value at o = 96
    * - ``SEQ_THR.LOCK_THR``, ``SEQ_THR.UNLOCK_THR``
      - (R x o) >> 7
-     - newest bank
+     - the word's own bank
      - 256 and 320, applied as 192 and 240
    * - ``SEQ_LOCK.TED_THR``
      - (R x o) >> 7
-     - newest bank
+     - the word's own bank
      - 43, applied as 32
    * - ``REL_THR.THR0`` to ``THR2``
      - (R x o x o) >> 13
@@ -211,10 +211,12 @@ threshold, which compares a difference of squared distances, applies as (R x o x
 
 The word's own bank is the bank named by the word's settings version, the bank whose expected values
 the detector uses for it, so a word's reliability grades follow the targets it was equalized with.
-The sequencer and the pseudo-error count use the newest bank, the one of the last commit, and apply a
-new scale one rx_clk cycle after it reaches them. A committed setting applies at the edge given in
-`Commit edges`_. The detector applies ``REL_THR`` and
-``SREL_THR`` to the same words as a plain setting would. An applied detector margin threshold of 256
+The lock monitor of the sequencer forms the thresholds of every word at the scale of the word's own
+bank and compares a window with the sum of the thresholds of its words (microarchitecture document,
+Lock monitor). The pseudo-error count uses the newest bank, the one of the last commit, and applies a
+new scale one rx_clk cycle after it reaches the count. A committed setting applies at the edge given
+in `Commit edges`_. The detector applies ``REL_THR`` and ``SREL_THR`` to the same words as a plain
+setting would. An applied detector margin threshold of 256
 or more is never reached, because the margin saturates at 255. The branch metrics themselves stay
 absolute (microarchitecture document, Branch-metric scale).
 
@@ -468,6 +470,8 @@ the precursor taps of lanes ``LANES`` - 4 to ``LANES`` - 1 of word w - 1 reach s
 C'. The taps and rho are unchanged, because the equalizer is linear and rho is a ratio, and every
 loop gain and threshold that is bound to the amplitude follows the outer target. No symbol is
 therefore decided against targets of the other gain, and the write makes no gap, loss or duplicate.
+A lock-monitor window that spans the write judges the words of each gain by the thresholds of that
+gain (`Relative thresholds`_).
 The adaptation windows that hold words from both sides of word w and the calibration windows that
 hold samples of both gains, which is every calibration window that holds word w - 1, are discarded
 and counted in ``ST_DISCARDS``. ``ST_GAIN.COMMON`` reads C, and the slice gains read through
@@ -586,9 +590,10 @@ loaded from the value that the setting takes at the coming edge changes with it.
 down a pipeline that use the field are not counted.
 
 A relative field is combined with a signal scale or gain. ``LOCK_THR``, ``UNLOCK_THR`` and
-``TED_THR`` are multiplied by the scale of the newest bank, ``REL_THR`` and ``SREL_THR`` by the
-scale of each bank, and ``CAL_GAIN.SETTLE_STEP`` by the common gain C and a factor of the window
-length that ``CAL_CTRL.WINDOW`` sets after N (microarchitecture document, Offset and gain).
+``TED_THR`` are multiplied by the scale of the bank of each word that reaches the lock monitor,
+``REL_THR`` and ``SREL_THR`` by the scale of each bank, and ``CAL_GAIN.SETTLE_STEP`` by the common
+gain C and a factor of the window length that ``CAL_CTRL.WINDOW`` sets after N (microarchitecture
+document, Offset and gain).
 ``RETIME.GAIN`` and the ``CDR_GAIN`` fields are folded with the reciprocal of the scale, and
 ``LEVEL_ACQ`` and ``LEVEL_TRK`` with its octave. The product that changes at N is the new field combined with the scale or gain as
 the unit holds it in the cycle before N, and a later change of the scale or gain reaches the product

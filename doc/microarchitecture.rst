@@ -936,39 +936,93 @@ Lock monitor
 
 The lock monitor adds ``err_sum`` (the sum of abs(e) over one word) over windows of
 2^``cfg_lock_win`` cycles. Every stage change starts a new window, so a window never spans two
-stages. Its three thresholds are relative to the signal scale ``s_outer``, half the span of the
-outer targets of the newest table bank (`Table stage and settings versions`_), so one set of
-settings serves every channel and analog gain. The applied thresholds are registered in every cycle:
+stages. Its three thresholds are relative to the signal scale o of a table bank, half the span of its
+outer targets (`Signal scale of a bank`_), so one set of settings serves every channel and analog
+gain. Every word is judged at the scale of the bank named by its own version, and a window is compared
+with the sum of the thresholds of the words it holds. A window that spans a gain write or a background
+gain step therefore judges the words of each gain by the thresholds of that gain.
+
+The thresholds of a word are registered in the cycle before its sums reach the monitor:
 
 .. code-block:: text
 
-   L = (cfg_lock_thr   x s_outer) >> 7
-   U = (cfg_unlock_thr x s_outer) >> 7
-   P = (cfg_ted_thr    x s_outer) >> 7
+   L = (cfg_lock_thr   x o) >> 7
+   U = (cfg_unlock_thr x o) >> 7
+   P = (cfg_ted_thr    x o) >> 7
 
-At the top, the three threshold inputs carry the register file's next values, the settings in force
-after the coming edge, so a committed threshold reaches L, U or P at the commit edge with the rest of
-the sequencer set. A new scale applies from the next cycle on. At a scale of 96 the resets (256,
-320 and 43) apply as 192, 240 and 32. The window mean per lane, in units of 1/16 LSB, is compared
-with the applied thresholds without a divide:
+Here o is the scale of the bank that ``version_next`` names, taken from ``outer``, which carries the
+scales of both banks. At the top ``version_next`` is the slicer's ``m_version``, ``err_sum`` is the
+slicer's ``m_err_sum`` and ``ted`` is the clock loop's ``m_ted``. The slicer registers the word
+statistics one edge after the version, and the timing detector registers its sum at the same edge
+(`Timing detector`_), so the timing of a word whose ``m_version`` is presented in cycle c is as below.
+
+.. list-table:: Lock-monitor timing of one word, ``m_version`` presented in cycle c
+   :header-rows: 1
+   :widths: 20 80
+
+   * - cycle or edge
+     - action
+   * - cycle c
+     - ``version_next`` names the bank of the word, and the threshold inputs carry the settings in
+       force after edge c
+   * - edge c
+     - L, U and P of the word are registered
+   * - cycle c + 1
+     - ``err_sum`` and ``ted`` of the word are on the inputs
+   * - edge c + 1
+     - ``err_sum``, ``ted``, L, U and P of the word are added to the window
+
+The detector sum of a word also holds lane ``LANES`` - 1 of the word before, and it is judged at the
+scale of the word whose other lanes it covers. At the top, the three threshold inputs carry the
+register file's next values, so a committed threshold is registered at the commit edge with the rest
+of the sequencer set and applies to every word that reaches the monitor after that edge. The words
+of the same window before it keep the thresholds they were registered with. At a scale of 96 the
+resets (256, 320 and 43) apply as 192, 240 and 32.
+
+With S the window sum of ``err_sum``, T the signed window sum of ``ted``, w the value of
+``cfg_lock_win``, and Lw, Uw and Pw the window sums of L, U and P over the same words, the window is
+compared without a divide. S << 4 is the window sum in units of 1/16 LSB.
 
 .. code-block:: text
 
-   m = (S << 4) >> cfg_lock_win                  (S the window sum)
-   lock found   when m <  L x LANES
-   lock lost    when m >= U x LANES
+   lock found   when (S << 4) <  Lw x LANES
+   lock lost    when (S << 4) >= Uw x LANES
+   steady       when every word had ted_update, and 2^w - Pw x LANES <= (T << 4) < Pw x LANES
 
-Because the thresholds are integers, m compared with L x ``LANES`` gives exactly the comparison of
-the true mean with L/16 LSB. ``LANES`` is a parameter of arx_seq and the product is a constant
-multiply.
+A window of 2^w words at a constant scale and constant settings has Lw = 2^w x L, and the test gives
+the same result as the window mean per lane m = (S << 4) >> w compared with L x ``LANES``. Because
+L x ``LANES`` is an integer, m < L x ``LANES`` holds exactly when (S << 4) < 2^w x L x ``LANES``. The
+same holds for U and for the upper bound of the detector. The term 2^w of the lower bound makes it
+the test t > -P x ``LANES`` of the detector mean t = (T << 4) >>> w, which is rounded toward minus
+infinity. A commit of ``cfg_lock_win`` during a window ends the window at the first cycle in which
+the low w bits of the window timer, with w of the new setting, are all ones. That window is judged by
+the thresholds of the words it holds and with w of the new setting. ``LANES`` is a parameter of
+arx_seq, so every product with it is a constant multiply.
 
-The same windows add the signed word sum of the timing detector (``ted``, the clock loop's
-``m_ted``) and record whether every word of the window had ``ted_update`` high:
+.. list-table:: Lock-monitor sums
+   :header-rows: 1
 
-.. code-block:: text
+   * - register
+     - contents
+     - width
+   * - ``window_acc_reg``, ``window_sum_reg``
+     - S in progress and of the last window
+     - 31 bits
+   * - ``ted_acc_reg``, ``ted_sum_reg``
+     - T in progress and of the last window
+     - 33 bits, signed
+   * - ``lock_thr_acc_reg``, ``lock_thr_sum_reg``
+     - Lw in progress and of the last window
+     - 33 bits
+   * - ``unlock_thr_acc_reg``, ``unlock_thr_sum_reg``
+     - Uw in progress and of the last window
+     - 33 bits
+   * - ``ted_thr_acc_reg``, ``ted_thr_sum_reg``
+     - Pw in progress and of the last window
+     - 33 bits
 
-   t = (T << 4) >>> cfg_lock_win                 (T the signed window sum, 37 bits)
-   steady  when every word had ted_update, and -P x LANES < t < P x LANES
+A window holds at most 2^15 words, so none of the sums can overflow. The error compare is 43 bits
+wide (Lw x ``LANES`` for ``LANES`` below 1,024) and the detector compare 44 bits, signed.
 
 The result of a window (lock found, lock lost, steady) holds until the next window ends or the stage
 changes, and a stage change clears it. When cycle k is the last cycle of a window, its result can move
@@ -997,7 +1051,7 @@ Only a window in which every word had ``ted_update`` high can lose the lock:
 
 .. code-block:: text
 
-   lock lost    when m >= U x LANES and every word had ted_update
+   lock lost    when (S << 4) >= Uw x LANES and every word had ted_update
 
 The clock loop lowers ``ted_update`` for a word with too few transitions and for an overloaded word
 (`Loop filter`_), and the error sum of such a word says nothing about the lock. In a single-level run
@@ -1434,8 +1488,8 @@ banks in every cycle. At the reference scale of 96 the reciprocal is 63.
 
 Both values are registered in the same edge as E and th, so they belong to the bank that the word's
 version names. The top takes the values of the newest bank (``m_version``) for the loops that do
-not follow a word's version (the clock loop, the sequencer's lock monitor, adaptation and the
-monitors), and the timing correction and the detector pick their bank by the word's version.
+not follow a word's version (the clock loop, adaptation and the monitors). The timing correction,
+the detector and the sequencer's lock monitor pick their bank by the word's version.
 
 Sequence detector
 -----------------

@@ -311,8 +311,8 @@ moved, and commit_data_fields changes ``PRECODE`` and ``BIT_SWAP`` (Top-level te
        equals the value computed by the checker from the next values, ``m_cal_done`` and C of the
        cycle before, the settling limit with its window factor
    * - ``thresholds_apply_with_set`` (``arx_seq_sva``)
-     - L, U and P equal (threshold input x ``s_outer``) >> 7 of the cycle before, the threshold inputs
-       being the next values at the top
+     - L, U and P equal (threshold input x o) >> 7 of the cycle before, o being the scale of the bank
+       that ``version_next`` named then, and the threshold inputs being the next values at the top
    * - ``limits_apply_with_set`` (``arx_mlse_sva``)
      - both banks' margin limits equal (``cfg_rel_thr`` x o^2) >> 13 and their slicer limits equal
        (``cfg_slicer_rel_thr`` x o) >> 7, each saturated, and the first enable register equals
