@@ -2147,7 +2147,8 @@ table stage, the adaptation, the interleave calibration and the monitors have no
 rows are judged by a top-level case of the small build that runs the mutated logic. Every row but
 M38 and M44 runs in ``make mutants``. M36 left the table when the detector's branch metrics moved out of the
 decoders and its line was gone. M07 and M11 left it when the lock monitor's thresholds became
-relative to the signal scale, M32 when the equalizer's tree became a column tree, and M21 when the
+relative to the signal scale, M15 when its window sums were compared with the sums of the
+thresholds of their words, M32 when the equalizer's tree became a column tree, and M21 when the
 clock loop's reset assignments were rewritten with its hold mean, for the same reason. The rows of
 the clock loop run its testbench for 20,000 cycles, as the unit suite does, because its stimulus
 goals (the blocks of the rate estimate growing to 2^8 words and to the span of a ``HOLD_SHIFT`` of 6
