@@ -72,6 +72,12 @@ module arx_cdr #(
   localparam integer LEVEL_DROP = 2 * BLOCK_BASE;
   localparam integer LEVEL_W = RISE_W - LEVEL_DROP + BLOCK_TOP;
   localparam integer RATE_SUM_W = LEVEL_W + 1;
+  localparam integer RATE_DIFF_W = FREQ_W + 1;
+  localparam integer CHECK_LOG = `ARX_CDR_RATE_CHECK_LOG;
+  localparam integer STEP_VALUE = 1 << (`ARX_CDR_RATE_STEP_LOG + FRAC);
+  localparam integer GAP_VALUE = (LANES << (FRAC - `ARX_CDR_RATE_GAP_LOG)) / 72;
+  localparam [RATE_DIFF_W-1:0] STEP_BASE = STEP_VALUE[RATE_DIFF_W-1:0];
+  localparam [RATE_DIFF_W-1:0] RATE_GAP = GAP_VALUE[RATE_DIFF_W-1:0];
   localparam integer COUNT_W = `ARX_COUNT_W;
   localparam integer OVERLOAD_DEPTH = SAT_LATENCY + 1;
   localparam integer SAT_LIMIT = LANES / 2;
@@ -96,6 +102,13 @@ module arx_cdr #(
   reg                             block_last_valid_reg;
   reg signed  [       FREQ_W-1:0] rate_reg;
   reg                             rate_valid_reg;
+  reg                             rate_known_reg;
+  reg                             rate_young_reg;
+  reg                             rate_far_reg;
+  reg signed  [       FREQ_W-1:0] rate_new_reg;
+  reg                             rate_new_valid_reg;
+  reg                             rate_new_full_reg;
+  reg         [ HOLD_SHIFT_W-1:0] rate_new_log_reg;
 
   reg         [FLOCK_TIMER_W-1:0] flock_timer_reg;
   reg signed  [  FLOCK_SUM_W-1:0] flock_acc_reg;
@@ -343,7 +356,8 @@ module arx_cdr #(
                 : {freq_sum[SUM_W-1], {(FREQ_W - 1) {~freq_sum[SUM_W-1]}}};
 
   // words without an update take the rate measured over the last two blocks, because F carries the
-  // wander of the integral path and, after a short adaptation, its distance from the line rate
+  // wander of the integral path and, after a short adaptation, its distance from the line rate.
+  // While the estimate is young after a restart in tracking, rate_valid_reg is low and F is taken.
   wire signed [FREQ_W-1:0] advance = (update || !track || !rate_valid_reg) ? freq_reg : rate_reg;
 
   // phase accumulator and slew clamp
@@ -511,8 +525,40 @@ module arx_cdr #(
   // never reaches the held rate
   wire rate_restart = !track && flock_delta_ready_reg && !flock_quiet;
 
+  // tracking checks on a new fit and on the held rate against F
+  wire signed [RATE_DIFF_W-1:0] rate_step = $signed(
+      {rate_new_reg[FREQ_W-1], rate_new_reg}
+  ) - $signed(
+      {rate_reg[FREQ_W-1], rate_reg}
+  );
+  wire [RATE_DIFF_W-1:0] rate_step_size = rate_step[RATE_DIFF_W-1] ? -rate_step : rate_step;
+  wire [RATE_DIFF_W-1:0] rate_step_limit = STEP_BASE >> rate_new_log_reg;
+  wire rate_checked = rate_new_valid_reg && rate_known_reg &&
+      (rate_new_log_reg >= CHECK_LOG[HOLD_SHIFT_W-1:0] || rate_new_full_reg);
+  wire rate_stepped = rate_checked && rate_step_size >= rate_step_limit;
+
+  // A held rate RATE_GAP or more from F is the rate from before a frequency pull-in. The gap
+  // restarts the estimate at once, where the step check would see the pull-in only at the next
+  // block end.
+  wire signed [RATE_DIFF_W-1:0] rate_gap = $signed(
+      {freq_reg[FREQ_W-1], freq_reg}
+  ) - $signed(
+      {rate_reg[FREQ_W-1], rate_reg}
+  );
+  wire [RATE_DIFF_W-1:0] rate_gap_size = rate_gap[RATE_DIFF_W-1] ? -rate_gap : rate_gap;
+
+  wire rate_jump = track && (rate_stepped || rate_far_reg);
+
   always @(posedge clk) begin
-    if (!rst_n || restart || rate_restart) begin
+    if (increment_valid_reg && block_end) begin
+      rate_new_reg      <= rate_limited;
+      rate_new_full_reg <= !block_grow;
+      rate_new_log_reg  <= block_log_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || restart || rate_restart || rate_jump) begin
       increment_valid_reg  <= 1'b0;
       rise_reg             <= {RISE_W{1'b0}};
       level_reg            <= {LEVEL_W{1'b0}};
@@ -523,17 +569,29 @@ module arx_cdr #(
       block_last_valid_reg <= 1'b0;
       rate_reg             <= {FREQ_W{1'b0}};
       rate_valid_reg       <= 1'b0;
+      rate_known_reg       <= 1'b0;
+      rate_young_reg       <= rst_n && !restart && rate_jump;
+      rate_far_reg         <= 1'b0;
+      rate_new_valid_reg   <= 1'b0;
     end else begin
       increment_valid_reg <= enable;
+      rate_far_reg <= track && rate_valid_reg && rate_gap_size >= RATE_GAP;
+
+      // a new fit takes effect one cycle after its block end, once it has passed the step check
+      if (rate_new_valid_reg) begin
+        rate_reg           <= rate_new_reg;
+        rate_known_reg     <= 1'b1;
+        rate_valid_reg     <= !rate_young_reg || rate_new_full_reg;
+        rate_young_reg     <= rate_young_reg && !rate_new_full_reg;
+        rate_new_valid_reg <= 1'b0;
+      end
+
       if (increment_valid_reg && block_end) begin
         rise_reg             <= {RISE_W{1'b0}};
         level_reg            <= {LEVEL_W{1'b0}};
         block_count_reg      <= {BLOCK_COUNT_W{1'b0}};
         block_last_valid_reg <= 1'b1;
-        if (block_last_valid_reg) begin
-          rate_reg       <= rate_limited;
-          rate_valid_reg <= 1'b1;
-        end
+        rate_new_valid_reg   <= block_last_valid_reg;
         if (block_grow) begin
           rise_last_reg  <= rise_last_reg + rise_sum;
           level_last_reg <= level_merged;

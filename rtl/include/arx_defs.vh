@@ -46,6 +46,12 @@
 `define ARX_LOOP_FRAC 24
 `define ARX_CDR_HOLD_SHIFT_W 4
 
+// checks of the held rate: fit step 2^3 codes per block from blocks of 2^9 words, F gap 2^-2 code
+// per cycle per 72 lanes
+`define ARX_CDR_RATE_STEP_LOG 3
+`define ARX_CDR_RATE_CHECK_LOG 9
+`define ARX_CDR_RATE_GAP_LOG 2
+
 // sequencer configuration
 `define ARX_STATE_W 3
 `define ARX_TIMER_W 16

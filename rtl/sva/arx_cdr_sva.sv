@@ -1,6 +1,7 @@
 `include "arx_defs.vh"
 
 module arx_cdr_sva #(
+    parameter integer LANES = 144,
     parameter integer BLOCK_COUNT_W = 14,
     parameter integer SLEW_LIMIT = 4,
     parameter integer STEP_W = 4,
@@ -25,6 +26,12 @@ module arx_cdr_sva #(
     input logic [        BLOCK_COUNT_W-1:0] block_count,
     input logic [          `ARX_FREQ_W-1:0] rate,
     input logic                             rate_valid,
+    input logic                             rate_known,
+    input logic                             rate_young,
+    input logic                             rate_jump,
+    input logic                             rate_new_valid,
+    input logic                             rate_new_full,
+    input logic [`ARX_CDR_HOLD_SHIFT_W-1:0] rate_new_log,
     input logic [         `ARX_SHIFT_W-1:0] cfg_kp_acq,
     input logic [         `ARX_SHIFT_W-1:0] cfg_ki_acq,
     input logic [         `ARX_SHIFT_W-1:0] cfg_kp_trk,
@@ -54,6 +61,11 @@ module arx_cdr_sva #(
   logic [`ARX_CDR_HOLD_SHIFT_W-1:0] prev_block_log_reg;
   logic [          `ARX_FREQ_W-1:0] prev_rate_reg;
   logic [             DEMAND_W-1:0] prev_demand_reg;
+  logic                             prev_rate_known_reg;
+  logic                             prev_rate_jump_reg;
+  logic                             prev_rate_new_valid_reg;
+  logic                             prev_rate_new_full_reg;
+  logic [`ARX_CDR_HOLD_SHIFT_W-1:0] prev_rate_new_log_reg;
 
   always_ff @(posedge clk) begin
     started_reg             <= 1'b1;
@@ -71,6 +83,11 @@ module arx_cdr_sva #(
     prev_block_log_reg      <= block_log;
     prev_rate_reg           <= rate;
     prev_demand_reg         <= demand;
+    prev_rate_known_reg     <= rate_known;
+    prev_rate_jump_reg      <= rate_jump;
+    prev_rate_new_valid_reg <= rate_new_valid;
+    prev_rate_new_full_reg  <= rate_new_full;
+    prev_rate_new_log_reg   <= rate_new_log;
     if (!rst_n) begin
       reset_seen_reg <= 1'b1;
     end
@@ -104,21 +121,71 @@ module arx_cdr_sva #(
       (!demand_low || step == STEP_DOWN));
   assign idle_tracking = prev_enable_reg && !prev_restart_reg && prev_track_reg && !prev_update_reg;
 
-  // rate estimate, cleared at a restart and changed only where a block ends
+  // rate estimate, cleared at a restart and changed only in the cycle after a block end
   logic rate_cleared;
   logic rate_still;
+  logic rate_new_timed;
   logic block_log_ok;
   logic block_count_ok;
   logic block_log_steps;
 
-  assign rate_cleared = !prev_rst_n_reg || prev_restart_reg || prev_rate_restart_reg;
-  assign rate_still = rate_cleared || prev_block_taken_reg || rate == prev_rate_reg;
+  assign rate_cleared = !prev_rst_n_reg || prev_restart_reg || prev_rate_restart_reg ||
+      prev_rate_jump_reg;
+  assign rate_still = rate_cleared || prev_rate_new_valid_reg || rate == prev_rate_reg;
+  assign rate_new_timed = !rate_new_valid || prev_block_taken_reg;
   assign block_log_ok = block_log >= 4'd4 && block_log <= 4'd14 &&
       (!rate_cleared || (block_log == 4'd4 && block_count == '0 && !rate_valid && rate == '0));
   assign block_count_ok = block_log == 4'd14 || block_count < (BLOCK_COUNT_W'(1'b1) << block_log);
   assign block_log_steps = rate_cleared || block_log == prev_block_log_reg ||
       (prev_block_taken_reg && block_log == prev_block_log_reg + 1'b1 &&
       5'(block_log) < 5'(prev_cfg_hold_shift_reg));
+
+  // tracking checks of the held rate
+  localparam integer RATE_DIFF_W = `ARX_FREQ_W + 1;
+  localparam logic [RATE_DIFF_W-1:0] STEP_BASE =
+      RATE_DIFF_W'(1) << (`ARX_CDR_RATE_STEP_LOG + `ARX_LOOP_FRAC);
+  localparam logic [RATE_DIFF_W-1:0] RATE_GAP =
+      RATE_DIFF_W'((LANES << (`ARX_LOOP_FRAC - `ARX_CDR_RATE_GAP_LOG)) / 72);
+  localparam logic [`ARX_CDR_HOLD_SHIFT_W-1:0] CHECK_LOG =
+      `ARX_CDR_HOLD_SHIFT_W'(`ARX_CDR_RATE_CHECK_LOG);
+
+  logic signed [RATE_DIFF_W-1:0] rate_moved;
+  logic        [RATE_DIFF_W-1:0] rate_moved_size;
+  logic signed [RATE_DIFF_W-1:0] gap;
+  logic        [RATE_DIFF_W-1:0] gap_size;
+  logic                          far_reg;
+  logic                          far_due_reg;
+  logic                          step_compared;
+  logic                          rate_step_ok;
+  logic                          gap_ok;
+  logic                          jump_ok;
+  logic                          young_ok;
+  logic                          young_after_jump;
+
+  assign rate_moved = RATE_DIFF_W'($signed(rate)) - RATE_DIFF_W'($signed(prev_rate_reg));
+  assign rate_moved_size = rate_moved[RATE_DIFF_W-1] ? -rate_moved : rate_moved;
+  assign gap = RATE_DIFF_W'($signed(freq)) - RATE_DIFF_W'($signed(rate));
+  assign gap_size = gap[RATE_DIFF_W-1] ? -gap : gap;
+
+  // the gap of cycle k and whether the estimate went on past edge k, judged at edge k + 2
+  always_ff @(posedge clk) begin
+    far_reg     <= track && rate_valid && gap_size >= RATE_GAP;
+    far_due_reg <= far_reg && !rate_cleared;
+  end
+
+  // a new fit compared in tracking takes effect only within the step limit of its block size
+  assign step_compared = prev_track_reg && prev_rate_new_valid_reg && prev_rate_known_reg &&
+      (prev_rate_new_log_reg >= CHECK_LOG || prev_rate_new_full_reg);
+  assign rate_step_ok = !step_compared || rate_cleared ||
+      rate_moved_size < (STEP_BASE >> prev_rate_new_log_reg);
+
+  // a usable rate at least the gap from F restarts the estimate one cycle later
+  assign gap_ok = !far_due_reg || !prev_track_reg || prev_rate_jump_reg;
+
+  assign jump_ok = !prev_rate_jump_reg || prev_track_reg;
+  assign young_ok = !rate_young || !rate_valid;
+  assign young_after_jump = !prev_rate_jump_reg || !prev_rst_n_reg || prev_restart_reg ||
+      (rate_young && !rate_valid && !rate_known);
 
   // a word without a detector update leaves the frequency-lock window where it was
   assign flock_still = (prev_enable_reg && prev_update_reg) || prev_restart_reg ||
@@ -144,9 +211,15 @@ module arx_cdr_sva #(
   assert property (@(posedge clk) !checked || flock_still);
   assert property (@(posedge clk) !checked || flock_follows);
   assert property (@(posedge clk) !checked || rate_still);
+  assert property (@(posedge clk) !checked || rate_new_timed);
   assert property (@(posedge clk) !started_reg || !reset_seen_reg || block_log_ok);
   assert property (@(posedge clk) !checked || block_count_ok);
   assert property (@(posedge clk) !checked || block_log_steps);
+  assert property (@(posedge clk) !checked || rate_step_ok);
+  assert property (@(posedge clk) !checked || gap_ok);
+  assert property (@(posedge clk) !checked || jump_ok);
+  assert property (@(posedge clk) !checked || young_ok);
+  assert property (@(posedge clk) !checked || young_after_jump);
 `else
   // concurrent forms
   slew_limit :
@@ -184,6 +257,9 @@ module arx_cdr_sva #(
   rate_at_block_end :
   assert property (@(posedge clk) checked |-> rate_still);
 
+  rate_new_at_block_end :
+  assert property (@(posedge clk) checked |-> rate_new_timed);
+
   rate_blocks_in_range :
   assert property (@(posedge clk) started_reg && reset_seen_reg |-> block_log_ok);
 
@@ -193,6 +269,22 @@ module arx_cdr_sva #(
   // the blocks grow by one step at a block end, and only while they span less than the setting
   rate_block_growth :
   assert property (@(posedge clk) checked |-> block_log_steps);
+
+  rate_step_limit :
+  assert property (@(posedge clk) checked |-> rate_step_ok);
+
+  rate_gap_limit :
+  assert property (@(posedge clk) checked |-> gap_ok);
+
+  rate_jump_tracking :
+  assert property (@(posedge clk) checked |-> jump_ok);
+
+  // a young estimate never holds a word
+  rate_young_unused :
+  assert property (@(posedge clk) checked |-> young_ok);
+
+  rate_young_after_jump :
+  assert property (@(posedge clk) checked |-> young_after_jump);
 
   code_known :
   assert property (@(posedge clk) reset_seen_reg |-> !$isunknown(code) && !$isunknown(freq_lock));
@@ -225,6 +317,7 @@ module arx_cdr_sva #(
 endmodule
 
 bind arx_cdr arx_cdr_sva #(
+    .LANES     (LANES),
     .SLEW_LIMIT(SLEW_LIMIT),
     .STEP_W    (STEP_W),
     .DEMAND_W  (ACC_INT_W),
@@ -249,6 +342,12 @@ bind arx_cdr arx_cdr_sva #(
     .block_count   (block_count_reg),
     .rate          (rate_reg),
     .rate_valid    (rate_valid_reg),
+    .rate_known    (rate_known_reg),
+    .rate_young    (rate_young_reg),
+    .rate_jump     (rate_jump),
+    .rate_new_valid(rate_new_valid_reg),
+    .rate_new_full (rate_new_full_reg),
+    .rate_new_log  (rate_new_log_reg),
     .cfg_kp_acq    (cfg_kp_acq),
     .cfg_ki_acq    (cfg_ki_acq),
     .cfg_kp_trk    (cfg_kp_trk),
