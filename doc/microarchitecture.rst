@@ -410,6 +410,12 @@ the flags of the three words.
    * - H, measured rate, and its valid flag
      - 28-bit two's complement as F, 1 bit
      - 0
+   * - H', the fit of the last full block, its b and whether its blocks no longer grow
+     - 28-bit two's complement as F, 4-bit unsigned, 1 bit
+     - not reset
+   * - flags of the estimate: H' waiting, H accepted since the last restart, young, F gap
+     - 1 bit each
+     - 0
 
 .. list-table:: Loop filter control, in order of priority
    :header-rows: 1
@@ -820,6 +826,9 @@ When a block is full and a full block precedes it, H is the slope of the phase o
    E0' = E',  Z0' = Z'                              otherwise
    E' = 0, Z' = 0, k' = 0                           at every full block
 
+H' is registered with its b at the edge of the full block and replaces H at the next edge, enabled
+or not, unless the checks of `Restarts in tracking`_ restart the estimate at that edge.
+
 The first term is the mean increment of the older block, and the second corrects it by the
 difference of the mean phase of the two blocks, so the weight of each increment rises linearly to the
 middle of the two blocks and falls to zero at both ends. The loop's phase error at the ends
@@ -829,26 +838,112 @@ restart the blocks start at 16 words and double at every full block until the tw
 2^``cfg_hold_shift`` words (4,096 at reset), so H always uses every word since the restart until then,
 and a block of that size moves it on every 2^(``cfg_hold_shift`` - 1) words. A setting of 5 or less
 keeps the 16-word blocks. A change of ``cfg_hold_shift`` above the span lets the blocks grow on, and
-one below it takes effect at the next restart. H is valid from the end of the second block after a
-restart, and until then a word without an update is advanced by F.
+one below it takes effect at the next restart. After a reset, a ``restart`` pulse or a restart in
+acquisition, H is valid from the cycle after the end of the second block. A word without an update
+is advanced by F while H is not valid.
 
 The estimate runs through acquisition and tracking. While ``track`` is low, every lock window that is
 not quiet (`Frequency lock`_) clears the estimate at the edge that updates the quiet flag. The
 increment of the cycle before that edge is dropped with it, and the estimate starts again with the
-next enabled cycle. The pull-in of acquisition is therefore never in
-H, and at the rise of ``track``, two quiet windows after the last restart, H already spans at least
-two lock windows of words that the frequency detector has settled. It is not restarted while
-tracking, and because words held by H add H to the phase, a run leaves H where it was. A phase move
-of x codes while adaptation acquires the taps, the targets and rho shifts H by about x divided by
-the span while it is inside the two blocks and not at all once it has left them. On the
-strong-postcursor channel, where the sampling point moves by about one UI early in the adaptation
-stage, the moves have left the blocks long before data valid with the reset settings, and with a
-128-cycle adaptation stage on the flat channel the span reaches back into the frequency acquisition
-stage.
+next enabled cycle. The pull-in of acquisition is therefore never in H, and at the rise of
+``track``, two quiet windows after the last restart, H already spans at least two lock windows of
+words that the frequency detector has settled. Words held by H add H to the phase, so a run or a
+saturation burst leaves H where it was.
 
 The estimate drives the phase only while ``track`` is high and only on words without an update, so
 acquisition, the frequency detector and jitter tracking are unchanged. A run leaves F as it is, and
 the loop resumes with the F it had before the run.
+
+Restarts in tracking
+^^^^^^^^^^^^^^^^^^^^
+
+The rate of the loop can also change while ``track`` is high. Adaptation moves the sampling point on
+the optical and strong-postcursor channels, and it can pull a loop that has locked at a steady wrong
+rate (known issues) to the line rate, often in the last few hundred cycles of the adaptation stage.
+A phase move of x codes inside the two blocks shifts H by up to x / 2^b, and a change of rate stays
+in H until it has left both blocks. Two checks therefore restart the estimate in tracking, and a
+restart in tracking makes the estimate young:
+
+.. code-block:: text
+
+   settled  b >= 9, or the blocks no longer grow (b + 1 >= cfg_hold_shift)
+   step     restart when H' would replace H, if track is high, an H was accepted since the
+            last restart, H' is settled and |H' - H| >= 2^(27 - b)
+            (8 codes of phase over a block, in 2^-24 code per cycle)
+   gap      restart at the second edge after a cycle in which track is high, H is valid and
+            |F - H| >= (LANES / 72) x 2^22 (1/4 code per cycle at 72 lanes)
+   young    set by either restart, cleared when a settled H' replaces H
+   valid    H is valid only while the estimate is not young
+
+The step check acts as H' replaces H, so a failing fit never drives the phase. The gap check is
+registered off the loop, so a held word can still take H in the two cycles before its restart. Both
+restarts clear the estimate as in acquisition. While the estimate is young, held words take F, and
+``m_hold_ready`` is low. The sequencer does not leave FFE adaptation while ``m_hold_ready`` is low
+(`Sequencer`_), so data valid comes at least 1,024 words after the last restart in tracking. The
+constants are ``ARX_CDR_RATE_STEP_LOG`` (3), ``ARX_CDR_RATE_CHECK_LOG`` (9) and
+``ARX_CDR_RATE_GAP_LOG`` (2).
+
+The step limit is a phase budget. A move that passes two checks shifts H by less than 16 / 2^b
+code per cycle, which is 0.05 UI over a run of 400 words at the reset span. Fits over blocks of
+fewer than 512 words are not compared, and after a restart in tracking they are not used, because
+they follow the jitter tone of the requirements. In the ``jitter_*`` and ``flock_tone_*`` cases of the small build, successive fits
+over blocks of 512 words or more differ by at most 2.9 codes from 6,000 cycles before data valid
+on. Earlier in adaptation the moves of the sampling point on the optical and strong-postcursor
+channels give steps of 9 to 660 codes, and each restarts the estimate. In some starts on the
+strong-postcursor channel the sampling point moves by about 0.6 UI in the 300 cycles before data
+valid and by smaller amounts later, which gives steps of 9 to 40 codes at the block ends of the
+first 5,000 cycles of data valid. These restart the estimate too, and F holds the words of a run
+that comes before the next settled fit.
+
+The gap check finds a pull-in at once, where the step check would see it only at the next block
+end, up to 2^(``cfg_hold_shift`` - 1) words later. A loop locked at a steady wrong rate turns at
+about twice the frequency offset, 1.38 code per cycle at 150 ppm in the small build, while under the
+jitter tone F stays within 0.06 code per cycle of the line rate in the small build. Both scale with
+``LANES``.
+
+The sequencer waits because neither F nor a short fit is a good hold right after a pull-in. F
+settles to the line rate with a time constant of about 100 cycles, and 320 cycles after a pull-in
+that ends at the exit of adaptation it is still up to 0.026 code per cycle off in the large build
+(0.16 UI over 400 words). A fit over the few hundred words since the pull-in depends on where the
+last restart falls and can take in the tail of the pull-in. With the wait, data valid comes 800 to
+1,700 cycles later in the starts that lock at a steady wrong rate, and it is unchanged in every
+start without a restart in tracking late in adaptation. Note that an estimate that keeps
+restarting holds the stage until ``cfg_timeout_adapt``, as any exit condition does.
+
+The table gives the drift of the sampling phase over a single-level run of 400 words, with the
+``arx_sim`` options ``--channel postcursor --snr 28 --analog-gain 0.6875 --adc-offset 6 --adc-gain
+0.04 --adc-skew 0.05 --sigdet-min 8 --cal-min 0 --stage-min 8192,8 --lock-window 7 --cal-samples
+C --pattern prbs31 --idle-pattern +N,400,3`` (C is 256 in the small build and 512 in the large
+build) and every other register at reset. Most starts at +150 ppm lock at the wrong rate before
+adaptation pulls them in.
+
+.. list-table:: Drift over a 400-word run after data valid
+   :header-rows: 1
+
+   * - build
+     - offset
+     - seeds
+     - run starts, cycles after data valid
+     - largest drift, UI
+   * - small
+     - +150 ppm
+     - 1 to 36
+     - 320
+     - 0.024
+   * - small
+     - +150 and -150 ppm
+     - 1 to 12
+     - 320 and 2,500
+     - 0.024
+   * - large
+     - +150 and -150 ppm
+     - 1 to 12
+     - 320
+     - 0.032
+
+A burst of 50 saturated words 3,500 cycles after data valid (``--sat-burst +3500,50`` in place of
+the run) gives no wrong word outside b - 2 .. e + 3 in the twelve +150 ppm starts of the small
+build.
 
 Sequencer
 ---------

@@ -30,7 +30,8 @@ module arx_cdr #(
     output wire [                  `ARX_TED_W-1:0] m_ted,
     output wire                                    m_ted_update,
     output wire [                 `ARX_FREQ_W-1:0] m_freq,
-    output wire                                    m_freq_lock
+    output wire                                    m_freq_lock,
+    output wire                                    m_hold_ready
 );
 
   localparam integer TED_W = `ARX_TED_W;
@@ -533,8 +534,8 @@ module arx_cdr #(
   );
   wire [RATE_DIFF_W-1:0] rate_step_size = rate_step[RATE_DIFF_W-1] ? -rate_step : rate_step;
   wire [RATE_DIFF_W-1:0] rate_step_limit = STEP_BASE >> rate_new_log_reg;
-  wire rate_checked = rate_new_valid_reg && rate_known_reg &&
-      (rate_new_log_reg >= CHECK_LOG[HOLD_SHIFT_W-1:0] || rate_new_full_reg);
+  wire rate_settled = rate_new_log_reg >= CHECK_LOG[HOLD_SHIFT_W-1:0] || rate_new_full_reg;
+  wire rate_checked = rate_new_valid_reg && rate_known_reg && rate_settled;
   wire rate_stepped = rate_checked && rate_step_size >= rate_step_limit;
 
   // A held rate RATE_GAP or more from F is the rate from before a frequency pull-in. The gap
@@ -581,8 +582,8 @@ module arx_cdr #(
       if (rate_new_valid_reg) begin
         rate_reg           <= rate_new_reg;
         rate_known_reg     <= 1'b1;
-        rate_valid_reg     <= !rate_young_reg || rate_new_full_reg;
-        rate_young_reg     <= rate_young_reg && !rate_new_full_reg;
+        rate_valid_reg     <= !rate_young_reg || rate_settled;
+        rate_young_reg     <= rate_young_reg && !rate_settled;
         rate_new_valid_reg <= 1'b0;
       end
 
@@ -611,6 +612,7 @@ module arx_cdr #(
   assign m_pi_code = code_reg;
   assign m_freq = freq_reg;
   assign m_freq_lock = flock_lock_reg;
+  assign m_hold_ready = !rate_young_reg;
   assign m_ted_update = update;
 
 endmodule

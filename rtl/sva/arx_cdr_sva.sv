@@ -27,7 +27,7 @@ module arx_cdr_sva #(
     input logic [          `ARX_FREQ_W-1:0] rate,
     input logic                             rate_valid,
     input logic                             rate_known,
-    input logic                             rate_young,
+    input logic                             hold_ready,
     input logic                             rate_jump,
     input logic                             rate_new_valid,
     input logic                             rate_new_full,
@@ -62,6 +62,7 @@ module arx_cdr_sva #(
   logic [          `ARX_FREQ_W-1:0] prev_rate_reg;
   logic [             DEMAND_W-1:0] prev_demand_reg;
   logic                             prev_rate_known_reg;
+  logic                             prev_hold_ready_reg;
   logic                             prev_rate_jump_reg;
   logic                             prev_rate_new_valid_reg;
   logic                             prev_rate_new_full_reg;
@@ -84,6 +85,7 @@ module arx_cdr_sva #(
     prev_rate_reg           <= rate;
     prev_demand_reg         <= demand;
     prev_rate_known_reg     <= rate_known;
+    prev_hold_ready_reg     <= hold_ready;
     prev_rate_jump_reg      <= rate_jump;
     prev_rate_new_valid_reg <= rate_new_valid;
     prev_rate_new_full_reg  <= rate_new_full;
@@ -161,6 +163,8 @@ module arx_cdr_sva #(
   logic                          jump_ok;
   logic                          young_ok;
   logic                          young_after_jump;
+  logic                          ready_rise_ok;
+  logic                          ready_fall_ok;
 
   assign rate_moved = RATE_DIFF_W'($signed(rate)) - RATE_DIFF_W'($signed(prev_rate_reg));
   assign rate_moved_size = rate_moved[RATE_DIFF_W-1] ? -rate_moved : rate_moved;
@@ -183,9 +187,15 @@ module arx_cdr_sva #(
   assign gap_ok = !far_due_reg || !prev_track_reg || prev_rate_jump_reg;
 
   assign jump_ok = !prev_rate_jump_reg || prev_track_reg;
-  assign young_ok = !rate_young || !rate_valid;
+  assign young_ok = hold_ready || !rate_valid;
   assign young_after_jump = !prev_rate_jump_reg || !prev_rst_n_reg || prev_restart_reg ||
-      (rate_young && !rate_valid && !rate_known);
+      (!hold_ready && !rate_valid && !rate_known);
+
+  // the estimate leaves its young state only with a fit over 2^CHECK_LOG words or the full span
+  assign ready_rise_ok = !hold_ready || prev_hold_ready_reg || !prev_rst_n_reg ||
+      prev_restart_reg || prev_rate_restart_reg ||
+      (prev_rate_new_valid_reg && (prev_rate_new_log_reg >= CHECK_LOG || prev_rate_new_full_reg));
+  assign ready_fall_ok = hold_ready || !prev_hold_ready_reg || prev_rate_jump_reg;
 
   // a word without a detector update leaves the frequency-lock window where it was
   assign flock_still = (prev_enable_reg && prev_update_reg) || prev_restart_reg ||
@@ -220,6 +230,8 @@ module arx_cdr_sva #(
   assert property (@(posedge clk) !checked || jump_ok);
   assert property (@(posedge clk) !checked || young_ok);
   assert property (@(posedge clk) !checked || young_after_jump);
+  assert property (@(posedge clk) !checked || ready_rise_ok);
+  assert property (@(posedge clk) !checked || ready_fall_ok);
 `else
   // concurrent forms
   slew_limit :
@@ -286,6 +298,12 @@ module arx_cdr_sva #(
   rate_young_after_jump :
   assert property (@(posedge clk) checked |-> young_after_jump);
 
+  hold_ready_rise :
+  assert property (@(posedge clk) checked |-> ready_rise_ok);
+
+  hold_ready_fall :
+  assert property (@(posedge clk) checked |-> ready_fall_ok);
+
   code_known :
   assert property (@(posedge clk) reset_seen_reg |-> !$isunknown(code) && !$isunknown(freq_lock));
 `endif
@@ -343,7 +361,7 @@ bind arx_cdr arx_cdr_sva #(
     .rate          (rate_reg),
     .rate_valid    (rate_valid_reg),
     .rate_known    (rate_known_reg),
-    .rate_young    (rate_young_reg),
+    .hold_ready    (m_hold_ready),
     .rate_jump     (rate_jump),
     .rate_new_valid(rate_new_valid_reg),
     .rate_new_full (rate_new_full_reg),
