@@ -984,8 +984,9 @@ high in its own stage and every later stage and changes at the same edge as the 
    * - FFE adaptation
      - 4
      - the stage has lasted ``cfg_adapt_min`` cycles, the blind phase of adaptation has ended
-       (``adapt_blind`` low) and the latest lock-monitor window of the stage ended with a mean error
-       below the applied ``cfg_lock_thr``
+       (``adapt_blind`` low), the clock loop's rate estimate is not young (``hold_ready`` high) and
+       the latest lock-monitor window of the stage ended with a mean error below the applied
+       ``cfg_lock_thr``
      - ``cfg_timeout_adapt``
      - ``en_adapt``
    * - detector enable
@@ -1021,7 +1022,10 @@ is already low, because ``en_cal`` is low there for at least one cycle.
 stage is never left during the blind phase of adaptation, whatever ``cfg_adapt_min`` is. In a blind
 window every sample pulls rho by the correlation of neighbouring outputs, and in a window that takes
 part of a single-level run and part of traffic the run pulls rho in one direction in every sample,
-which leaves symbol errors after the run. With the reset settings ``cfg_adapt_min`` alone keeps the stage open past the
+which leaves symbol errors after the run. In the same way the stage is never left while
+``hold_ready`` from the clock loop is low (`Restarts in tracking`_), so a single-level run at the
+start of data valid is held by a rate measured after the last change of the loop's rate. With the
+reset settings ``cfg_adapt_min`` alone keeps the stage open past the
 blind phase, so that the taps and targets adapt before the error level is judged. ``adapt_track`` selects the tracking
 gear of adaptation from the detector stage on, and ``en_skew`` starts skew calibration at phase
 lock.

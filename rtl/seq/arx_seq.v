@@ -12,6 +12,7 @@ module arx_seq #(
     input  wire [   `ARX_TED_W-1:0] ted,
     input  wire                     ted_update,
     input  wire                     adapt_blind,
+    input  wire                     hold_ready,
     input  wire [ `ARX_OUTER_W-1:0] s_outer,
     input  wire [ `ARX_TIMER_W-1:0] cfg_sigdet_min,
     input  wire [ `ARX_TIMER_W-1:0] cfg_cal_min,
@@ -125,7 +126,7 @@ module arx_seq #(
         // The eye is judged by the latest window of the stage. While adaptation is still blind, a
         // single-level run in a mixed window pulls rho, so data valid waits for the end of that
         // phase whatever cfg_adapt_min says.
-        if (!below_lock_reg || adapt_blind) begin
+        if (!below_lock_reg || adapt_blind || !hold_ready) begin
           done = 1'b0;
         end
       end

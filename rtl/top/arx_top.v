@@ -202,6 +202,7 @@ module arx_top #(
   wire seq_en_skew;
   wire seq_adapt_track;
   wire adapt_blind;
+  wire cdr_hold_ready;
   wire [`ARX_ERRSUM_W-1:0] slicer_err_sum;
 
   // signal scale from the table stage
@@ -221,6 +222,7 @@ module arx_top #(
       .ted              (cdr_ted),
       .ted_update       (cdr_ted_update),
       .adapt_blind      (adapt_blind),
+      .hold_ready       (cdr_hold_ready),
       .s_outer          (scale_outer),
       .err_sum          (slicer_err_sum),
       .cfg_sigdet_min   (cfg_sigdet_min),
@@ -542,6 +544,7 @@ module arx_top #(
       .m_ted         (cdr_ted),
       .m_freq        (cdr_freq),
       .m_freq_lock   (cdr_freq_lock),
+      .m_hold_ready  (cdr_hold_ready),
       .m_ted_update  (cdr_ted_update)
   );
 
