@@ -22,6 +22,7 @@ module arx_seq_sva #(
     input logic                    phase_found,
     input logic                    error_low,
     input logic                    adapt_blind,
+    input logic                    hold_ready,
     input logic [`ARX_TIMER_W-1:0] cfg_sigdet_min,
     input logic [`ARX_TIMER_W-1:0] cfg_timeout_cal,
     input logic [`ARX_TIMER_W-1:0] cfg_timeout_facq,
@@ -69,6 +70,7 @@ module arx_seq_sva #(
   logic                    prev_phase_found_reg;
   logic                    prev_error_low_reg;
   logic                    prev_adapt_blind_reg;
+  logic                    prev_hold_ready_reg;
   logic                    prev_en_adapt_reg;
   logic                    prev_restart_reg;
   logic [   6*TIMER_W-1:0] prev_limits_reg;
@@ -134,6 +136,7 @@ module arx_seq_sva #(
     prev_phase_found_reg   <= phase_found;
     prev_error_low_reg     <= error_low;
     prev_adapt_blind_reg   <= adapt_blind;
+    prev_hold_ready_reg    <= hold_ready;
     prev_en_adapt_reg      <= en_adapt;
     prev_restart_reg       <= restart;
     prev_limits_reg        <= limits;
@@ -174,10 +177,11 @@ module arx_seq_sva #(
       en_skew == (state >= `ARX_ST_PLOCK) && adapt_track == (state >= `ARX_ST_DET);
 
   // phase lock is left forward only on a steady detector window, adaptation only on a low error
+  // with the blind phase over and the clock loop's held rate ready
   assign plock_exit_ok = !(prev_state_reg == `ARX_ST_PLOCK && state == `ARX_ST_ADAPT) ||
       prev_phase_found_reg;
   assign adapt_exit_ok = !(prev_state_reg == `ARX_ST_ADAPT && state == `ARX_ST_DET) ||
-      (prev_error_low_reg && !prev_adapt_blind_reg);
+      (prev_error_low_reg && !prev_adapt_blind_reg && prev_hold_ready_reg);
 
   // adaptation starts only where a steady window leaves phase lock
   assign adapt_entry_ok = !en_adapt || prev_en_adapt_reg ||
@@ -435,6 +439,7 @@ bind arx_seq arx_seq_sva #(
     .phase_found      (phase_found),
     .error_low        (below_lock_reg),
     .adapt_blind      (adapt_blind),
+    .hold_ready       (hold_ready),
     .cfg_sigdet_min   (cfg_sigdet_min),
     .cfg_timeout_cal  (cfg_timeout_cal),
     .cfg_timeout_facq (cfg_timeout_facq),

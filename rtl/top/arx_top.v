@@ -202,6 +202,7 @@ module arx_top #(
   wire seq_en_skew;
   wire seq_adapt_track;
   wire adapt_blind;
+  wire cdr_hold_ready;
   wire [`ARX_ERRSUM_W-1:0] slicer_err_sum;
   wire slicer_version;
 
@@ -223,6 +224,7 @@ module arx_top #(
       .ted              (cdr_ted),
       .ted_update       (cdr_ted_update),
       .adapt_blind      (adapt_blind),
+      .hold_ready       (cdr_hold_ready),
       .outer            (table_outer),
       .version_next     (slicer_version),
       .err_sum          (slicer_err_sum),
@@ -544,6 +546,7 @@ module arx_top #(
       .m_ted         (cdr_ted),
       .m_freq        (cdr_freq),
       .m_freq_lock   (cdr_freq_lock),
+      .m_hold_ready  (cdr_hold_ready),
       .m_ted_update  (cdr_ted_update)
   );
 
