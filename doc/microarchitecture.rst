@@ -871,13 +871,15 @@ restart in tracking makes the estimate young:
             last restart, H' is settled and |H' - H| >= 2^(27 - b)
             (8 codes of phase over a block, in 2^-24 code per cycle)
    gap      restart at the second edge after a cycle in which track is high, H is valid and
-            |F - H| >= (LANES / 72) x 2^22 (1/4 code per cycle at 72 lanes)
+            |F - H| >= (LANES / 72) x 2^22 (1/4 code per cycle at 72 lanes), if track is
+            still high in the cycle before that edge
    young    set by either restart, cleared when a settled H' replaces H
    valid    H is valid only while the estimate is not young
 
 The step check acts as H' replaces H, so a failing fit never drives the phase. The gap check is
 registered off the loop, so a held word can still take H in the two cycles before its restart. Both
-restarts clear the estimate as in acquisition. While the estimate is young, held words take F, and
+restarts clear the estimate as in acquisition, its registered gap and fit included, so one gap
+restarts it once. While the estimate is young, held words take F, and
 ``m_hold_ready`` is low. The sequencer does not leave FFE adaptation while ``m_hold_ready`` is low
 (`Sequencer`_), so data valid comes at least 1,024 words after the last restart in tracking. The
 constants are ``ARX_CDR_RATE_STEP_LOG`` (3), ``ARX_CDR_RATE_CHECK_LOG`` (9) and
