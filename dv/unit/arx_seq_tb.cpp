@@ -1,5 +1,7 @@
 #include <algorithm>
 #include <cstdint>
+#include <cstdio>
+#include <cstring>
 #include <memory>
 #include <string>
 
@@ -33,11 +35,14 @@ struct Config {
   int lock_thr = 256;
   int unlock_thr = 320;
   int ted_thr = 43;
-  int outer = 96;
+  int outer[2] = {96, 96};
 };
 
 // a relative setting applies at (R * outer) >> 7
 int64_t effective(int setting, int outer) { return (int64_t(setting) * outer) >> 7; }
+
+int64_t floor_div(int64_t a, int64_t b) { return a / b - (a % b != 0 && (a < 0) != (b < 0)); }
+int64_t ceil_div(int64_t a, int64_t b) { return -floor_div(-a, b); }
 
 struct Inputs {
   bool sig_det = false;
@@ -47,7 +52,79 @@ struct Inputs {
   int ted = 0;
   bool ted_update = true;
   bool adapt_blind = false;
+  int version_next = 0;
 };
+
+// applied thresholds of one word, at the scale of its own bank
+struct Thresholds {
+  int64_t lock = 0;
+  int64_t unlock = 0;
+  int64_t ted = 0;
+  int bank = 0;
+  int scale = 0;
+};
+
+Thresholds thresholds(const Config& cfg, int bank) {
+  const int scale = cfg.outer[bank];
+  return {effective(cfg.lock_thr, scale), effective(cfg.unlock_thr, scale), effective(cfg.ted_thr, scale), bank,
+          scale};
+}
+
+struct Window {
+  uint64_t error = 0;
+  int64_t timing = 0;
+  int64_t lock = 0;
+  int64_t unlock = 0;
+  int64_t ted_limit = 0;
+  bool update = true;
+  int words = 0;
+  int banks = 0;
+  int low_scale = 0;
+  int high_scale = 0;
+  Thresholds last;
+
+  void add(int err_sum, int ted, bool ted_update, const Thresholds& word) {
+    error += uint64_t(err_sum);
+    timing += ted;
+    lock += word.lock;
+    unlock += word.unlock;
+    ted_limit += word.ted;
+    update = update && ted_update;
+    low_scale = words ? std::min(low_scale, word.scale) : word.scale;
+    high_scale = words ? std::max(high_scale, word.scale) : word.scale;
+    banks |= 1 << word.bank;
+    last = word;
+    ++words;
+  }
+};
+
+struct Verdict {
+  bool found = false;
+  bool over = false;
+  bool lost = false;
+  bool inside = false;
+  bool steady = false;
+};
+
+Verdict judge(const Window& window, int lock_win, int64_t lock, int64_t unlock, int64_t ted_limit) {
+  const int64_t error = int64_t(window.error) * 16;
+  const int64_t timing = window.timing * 16;
+  Verdict v;
+  v.found = error < lock * kLanes;
+  v.over = error >= unlock * kLanes;
+  v.lost = v.over && window.update;
+  v.inside = (int64_t(1) << lock_win) - ted_limit * kLanes <= timing && timing < ted_limit * kLanes;
+  v.steady = window.update && v.inside;
+  return v;
+}
+
+// the verdict that the stage acts on
+bool differs(int stage, const Verdict& a, const Verdict& b) {
+  if (stage == kPhaseLock) return a.steady != b.steady;
+  if (stage == kAdapt) return a.found != b.found;
+  if (stage == kValid) return a.lost != b.lost;
+  return false;
+}
 
 // events of one edge, for the coverage counts
 struct Events {
@@ -61,6 +138,13 @@ struct Events {
   bool phase_found = false;
   bool stale_done = false;
   bool blind_held = false;
+  bool judged = false;
+  bool mixed = false;
+  bool rounding = false;
+  bool rounding_inner = false;
+  Window window;
+  Verdict verdict;
+  Verdict newest;
 };
 
 class Sequencer {
@@ -74,12 +158,12 @@ class Sequencer {
 
   void reset() { *this = Sequencer(); }
 
-  // the thresholds of a window result are those registered at the edge before
-  void scale(const Config& cfg) {
-    lock_limit_ = effective(cfg.lock_thr, cfg.outer) * kLanes;
-    unlock_limit_ = effective(cfg.unlock_thr, cfg.outer) * kLanes;
-    ted_limit_ = effective(cfg.ted_thr, cfg.outer) * kLanes;
-  }
+  // thresholds of the word whose version is presented in this cycle, registered at its edge
+  void present(const Inputs& in, const Config& cfg) { word_ = thresholds(cfg, in.version_next); }
+
+  const Window& window() const { return window_; }
+  const Thresholds& word() const { return word_; }
+  int age() const { return age_; }
 
   Events step(const Inputs& in, const Config& cfg) {
     Events events;
@@ -148,42 +232,50 @@ class Sequencer {
 
     // lock monitor, window result two edges after its last cycle
     if (done_) {
-      const uint64_t mean = (done_sum_ << 4) >> cfg.lock_win;
-      result_found_ = int64_t(mean) < lock_limit_;
+      const int w = cfg.lock_win;
+      const Window& window = done_window_;
+      const Verdict verdict = judge(window, w, window.lock, window.unlock, window.ted_limit);
+      // every word at the thresholds of the last word of the window
+      const Verdict newest = judge(window, w, window.last.lock * window.words, window.last.unlock * window.words,
+                                   window.last.ted * window.words);
+      const bool same_stage = done_epoch_ == epoch_;
+      const bool acts = same_stage && !changed;
+      result_found_ = verdict.found;
       // a window with a word that gave the clock loop no update cannot lose the lock
-      result_lost_ = int64_t(mean) >= unlock_limit_ && done_update_;
-      events.held = int64_t(mean) >= unlock_limit_ && !done_update_ && done_epoch_ == epoch_ && state == kValid;
-      events.boundary = int64_t(mean) == lock_limit_ || int64_t(mean) == unlock_limit_;
-      // signed mean of the timing detector, floored like an arithmetic shift
-      const int64_t ted_mean = (done_ted_ * 16) >> cfg.lock_win;
-      const int64_t ted_limit = ted_limit_;
-      const bool inside = ted_mean < ted_limit && ted_mean > -ted_limit;
-      result_steady_ = done_update_ && inside;
-      events.spoiled = !done_update_ && inside && done_epoch_ == epoch_;
-      events.boundary = events.boundary || ted_mean == ted_limit || ted_mean == -ted_limit;
+      result_lost_ = verdict.lost;
+      result_steady_ = verdict.steady;
+      events.held = verdict.over && !window.update && same_stage && state == kValid;
+      events.spoiled = !window.update && verdict.inside && same_stage;
+
+      const int64_t error = int64_t(window.error) * 16;
+      const int64_t timing = window.timing * 16;
+      const int64_t ted_bound = window.ted_limit * kLanes;
+      const int64_t low = (int64_t(1) << w) - ted_bound;
+      events.boundary = error == window.lock * kLanes || error == window.unlock * kLanes || timing == ted_bound ||
+                        timing == low;
+      // detector sums that only the 2^w term of the lower bound keeps from a steady window
+      events.rounding = acts && state == kPhaseLock && window.update && timing >= -ted_bound && timing < low;
+      events.rounding_inner = events.rounding && timing > -ted_bound;
+      events.mixed = acts && window.banks == 3 && window.low_scale != window.high_scale &&
+                     differs(state, verdict, newest);
+      events.judged = true;
+      events.window = window;
+      events.verdict = verdict;
+      events.newest = newest;
       result_epoch_ = done_epoch_;
       result_seen_ = true;
     }
     result_valid_ = done_;
-    const uint64_t sum = window_sum_ + uint64_t(in.err_sum);
-    const int64_t ted_sum = window_ted_ + in.ted;
-    const bool all_update = window_update_ && in.ted_update;
-    done_ = window_count_ + 1 == (1 << cfg.lock_win);
+    window_.add(in.err_sum, in.ted, in.ted_update, word_);
+    done_ = window_.words % (1 << cfg.lock_win) == 0;
     if (done_) {
-      done_sum_ = sum;
-      done_ted_ = ted_sum;
-      done_update_ = all_update;
+      done_window_ = window_;
       done_epoch_ = epoch_;
-      clear_window();
-    } else {
-      window_sum_ = sum;
-      window_ted_ = ted_sum;
-      window_update_ = all_update;
-      ++window_count_;
+      window_ = Window();
     }
     if (changed) {
       ++epoch_;
-      clear_window();
+      window_ = Window();
     }
 
     run_ = in.sig_det ? std::min(run_ + 1, kTimerMax) : 0;
@@ -200,24 +292,13 @@ class Sequencer {
   }
 
  private:
-  void clear_window() {
-    window_sum_ = 0;
-    window_ted_ = 0;
-    window_update_ = true;
-    window_count_ = 0;
-  }
-
   int run_ = 0;
   int age_ = 1;
   long epoch_ = 0;
-  uint64_t window_sum_ = 0;
-  int64_t window_ted_ = 0;
-  bool window_update_ = true;
-  int window_count_ = 0;
+  Window window_;
+  Thresholds word_;
   bool done_ = false;
-  uint64_t done_sum_ = 0;
-  int64_t done_ted_ = 0;
-  bool done_update_ = false;
+  Window done_window_;
   long done_epoch_ = 0;
   bool result_valid_ = false;
   bool result_seen_ = false;
@@ -225,12 +306,22 @@ class Sequencer {
   bool result_lost_ = false;
   bool result_steady_ = false;
   long result_epoch_ = 0;
-  int64_t lock_limit_ = 0;
-  int64_t unlock_limit_ = 0;
-  int64_t ted_limit_ = 0;
 };
 
 int pick_time(bench::Random& random) { return random.chance(0.1) ? random.range(0, 1) : random.range(2, 30); }
+
+// thresholds whose level falls on a whole err_sum, so that a window mean can sit exactly on them
+void draw_thresholds(bench::Random& random, Config& c) {
+  c.lock_thr = random.chance(0.7) ? 16 * random.range(3, 18) : random.range(40, 300);
+  c.unlock_thr = random.chance(0.7) ? c.lock_thr + 16 * random.range(0, 4) : random.range(40, 400);
+  c.ted_thr = random.chance(0.7) ? 16 * random.range(1, 8) : random.range(0, 200);
+}
+
+int draw_scale(bench::Random& random) {
+  // at a scale of 128 the thresholds apply as written, and a multiple of 16 keeps a threshold of
+  // 16 n on a whole err_sum
+  return random.chance(0.5) ? 128 : random.chance(0.5) ? 96 : 16 * random.range(1, 31);
+}
 
 Config draw_config(bench::Random& random, int sigdet_min) {
   Config c;
@@ -244,15 +335,14 @@ Config draw_config(bench::Random& random, int sigdet_min) {
   c.timeout_plock = random.chance(0.1) ? random.range(0, (1 << c.lock_win) + 3) : random.range((1 << c.lock_win) + 3, 80);
   c.timeout_adapt = random.chance(0.15) ? random.range(0, c.adapt_min + 1) : random.range(c.adapt_min, 60);
   c.timeout_det = random.chance(0.15) ? random.range(0, c.det_min + 1) : random.range(c.det_min, 60);
-  // thresholds whose level falls on a whole err_sum, so that a window mean can sit exactly on them
-  c.lock_thr = random.chance(0.7) ? 16 * random.range(3, 18) : random.range(40, 300);
-  c.unlock_thr = random.chance(0.7) ? c.lock_thr + 16 * random.range(0, 4) : random.range(40, 400);
-  c.ted_thr = random.chance(0.7) ? 16 * random.range(1, 8) : random.range(0, 200);
-  // at a scale of 128 the thresholds apply as written, and a multiple of 16 keeps a threshold of
-  // 16 n on a whole err_sum
-  c.outer = random.chance(0.5) ? 128 : random.chance(0.5) ? 96 : 16 * random.range(1, 31);
+  draw_thresholds(random, c);
+  c.outer[0] = draw_scale(random);
+  c.outer[1] = random.chance(0.5) ? c.outer[0] : draw_scale(random);
   return c;
 }
+
+// scale of a bank loaded with every target multiplied by factor / 256, as a gain write makes
+int scaled(int outer, int factor) { return std::min(511, std::max(16, (outer * factor + 128) >> 8)); }
 
 void drive(Varx_seq* dut, const Inputs& in, const Config& cfg, bool rst) {
   dut->rst_n = !rst;
@@ -263,6 +353,8 @@ void drive(Varx_seq* dut, const Inputs& in, const Config& cfg, bool rst) {
   dut->ted = uint32_t(in.ted) & 0x3ffff;
   dut->ted_update = in.ted_update;
   dut->adapt_blind = in.adapt_blind;
+  dut->outer = uint32_t(cfg.outer[0]) | uint32_t(cfg.outer[1]) << 9;
+  dut->version_next = in.version_next;
   dut->cfg_sigdet_min = uint16_t(cfg.sigdet_min);
   dut->cfg_cal_min = uint16_t(cfg.cal_min);
   dut->cfg_adapt_min = uint16_t(cfg.adapt_min);
@@ -276,7 +368,6 @@ void drive(Varx_seq* dut, const Inputs& in, const Config& cfg, bool rst) {
   dut->cfg_lock_thr = uint16_t(cfg.lock_thr);
   dut->cfg_unlock_thr = uint16_t(cfg.unlock_thr);
   dut->cfg_ted_thr = uint16_t(cfg.ted_thr);
-  dut->s_outer = uint16_t(cfg.outer);
 }
 
 }  // namespace
@@ -308,7 +399,8 @@ void restart_case(Varx_seq* dut, const bench::Report& report) {
     dut->cfg_lock_thr = 256;
     dut->cfg_unlock_thr = 320;
     dut->cfg_ted_thr = 43;
-    dut->s_outer = 96;
+    dut->outer = 96 | 96 << 9;
+    dut->version_next = t % 2;
     dut->clk = 1;
     dut->eval();
     if (restart_before && dut->m_state != kCal)
@@ -332,7 +424,8 @@ void blind_case(Varx_seq* dut, const bench::Report& report) {
   cfg.det_min = 3;
   cfg.timeout_adapt = 30;
   cfg.lock_win = 1;
-  cfg.outer = 128;
+  cfg.outer[0] = 128;
+  cfg.outer[1] = 128;
   Inputs in;
   in.sig_det = true;
   in.cal_done = true;
@@ -359,7 +452,7 @@ void blind_case(Varx_seq* dut, const bench::Report& report) {
       } else {
         held += model.step(in, cfg).blind_held;
       }
-      model.scale(cfg);
+      model.present(in, cfg);
       if (model.state != dut->m_state) report.fail(t, "m_state in the blind case", -1, model.state, dut->m_state);
       if (model.restart != dut->restart) report.fail(t, "restart in the blind case", -1, model.restart, dut->restart);
       if (before == kAdapt && model.state != kAdapt) {
@@ -390,9 +483,13 @@ int main(int argc, char** argv) {
   const bench::Report report{"arx_seq", kLanes, options.seed};
   auto dut = std::make_unique<Varx_seq>(context.get());
   bench::Random random(options.seed);
-  // adapt_blind draws from a generator of its own, to leave the draws of the other inputs in order
+  // adapt_blind and the table banks draw from generators of their own, to leave the draws of the
+  // other inputs in order
   bench::Random blind_random(options.seed + 7919);
+  bench::Random bank_random(options.seed + 104729);
   const int cycles = options.cycles;
+  bool trace = false;
+  for (int i = 1; i < argc; ++i) trace = trace || !std::strcmp(argv[i], "--trace");
 
   Sequencer model;
   Config cfg = draw_config(random, random.range(1, 20));
@@ -402,6 +499,8 @@ int main(int argc, char** argv) {
   int valid_signal_losses = 0, boundaries = 0, configs = 1;
   int phase_locks = 0, spoiled = 0, held = 0, fine_exits = 0, fine_valid = 0, scale_changes = 0;
   int stale_done = 0, adapt_exits = 0, blind_held = 0, blind_releases = 0, blind_timeouts = 0;
+  int versions = 0, gain_writes[2] = {}, threshold_commits = 0, mixed = 0, mixed_gain = 0;
+  int rounding = 0, rounding_inner = 0, window_commits = 0, odd_windows = 0;
   bool held_before = false;
 
   // stimulus phases
@@ -409,7 +508,7 @@ int main(int argc, char** argv) {
   double p_sig_drop = 0.0, p_cal = 1.0, p_freq = 0.5;
   enum Goal { kGoalValid, kGoalTimeout, kGoalRandom, kGoalFine };
   int err_mode = 0, boundary_offset = 0, valid_dwell = 0, valid_cycles = 0, valid_exit = 0;
-  int valid_held = 0;
+  int valid_held = 0, valid_phases = 0;
   int ted_mode = 0, ted_sign = 1, withhold_variant = 0;
   bool adapt_on_time = false;
   double p_ted_update = 1.0, p_ted_other = 1.0;
@@ -420,6 +519,13 @@ int main(int argc, char** argv) {
   int blind_mode = kBlindLow, blind_length = 0, blind_stage = kSigDet, blind_age = 0, adapt_visits = 0;
   bool blind_outside = false;
   double p_blind_toggle = 0.1;
+
+  // table banks and lock thresholds in traffic
+  enum Aim { kAimNone, kAimGap, kAimSteady, kAimTop, kAimError };
+  int version = 0, toggle_in = -1, gain_in = 0, aim = kAimNone, window_aim = kAimNone, aim_below = 0;
+  double p_commit = 0.0, p_threshold = 0.0, p_aim = 0.0;
+  int gain_stage = kSigDet;
+  bool gain_phase = false, gain_down = false, gap_first = false, wide_window = false, aim_unlock = false;
 
   dut->clk = 0;
   dut->eval();
@@ -463,6 +569,11 @@ int main(int argc, char** argv) {
           {kGoalRandom, 0},        {kGoalTimeout, kPhaseLock}};
       goal = plan[phase % 14][0];
       target = plan[phase % 14][1];
+      // the first phase-lock timeout of every turn aims each window into the rounding gap of the lower
+      // detector bound
+      if (phase % 14 == 7) withhold_variant = 3;
+      // the gain writes need windows of four cycles or more, so the link takes longer to come up
+      if (goal == kGoalValid) phase_left += 60;
       const int blind = blind_random.range(0, 9);
       blind_mode = blind < 3 ? kBlindLow : blind < 8 || goal != kGoalRandom ? kBlindFalls : kBlindToggles;
       blind_outside = blind_random.chance(0.5);
@@ -471,11 +582,40 @@ int main(int argc, char** argv) {
       ++phase;
       valid_dwell = random.range(0, 20);
       valid_exit = random.range(0, 3);
+      // the first two phases that bring the link up leave data valid by a lock loss
+      if (goal == kGoalValid && valid_phases++ < 2 && valid_exit == 2) valid_exit = 3;
       // the exits without a signal loss are held for 5 to 45 cycles
       valid_held = valid_exit == 2 ? 0 : 5 + 2 * valid_dwell;
       // a short signal loss opens every phase, so that new settings are taken in signal detect
       sig_low_left = random.range(2, 4);
       if (goal != kGoalRandom) p_sig_drop = 0.0;
+
+      // commits of new targets, gain writes of 0.25 or 4 mid-window, and threshold commits
+      static const double commit_rates[4] = {0.0, 0.01, 0.05, 0.3};
+      p_commit = goal == kGoalRandom ? commit_rates[bank_random.range(0, 3)] : goal == kGoalTimeout ? 0.02 : 0.0;
+      gain_phase = goal == kGoalValid || (goal == kGoalRandom && bank_random.chance(0.3));
+      gain_in = 1 << cfg.lock_win;
+      p_threshold = goal == kGoalFine ? 0.0 : bank_random.chance(0.5) ? 0.03 : 0.01;
+      // window sums aimed at a compare bound in the last word of a window
+      aim = kAimNone;
+      p_aim = 0.0;
+      gap_first = false;
+      if (goal == kGoalRandom) {
+        aim = bank_random.range(kAimGap, kAimError);
+        p_aim = 0.5;
+      } else if (goal == kGoalValid) {
+        aim = kAimSteady;
+        p_aim = 0.5;
+        gap_first = bank_random.chance(0.75);
+      } else if (goal == kGoalTimeout && target == kPhaseLock && withhold_variant == 3) {
+        aim = kAimGap;
+        p_aim = 1.0;
+      }
+      // windows of 32 cycles put multiples of 16 inside the gap
+      wide_window = aim == kAimGap && goal == kGoalTimeout;
+      if (trace)
+        std::printf("phase cycle=%d goal=%d target=%d variant=%d gain_writes=%d commit=%g threshold=%g aim=%d\n", t,
+                    goal, target, withhold_variant, gain_phase, p_commit, p_threshold, aim);
     }
 
     // blind length of each adaptation stage, shorter than the timeout except in some random phases.
@@ -508,9 +648,11 @@ int main(int argc, char** argv) {
       const bool withhold = goal == kGoalTimeout && model.state == target;
       p_cal = 1.0;
       p_freq = 1.0;
-      err_mode = goal == kGoalFine ? 5 : 0;
+      // words near their own limits, so that a window across a gain write is judged by the scale of
+      // each word
+      err_mode = goal == kGoalFine ? 5 : gain_phase ? 6 : 0;
       // the detector update matters in phase lock only, so the other stages spoil windows freely
-      ted_mode = 0;
+      ted_mode = gain_phase ? 4 : 0;
       p_ted_update = model.state == kPhaseLock ? 1.0 : p_ted_other;
       if (withhold && target == kCal) p_cal = 0.0;
       if (withhold && target == kFreqAcq) p_freq = 0.0;
@@ -560,7 +702,8 @@ int main(int argc, char** argv) {
       cfg.timeout_facq = random.range(5, 40);
       cfg.timeout_plock = random.range(10, 40);
       cfg.ted_thr = 16 * random.range(1, 8);
-      cfg.outer = 128;
+      cfg.outer[0] = 128;
+      cfg.outer[1] = 128;
       cfg.adapt_min = random.range(2, 10);
       cfg.timeout_adapt = cfg.adapt_min + random.range(10, 20);
       cfg.det_min = random.range(2, 10);
@@ -580,12 +723,26 @@ int main(int argc, char** argv) {
         cfg.timeout_adapt = adapt_fails ? random.range(0, cfg.adapt_min - 1) : cfg.adapt_min + random.range(0, 20);
         ++configs;
       }
-      if (effective(cfg.ted_thr, cfg.outer) == 0) {
+      // the first window of adaptation acts in its cycle 2^w + 2
+      const int adapt_least = std::max(cfg.adapt_min, (1 << cfg.lock_win) + 2);
+      if (!adapt_fails && cfg.timeout_adapt < adapt_least) {
+        cfg.timeout_adapt = adapt_least + random.range(0, 20);
+        ++configs;
+      }
+      // a ted threshold of 16 keeps P at 2 or more at the smallest scale
+      if (cfg.ted_thr < 16) {
         cfg.ted_thr = 16;
         ++configs;
       }
-      if (cfg.timeout_plock < (1 << cfg.lock_win) + 3) {
-        cfg.timeout_plock = (1 << cfg.lock_win) + random.range(3, 40);
+      // a gain write needs windows of four cycles or more to fall inside one
+      const bool other_width = wide_window ? cfg.lock_win != 5 : cfg.lock_win == 5 || (gain_phase && cfg.lock_win < 2);
+      if (model.state == kSigDet && other_width) {
+        cfg.lock_win = wide_window ? 5 : random.range(gain_phase ? 2 : 0, 4);
+        ++configs;
+      }
+      const int plock_least = (gap_first ? 2 : 1) * (1 << cfg.lock_win) + 3;
+      if (cfg.timeout_plock < plock_least) {
+        cfg.timeout_plock = plock_least + random.range(0, 37);
         ++configs;
       }
       // a timeout past calibration with a calibration minimum of 0 or 1 returns to calibration with
@@ -605,11 +762,64 @@ int main(int argc, char** argv) {
         ++configs;
       }
     }
-    // small moves of the signal scale at any time, as a commit of new targets would make
+    // small moves of either bank's scale at any time
     if (!rst && goal == kGoalRandom && random.chance(0.08)) {
-      cfg.outer = std::min(511, std::max(16, cfg.outer + (random.chance(0.5) ? 1 : -1) * random.range(1, 3)));
+      int& scale = cfg.outer[random.range(0, 1)];
+      scale = std::min(511, std::max(16, scale + (random.chance(0.5) ? 1 : -1) * random.range(1, 3)));
       ++scale_changes;
     }
+
+    // A commit loads the bank that is not named and the version follows 0 to 3 cycles later. The first
+    // gain write of a monitored stage falls in the first half of its first window and quarters the
+    // scale where it can, which the thresholds of the newest bank alone would misjudge.
+    const bool monitored = model.state == kPhaseLock || model.state == kAdapt || model.state == kValid;
+    if (model.state != gain_stage) {
+      gain_stage = model.state;
+      if (gain_phase && monitored) {
+        gain_in = bank_random.range(std::max(1, (1 << cfg.lock_win) / 4), std::max(1, (1 << cfg.lock_win) / 2));
+        gain_down = true;
+      }
+    }
+    if (!rst && toggle_in < 0 && gain_phase && (monitored || goal == kGoalRandom) && --gain_in <= 0) {
+      const int now = cfg.outer[version];
+      const bool up = now * 4 <= 511 && (now < 64 || (!gain_down && bank_random.chance(0.5)));
+      cfg.outer[1 - version] = scaled(now, up ? 1024 : 64);
+      toggle_in = bank_random.range(0, gain_down ? 1 : 3);
+      gain_in = bank_random.range(std::max(2, (1 << cfg.lock_win) / 2), 2 << cfg.lock_win);
+      gain_down = false;
+      ++gain_writes[up];
+    } else if (!rst && toggle_in < 0 && bank_random.chance(p_commit)) {
+      const int now = cfg.outer[version];
+      const int kind = bank_random.range(0, 9);
+      const int step = (bank_random.chance(0.5) ? 1 : -1) * bank_random.range(1, 3);
+      cfg.outer[1 - version] = kind < 3   ? now
+                               : kind < 7 ? std::min(511, std::max(16, now + step))
+                               : kind < 8 ? bank_random.range(16, 511)
+                                          : scaled(now, bank_random.chance(0.5) ? 64 : 1024);
+      scale_changes += cfg.outer[1 - version] != now;
+      toggle_in = bank_random.range(0, 3);
+    }
+    if (toggle_in == 0) {
+      version ^= 1;
+      ++versions;
+    }
+    if (toggle_in >= 0) --toggle_in;
+    in.version_next = version;
+
+    if (!rst && p_threshold > 0.0 && bank_random.chance(p_threshold)) {
+      draw_thresholds(bank_random, cfg);
+      if (goal != kGoalRandom) {
+        cfg.ted_thr = std::max(cfg.ted_thr, 16);
+        cfg.unlock_thr = std::max(cfg.unlock_thr, cfg.lock_thr);
+      }
+      ++threshold_commits;
+    }
+    // a new window length ends the open window at the first multiple of the new length
+    if (!rst && goal == kGoalRandom && bank_random.chance(0.04)) {
+      cfg.lock_win = bank_random.range(0, 4);
+      ++window_commits;
+    }
+
     in.cal_done = random.chance(p_cal);
     in.freq_lock = random.chance(p_freq);
 
@@ -622,43 +832,82 @@ int main(int argc, char** argv) {
       in.adapt_blind = !in.adapt_blind;
     if (blind_stuck) in.adapt_blind = true;
 
-    // err_sum per lane below the lock threshold, above the unlock threshold, on either, or anywhere
-    // the levels are rounded up, so a window on them never finds the lock and always loses it
-    const int lock_thr = int(effective(cfg.lock_thr, cfg.outer));
-    const int unlock_thr = int(effective(cfg.unlock_thr, cfg.outer));
-    const int lock_level = (lock_thr * kLanes + 15) / 16;
-    const int unlock_level = (unlock_thr * kLanes + 15) / 16;
-    int err = 0;
+    // err_sum per lane below the lock threshold, above the unlock threshold, on either, or anywhere,
+    // at the thresholds of the word on the inputs now. The levels are rounded up, so a window on
+    // them never finds the lock and always loses it.
+    const Thresholds& word = model.word();
+    const int64_t lock_level = (word.lock * kLanes + 15) / 16;
+    const int64_t unlock_level = (word.unlock * kLanes + 15) / 16;
+    int64_t err = 0;
     switch (err_mode) {
-      case 0: err = random.range(0, std::max(0, lock_level * 3 / 4)); break;
-      case 1: err = random.range(unlock_level + unlock_level / 4, unlock_level * 2 + 10); break;
-      case 2: {
-        err = (boundary_unlock ? unlock_level : lock_level) + boundary_offset;
-        break;
-      }
-      case 3: err = random.range(0, lock_level * 2 + 20); break;
+      case 0: err = random.range(0, int(std::min<int64_t>(65535, lock_level * 3 / 4))); break;
+      case 1: err = random.range(int(std::min<int64_t>(65535, unlock_level + unlock_level / 4)),
+                                 int(std::min<int64_t>(65535, unlock_level * 2 + 10))); break;
+      case 2: err = (boundary_unlock ? unlock_level : lock_level) + boundary_offset; break;
+      case 3: err = random.range(0, int(std::min<int64_t>(65535, lock_level * 2 + 20))); break;
       case 5: {
         // the largest sum whose one-cycle mean lies below the threshold of the stage
-        const int thr = model.state == kValid ? unlock_thr : lock_thr;
+        const int64_t thr = model.state == kValid ? word.unlock : word.lock;
         err = (thr * kLanes - 1) / 16;
+        break;
+      }
+      case 6: {
+        const int64_t top = std::min<int64_t>(65535, lock_level - 1);
+        err = top <= 0 ? 0 : random.range(int(top * 3 / 5), int(top));
         break;
       }
       default: err = random.chance(0.05) ? 65535 : random.range(0, 65535); break;
     }
-    in.err_sum = std::min(65535, std::max(0, err));
+    in.err_sum = int(std::min<int64_t>(65535, std::max<int64_t>(0, err)));
 
-    // timing detector sum per word: well inside the phase-lock limit, outside it, on it, or anywhere
-    const int ted_level = (int(effective(cfg.ted_thr, cfg.outer)) * kLanes + 15) / 16;
+    // timing detector sum per word: well inside the phase-lock limit, outside it, on it, anywhere, or
+    // of one sign close inside it
     const int ted_max = 131071;
+    const int ted_level = int(std::min<int64_t>(ted_max, (word.ted * kLanes + 15) / 16));
     int ted = 0;
     switch (ted_mode) {
       case 0: ted = random.range(-ted_level / 2, ted_level / 2); break;
       case 1: ted = ted_sign * random.range(ted_level + 1, ted_level * 3 + 10); break;
       case 2: ted = ted_sign * ted_level; break;
+      case 4: ted = ted_level <= 1 ? 0 : ted_sign * random.range((ted_level - 1) * 3 / 5, ted_level - 1); break;
       default: ted = random.chance(0.05) ? (random.chance(0.5) ? ted_max : -ted_max - 1) : random.range(-ted_max, ted_max); break;
     }
     in.ted = std::min(ted_max, std::max(-ted_max - 1, ted));
     in.ted_update = random.chance(p_ted_update);
+
+    // An aimed window leans every word toward a compare bound, and its last word puts the window sum
+    // on the bound or next to it. Large thresholds need the lean, because one word cannot reach the
+    // bound of a whole window.
+    const Window& open = model.window();
+    if (open.words == 0) {
+      int kind = goal == kGoalRandom || model.state == kPhaseLock ? aim : kAimNone;
+      if (goal == kGoalValid && kind != kAimNone) kind = gap_first && model.age() == 1 ? kAimGap : kAimSteady;
+      window_aim = kind != kAimNone && ((kind == kAimGap && goal != kGoalRandom) || bank_random.chance(p_aim))
+                       ? kind
+                       : kAimNone;
+      aim_unlock = bank_random.chance(0.5);
+      aim_below = bank_random.range(0, 1);
+    }
+    const bool last_word = (open.words + 1) % (1 << cfg.lock_win) == 0;
+    if (!rst && window_aim == kAimError) {
+      const int64_t edge = (aim_unlock ? open.unlock + word.unlock : open.lock + word.lock) * kLanes;
+      const int64_t sum = last_word ? ceil_div(edge, 16) - aim_below - int64_t(open.error)
+                                    : (aim_unlock ? word.unlock : word.lock) * kLanes / 16;
+      if (sum >= 0 && sum <= 65535) in.err_sum = int(sum);
+    } else if (!rst && window_aim != kAimNone) {
+      const int64_t bound = (open.ted_limit + word.ted) * kLanes;
+      const int64_t low = (int64_t(1) << cfg.lock_win) - bound;
+      // the gap holds the sums 16 T from -bound up to low, which only the 2^w term keeps from steady
+      const int64_t total = window_aim == kAimGap      ? floor_div(low - 1, 16)
+                            : window_aim == kAimSteady ? ceil_div(low, 16)
+                                                       : ceil_div(bound, 16) - aim_below;
+      const int64_t lean = word.ted * kLanes / 16;
+      const int64_t sum = last_word ? total - open.timing : window_aim == kAimTop ? lean : -lean;
+      if (sum >= -ted_max - 1 && sum <= ted_max) {
+        in.ted = int(sum);
+        in.ted_update = true;
+      }
+    }
 
     drive(dut.get(), in, cfg, rst);
     dut->clk = 1;
@@ -688,8 +937,24 @@ int main(int argc, char** argv) {
       held_before = events.blind_held;
       fine_exits += goal == kGoalFine && before == kAdapt && model.state == kDetect;
       fine_valid += goal == kGoalFine && before == kValid && model.state == kValid && err_mode == 5;
+      mixed += events.mixed;
+      mixed_gain += events.mixed && events.window.high_scale >= 3 * events.window.low_scale;
+      rounding += events.rounding;
+      rounding_inner += events.rounding_inner;
+      odd_windows += events.judged && events.window.words != 1 << cfg.lock_win;
+      if (trace && events.entered) std::printf("stage cycle=%d from=%d to=%d\n", t, before, model.state);
+      if (trace && events.judged) {
+        const Window& w = events.window;
+        std::printf(
+            "window cycle=%d stage=%d words=%d S=%llu T=%lld Lw=%lld Uw=%lld Pw=%lld update=%d banks=%d scales=%d..%d "
+            "found=%d lost=%d steady=%d newest=%d/%d/%d\n",
+            t, before, w.words, (unsigned long long)w.error, (long long)w.timing, (long long)w.lock,
+            (long long)w.unlock, (long long)w.ted_limit, w.update, w.banks, w.low_scale, w.high_scale,
+            events.verdict.found, events.verdict.lost, events.verdict.steady, events.newest.found,
+            events.newest.lost, events.newest.steady);
+      }
     }
-    model.scale(cfg);
+    model.present(in, cfg);
 
     const int s = model.state;
     auto check = [&](const char* name, long expected, long seen) {
@@ -724,6 +989,16 @@ int main(int argc, char** argv) {
   report.require(held >= 1, "a window over the lock-loss threshold in data valid kept by a word without update");
   report.require(fine_exits >= 1 && fine_valid >= 20, "window means just below a threshold, in adaptation and data valid");
   report.require(scale_changes >= 10, "ten changes of the signal scale in traffic");
+  report.require(versions >= 20 && gain_writes[0] >= 2 && gain_writes[1] >= 2 && threshold_commits >= 5,
+                 "20 version changes, gain writes of 0.25 and 4, and five threshold commits in traffic");
+  report.require(window_commits >= 3 && odd_windows >= 1,
+                 "three window lengths committed in traffic, one window ended at a multiple of a new length");
+  report.require(mixed >= 3 && mixed_gain >= 1,
+                 "three windows of both banks that the thresholds of the last word alone would judge otherwise, one "
+                 "across a gain write");
+  report.require(rounding >= 3 && rounding_inner >= 1,
+                 "three phase-lock windows that the 2^w term of the lower detector bound keeps from steady, one above "
+                 "-Pw x LANES");
   report.require(stale_done >= 1, "cal_done high in the cycle of a restart, with the minimum time met");
   report.require(adapt_exits >= 5, "five adaptation exits");
   report.require(blind_held >= 20 && blind_releases >= 3,
@@ -731,10 +1006,13 @@ int main(int argc, char** argv) {
   std::printf(
       "PASS arx_seq lanes=%d seed=%u cycles=%d valid_entries=%d timeouts=%d/%d/%d/%d/%d lock_losses=%d "
       "signal_losses=%d boundaries=%d phase_locks=%d spoiled=%d held=%d fine=%d/%d configs=%d scale_changes=%d "
-      "resets=%d stale_done=%d adapt_exits=%d blind=%d/%d/%d\n",
+      "resets=%d stale_done=%d adapt_exits=%d blind=%d/%d/%d versions=%d gain_writes=%d/%d threshold_commits=%d "
+      "mixed=%d/%d rounding=%d/%d window_commits=%d/%d\n",
       kLanes, options.seed, cycles, entries[kValid], timeouts[kCal], timeouts[kFreqAcq], timeouts[kPhaseLock],
       timeouts[kAdapt], timeouts[kDetect], lock_losses, signal_losses, boundaries, phase_locks, spoiled, held, fine_exits,
-      fine_valid, configs, scale_changes, resets, stale_done, adapt_exits, blind_held, blind_releases, blind_timeouts);
+      fine_valid, configs, scale_changes, resets, stale_done, adapt_exits, blind_held, blind_releases, blind_timeouts,
+      versions, gain_writes[0], gain_writes[1], threshold_commits, mixed, mixed_gain, rounding, rounding_inner,
+      window_commits, odd_windows);
   dut->final();
   return 0;
 }
