@@ -52,6 +52,7 @@ struct Inputs {
   int ted = 0;
   bool ted_update = true;
   bool adapt_blind = false;
+  bool hold_ready = true;
   int version_next = 0;
 };
 
@@ -138,6 +139,7 @@ struct Events {
   bool phase_found = false;
   bool stale_done = false;
   bool blind_held = false;
+  bool ready_held = false;
   bool judged = false;
   bool mixed = false;
   bool rounding = false;
@@ -207,8 +209,9 @@ class Sequencer {
           }
           break;
         case kAdapt:
-          events.blind_held = age_ >= cfg.adapt_min && below && in.adapt_blind;
-          if (age_ >= cfg.adapt_min && below && !in.adapt_blind)
+          events.blind_held = age_ >= cfg.adapt_min && below && in.adapt_blind && in.hold_ready;
+          events.ready_held = age_ >= cfg.adapt_min && below && !in.adapt_blind && !in.hold_ready;
+          if (age_ >= cfg.adapt_min && below && !in.adapt_blind && in.hold_ready)
             next = kDetect;
           else
             timeout = age_ >= cfg.timeout_adapt;
@@ -353,6 +356,7 @@ void drive(Varx_seq* dut, const Inputs& in, const Config& cfg, bool rst) {
   dut->ted = uint32_t(in.ted) & 0x3ffff;
   dut->ted_update = in.ted_update;
   dut->adapt_blind = in.adapt_blind;
+  dut->hold_ready = in.hold_ready;
   dut->outer = uint32_t(cfg.outer[0]) | uint32_t(cfg.outer[1]) << 9;
   dut->version_next = in.version_next;
   dut->cfg_sigdet_min = uint16_t(cfg.sigdet_min);
@@ -386,6 +390,7 @@ void restart_case(Varx_seq* dut, const bench::Report& report) {
     dut->ted = 0x1ffff;
     dut->ted_update = 1;
     dut->adapt_blind = 0;
+    dut->hold_ready = 1;
     dut->cfg_sigdet_min = 8;
     dut->cfg_cal_min = 0;
     dut->cfg_adapt_min = 8;
@@ -413,9 +418,9 @@ void restart_case(Varx_seq* dut, const bench::Report& report) {
   report.require(restarts >= 3, "three phase-lock timeouts with cal_done high");
 }
 
-// Adaptation with its minimum time and a lock-found window met while adapt_blind is still high. The
-// stage must stay until the flag falls and leave at that edge, or time out when the flag outlasts the
-// adaptation timeout.
+// Adaptation with its minimum time and a lock-found window met while adapt_blind is still high, or
+// while hold_ready is still low. The stage must stay until the flag changes and leave at that edge, or
+// time out when the flag outlasts the adaptation timeout.
 void blind_case(Varx_seq* dut, const bench::Report& report) {
   Config cfg;
   cfg.sigdet_min = 2;
@@ -434,46 +439,54 @@ void blind_case(Varx_seq* dut, const bench::Report& report) {
   // the first window of the stage ends in its second cycle and acts from its fourth
   const int first_result = (1 << cfg.lock_win) + 2;
   static const int lengths[] = {0, 4, 5, 6, 12, 29, 30, 40};
-  int held = 0, exits = 0;
-  for (const int length : lengths) {
-    Sequencer model;
-    int age = 0, left_at = 0, left_to = -1, left_cycle = 0;
-    for (int t = 0; t < 100 && left_to < 0; ++t) {
-      const bool rst = t < 4;
-      age = model.state == kAdapt ? age + 1 : 0;
-      in.adapt_blind = model.state != kAdapt || age <= length;
-      drive(dut, in, cfg, rst);
-      dut->clk = 1;
-      dut->eval();
+  int held[2] = {}, exits[2] = {};
+  for (int flag_index = 0; flag_index < 2; ++flag_index) {
+    for (const int length : lengths) {
+      const bool by_ready = flag_index == 1;
+      Sequencer model;
+      int age = 0, left_at = 0, left_to = -1, left_cycle = 0;
+      for (int t = 0; t < 100 && left_to < 0; ++t) {
+        const bool rst = t < 4;
+        age = model.state == kAdapt ? age + 1 : 0;
+        const bool flag = model.state != kAdapt || age <= length;
+        in.adapt_blind = !by_ready && flag;
+        in.hold_ready = !(by_ready && flag);
+        drive(dut, in, cfg, rst);
+        dut->clk = 1;
+        dut->eval();
 
-      const int before = model.state;
-      if (rst) {
-        model.reset();
-      } else {
-        held += model.step(in, cfg).blind_held;
+        const int before = model.state;
+        if (rst) {
+          model.reset();
+        } else {
+          const Events events = model.step(in, cfg);
+          held[flag_index] += by_ready ? events.ready_held : events.blind_held;
+        }
+        model.present(in, cfg);
+        if (model.state != dut->m_state) report.fail(t, "m_state in the blind case", -1, model.state, dut->m_state);
+        if (model.restart != dut->restart) report.fail(t, "restart in the blind case", -1, model.restart, dut->restart);
+        if (before == kAdapt && model.state != kAdapt) {
+          left_at = age;
+          left_to = model.state;
+          left_cycle = t;
+        }
+        dut->clk = 0;
+        dut->eval();
       }
-      model.present(in, cfg);
-      if (model.state != dut->m_state) report.fail(t, "m_state in the blind case", -1, model.state, dut->m_state);
-      if (model.restart != dut->restart) report.fail(t, "restart in the blind case", -1, model.restart, dut->restart);
-      if (before == kAdapt && model.state != kAdapt) {
-        left_at = age;
-        left_to = model.state;
-        left_cycle = t;
-      }
-      dut->clk = 0;
-      dut->eval();
+
+      // exit or timeout cycle of the stage from the stage table
+      const int ready = std::max({cfg.adapt_min, first_result, length + 1});
+      const int expected_at = std::min(ready, cfg.timeout_adapt);
+      const int expected_to = ready <= cfg.timeout_adapt ? kDetect : kCal;
+      const std::string flag =
+          (by_ready ? " with hold_ready low for " : " with adapt_blind high for ") + std::to_string(length) + " cycles";
+      if (left_at != expected_at) report.fail(left_cycle, "adaptation cycles" + flag, -1, expected_at, left_at);
+      if (left_to != expected_to) report.fail(left_cycle, "stage after adaptation" + flag, -1, expected_to, left_to);
+      exits[flag_index] += left_to == kDetect;
     }
-
-    // exit or timeout cycle of the stage from the stage table
-    const int ready = std::max({cfg.adapt_min, first_result, length + 1});
-    const int expected_at = std::min(ready, cfg.timeout_adapt);
-    const int expected_to = ready <= cfg.timeout_adapt ? kDetect : kCal;
-    const std::string flag = " with adapt_blind high for " + std::to_string(length) + " cycles";
-    if (left_at != expected_at) report.fail(left_cycle, "adaptation cycles" + flag, -1, expected_at, left_at);
-    if (left_to != expected_to) report.fail(left_cycle, "stage after adaptation" + flag, -1, expected_to, left_to);
-    exits += left_to == kDetect;
   }
-  report.require(held >= 20 && exits >= 5, "adaptation held by adapt_blind in the blind case");
+  report.require(held[0] >= 20 && exits[0] >= 5, "adaptation held by adapt_blind in the blind case");
+  report.require(held[1] >= 20 && exits[1] >= 5, "adaptation held by hold_ready in the blind case");
 }
 
 int main(int argc, char** argv) {
@@ -487,6 +500,7 @@ int main(int argc, char** argv) {
   // other inputs in order
   bench::Random blind_random(options.seed + 7919);
   bench::Random bank_random(options.seed + 104729);
+  bench::Random ready_random(options.seed + 15485863);
   const int cycles = options.cycles;
   bool trace = false;
   for (int i = 1; i < argc; ++i) trace = trace || !std::strcmp(argv[i], "--trace");
@@ -499,9 +513,10 @@ int main(int argc, char** argv) {
   int valid_signal_losses = 0, boundaries = 0, configs = 1;
   int phase_locks = 0, spoiled = 0, held = 0, fine_exits = 0, fine_valid = 0, scale_changes = 0;
   int stale_done = 0, adapt_exits = 0, blind_held = 0, blind_releases = 0, blind_timeouts = 0;
+  int ready_held = 0, ready_releases = 0;
   int versions = 0, gain_writes[2] = {}, threshold_commits = 0, mixed = 0, mixed_gain = 0;
   int rounding = 0, rounding_inner = 0, window_commits = 0, odd_windows = 0;
-  bool held_before = false;
+  bool held_before = false, ready_before = false;
 
   // stimulus phases
   int phase_left = 0;
@@ -519,6 +534,11 @@ int main(int argc, char** argv) {
   int blind_mode = kBlindLow, blind_length = 0, blind_stage = kSigDet, blind_age = 0, adapt_visits = 0;
   bool blind_outside = false;
   double p_blind_toggle = 0.1;
+  // hold_ready high, low for the first cycles of every adaptation stage, or toggled
+  enum Ready { kReadyHigh, kReadyRises, kReadyToggles };
+  int ready_mode = kReadyHigh, ready_length = 0, directed_visits = 0;
+  bool ready_outside = true, ready_stuck_variant = false;
+  double p_ready_toggle = 0.1;
 
   // table banks and lock thresholds in traffic
   enum Aim { kAimNone, kAimGap, kAimSteady, kAimTop, kAimError };
@@ -575,9 +595,15 @@ int main(int argc, char** argv) {
       // the gain writes need windows of four cycles or more, so the link takes longer to come up
       if (goal == kGoalValid) phase_left += 60;
       const int blind = blind_random.range(0, 9);
-      blind_mode = blind < 3 ? kBlindLow : blind < 8 || goal != kGoalRandom ? kBlindFalls : kBlindToggles;
+      // directed phases hold adaptation by adapt_blind, by hold_ready or by both, in turn
+      blind_mode = goal != kGoalRandom ? kBlindFalls : blind < 3 ? kBlindLow : blind < 8 ? kBlindFalls : kBlindToggles;
       blind_outside = blind_random.chance(0.5);
       p_blind_toggle = blind_random.chance(0.5) ? 0.05 : 0.3;
+      const int ready_draw = ready_random.range(0, 9);
+      ready_mode = goal != kGoalRandom ? kReadyRises : ready_draw < 4 ? kReadyHigh : ready_draw < 8 ? kReadyRises : kReadyToggles;
+      ready_outside = ready_random.chance(0.7);
+      p_ready_toggle = ready_random.chance(0.5) ? 0.05 : 0.3;
+      ready_stuck_variant = ready_random.chance(0.5);
       adapt_visits = 0;
       ++phase;
       valid_dwell = random.range(0, 20);
@@ -619,7 +645,7 @@ int main(int argc, char** argv) {
     }
 
     // blind length of each adaptation stage, shorter than the timeout except in some random phases.
-    // Directed phases keep the flag within 8 cycles of the first possible exit, so that they still
+    // Directed phases keep the flag within 12 cycles of the first possible exit, so that they still
     // reach data valid.
     if (model.state != blind_stage) {
       blind_stage = model.state;
@@ -627,23 +653,34 @@ int main(int argc, char** argv) {
       if (model.state == kAdapt) {
         const int limit = std::max(0, cfg.timeout_adapt - 1);
         const int ready = std::min(limit, std::max(cfg.adapt_min, (1 << cfg.lock_win) + 2));
-        if (goal != kGoalRandom && blind_random.chance(0.5))
+        if (goal != kGoalRandom && blind_random.chance(0.3))
           blind_length = blind_random.range(0, ready);
         else if (goal != kGoalRandom)
-          blind_length = blind_random.range(ready, std::min(limit, ready + 8));
+          blind_length = blind_random.range(ready, std::min(limit, ready + 12));
         else if (blind_random.chance(0.2))
           blind_length = cfg.timeout_adapt + blind_random.range(0, 10);
         else if (blind_random.chance(0.5))
           blind_length = blind_random.range(std::min(cfg.adapt_min, limit), limit);
         else
           blind_length = blind_random.range(0, limit);
+        if (goal != kGoalRandom && ready_random.chance(0.3))
+          ready_length = ready_random.range(0, ready);
+        else if (goal != kGoalRandom)
+          ready_length = ready_random.range(ready, std::min(limit, ready + 12));
+        else if (ready_random.chance(0.2))
+          ready_length = cfg.timeout_adapt + ready_random.range(0, 10);
+        else
+          ready_length = ready_random.range(std::min(cfg.adapt_min, limit), limit);
+        const int holder = goal != kGoalRandom ? directed_visits++ % 3 : 2;
+        if (holder == 0) ready_length = 0;
+        if (holder == 1) blind_length = 0;
         ++adapt_visits;
       }
     }
     ++blind_age;
 
     // directed phases bring the link up and then either leave data valid or time out one stage
-    bool blind_stuck = false;
+    bool blind_stuck = false, ready_stuck = false;
     if (goal != kGoalRandom) {
       const bool withhold = goal == kGoalTimeout && model.state == target;
       p_cal = 1.0;
@@ -660,9 +697,11 @@ int main(int argc, char** argv) {
         ted_mode = withhold_variant == 0 ? 1 : withhold_variant == 1 ? 2 : 0;
         p_ted_update = withhold_variant == 2 ? 0.5 : 1.0;
       }
-      // adaptation is held by the error level and, in every second stage, by adapt_blind alone
+      // adaptation is held by the error level and, in every second stage, by adapt_blind or hold_ready
+      // alone
       if (withhold && target == kAdapt && !adapt_on_time && adapt_visits % 2 == 0) {
-        blind_stuck = true;
+        blind_stuck = !ready_stuck_variant;
+        ready_stuck = ready_stuck_variant;
       } else if (withhold && target == kAdapt && !adapt_on_time) {
         err_mode = phase % 2 ? 1 : 2;
         boundary_offset = 0;
@@ -832,6 +871,14 @@ int main(int argc, char** argv) {
       in.adapt_blind = !in.adapt_blind;
     if (blind_stuck) in.adapt_blind = true;
 
+    if (ready_mode == kReadyHigh)
+      in.hold_ready = true;
+    else if (ready_mode == kReadyRises)
+      in.hold_ready = model.state == kAdapt ? blind_age > ready_length : ready_outside;
+    else if (ready_random.chance(p_ready_toggle))
+      in.hold_ready = !in.hold_ready;
+    if (ready_stuck) in.hold_ready = false;
+
     // err_sum per lane below the lock threshold, above the unlock threshold, on either, or anywhere,
     // at the thresholds of the word on the inputs now. The levels are rounded up, so a window on
     // them never finds the lock and always loses it.
@@ -917,6 +964,7 @@ int main(int argc, char** argv) {
     if (rst) {
       model.reset();
       held_before = false;
+      ready_before = false;
     } else {
       const Events events = model.step(in, cfg);
       if (events.timeout) ++timeouts[before];
@@ -935,6 +983,9 @@ int main(int argc, char** argv) {
       blind_releases += adapt_exit && held_before;
       blind_timeouts += events.timeout && events.blind_held;
       held_before = events.blind_held;
+      ready_held += events.ready_held;
+      ready_releases += adapt_exit && ready_before;
+      ready_before = events.ready_held;
       fine_exits += goal == kGoalFine && before == kAdapt && model.state == kDetect;
       fine_valid += goal == kGoalFine && before == kValid && model.state == kValid && err_mode == 5;
       mixed += events.mixed;
@@ -1003,15 +1054,17 @@ int main(int argc, char** argv) {
   report.require(adapt_exits >= 5, "five adaptation exits");
   report.require(blind_held >= 20 && blind_releases >= 3,
                  "20 adaptation cycles held by adapt_blind alone, and three exits as it falls");
+  report.require(ready_held >= 20 && ready_releases >= 3,
+                 "20 adaptation cycles held by hold_ready alone, and three exits as it rises");
   std::printf(
       "PASS arx_seq lanes=%d seed=%u cycles=%d valid_entries=%d timeouts=%d/%d/%d/%d/%d lock_losses=%d "
       "signal_losses=%d boundaries=%d phase_locks=%d spoiled=%d held=%d fine=%d/%d configs=%d scale_changes=%d "
-      "resets=%d stale_done=%d adapt_exits=%d blind=%d/%d/%d versions=%d gain_writes=%d/%d threshold_commits=%d "
+      "resets=%d stale_done=%d adapt_exits=%d blind=%d/%d/%d ready=%d/%d versions=%d gain_writes=%d/%d threshold_commits=%d "
       "mixed=%d/%d rounding=%d/%d window_commits=%d/%d\n",
       kLanes, options.seed, cycles, entries[kValid], timeouts[kCal], timeouts[kFreqAcq], timeouts[kPhaseLock],
       timeouts[kAdapt], timeouts[kDetect], lock_losses, signal_losses, boundaries, phase_locks, spoiled, held, fine_exits,
       fine_valid, configs, scale_changes, resets, stale_done, adapt_exits, blind_held, blind_releases, blind_timeouts,
-      versions, gain_writes[0], gain_writes[1], threshold_commits, mixed, mixed_gain, rounding, rounding_inner,
+      ready_held, ready_releases, versions, gain_writes[0], gain_writes[1], threshold_commits, mixed, mixed_gain, rounding, rounding_inner,
       window_commits, odd_windows);
   dut->final();
   return 0;
