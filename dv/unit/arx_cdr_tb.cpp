@@ -31,6 +31,12 @@ constexpr int kSlew = kLanes > 144 ? 8 : 4;
 // a word's saturation count leads its detector sum by this many cycles
 constexpr int kSatLatency = 4;
 constexpr int kSatLimit = kLanes / 2;
+// restarts of the rate estimate in tracking: a fit over blocks of 2^9 words or more is checked for a
+// step of 2^3 codes of phase over a block, and F is checked for a gap of 1/4 code per cycle at 72
+// lanes
+constexpr int kRateStepLog = 3;
+constexpr int kRateCheckLog = 9;
+constexpr int64_t kRateGap = (int64_t(kLanes) << (kFrac - 2)) / 72;
 
 int64_t saturate(int64_t value, int bits) {
   const int64_t high = (int64_t(1) << (bits - 1)) - 1;
@@ -121,6 +127,7 @@ struct Coverage {
   long lock_rises = 0, lock_falls = 0, restarts = 0, lock_held_runs = 0;
   long rate_advances = 0, rate_blocks = 0, short_blocks = 0, growths = 0, wide_blocks = 0, full_spans = 0;
   long acquiring_clears = 0, tracking_keeps = 0;
+  long step_restarts = 0, gap_restarts = 0, steps_passed = 0, young_ends = 0, young_holds = 0;
   long overloaded = 0;
   std::array<long, 9> gain_choices{}, detector_choices{};
 };
@@ -147,6 +154,19 @@ class Cdr {
   bool block_old = false;
   int64_t rate = 0;
   bool rate_valid = false;
+  // fit of the last full block, its b and whether its blocks no longer grow, waiting to replace H
+  int64_t fit = 0;
+  int fit_block = 4;
+  bool fit_fixed = false;
+  bool fit_waiting = false;
+  // an H accepted since the last restart, the young estimate after a restart in tracking, and the
+  // gap of F to H registered for the edge after next
+  bool accepted = false;
+  bool young = false;
+  bool gap = false;
+
+  bool hold_ready() const { return !young; }
+  bool rate_usable() const { return rate_valid && !young; }
 
   void reset_loop() {
     code = 0;
@@ -160,6 +180,10 @@ class Cdr {
 
   void clear_rate() {
     increment_pending = false;
+    fit_waiting = false;
+    accepted = false;
+    young = false;
+    gap = false;
     rise = 0;
     phase_sum = 0;
     rise_old = 0;
@@ -258,10 +282,14 @@ class Cdr {
       ++cov.restarts;
       return;
     }
+    // the gap of F to a usable H is registered off the loop and restarts the estimate one edge later
+    const bool gap_restart = gap;
+    const bool gap_next = in.track && rate_usable() && std::llabs(freq - rate) >= kRateGap;
+
     // a word without a detector update is no evidence for or against frequency lock
     if (!in.enable) {
       const bool noisy = advance_lock(cfg, false, 0, cov);
-      advance_rate(cfg, in.track, noisy, false, 0, cov);
+      advance_rate(cfg, in.track, noisy, gap_restart, gap_next, false, 0, cov);
       ++cov.held;
       return;
     }
@@ -277,7 +305,8 @@ class Cdr {
         g * (saturate(shift_right(scaled, kp.shift_a), 32) + (kp.subtract ? -second : second));
     const int64_t freq_sum = freq + g * apply(scaled, ki) + a * d_old;
     const int64_t freq_next = saturate(freq_sum, kFreqW);
-    const bool by_rate = in.track && !qualified && rate_valid;
+    const bool by_rate = in.track && !qualified && rate_usable();
+    cov.young_holds += in.track && !qualified && rate_valid && young;
     const int64_t advance = by_rate ? rate : freq;
     const int64_t accumulated = phase + proportional + advance;
     const int64_t integer = shift_right(accumulated, kFrac);
@@ -287,7 +316,7 @@ class Cdr {
     demand = integer;
     moved = true;
     const bool noisy = advance_lock(cfg, qualified, step, cov);
-    advance_rate(cfg, in.track, noisy, true, proportional + advance, cov);
+    advance_rate(cfg, in.track, noisy, gap_restart, gap_next, true, proportional + advance, cov);
 
     cov.clamped_steps += step != integer;
     cov.wraps += (code + step) != code_next;
@@ -340,18 +369,43 @@ class Cdr {
 
   // The increment of an enabled cycle joins the estimate at the next edge. A window that clears the
   // estimate drops both the increment taken at its edge and the one of its own cycle, so the estimate
-  // starts again with the word after the clear.
-  void advance_rate(const Config& cfg, bool track, bool noisy, bool enabled, int64_t next, Coverage& cov) {
+  // starts again with the word after the clear. A restart in tracking clears it in the same way and
+  // leaves it young.
+  void advance_rate(const Config& cfg, bool track, bool noisy, bool gap_restart, bool gap_next, bool enabled,
+                    int64_t next, Coverage& cov) {
     const bool taken = increment_pending;
     const int64_t taken_increment = increment;
     increment = next;
     increment_pending = enabled;
+
+    // the fit of the last full block replaces H at the edge after it, unless it steps away from an
+    // accepted H
+    const bool settled = fit_block >= kRateCheckLog || fit_fixed;
+    const bool checked = fit_waiting && track && accepted && settled;
+    const bool step_restart = checked && std::llabs(fit - rate) >= (int64_t(1) << (kFrac + kRateStepLog - fit_block));
     if (noisy && !track) {
       clear_rate();
       ++cov.acquiring_clears;
       return;
     }
+    if (step_restart || gap_restart) {
+      clear_rate();
+      young = true;
+      cov.step_restarts += step_restart;
+      cov.gap_restarts += gap_restart;
+      return;
+    }
     cov.tracking_keeps += noisy;
+    gap = gap_next;
+    if (fit_waiting) {
+      cov.steps_passed += checked;
+      cov.young_ends += young && settled;
+      rate = fit;
+      rate_valid = true;
+      accepted = true;
+      if (settled) young = false;
+      fit_waiting = false;
+    }
     if (!taken) return;
 
     const int64_t rise_next = wrap(rise + taken_increment, 48);
@@ -365,9 +419,11 @@ class Cdr {
 
     // block full
     if (block_old) {
-      rate = saturate(shift_right(rise_old, block) + shift_right(phase_sum_next - phase_sum_old, 2 * block - 8),
-                      kFreqW);
-      rate_valid = true;
+      fit = saturate(shift_right(rise_old, block) + shift_right(phase_sum_next - phase_sum_old, 2 * block - 8),
+                     kFreqW);
+      fit_block = block;
+      fit_fixed = block + 1 >= cfg.hold_shift;
+      fit_waiting = true;
       ++cov.rate_blocks;
       cov.short_blocks += cfg.hold_shift <= 5;
     }
@@ -455,9 +511,10 @@ void compare_state(Varx_cdr* dut, const Cdr& model, const bench::Report& report,
   const auto check = [&](const char* what, int64_t expected, int64_t seen) {
     if (seen != expected) report.fail(time, prefix + what, -1, long(expected), long(seen));
   };
+  check("m_hold_ready", model.hold_ready(), dut->m_hold_ready);
   check("R", model.phase, wrap(root->arx_cdr__DOT__residual_reg, 32));
   check("Q", model.rate, wrap(root->arx_cdr__DOT__rate_reg, kFreqW));
-  check("Q valid", model.rate_valid, root->arx_cdr__DOT__rate_valid_reg);
+  check("Q valid", model.rate_usable(), root->arx_cdr__DOT__rate_valid_reg);
   check("b", model.block, root->arx_cdr__DOT__block_log_reg);
   check("k", model.count, root->arx_cdr__DOT__block_count_reg);
   check("Y", model.rise, wrap(int64_t(root->arx_cdr__DOT__rise_reg), 48));
@@ -770,6 +827,112 @@ void hold_check(Varx_cdr* dut, const bench::Report& report, double rate, long& t
   report.require(std::fabs(freq_off) > 0.04, "hold check: F off the rate by 0.04 code per cycle when tracking starts");
 }
 
+// A closed loop as in the hold check whose input rate steps in tracking. A step of the rate beyond
+// the gap limit restarts the rate estimate through the gap of F to H, and a smaller one through the
+// step check of the next settled fit. The estimate stays young until a settled fit replaces H, and
+// m_hold_ready is low meanwhile. A run of quiet words in the young estimate is held by F and a run
+// after it by H, and the code must follow the input through the second run within 0.1 UI.
+struct RateChange {
+  double from;
+  double to;
+  bool by_gap;
+};
+
+void rate_change_check(Varx_cdr* dut, const bench::Report& report, const RateChange& change, long& time) {
+  const int extra = kLanes > 144 ? 2 : kLanes > 72 ? 1 : 0;
+  Config cfg;
+  cfg.kp_acq = 12 + extra;
+  cfg.ki_acq = 21 + extra;
+  cfg.kp_trk = 11 + extra;
+  cfg.ki_trk = 21 + extra;
+  cfg.kf_acq = 0;
+  cfg.flock_win = 0;
+  cfg.hold_shift = 12;
+  Inputs in;
+  Coverage cov;
+  Cdr model;
+  for (int n = 0; n < kLanes; ++n) in.dec[n] = uint8_t(n % 4);
+  in.err_sum = 0;
+  in.recip = 64;
+  in.enable = true;
+
+  double rate = change.from;
+  double input = 0.0;
+  long code = 0;
+  int previous = 0;
+  const std::string name = change.by_gap ? "rate change by gap " : "rate change by step ";
+
+  auto cycle = [&](bool rst, bool track, bool quiet) {
+    const double error =
+        quiet ? 0.0 : std::min(127.0, std::max(-127.0, std::round(4.0 * (input - double(code)))));
+    for (int n = 0; n < kLanes; ++n) {
+      const int before = (n + 3) % 4;
+      const int after = (n + 1) % 4;
+      in.err[n] = (before > after ? 1 : -1) * int(error);
+    }
+    in.trans = quiet ? 0 : kLanes;
+    in.track = track;
+    dut->rst_n = !rst;
+    present(dut, in, cfg);
+    dut->clk = 1;
+    dut->eval();
+    model.step(in, cfg, rst, cov);
+    const long freq = bench::to_signed(dut->m_freq & ((1u << kFreqW) - 1), kFreqW);
+    if (freq != model.freq) report.fail(time, name + "m_freq", -1, long(model.freq), freq);
+    if (dut->m_pi_code != model.code) report.fail(time, name + "m_pi_code", -1, model.code, dut->m_pi_code);
+    compare_state(dut, model, report, time, name);
+    code += bench::to_signed((dut->m_pi_code - previous) & 63, 6);
+    previous = dut->m_pi_code;
+    if (!rst) input += rate;
+    dut->clk = 0;
+    dut->eval();
+    ++time;
+  };
+
+  dut->clk = 0;
+  dut->eval();
+  for (int t = 0; t < 5; ++t) cycle(true, false, false);
+  previous = dut->m_pi_code;
+  code = 0;
+  for (int t = 0; t < 1200; ++t) cycle(false, false, false);
+
+  // tracking until a settled fit has passed the step check
+  int wait = 0;
+  while (cov.steps_passed == 0 && wait++ < 12000) cycle(false, true, false);
+  report.require(cov.steps_passed > 0 && model.hold_ready(),
+                 "rate change: a settled fit accepted before the change");
+
+  // the change and the restart it causes
+  rate = change.to;
+  const long gaps = cov.gap_restarts, steps = cov.step_restarts;
+  wait = 0;
+  while (cov.gap_restarts == gaps && cov.step_restarts == steps && wait++ < 6000) cycle(false, true, false);
+  const bool by_gap = cov.gap_restarts > gaps;
+  report.require(by_gap == change.by_gap && (by_gap || cov.step_restarts > steps),
+                 change.by_gap ? "rate change: restart by the gap of F to H"
+                               : "rate change: restart by a step of the fit");
+  const int restart_after = wait;
+
+  // a quiet run in the young estimate, then the wait for a settled fit
+  for (int t = 0; t < 100; ++t) cycle(false, true, true);
+  report.require(!model.hold_ready(), "rate change: a young estimate through the first quiet run");
+  wait = 0;
+  while (!model.hold_ready() && wait++ < 12000) cycle(false, true, false);
+  report.require(model.hold_ready(), "rate change: m_hold_ready rises again");
+  const int young_for = wait + 100;
+
+  for (int t = 0; t < 100; ++t) cycle(false, true, false);
+  const long code_start = code;
+  const double input_start = input;
+  for (int t = 0; t < 400; ++t) cycle(false, true, true);
+  const double drift = double(code - code_start) - (input - input_start);
+  std::printf("%s%.3f to %.3f: restart %d words after the change, young for %d words, drift %.2f codes over "
+              "400 words\n",
+              name.c_str(), change.from, change.to, restart_after, young_for, drift);
+  if (std::fabs(drift) > 6.4)
+    report.fail(time, name + "drift over 400 words, codes x 100", -1, 640, long(std::lround(100 * drift)));
+}
+
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
@@ -801,6 +964,13 @@ int main(int argc, char** argv) {
   const double hold_rate = 0.61 * kLanes / 72;
   hold_check(dut.get(), report, hold_rate, slew_time);
   hold_check(dut.get(), report, -hold_rate, slew_time);
+  // steps of the rate in tracking, beyond the gap limit and below it
+  const double gap_step = 0.5 * kLanes / 72;
+  const double small_step = 0.03 * kLanes / 72;
+  rate_change_check(dut.get(), report, RateChange{hold_rate, hold_rate - gap_step, true}, slew_time);
+  rate_change_check(dut.get(), report, RateChange{-hold_rate, -hold_rate + gap_step, true}, slew_time);
+  rate_change_check(dut.get(), report, RateChange{hold_rate, hold_rate - small_step, false}, slew_time);
+  rate_change_check(dut.get(), report, RateChange{-hold_rate, -hold_rate + small_step, false}, slew_time);
 
   Cdr model;
   Config cfg;
@@ -999,6 +1169,10 @@ int main(int argc, char** argv) {
   report.require(cov.growths >= 50 && cov.wide_blocks >= 2 && cov.full_spans >= 5,
                  "blocks growing, to 2^8 words and to the span of a cfg_hold_shift of 6 or more");
   report.require(cov.short_blocks >= 20, "rates formed at a cfg_hold_shift of 5 or less");
+  report.require(cov.step_restarts >= 3 && cov.gap_restarts >= 5 && cov.steps_passed >= 10,
+                 "restarts in tracking by a step of the fit and by the gap of F to H, and settled fits accepted");
+  report.require(cov.young_ends >= 5 && cov.young_holds >= 20,
+                 "young estimates ended by a settled fit, and held words advanced by F while young");
   for (int c = 0; c < 9; ++c) {
     report.require(cov.gain_choices[c] >= 10, "every two-term form of the loop gain");
     report.require(cov.detector_choices[c] >= 1, "every two-term form of the detector scale");
@@ -1006,11 +1180,13 @@ int main(int argc, char** argv) {
   std::printf(
       "PASS arx_cdr lanes=%d seed=%u cycles=%d clamped=%ld wraps=%ld phase_sat=%ld freq_sat=%ld "
       "unqualified=%ld detector_terms=%ld lock_rises=%ld lock_falls=%ld held_runs=%ld restarts=%ld resets=%d "
-      "rate_advances=%ld rates=%ld growths=%ld wide=%ld spans=%ld short=%ld clears=%ld keeps=%ld overloaded=%ld\n",
+      "rate_advances=%ld rates=%ld growths=%ld wide=%ld spans=%ld short=%ld clears=%ld keeps=%ld overloaded=%ld "
+      "restarts_in_tracking=%ld/%ld passed=%ld young=%ld/%ld\n",
       kLanes, options.seed, cycles, cov.clamped_steps, cov.wraps, cov.phase_saturations, cov.freq_saturations,
       cov.unqualified, cov.detector_terms, cov.lock_rises, cov.lock_falls, cov.lock_held_runs, cov.restarts, resets,
       cov.rate_advances, cov.rate_blocks, cov.growths, cov.wide_blocks, cov.full_spans, cov.short_blocks,
-      cov.acquiring_clears, cov.tracking_keeps, cov.overloaded);
+      cov.acquiring_clears, cov.tracking_keeps, cov.overloaded, cov.step_restarts, cov.gap_restarts,
+      cov.steps_passed, cov.young_ends, cov.young_holds);
   dut->final();
   return 0;
 }
