@@ -905,9 +905,9 @@ The sequencer waits because neither F nor a short fit is a good hold right after
 settles to the line rate with a time constant of about 100 cycles, and 320 cycles after a pull-in
 that ends at the exit of adaptation it is still up to 0.026 code per cycle off in the large build
 (0.16 UI over 400 words). A fit over the few hundred words since the pull-in depends on where the
-last restart falls and can take in the tail of the pull-in. With the wait, data valid comes 800 to
-1,700 cycles later in the starts that lock at a steady wrong rate, and it is unchanged in every
-start without a restart in tracking late in adaptation. Note that an estimate that keeps
+last restart falls and can take in the tail of the pull-in. With the wait, data valid comes up to
+1,810 cycles later in the starts below that are pulled in late in adaptation, and it is unchanged
+in every start without a restart in tracking late in adaptation. Note that an estimate that keeps
 restarting holds the stage until ``cfg_timeout_adapt``, as any exit condition does.
 
 The table gives the drift of the sampling phase over a single-level run of 400 words, with the
@@ -938,12 +938,12 @@ adaptation pulls them in.
    * - large
      - +150 and -150 ppm
      - 1 to 12
-     - 320
+     - 320 and 2,500
      - 0.032
 
 A burst of 50 saturated words 3,500 cycles after data valid (``--sat-burst +3500,50`` in place of
-the run) gives no wrong word outside b - 2 .. e + 3 in the twelve +150 ppm starts of the small
-build.
+the run) gives no wrong word outside b - 2 .. e + 3 in the twelve +150 ppm starts of the small and
+of the large build.
 
 Sequencer
 ---------
