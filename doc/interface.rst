@@ -1266,8 +1266,7 @@ complete with PSLVERR like any other address without a register.
      - 15:0
      - RW
      - 12288
-     - shortest adaptation stage, which also lasts until the decision-free start of rho has ended
-       and until the clock loop has measured its rate over 1,024 words since any change of rate
+     - shortest adaptation stage, which also lasts until the decision-free start of rho has ended and until the clock loop has measured its rate over 1,024 words since any change of rate
    * -
      -
      - ``DET_MIN``
