@@ -1350,16 +1350,16 @@ includes them.
      - revision
    * - ``arx_seq``
      - whole
-     - 5,111
-     - 629.1
-     - +843.2
-     - +35.1
-     - +1,252.8
-     - +51.2
-     - 5,343, 0, 0
-     - 11 min
-     - 2.1 GB
-     - a764fc3
+     - 6,359
+     - 824.9
+     - +730.8
+     - +37.4
+     - +1,205.0
+     - +52.0
+     - 6,591, 0, 0
+     - 13 min
+     - 2.3 GB
+     - fcb5759
    * - ``arx_decode``
      - whole
      - 2,104

@@ -93,8 +93,10 @@ Targets and tests
        sweeps and jitter runs were made with a simulator of revision 25453a6, before the fixes of
        the register-file reset handshake, the restart and blind gates of the sequencer, the gain of
        the last four ingress lanes at a gain write, the main-tap feed of adaptation, the clock
-       loop's hold and the settling limit's window factor, and have not been repeated. The suite of ``make test BUILD=200g`` passed on the
-       present RTL (revision ac4387a).
+       loop's hold, the settling limit's window factor and shift factor, the per-word thresholds
+       of the lock monitor and the restarts of the held rate in tracking, and have not been
+       repeated. The suite of ``make test BUILD=200g`` passed on the present RTL (revision
+       REV200G).
    * - relock around a burst in the hold cases
      - The harness excuses a fall of data valid and a relock within about 2,400 cycles of a
        saturation burst, so a ``cdr_hold`` case would not fail if the link relocked there instead
@@ -133,10 +135,22 @@ Targets and tests
      - The frequency-lock rule only sees whether the code rate has stopped moving, so it also
        accepts a loop that slips at a steady rate. On the strong-postcursor channel under the tone
        the small build locks so in 38 of 40 starts at +150 ppm and 8 of 100 at -150 ppm (seeds 300
-       and up), and FFE adaptation pulls every one in within 5,686 cycles of the flag, so none
-       delayed data valid. No large-build start locked so in 80. The sequencer cannot hang there,
-       but the 60,000-cycle bound then rests on adaptation (build document, Cold start to data
-       valid). A refusal on the rotation of the phase error is not built.
+       and up), and FFE adaptation pulls every one in within 5,686 cycles of the flag. No
+       large-build start locked so in 80. The sequencer cannot hang there, but the 60,000-cycle
+       bound then rests on adaptation (build document, Cold start to data valid), and a pull-in
+       late in adaptation holds data valid until the clock loop has measured its rate again
+       (microarchitecture document, Restarts in tracking). With the short stages of the
+       ``cdr_hold_pullin_*`` cases that wait is 800 to 1,700 cycles. A refusal on the rotation of
+       the phase error is not built.
+   * - short adaptation stage on the strong-postcursor channel
+     - With the options of the ``cdr_hold_pullin_*`` cases without their run (28 dB, -150 ppm,
+       ``SEQ_MIN1.ADAPT_MIN`` 8192, ``SEQ_TIMEOUT1.ADAPT`` 14192, ``CAL_CTRL.WINDOW`` 3,
+       ``SEQ_LOCK.LOCK_WIN`` 7, ``CDR_FREQ.FLOCK_WIN`` 5), 11 of 24 small-build starts (seeds 601
+       to 624) time out in FFE adaptation: 7 reach data valid after one timeout, 2 after two (at
+       cycles 49,112 and 52,698) and 2 not within 60,000 cycles. The RTL before the lock-monitor
+       and hold changes gave the same cycle in every start. In the 200G build 3 of 12 starts at
+       +150 ppm had no data valid within 60,000 cycles on that RTL. The cause has not been
+       examined, and no case of ``make test`` runs these starts to data valid.
    * - equivalent mutants outside CI
      - M38 and M44 survive their testbenches and are proved equivalent by ``make formal-equiv``
        (about six minutes at one job each), which is outside CI.
