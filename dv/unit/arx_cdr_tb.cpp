@@ -128,6 +128,7 @@ struct Coverage {
   long rate_advances = 0, rate_blocks = 0, short_blocks = 0, growths = 0, wide_blocks = 0, full_spans = 0;
   long acquiring_clears = 0, tracking_keeps = 0;
   long step_restarts = 0, gap_restarts = 0, steps_passed = 0, young_ends = 0, young_holds = 0;
+  long gaps_dropped = 0, gaps_cleared = 0;
   long overloaded = 0;
   std::array<long, 9> gain_choices{}, detector_choices{};
 };
@@ -160,7 +161,7 @@ class Cdr {
   bool fit_fixed = false;
   bool fit_waiting = false;
   // an H accepted since the last restart, the young estimate after a restart in tracking, and the
-  // gap of F to H registered for the edge after next
+  // gap of F to H registered for the edge after next, which every clear drops
   bool accepted = false;
   bool young = false;
   bool gap = false;
@@ -282,8 +283,10 @@ class Cdr {
       ++cov.restarts;
       return;
     }
-    // the gap of F to a usable H is registered off the loop and restarts the estimate one edge later
-    const bool gap_restart = gap;
+    // The gap of F to a usable H is registered off the loop and restarts the estimate one edge later,
+    // only if track is still high in the cycle before that edge.
+    const bool gap_restart = gap && in.track;
+    cov.gaps_dropped += gap && !in.track;
     const bool gap_next = in.track && rate_usable() && std::llabs(freq - rate) >= kRateGap;
 
     // a word without a detector update is no evidence for or against frequency lock
@@ -389,6 +392,7 @@ class Cdr {
       return;
     }
     if (step_restart || gap_restart) {
+      cov.gaps_cleared += gap_next;
       clear_rate();
       young = true;
       cov.step_restarts += step_restart;
@@ -1171,6 +1175,8 @@ int main(int argc, char** argv) {
   report.require(cov.short_blocks >= 20, "rates formed at a cfg_hold_shift of 5 or less");
   report.require(cov.step_restarts >= 3 && cov.gap_restarts >= 5 && cov.steps_passed >= 10,
                  "restarts in tracking by a step of the fit and by the gap of F to H, and settled fits accepted");
+  report.require(cov.gaps_dropped >= 3 && cov.gaps_cleared >= 5,
+                 "registered gaps dropped by track falling and gaps cleared by a restart");
   report.require(cov.young_ends >= 5 && cov.young_holds >= 20,
                  "young estimates ended by a settled fit, and held words advanced by F while young");
   for (int c = 0; c < 9; ++c) {
@@ -1181,12 +1187,12 @@ int main(int argc, char** argv) {
       "PASS arx_cdr lanes=%d seed=%u cycles=%d clamped=%ld wraps=%ld phase_sat=%ld freq_sat=%ld "
       "unqualified=%ld detector_terms=%ld lock_rises=%ld lock_falls=%ld held_runs=%ld restarts=%ld resets=%d "
       "rate_advances=%ld rates=%ld growths=%ld wide=%ld spans=%ld short=%ld clears=%ld keeps=%ld overloaded=%ld "
-      "restarts_in_tracking=%ld/%ld passed=%ld young=%ld/%ld\n",
+      "restarts_in_tracking=%ld/%ld passed=%ld young=%ld/%ld gaps=%ld/%ld\n",
       kLanes, options.seed, cycles, cov.clamped_steps, cov.wraps, cov.phase_saturations, cov.freq_saturations,
       cov.unqualified, cov.detector_terms, cov.lock_rises, cov.lock_falls, cov.lock_held_runs, cov.restarts, resets,
       cov.rate_advances, cov.rate_blocks, cov.growths, cov.wide_blocks, cov.full_spans, cov.short_blocks,
       cov.acquiring_clears, cov.tracking_keeps, cov.overloaded, cov.step_restarts, cov.gap_restarts,
-      cov.steps_passed, cov.young_ends, cov.young_holds);
+      cov.steps_passed, cov.young_ends, cov.young_holds, cov.gaps_dropped, cov.gaps_cleared);
   dut->final();
   return 0;
 }
