@@ -185,26 +185,70 @@ The sequencer testbench keeps a cycle-by-cycle reference of ``arx_seq`` and comp
 every enable, ``hold``, ``restart``, ``lock_loss``, ``link_up`` and both counts after every edge. A
 condition seen in the cycle before edge t moves the stage at edge t, and a lock-monitor window that
 ends in that cycle acts at edge t + 2. A window result acts only in the stage in which its window
-started, as the least phase-lock time of 2^``cfg_lock_win`` + 2 cycles implies. Settings change only
-in reset or in signal detect, and the minimum time and timeout of a stage also while the link is in
-an earlier stage, where they are not used.
-A directed run first times out phase lock with ``cal_done`` held high and ``cfg_cal_min`` 0, and ADC calibration must outlast its restart cycle.
-A second directed run enters adaptation with ``adapt_blind`` high for its first 0 to 40 cycles, a
-low error, two-cycle windows, a minimum time of 6 cycles and a timeout of 30 cycles. The stage must
-end at the first edge at which the minimum time, the lock found and a low ``adapt_blind`` all hold,
-and time out when ``adapt_blind`` is still high in its 30th cycle.
+started, as the least phase-lock time of 2^``cfg_lock_win`` + 2 cycles implies. The reference
+registers L, U and P of every word from the thresholds presented in the cycle before the word's sums
+arrive and from the scale of the bank that ``version_next`` names in that cycle. It adds them to the
+window beside S and T and judges the window on those sums, as the microarchitecture specification
+gives them (Lock monitor). The thresholds, ``cfg_lock_win`` and the scales of both banks change in
+traffic. The other settings change in reset or in signal detect, and the minimum time and timeout of
+a stage also while the link is in an earlier stage, where they are not used.
+
+A directed run first times out phase lock with ``cal_done`` held high and ``cfg_cal_min`` 0, and ADC
+calibration must outlast its restart cycle. A second directed run enters adaptation with
+``adapt_blind`` high for its first 0 to 40 cycles, and then again with ``hold_ready`` low for the
+same lengths, each time with a low error, two-cycle windows, a minimum time of 6 cycles and a timeout
+of 30 cycles. The stage must end at the first edge at which the minimum time, the lock found, a low
+``adapt_blind`` and a high ``hold_ready`` all hold, and time out when the flag under test still
+holds the stage in its 30th cycle.
 
 The clock-loop testbench computes the detector sums, the loop filter, the frequency detector and the
 frequency-lock detector from the formulas of the clock loop and compares ``m_ted``, ``m_slice_ted``,
-``m_pi_code``, ``m_freq`` and ``m_freq_lock`` after every edge, the detector sums from the second
-edge on. It also keeps the rate estimate of the frequency hold and compares R, H with its valid
-flag, b, k, E, Z, E0 and Z0 in the unit's registers after every edge, because an error of H reaches
-the code only slowly. D of the word presented at edge k is added to F at edge k + 3 whatever
-``enable`` was in between. The increment of an enabled cycle joins the estimate at the next edge.
-A window that clears the estimate drops the increment of its own cycle, so the estimate starts with
-the word after that edge. A restart cycle has no increment. ``enable`` low stops only the accumulation of a lock window, so
-``m_freq_lock`` always changes two edges after the last cycle of its window. Reset pulses last three
-to six cycles, which flushes the two detector stages.
+``m_pi_code``, ``m_freq``, ``m_freq_lock``, ``m_ted_update`` and ``m_hold_ready`` after every edge,
+the detector sums from the second edge on. It also keeps the rate estimate of the frequency hold and
+compares R, H, b, k, E, Z, E0 and Z0 in the unit's registers after every edge, because an error of H
+reaches the code only slowly. The valid flag of H is compared as valid and not young. D of the word
+presented at edge k is added to F at edge k + 3 whatever ``enable`` was in between. The increment of
+an enabled cycle joins the estimate at the next edge. A window that clears the estimate drops the
+increment of its own cycle, so the estimate starts with the word after that edge. A restart cycle has
+no increment. ``enable`` low stops only the accumulation of a lock window, so ``m_freq_lock`` always
+changes two edges after the last cycle of its window. Reset pulses last three to six cycles, which
+flushes the two detector stages.
+
+The restarts of the estimate in tracking follow the microarchitecture specification (Frequency hold,
+Restarts in tracking). A registered gap of F to H restarts the estimate only if ``track`` is still
+high in the cycle before the restart edge, and a restart drops both the gap that its own edge would
+register and a fit waiting to replace H. The random phases that draw ``track`` in every cycle give
+registered gaps that meet a low ``track``.
+
+Before the random run, a slew phase holds the demand at exactly the slew limit L, beyond it and at
+the rail in both directions for 200 to 400 cycles each (r = 64, ``cfg_kp_trk`` 10, or 2 at the
+rail), and then turns four times without a restart. Every update with a demand of L or more must move
+the code by exactly L. In each direction at least 300 updates must demand exactly L and 300 more than
+L, one run of 300 updates must stay at the limit, and the turns must give four rises and three falls
+of ``m_freq_lock``. ``m_freq``, ``m_pi_code``, ``m_freq_lock``, ``m_hold_ready``, R and the
+registers of the estimate are compared after every edge.
+
+Two hold phases follow, which close the loop around the unit at a steady rate of
+0.61 x ``LANES`` / 72 codes per cycle, once in each direction. Every lane's error follows the
+distance of the input phase from the code, about 8 x ``LANES`` per code of detector sum. The
+integral shifts are 21 plus one per doubling of the lanes beyond 72 in both gears, so F must still
+be more than 0.04 code per cycle off the rate when tracking starts after 1,200 cycles of
+acquisition. Tracking then runs 136 words, and three runs of words without transitions follow, of
+181, 1,500 and 10,000 words, 100, 1,000 and 3,000 words apart. Over each run the code must follow
+the input phase within one code plus 0.01, 0.002 and 0.00064 code per word, the last being the
+specification's 0.1 UI over 10,000 words. ``m_freq`` and ``m_pi_code`` are compared with the model in
+these phases.
+
+Four rate-step phases close the loop in the same way at 0.61 x ``LANES`` / 72 codes per cycle of
+either sign. After 1,200 cycles of acquisition the loop tracks until a settled fit has passed the step
+check. The input rate then moves toward zero by 0.5 x ``LANES`` / 72 codes per cycle, which must
+restart the estimate through the gap check within 6,000 cycles, or by 0.03 x ``LANES`` / 72, which
+must restart it through the step check and not the gap check. Each size runs once in each direction.
+A run of 100 words without transitions starts at the restart and must leave ``m_hold_ready`` low,
+and ``m_hold_ready`` must rise again within 12,000 cycles. After 100 more tracking words the code
+must follow the input within 0.1 UI (6.4 codes) over a run of 400 words without transitions.
+``m_freq``, ``m_pi_code``, ``m_hold_ready``, R and the registers of the estimate are compared after
+every edge.
 
 After the random run the clock-loop testbench adds two drift phases that test the frequency-lock
 rule against the specification rather than against its own model. Each holds one word with a
@@ -213,16 +257,6 @@ ramps steadily. The drift rate is measured on the model over the last nine windo
 above 1.5 times the limit of 8 x ``cfg_flock_thr`` units of F per cycle in the first phase and
 below 0.7 times it in the second. ``m_freq_lock`` must stay low through the first phase and rise
 within four windows in the second.
-
-Before the random run, two hold phases close the loop around the unit at a steady rate of
-0.61 x ``LANES`` / 72 codes per cycle, once in each direction. Every lane's error follows the
-distance of the input phase from the code, about 8 x ``LANES`` per code of detector sum. The
-integral shifts are 21 plus one per doubling of the lanes beyond 72 in both gears, so F must still
-be more than 0.04 code per cycle off the rate when tracking starts after 1,200 cycles of
-acquisition. Tracking then runs 136 words, and three runs of words without transitions follow, of
-181, 1,500 and 10,000 words, 100, 1,000 and 3,000 words apart. Over each run the code must follow
-the input phase within one code plus 0.01, 0.002 and 0.00064 code per word, the last being the
-specification's 0.1 UI over 10,000 words. The model is compared in these phases as in the random run.
 
 The decoder testbench takes the precoder inverse, the Gray code and the bit swap from the model. The
 previous symbol of lane 0 is lane ``LANES`` - 1 of the word presented at the edge before, in reset
@@ -425,23 +459,56 @@ moved, and commit_data_fields changes ``PRECODE`` and ``BIT_SWAP`` (Top-level te
        reciprocal 255, detector sums at one rail, targets -512, -171, 171 and 511 loaded by a
        commit, every weight at 127 or at -128 and every decision 0 or 3. Reset pulses as above.
    * - ``arx_seq``
-     - Phases of 120 to 250 cycles, taken in turn, that bring the link to data valid and leave it by
-       lock loss (``err_sum`` above the unlock threshold or exactly on it, in most exits after 5 to
-       45 cycles in which half of the words have ``ted_update`` low) or by signal loss, hold
-       back the exit of one stage until it times out, or drive ``cal_done``, ``freq_lock``,
+     - Phases of 120 to 250 cycles (60 more in those that bring the link up), taken in turn, that bring
+       the link to data valid and leave it by lock loss (``err_sum`` above the unlock threshold or
+       exactly on it, in most exits after 5 to 45 cycles in which half of the words have ``ted_update``
+       low) or by signal loss, hold back the exit of one stage until it times out, put one-cycle window
+       means just below a threshold at a scale of 128, or drive ``cal_done``, ``freq_lock``,
        ``sig_det`` and ``err_sum`` at random. Minimum times of 0 to 30 cycles, timeouts of 0 to 80
-       cycles, windows of 1 to 16 cycles. ``adapt_blind`` is low for a whole phase, toggled at
-       random, or high for the first cycles of every adaptation stage and then low, in most stages
-       before the adaptation timeout and in the phases that bring the link up at most 8 cycles after
-       the earliest exit. Where adaptation is held back by its error level, every second adaptation
-       stage is held by ``adapt_blind`` instead, with a low error. Every phase opens with a short
-       signal loss, and ``rst_n`` is pulsed low for 1 to 5 cycles every 200 to 700 cycles.
+       cycles, windows of 1 to 16 cycles, and of 32 cycles in one phase-lock timeout of every turn.
+       ``adapt_blind`` is low for a whole phase, toggled at random, or high for the first cycles of
+       every adaptation stage and then low, in most stages before the adaptation timeout and in the
+       directed phases at most 12 cycles after the earliest exit. ``hold_ready`` is high for a whole
+       phase, toggled at random, or low for the first cycles of every adaptation stage and then high in
+       the same way, in which case it is high outside adaptation in seven phases of ten. The directed
+       phases hold their adaptation stages by ``adapt_blind`` alone, by ``hold_ready`` alone or by
+       both, in turn. Where adaptation is held back by its error level, every second adaptation stage
+       is held by ``adapt_blind`` or by ``hold_ready`` instead, with a low error.
+
+       Each bank's scale is 128, 96 or a multiple of 16 up to 496, the same in both banks in half of
+       the draws, and in the random phases either scale moves by 1 to 3 in 8 percent of the cycles. A
+       commit loads the bank that ``version_next`` does not name with the same scale, a move of 1 to 3,
+       any scale from 16 to 511, or the scale times 0.25 or 4, and ``version_next`` follows 0 to 3
+       cycles later. Commits come with probability 0, 0.01, 0.05 or 0.3 per cycle in the random phases
+       and 0.02 in the timeout phases. Gain writes of 0.25 and 4 load the other bank every 2^w / 2 to
+       2^(w + 1) cycles, in phase lock, adaptation and data valid in the phases that bring the link up,
+       and in every stage in three random phases of ten. The first gain write of every phase-lock,
+       adaptation and data-valid stage falls in the first half of its first window and quarters the
+       scale where the result stays at 16 or more. In the phases that bring the link up the windows
+       hold four cycles or more, and until the exit from data valid every word has an error sum of 3/5
+       to 1 times its own lock level and, outside aimed windows, a detector sum of one sign at 3/5 to 1
+       times its own limit. Thresholds are redrawn with probability 0.01 or 0.03 per cycle in all but
+       the phases of one-cycle means, and in the random phases ``cfg_lock_win`` is redrawn (0 to 4)
+       with probability 0.04 per cycle.
+
+       Half of the windows of a random phase are aimed at the bound of its choice: the lower detector
+       bound, the 2^w gap below it, the upper detector bound, or the lock or unlock threshold. Every
+       word leans toward the bound and the last word puts the window sum just across it or just inside
+       it, which for the gap is the largest T with 16 T below 2^w - Pw x ``LANES``. In the phases that
+       bring the link up, the first phase-lock window is aimed into the gap in three phases of four and
+       the later ones at the lower detector bound in half of the windows. In one phase-lock timeout of
+       every turn every window is aimed into the gap. Every phase opens with a short signal loss, and
+       ``rst_n`` is pulsed low for 1 to 5 cycles every 200 to 700 cycles.
    * - ``arx_cdr``
      - Random decisions with uniform, rail, small or one-signed products, so that the detector sum
        stays near a rail for a whole phase. Shifts of 0 to 31, ``cfg_min_trans`` of 0 to ``LANES``,
-       transition counts on the threshold, below it or at random. ``enable``, ``track`` and
-       ``restart`` at random, quiet phases without transitions for the lock detector, and a push off
-       frequency while the lock is held. One phase in ten tracks for 700 to 1,600 cycles with many
+       transition counts on the threshold, below it or at random. ``enable`` and ``restart`` at
+       random, ``track`` low, high or drawn in every cycle for a whole phase, quiet phases without
+       transitions for the lock detector, and a push off frequency while the lock is held. Saturation
+       counts up to ``LANES`` / 5, exactly ``LANES`` / 2 in 5 percent of the words, and bursts of 1
+       to 8 words above ``LANES`` / 2. ``s_recip`` changes in about one cycle in 40, to 63, to any
+       value, or into each of the nine two-term forms in turn. ``cfg_flock_win`` (0 to 2) and
+       ``cfg_flock_thr`` are drawn in reset. One phase in ten tracks for 700 to 1,600 cycles with many
        held words, no restart and no reset pulse, and with ``cfg_hold_shift`` of 6 to 15, so that
        the blocks of the rate estimate grow. Elsewhere ``cfg_hold_shift`` is 0, 15, 2 to 7 or any
        value. Reset pulses of 3 to 6 cycles.
@@ -483,10 +550,20 @@ moved, and commit_data_fields changes ``PRECODE`` and ``BIT_SWAP`` (Top-level te
        whose seven entries all clamp on one side and whose sum clamps
    * - ``arx_seq``
      - every stage entered three times, a timeout in each of the five timed stages, two lock losses,
-       a window in data valid above the unlock threshold that a word without ``ted_update`` keeps
-       from a lock loss, five signal losses with one in data valid, a window mean exactly on a
-       threshold, two reset pulses, five adaptation exits, 20 adaptation cycles in which only
-       ``adapt_blind`` keeps the stage (minimum time met, lock found) and three exits at its fall
+       three phase locks, a window inside the detector bounds spoiled by a word without
+       ``ted_update``, a window in data valid above the unlock threshold that a word without
+       ``ted_update`` keeps from a lock loss, five signal losses with one in data valid, a window sum
+       exactly on a compare bound, two reset pulses, an adaptation exit and 20 data-valid cycles on
+       one-cycle means just below a threshold, ``cal_done`` high in a restart cycle with the minimum
+       time met, ten scale changes in traffic, 20 version changes, two gain writes of 0.25 and two of
+       4, five threshold commits, three ``cfg_lock_win`` commits and a window ended by a new length,
+       three windows of both banks at different scales whose result for their stage differs from the
+       result at the thresholds of their last word (one with scales a factor of 3 or more apart),
+       three phase-lock windows that only the 2^w term keeps from steady (one with 16 T above
+       -Pw x ``LANES``), five adaptation exits, and for ``adapt_blind`` and for ``hold_ready`` each,
+       20 adaptation cycles in which that flag alone keeps the stage (minimum time met, lock found)
+       and three exits as it changes. The directed runs need three phase-lock timeouts with
+       ``cal_done`` high, and for each flag 20 held cycles and five exits.
    * - ``arx_cdr``
      - 20 slew-clamped steps, 5 code wraps, saturation of R and of F, 50 unqualified words, 50
        updates with a nonzero D, 100 updates with each gain set, 20 held cycles, two rises and one
@@ -494,7 +571,12 @@ moved, and commit_data_fields changes ``PRECODE`` and ``BIT_SWAP`` (Top-level te
        by a valid H other than F, 20 restarts of the rate estimate by a window that is not quiet
        while acquiring and five such windows while tracking, 50 block growths, two to blocks of
        2^8 words and five that reach the span of a ``cfg_hold_shift`` of 6 or more, 20 values of H
-       formed at a ``cfg_hold_shift`` of 5 or less
+       formed at a ``cfg_hold_shift`` of 5 or less, 20 words with enough transitions held back by a
+       saturation burst, two runs without detector updates over two lock windows, three step and five
+       gap restarts in tracking, ten settled fits accepted by the step check, three registered gaps
+       dropped by a low ``track`` and five dropped by a restart, five young estimates ended by a
+       settled fit, 20 held words advanced by F while young, ten updates in every two-term form of the
+       loop gain and one D in every two-term form of the detector scale
    * - ``arx_mlse``
      - every word from the second compared, a quarter of the words valid, 20 version changes, 4 bank
        rewrites, a word on the capped table, 10 enable changes with words in both modes, 20 threshold
