@@ -873,7 +873,8 @@ restart in tracking makes the estimate young:
    gap      restart at the second edge after a cycle in which track is high, H is valid and
             |F - H| >= (LANES / 72) x 2^22 (1/4 code per cycle at 72 lanes), if track is
             still high in the cycle before that edge
-   young    set by either restart, cleared when a settled H' replaces H
+   young    set by either restart, cleared when a settled H' replaces H or by a restart in
+            acquisition, a restart pulse or reset
    valid    H is valid only while the estimate is not young
 
 The step check acts as H' replaces H, so a failing fit never drives the phase. The gap check is
