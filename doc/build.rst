@@ -1309,15 +1309,17 @@ up to four flow runs side by side beside CI runs and the whole-block synthesis, 
 flow settings of each row. The units were not run in one ``make pnr`` call, because the host's
 memory holds two large routers beside other work but not sixteen.
 
-The rows of ``arx_seq``, ``arx_csr``, ``arx_cdr`` and ``arx_adapt`` are of the present RTL
-(revisions a764fc3, e509dd0 and 48bde0e, of which ``arx_cdr`` at a764fc3 differs from the present one
-by a comment), run two or three at a time beside ``make synth`` or a CI run. The layout of
-``arx_adapt`` came out cell for cell as on the release RTL, whose ``arx_adapt`` differs from the
-present one by a comment, in 96 minutes on the loaded host. The rows of ``arx_tical_slice`` and
-``arx_tical_common`` are of revision 390603d, the present RTL of both, run side by side. The worst
-setup path of ``arx_tical_common`` at WC runs from its input ``cfg_settle_step_next`` through the
-settling limit, its window factor and the factor of the match loop's shift to a group copy of the
-match limit (+461.1 ps). The row of ``arx_ingress`` is of revision 3161d89, whose RTL of that unit is
+The rows of ``arx_seq``, ``arx_cdr``, ``arx_tical_slice`` and ``arx_tical_common`` are of the
+present RTL. ``arx_seq`` and ``arx_cdr`` (revision fcb5759) ran side by side beside ``make synth``
+and the top-level suites, the two calibration units (revision 390603d) side by side before them.
+The worst setup path of ``arx_cdr`` at WC runs from ``track`` through the loop filter to ``m_freq``
+(+213.1 ps), that of ``arx_seq`` from ``cfg_adapt_min`` through the exit of FFE adaptation to
+``restart_next`` (+730.8 ps), and that of ``arx_tical_common`` from ``cfg_settle_step_next``
+through the settling limit, its window factor and the factor of the match loop's shift to a group
+copy of the match limit (+461.1 ps). The rows of ``arx_csr`` and ``arx_adapt`` are of revisions
+e509dd0 and 48bde0e, whose RTL of those units is the present one but for a comment in
+``arx_adapt``. The layout of ``arx_adapt`` came out cell for cell as on the release RTL in 96
+minutes on the loaded host. The row of ``arx_ingress`` is of revision 3161d89, whose RTL of that unit is
 the present one. Of the other rows, ``arx_decode``, ``arx_slicer``, ``arx_table``, ``arx_tical_skew``
 and ``arx_ffe_group`` and ``arx_ffe_word`` hold the RTL of the release, and ``arx_mon``,
 ``arx_retime`` and the shared files differ from it only in logic of the 200G build that was proved
@@ -1446,16 +1448,16 @@ includes them.
      - e509dd0
    * - ``arx_cdr``
      - whole
-     - 33,149
-     - 3,945.4
-     - +115.6
-     - +51.8
-     - +1,228.1
-     - +46.4
-     - 33,894, 0, 0
+     - 34,152
+     - 4,052.8
+     - +213.1
+     - +62.2
+     - +1,234.2
+     - +39.7
+     - 34,894, 0, 0
      - 57 min
-     - 8.9 GB
-     - a764fc3
+     - 9.5 GB
+     - fcb5759
    * - ``arx_retime``
      - ``LANES 8``
      - 22,459

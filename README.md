@@ -124,13 +124,13 @@ The table gives the layout of the small build, unit by unit. A unit is laid out 
 unless the size column says otherwise. Slack is in ps at the slow (WC) and fast (BC) corners, with
 2,711 ps on `clk`. The revision column gives the RTL and flow settings of each row. The RTL of every
 unit in the table is that of the release, except `arx_seq`, `arx_csr`, `arx_cdr`, `arx_adapt`,
-`arx_ingress`, `arx_tical_slice` and `arx_tical_common`, whose rows are of the present RTL (`arx_cdr`
+`arx_ingress`, `arx_tical_slice` and `arx_tical_common`, whose rows are of the present RTL (`arx_adapt`
 differs from it by a comment), and `arx_mlse`, whose row is of the RTL before the clip flags (known
-issues).
+issues). No ECO or metal patch was used, so the tree holds no ECO scripts.
 
 | unit | size | cells | area, um2 | setup WC | hold WC | setup BC | hold BC | routed, DRC | revision | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
-| arx_seq | whole | 5,111 | 629.1 | +843.2 | +35.1 | +1,252.8 | +51.2 | every net, 0 | a764fc3 | `make pnr-arx_seq` |
+| arx_seq | whole | 6,359 | 824.9 | +730.8 | +37.4 | +1,205.0 | +52.0 | every net, 0 | fcb5759 | `make pnr-arx_seq` |
 | arx_decode | whole | 2,104 | 282.3 | +1,762.6 | +9.6 | +1,939.4 | +68.4 | every net, 0 | fb03068, corner step of 60fa3a2 | `make pnr-arx_decode` |
 | arx_ingress | `LANES 4` | 4,775 | 541.7 | +775.2 | +46.7 | +1,505.2 | +49.5 | every net, 0 | 3161d89 | `make pnr-arx_ingress` |
 | arx_slicer | `LANES 8` | 8,588 | 995.7 | +1,073.5 | +38.1 | +1,617.1 | +43.9 | every net, 0 | dd572d0 | `make pnr-arx_slicer` |
@@ -138,10 +138,10 @@ issues).
 | arx_mon | whole | 14,496 | 3,180.9 | +1,203.3 | +46.8 | +1,813.8 | +17.3 | every net, 0 | 3fd2891 | `make pnr-arx_mon` |
 | arx_adapt | whole | 23,907 | 2,956.8 | +657.6 | +32.1 | +1,250.3 | +33.7 | every net, 0 | 48bde0e | `make pnr-arx_adapt` |
 | arx_csr | whole | 18,530 | 2,517.9 | +845.8 | +31.8 | +1,197.3 | +34.9 | every net, 0 | e509dd0 | `make pnr-arx_csr` |
-| arx_cdr | whole | 33,149 | 3,945.4 | +115.6 | +51.8 | +1,228.1 | +46.4 | every net, 0 | a764fc3 | `make pnr-arx_cdr` |
+| arx_cdr | whole | 34,152 | 4,052.8 | +213.1 | +62.2 | +1,234.2 | +39.7 | every net, 0 | fcb5759 | `make pnr-arx_cdr` |
 | arx_retime | `LANES 8` | 22,459 | 2,882.3 | +880.2 | +28.7 | +1,586.1 | +22.4 | every net, 0 | 5e249d8 | `make pnr-arx_retime` |
-| arx_tical_slice | `PER_SLICE 2 PER_LOG 1 TAIL 1` | 3,531 | 447.6 | +952.2 | +18.3 | +1,296.9 | +51.2 | every net, 0 | 3161d89 | `make pnr-arx_tical_slice` |
-| arx_tical_common | `LANES 72 PER_LOG 1` | 11,245 | 1,519.9 | +490.5 | +25.9 | +1,370.0 | +27.8 | every net, 0 | ee1ba16 | `make pnr-arx_tical_common` |
+| arx_tical_slice | `PER_SLICE 2 PER_LOG 1 TAIL 1` | 3,459 | 441.5 | +909.7 | +28.1 | +1,264.2 | +51.4 | every net, 0 | 390603d | `make pnr-arx_tical_slice` |
+| arx_tical_common | `LANES 72 PER_LOG 1` | 11,870 | 1,606.0 | +461.1 | +29.0 | +1,356.2 | +25.4 | every net, 0 | 390603d | `make pnr-arx_tical_common` |
 | arx_tical_skew | whole | 24,934 | 3,719.1 | +1,115.0 | +50.7 | +1,698.4 | +38.9 | every net, 0 | 5e249d8 | `make pnr-arx_tical_skew` |
 | arx_ffe_group | `GROUP_LANES 3` | 12,976 | 1,841.7 | +1,260.0 | +19.9 | +1,740.7 | +69.2 | every net, 0 | d45b5f9, corner step of 60fa3a2 | `make pnr-arx_ffe_group` |
 | arx_ffe_word | `LANES 72 GROUP_LANES 9` | 3,749 | 513.4 | +1,375.2 | +19.4 | +1,799.1 | +37.4 | every net, 0 | c3b962a | `make pnr-arx_ffe_word` |
