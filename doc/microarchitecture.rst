@@ -413,7 +413,10 @@ the flags of the three words.
    * - H', the fit of the last full block, its b and whether its blocks no longer grow
      - 28-bit two's complement as F, 4-bit unsigned, 1 bit
      - not reset
-   * - flags of the estimate: H' waiting, H accepted since the last restart, young, F gap
+   * - G, the last fit taken since the restart, and whether there is one
+     - 28-bit two's complement as F, 1 bit
+     - 0
+   * - flags of the estimate: H' waiting, young, F gap
      - 1 bit each
      - 0
 
@@ -826,8 +829,8 @@ When a block is full and a full block precedes it, H is the slope of the phase o
    E0' = E',  Z0' = Z'                              otherwise
    E' = 0, Z' = 0, k' = 0                           at every full block
 
-H' is registered with its b at the edge of the full block and replaces H at the next edge, enabled
-or not, unless the checks of `Restarts in tracking`_ restart the estimate at that edge.
+H' is registered with its b at the edge of the full block. At the next edge, enabled or not, it
+becomes H unless one of the rules of `Restarts in tracking`_ holds it back.
 
 The first term is the mean increment of the older block, and the second corrects it by the
 difference of the mean phase of the two blocks, so the weight of each increment rises linearly to the
@@ -862,38 +865,45 @@ the optical and strong-postcursor channels, and it can pull a loop that has lock
 rate (known issues) to the line rate, often in the last few hundred cycles of the adaptation stage.
 A phase move of x codes inside the two blocks shifts H by up to x / 2^b, and a change of rate stays
 in H until it has left both blocks. Two checks therefore restart the estimate in tracking, and a
-restart in tracking makes the estimate young:
+restart in tracking makes the estimate young. The estimate keeps G, the last fit taken since its
+restart, beside H:
 
 .. code-block:: text
 
    settled  b >= 9, or the blocks no longer grow (b + 1 >= cfg_hold_shift)
-   step     restart when H' would replace H, if track is high, an H was accepted since the
-            last restart, H' is settled and |H' - H| >= 2^(27 - b)
-            (8 codes of phase over a block, in 2^-24 code per cycle)
+   taken    H' becomes G one cycle after its block end unless a restart comes at that edge,
+            and it becomes H as well unless the estimate is young and H' is not settled
+   step     restart instead, if track is high, a G was taken since the last restart, H' is
+            settled and |H' - G| >= 2^(27 - b) (8 codes of phase over a block, 2^-24 code
+            per cycle)
    gap      restart at the second edge after a cycle in which track is high, H is valid and
             |F - H| >= (LANES / 72) x 2^22 (1/4 code per cycle at 72 lanes)
-   young    set by either restart, cleared when a settled H' replaces H
-   valid    H is valid only while the estimate is not young
+   young    set by either restart, cleared when a settled H' becomes H
+   H        kept with its valid flag at a step restart, cleared at a gap restart
 
-The step check acts as H' replaces H, so a failing fit never drives the phase. The gap check is
-registered off the loop, so a held word can still take H in the two cycles before its restart. Both
-restarts clear the estimate as in acquisition. While the estimate is young, held words take F, and
-``m_hold_ready`` is low. The sequencer does not leave FFE adaptation while ``m_hold_ready`` is low
-(`Sequencer`_), so data valid comes at least 1,024 words after the last restart in tracking. The
-constants are ``ARX_CDR_RATE_STEP_LOG`` (3), ``ARX_CDR_RATE_CHECK_LOG`` (9) and
+A failing fit never drives the phase, because the step check acts as the fit is taken. The gap
+check is registered off the loop, so a held word can still take H in the two cycles before its
+restart. Both restarts clear the blocks as in acquisition. A step comes from a phase move inside the
+new fit, so the H from before it still holds the words of a run. A gap shows that H is the rate
+from before a pull-in, so held words take F until a settled fit becomes H. ``m_hold_ready`` is low
+while the estimate is young, and the sequencer does not leave FFE adaptation while it is low
+(`Sequencer`_). Data valid therefore comes at least 1,024 words after the last restart in
+tracking. The constants are ``ARX_CDR_RATE_STEP_LOG`` (3), ``ARX_CDR_RATE_CHECK_LOG`` (9) and
 ``ARX_CDR_RATE_GAP_LOG`` (2).
 
 The step limit is a phase budget. A move that passes two checks shifts H by less than 16 / 2^b
-code per cycle, which is 0.05 UI over a run of 400 words at the reset span. Fits over blocks of
-fewer than 512 words are not compared, and after a restart in tracking they are not used, because
-they follow the jitter tone of the requirements. In the ``jitter_*`` and ``flock_tone_*`` cases of the small build, successive fits
-over blocks of 512 words or more differ by at most 2.9 codes from 6,000 cycles before data valid
-on. Earlier in adaptation the moves of the sampling point on the optical and strong-postcursor
+code per cycle, which is 0.05 UI over a run of 400 words at the reset span. A fit over blocks of
+fewer than 512 words is not checked, and after a restart in tracking it does not become H, because
+such fits follow the jitter tone of the requirements. In the ``jitter_*`` and ``flock_tone_*`` cases
+of the small build, successive fits over blocks of 512 words or more differ by at most 2.9 codes
+from 6,000 cycles before data valid on. Earlier in adaptation the moves of the sampling point on the optical and strong-postcursor
 channels give steps of 9 to 660 codes, and each restarts the estimate. In some starts on the
 strong-postcursor channel the sampling point moves by about 0.6 UI in the 300 cycles before data
 valid and by smaller amounts later, which gives steps of 9 to 40 codes at the block ends of the
-first 5,000 cycles of data valid. These restart the estimate too, and F holds the words of a run
-that comes before the next settled fit.
+first 5,000 cycles of data valid. These restart the estimate too, and the H from before each
+restart holds the words of a run that comes before the next settled fit. F would not do there,
+because in the 200G build it stays up to 0.029 code per cycle from the line rate in data valid
+(0.18 UI over 400 words).
 
 The gap check finds a pull-in at once, where the step check would see it only at the next block
 end, up to 2^(``cfg_hold_shift`` - 1) words later. A loop locked at a steady wrong rate turns at
@@ -906,16 +916,16 @@ settles to the line rate with a time constant of about 100 cycles, and 320 cycle
 that ends at the exit of adaptation it is still up to 0.026 code per cycle off in the large build
 (0.16 UI over 400 words). A fit over the few hundred words since the pull-in depends on where the
 last restart falls and can take in the tail of the pull-in. With the wait, data valid comes up to
-1,810 cycles later in the starts below that are pulled in late in adaptation, and it is unchanged
+1,800 cycles later in the starts below that are pulled in late in adaptation, and it is unchanged
 in every start without a restart in tracking late in adaptation. Note that an estimate that keeps
 restarting holds the stage until ``cfg_timeout_adapt``, as any exit condition does.
 
 The table gives the drift of the sampling phase over a single-level run of 400 words, with the
 ``arx_sim`` options ``--channel postcursor --snr 28 --analog-gain 0.6875 --adc-offset 6 --adc-gain
 0.04 --adc-skew 0.05 --sigdet-min 8 --cal-min 0 --stage-min 8192,8 --lock-window 7 --cal-samples
-C --pattern prbs31 --idle-pattern +N,400,3`` (C is 256 in the small build and 512 in the large
-build) and every other register at reset. Most starts at +150 ppm lock at the wrong rate before
-adaptation pulls them in.
+C --pattern prbs31 --idle-pattern +N,400,3`` (C is 256 in the small build, 512 in the large build
+and 1,024 in the 200G build) and every other register at reset. Most of the +150 ppm starts of the
+small and large builds lock at the wrong rate before adaptation pulls them in.
 
 .. list-table:: Drift over a 400-word run after data valid
    :header-rows: 1
@@ -940,10 +950,14 @@ adaptation pulls them in.
      - 1 to 12
      - 320 and 2,500
      - 0.032
+   * - 200G
+     - +150 and -150 ppm
+     - 1 to 12
+     - 320 and 2,500
+     - 0.030
 
 A burst of 50 saturated words 3,500 cycles after data valid (``--sat-burst +3500,50`` in place of
-the run) gives no wrong word outside b - 2 .. e + 3 in the twelve +150 ppm starts of the small and
-of the large build.
+the run) gives no wrong word outside b - 2 .. e + 3 in the twelve +150 ppm starts of each build.
 
 Sequencer
 ---------

@@ -103,7 +103,8 @@ module arx_cdr #(
   reg                             block_last_valid_reg;
   reg signed  [       FREQ_W-1:0] rate_reg;
   reg                             rate_valid_reg;
-  reg                             rate_known_reg;
+  reg signed  [       FREQ_W-1:0] fit_reg;
+  reg                             fit_known_reg;
   reg                             rate_young_reg;
   reg                             rate_far_reg;
   reg signed  [       FREQ_W-1:0] rate_new_reg;
@@ -357,8 +358,7 @@ module arx_cdr #(
                 : {freq_sum[SUM_W-1], {(FREQ_W - 1) {~freq_sum[SUM_W-1]}}};
 
   // words without an update take the rate measured over the last two blocks, because F carries the
-  // wander of the integral path and, after a short adaptation, its distance from the line rate.
-  // While the estimate is young after a restart in tracking, rate_valid_reg is low and F is taken.
+  // wander of the integral path and, after a short adaptation, its distance from the line rate
   wire signed [FREQ_W-1:0] advance = (update || !track || !rate_valid_reg) ? freq_reg : rate_reg;
 
   // phase accumulator and slew clamp
@@ -526,16 +526,16 @@ module arx_cdr #(
   // never reaches the held rate
   wire rate_restart = !track && flock_delta_ready_reg && !flock_quiet;
 
-  // tracking checks on a new fit and on the held rate against F
+  // tracking checks on a new fit against the last one and on the held rate against F
   wire signed [RATE_DIFF_W-1:0] rate_step = $signed(
       {rate_new_reg[FREQ_W-1], rate_new_reg}
   ) - $signed(
-      {rate_reg[FREQ_W-1], rate_reg}
+      {fit_reg[FREQ_W-1], fit_reg}
   );
   wire [RATE_DIFF_W-1:0] rate_step_size = rate_step[RATE_DIFF_W-1] ? -rate_step : rate_step;
   wire [RATE_DIFF_W-1:0] rate_step_limit = STEP_BASE >> rate_new_log_reg;
   wire rate_settled = rate_new_log_reg >= CHECK_LOG[HOLD_SHIFT_W-1:0] || rate_new_full_reg;
-  wire rate_checked = rate_new_valid_reg && rate_known_reg && rate_settled;
+  wire rate_checked = rate_new_valid_reg && fit_known_reg && rate_settled;
   wire rate_stepped = rate_checked && rate_step_size >= rate_step_limit;
 
   // A held rate RATE_GAP or more from F is the rate from before a frequency pull-in. The gap
@@ -548,7 +548,11 @@ module arx_cdr #(
   );
   wire [RATE_DIFF_W-1:0] rate_gap_size = rate_gap[RATE_DIFF_W-1] ? -rate_gap : rate_gap;
 
+  // A step restarts the fits but keeps H for the held words, because the step comes from a phase
+  // move inside the new fit. A gap drops H as well.
+  wire rate_gap_jump = track && rate_far_reg;
   wire rate_jump = track && (rate_stepped || rate_far_reg);
+  wire rate_drop = !rst_n || restart || rate_restart || rate_gap_jump;
 
   always @(posedge clk) begin
     if (increment_valid_reg && block_end) begin
@@ -568,23 +572,30 @@ module arx_cdr #(
       block_count_reg      <= {BLOCK_COUNT_W{1'b0}};
       block_log_reg        <= BLOCK_BASE[HOLD_SHIFT_W-1:0];
       block_last_valid_reg <= 1'b0;
-      rate_reg             <= {FREQ_W{1'b0}};
-      rate_valid_reg       <= 1'b0;
-      rate_known_reg       <= 1'b0;
+      fit_reg              <= {FREQ_W{1'b0}};
+      fit_known_reg        <= 1'b0;
       rate_young_reg       <= rst_n && !restart && rate_jump;
       rate_far_reg         <= 1'b0;
       rate_new_valid_reg   <= 1'b0;
+      if (rate_drop) begin
+        rate_reg       <= {FREQ_W{1'b0}};
+        rate_valid_reg <= 1'b0;
+      end
     end else begin
       increment_valid_reg <= enable;
       rate_far_reg <= track && rate_valid_reg && rate_gap_size >= RATE_GAP;
 
-      // a new fit takes effect one cycle after its block end, once it has passed the step check
+      // a new fit is taken one cycle after its block end, once it has passed the step check, and
+      // a young estimate moves H only with a settled fit
       if (rate_new_valid_reg) begin
-        rate_reg           <= rate_new_reg;
-        rate_known_reg     <= 1'b1;
-        rate_valid_reg     <= !rate_young_reg || rate_settled;
-        rate_young_reg     <= rate_young_reg && !rate_settled;
+        fit_reg            <= rate_new_reg;
+        fit_known_reg      <= 1'b1;
         rate_new_valid_reg <= 1'b0;
+        if (!rate_young_reg || rate_settled) begin
+          rate_reg       <= rate_new_reg;
+          rate_valid_reg <= 1'b1;
+          rate_young_reg <= 1'b0;
+        end
       end
 
       if (increment_valid_reg && block_end) begin

@@ -26,7 +26,9 @@ module arx_cdr_sva #(
     input logic [        BLOCK_COUNT_W-1:0] block_count,
     input logic [          `ARX_FREQ_W-1:0] rate,
     input logic                             rate_valid,
-    input logic                             rate_known,
+    input logic [          `ARX_FREQ_W-1:0] fit,
+    input logic                             fit_known,
+    input logic                             rate_gap_jump,
     input logic                             hold_ready,
     input logic                             rate_jump,
     input logic                             rate_new_valid,
@@ -61,7 +63,10 @@ module arx_cdr_sva #(
   logic [`ARX_CDR_HOLD_SHIFT_W-1:0] prev_block_log_reg;
   logic [          `ARX_FREQ_W-1:0] prev_rate_reg;
   logic [             DEMAND_W-1:0] prev_demand_reg;
-  logic                             prev_rate_known_reg;
+  logic [          `ARX_FREQ_W-1:0] prev_fit_reg;
+  logic                             prev_fit_known_reg;
+  logic                             prev_rate_valid_reg;
+  logic                             prev_rate_gap_jump_reg;
   logic                             prev_hold_ready_reg;
   logic                             prev_rate_jump_reg;
   logic                             prev_rate_new_valid_reg;
@@ -84,7 +89,10 @@ module arx_cdr_sva #(
     prev_block_log_reg      <= block_log;
     prev_rate_reg           <= rate;
     prev_demand_reg         <= demand;
-    prev_rate_known_reg     <= rate_known;
+    prev_fit_reg            <= fit;
+    prev_fit_known_reg      <= fit_known;
+    prev_rate_valid_reg     <= rate_valid;
+    prev_rate_gap_jump_reg  <= rate_gap_jump;
     prev_hold_ready_reg     <= hold_ready;
     prev_rate_jump_reg      <= rate_jump;
     prev_rate_new_valid_reg <= rate_new_valid;
@@ -125,6 +133,7 @@ module arx_cdr_sva #(
 
   // rate estimate, cleared at a restart and changed only in the cycle after a block end
   logic rate_cleared;
+  logic rate_dropped;
   logic rate_still;
   logic rate_new_timed;
   logic block_log_ok;
@@ -133,10 +142,13 @@ module arx_cdr_sva #(
 
   assign rate_cleared = !prev_rst_n_reg || prev_restart_reg || prev_rate_restart_reg ||
       prev_rate_jump_reg;
+  assign rate_dropped = !prev_rst_n_reg || prev_restart_reg || prev_rate_restart_reg ||
+      prev_rate_gap_jump_reg;
   assign rate_still = rate_cleared || prev_rate_new_valid_reg || rate == prev_rate_reg;
   assign rate_new_timed = !rate_new_valid || prev_block_taken_reg;
   assign block_log_ok = block_log >= 4'd4 && block_log <= 4'd14 &&
-      (!rate_cleared || (block_log == 4'd4 && block_count == '0 && !rate_valid && rate == '0));
+      (!rate_cleared || (block_log == 4'd4 && block_count == '0 && !fit_known)) &&
+      (!rate_dropped || (!rate_valid && rate == '0));
   assign block_count_ok = block_log == 4'd14 || block_count < (BLOCK_COUNT_W'(1'b1) << block_log);
   assign block_log_steps = rate_cleared || block_log == prev_block_log_reg ||
       (prev_block_taken_reg && block_log == prev_block_log_reg + 1'b1 &&
@@ -151,8 +163,9 @@ module arx_cdr_sva #(
   localparam logic [`ARX_CDR_HOLD_SHIFT_W-1:0] CHECK_LOG =
       `ARX_CDR_HOLD_SHIFT_W'(`ARX_CDR_RATE_CHECK_LOG);
 
-  logic signed [RATE_DIFF_W-1:0] rate_moved;
-  logic        [RATE_DIFF_W-1:0] rate_moved_size;
+  logic signed [RATE_DIFF_W-1:0] fit_moved;
+  logic        [RATE_DIFF_W-1:0] fit_moved_size;
+  logic                          prev_settled;
   logic signed [RATE_DIFF_W-1:0] gap;
   logic        [RATE_DIFF_W-1:0] gap_size;
   logic                          far_reg;
@@ -166,8 +179,9 @@ module arx_cdr_sva #(
   logic                          ready_rise_ok;
   logic                          ready_fall_ok;
 
-  assign rate_moved = RATE_DIFF_W'($signed(rate)) - RATE_DIFF_W'($signed(prev_rate_reg));
-  assign rate_moved_size = rate_moved[RATE_DIFF_W-1] ? -rate_moved : rate_moved;
+  assign fit_moved = RATE_DIFF_W'($signed(fit)) - RATE_DIFF_W'($signed(prev_fit_reg));
+  assign fit_moved_size = fit_moved[RATE_DIFF_W-1] ? -fit_moved : fit_moved;
+  assign prev_settled = prev_rate_new_log_reg >= CHECK_LOG || prev_rate_new_full_reg;
   assign gap = RATE_DIFF_W'($signed(freq)) - RATE_DIFF_W'($signed(rate));
   assign gap_size = gap[RATE_DIFF_W-1] ? -gap : gap;
 
@@ -178,23 +192,25 @@ module arx_cdr_sva #(
   end
 
   // a new fit compared in tracking takes effect only within the step limit of its block size
-  assign step_compared = prev_track_reg && prev_rate_new_valid_reg && prev_rate_known_reg &&
-      (prev_rate_new_log_reg >= CHECK_LOG || prev_rate_new_full_reg);
+  assign step_compared = prev_track_reg && prev_rate_new_valid_reg && prev_fit_known_reg &&
+      prev_settled;
   assign rate_step_ok = !step_compared || rate_cleared ||
-      rate_moved_size < (STEP_BASE >> prev_rate_new_log_reg);
+      fit_moved_size < (STEP_BASE >> prev_rate_new_log_reg);
 
   // a usable rate at least the gap from F restarts the estimate one cycle later
   assign gap_ok = !far_due_reg || !prev_track_reg || prev_rate_jump_reg;
 
   assign jump_ok = !prev_rate_jump_reg || prev_track_reg;
-  assign young_ok = hold_ready || !rate_valid;
+  // a young estimate moves H only with a settled fit, a step keeps H and a gap drops it
+  assign young_ok = prev_hold_ready_reg || rate_dropped || rate == prev_rate_reg ||
+      (prev_rate_new_valid_reg && prev_settled);
   assign young_after_jump = !prev_rate_jump_reg || !prev_rst_n_reg || prev_restart_reg ||
-      (!hold_ready && !rate_valid && !rate_known);
+      (!hold_ready && !fit_known && (prev_rate_gap_jump_reg ? !rate_valid :
+      rate == prev_rate_reg && rate_valid == prev_rate_valid_reg));
 
   // the estimate leaves its young state only with a fit over 2^CHECK_LOG words or the full span
   assign ready_rise_ok = !hold_ready || prev_hold_ready_reg || !prev_rst_n_reg ||
-      prev_restart_reg || prev_rate_restart_reg ||
-      (prev_rate_new_valid_reg && (prev_rate_new_log_reg >= CHECK_LOG || prev_rate_new_full_reg));
+      prev_restart_reg || prev_rate_restart_reg || (prev_rate_new_valid_reg && prev_settled);
   assign ready_fall_ok = hold_ready || !prev_hold_ready_reg || prev_rate_jump_reg;
 
   // a word without a detector update leaves the frequency-lock window where it was
@@ -291,8 +307,7 @@ module arx_cdr_sva #(
   rate_jump_tracking :
   assert property (@(posedge clk) checked |-> jump_ok);
 
-  // a young estimate never holds a word
-  rate_young_unused :
+  rate_young_hold :
   assert property (@(posedge clk) checked |-> young_ok);
 
   rate_young_after_jump :
@@ -360,7 +375,9 @@ bind arx_cdr arx_cdr_sva #(
     .block_count   (block_count_reg),
     .rate          (rate_reg),
     .rate_valid    (rate_valid_reg),
-    .rate_known    (rate_known_reg),
+    .fit           (fit_reg),
+    .fit_known     (fit_known_reg),
+    .rate_gap_jump (rate_gap_jump),
     .hold_ready    (m_hold_ready),
     .rate_jump     (rate_jump),
     .rate_new_valid(rate_new_valid_reg),
