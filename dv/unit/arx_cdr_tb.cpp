@@ -127,7 +127,8 @@ struct Coverage {
   long lock_rises = 0, lock_falls = 0, restarts = 0, lock_held_runs = 0;
   long rate_advances = 0, rate_blocks = 0, short_blocks = 0, growths = 0, wide_blocks = 0, full_spans = 0;
   long acquiring_clears = 0, tracking_keeps = 0;
-  long step_restarts = 0, gap_restarts = 0, steps_passed = 0, young_ends = 0, young_holds = 0;
+  long step_restarts = 0, gap_restarts = 0, steps_passed = 0, young_ends = 0, young_fits = 0;
+  long rates_kept = 0, rates_dropped = 0, kept_holds = 0, young_holds = 0;
   long gaps_dropped = 0, gaps_cleared = 0;
   long overloaded = 0;
   std::array<long, 9> gain_choices{}, detector_choices{};
@@ -155,19 +156,19 @@ class Cdr {
   bool block_old = false;
   int64_t rate = 0;
   bool rate_valid = false;
-  // fit of the last full block, its b and whether its blocks no longer grow, waiting to replace H
+  // fit of the last full block, its b and whether its blocks no longer grow, waiting to be taken
   int64_t fit = 0;
   int fit_block = 4;
   bool fit_fixed = false;
   bool fit_waiting = false;
-  // an H accepted since the last restart, the young estimate after a restart in tracking, and the
-  // gap of F to H registered for the edge after next, which every clear drops
-  bool accepted = false;
+  // G, the last fit taken since the restart, the young estimate after a restart in tracking, and
+  // the gap of F to H registered for the edge after next, which every clear drops
+  int64_t taken_fit = 0;
+  bool taken_valid = false;
   bool young = false;
   bool gap = false;
 
   bool hold_ready() const { return !young; }
-  bool rate_usable() const { return rate_valid && !young; }
 
   void reset_loop() {
     code = 0;
@@ -180,10 +181,18 @@ class Cdr {
   }
 
   void clear_rate() {
+    clear_blocks();
+    young = false;
+    rate = 0;
+    rate_valid = false;
+  }
+
+  // blocks, fits and the registered gap
+  void clear_blocks() {
     increment_pending = false;
     fit_waiting = false;
-    accepted = false;
-    young = false;
+    taken_fit = 0;
+    taken_valid = false;
     gap = false;
     rise = 0;
     phase_sum = 0;
@@ -192,8 +201,6 @@ class Cdr {
     count = 0;
     block = 4;
     block_old = false;
-    rate = 0;
-    rate_valid = false;
   }
 
   // the word after the detector's word, the word itself and the word before it
@@ -283,11 +290,11 @@ class Cdr {
       ++cov.restarts;
       return;
     }
-    // The gap of F to a usable H is registered off the loop and restarts the estimate one edge later,
+    // The gap of F to a valid H is registered off the loop and restarts the estimate one edge later,
     // only if track is still high in the cycle before that edge.
     const bool gap_restart = gap && in.track;
     cov.gaps_dropped += gap && !in.track;
-    const bool gap_next = in.track && rate_usable() && std::llabs(freq - rate) >= kRateGap;
+    const bool gap_next = in.track && rate_valid && std::llabs(freq - rate) >= kRateGap;
 
     // a word without a detector update is no evidence for or against frequency lock
     if (!in.enable) {
@@ -308,8 +315,9 @@ class Cdr {
         g * (saturate(shift_right(scaled, kp.shift_a), 32) + (kp.subtract ? -second : second));
     const int64_t freq_sum = freq + g * apply(scaled, ki) + a * d_old;
     const int64_t freq_next = saturate(freq_sum, kFreqW);
-    const bool by_rate = in.track && !qualified && rate_usable();
-    cov.young_holds += in.track && !qualified && rate_valid && young;
+    const bool by_rate = in.track && !qualified && rate_valid;
+    cov.kept_holds += by_rate && young && rate != freq;
+    cov.young_holds += in.track && !qualified && !rate_valid && young;
     const int64_t advance = by_rate ? rate : freq;
     const int64_t accumulated = phase + proportional + advance;
     const int64_t integer = shift_right(accumulated, kFrac);
@@ -372,8 +380,8 @@ class Cdr {
 
   // The increment of an enabled cycle joins the estimate at the next edge. A window that clears the
   // estimate drops both the increment taken at its edge and the one of its own cycle, so the estimate
-  // starts again with the word after the clear. A restart in tracking clears it in the same way and
-  // leaves it young.
+  // starts again with the word after the clear. A restart in tracking clears the blocks in the same
+  // way and leaves the estimate young.
   void advance_rate(const Config& cfg, bool track, bool noisy, bool gap_restart, bool gap_next, bool enabled,
                     int64_t next, Coverage& cov) {
     const bool taken = increment_pending;
@@ -381,11 +389,11 @@ class Cdr {
     increment = next;
     increment_pending = enabled;
 
-    // the fit of the last full block replaces H at the edge after it, unless it steps away from an
-    // accepted H
+    // the fit of the last full block is taken at the edge after it, unless it steps away from G
     const bool settled = fit_block >= kRateCheckLog || fit_fixed;
-    const bool checked = fit_waiting && track && accepted && settled;
-    const bool step_restart = checked && std::llabs(fit - rate) >= (int64_t(1) << (kFrac + kRateStepLog - fit_block));
+    const bool checked = fit_waiting && track && taken_valid && settled;
+    const bool step_restart =
+        checked && std::llabs(fit - taken_fit) >= (int64_t(1) << (kFrac + kRateStepLog - fit_block));
     if (noisy && !track) {
       clear_rate();
       ++cov.acquiring_clears;
@@ -393,7 +401,15 @@ class Cdr {
     }
     if (step_restart || gap_restart) {
       cov.gaps_cleared += gap_next;
-      clear_rate();
+      cov.rates_kept += step_restart && !gap_restart && rate_valid;
+      cov.rates_dropped += gap_restart && rate_valid;
+      clear_blocks();
+      // a step comes from a phase move inside the new fit, so H still holds, and a gap shows H to be
+      // the rate from before a pull-in
+      if (gap_restart) {
+        rate = 0;
+        rate_valid = false;
+      }
       young = true;
       cov.step_restarts += step_restart;
       cov.gap_restarts += gap_restart;
@@ -403,11 +419,16 @@ class Cdr {
     gap = gap_next;
     if (fit_waiting) {
       cov.steps_passed += checked;
-      cov.young_ends += young && settled;
-      rate = fit;
-      rate_valid = true;
-      accepted = true;
-      if (settled) young = false;
+      taken_fit = fit;
+      taken_valid = true;
+      if (!young || settled) {
+        cov.young_ends += young;
+        rate = fit;
+        rate_valid = true;
+        young = false;
+      } else {
+        ++cov.young_fits;
+      }
       fit_waiting = false;
     }
     if (!taken) return;
@@ -517,8 +538,10 @@ void compare_state(Varx_cdr* dut, const Cdr& model, const bench::Report& report,
   };
   check("m_hold_ready", model.hold_ready(), dut->m_hold_ready);
   check("R", model.phase, wrap(root->arx_cdr__DOT__residual_reg, 32));
-  check("Q", model.rate, wrap(root->arx_cdr__DOT__rate_reg, kFreqW));
-  check("Q valid", model.rate_usable(), root->arx_cdr__DOT__rate_valid_reg);
+  check("H", model.rate, wrap(root->arx_cdr__DOT__rate_reg, kFreqW));
+  check("H valid", model.rate_valid, root->arx_cdr__DOT__rate_valid_reg);
+  check("G valid", model.taken_valid, root->arx_cdr__DOT__fit_known_reg);
+  if (model.taken_valid) check("G", model.taken_fit, wrap(root->arx_cdr__DOT__fit_reg, kFreqW));
   check("b", model.block, root->arx_cdr__DOT__block_log_reg);
   check("k", model.count, root->arx_cdr__DOT__block_count_reg);
   check("Y", model.rise, wrap(int64_t(root->arx_cdr__DOT__rise_reg), 48));
@@ -832,17 +855,23 @@ void hold_check(Varx_cdr* dut, const bench::Report& report, double rate, long& t
 }
 
 // A closed loop as in the hold check whose input rate steps in tracking. A step of the rate beyond
-// the gap limit restarts the rate estimate through the gap of F to H, and a smaller one through the
-// step check of the next settled fit. The estimate stays young until a settled fit replaces H, and
-// m_hold_ready is low meanwhile. A run of quiet words in the young estimate is held by F and a run
-// after it by H, and the code must follow the input through the second run within 0.1 UI.
+// the gap limit restarts the rate estimate through the gap of F to H, which drops H, and a smaller
+// one restarts it through the step check of the next settled fit, which keeps H with its valid flag.
+// A run of quiet words starts at the restart, and every word of it must be held by F after a gap and
+// by the kept H after a step, with H off F, so that a hold by the wrong one moves R. A second change
+// beyond the gap limit after that run must drop the kept H of the young estimate. m_hold_ready stays
+// low until a settled fit becomes H, and the code must then follow the input through a run of 400
+// quiet words within 0.1 UI.
 struct RateChange {
   double from;
   double to;
   bool by_gap;
+  // second change of the rate after the first quiet run, 0 for none
+  double then;
 };
 
-void rate_change_check(Varx_cdr* dut, const bench::Report& report, const RateChange& change, long& time) {
+void rate_change_check(Varx_cdr* dut, const bench::Report& report, const RateChange& change, Coverage& total,
+                       long& time) {
   const int extra = kLanes > 144 ? 2 : kLanes > 72 ? 1 : 0;
   Config cfg;
   cfg.kp_acq = 12 + extra;
@@ -864,7 +893,12 @@ void rate_change_check(Varx_cdr* dut, const bench::Report& report, const RateCha
   double input = 0.0;
   long code = 0;
   int previous = 0;
-  const std::string name = change.by_gap ? "rate change by gap " : "rate change by step ";
+  const std::string name = change.by_gap          ? "rate change by gap "
+                           : change.then != 0.0 ? "rate change by step and gap "
+                                                : "rate change by step ";
+  // H and the flags of the estimate before the last edge
+  int64_t rate_before = 0;
+  bool valid_before = false, young_before = false;
 
   auto cycle = [&](bool rst, bool track, bool quiet) {
     const double error =
@@ -876,6 +910,9 @@ void rate_change_check(Varx_cdr* dut, const bench::Report& report, const RateCha
     }
     in.trans = quiet ? 0 : kLanes;
     in.track = track;
+    rate_before = model.rate;
+    valid_before = model.rate_valid;
+    young_before = model.young;
     dut->rst_n = !rst;
     present(dut, in, cfg);
     dut->clk = 1;
@@ -893,6 +930,15 @@ void rate_change_check(Varx_cdr* dut, const bench::Report& report, const RateCha
     ++time;
   };
 
+  // a run of quiet words from a restart, with the words held by a kept H and by F counted
+  auto young_run = [&](long& kept, long& by_freq) {
+    const long kept_start = cov.kept_holds, freq_start = cov.young_holds;
+    for (int t = 0; t < 100; ++t) cycle(false, true, true);
+    kept = cov.kept_holds - kept_start;
+    by_freq = cov.young_holds - freq_start;
+    report.require(!model.hold_ready(), "rate change: a young estimate through the quiet run after a restart");
+  };
+
   dut->clk = 0;
   dut->eval();
   for (int t = 0; t < 5; ++t) cycle(true, false, false);
@@ -904,11 +950,12 @@ void rate_change_check(Varx_cdr* dut, const bench::Report& report, const RateCha
   int wait = 0;
   while (cov.steps_passed == 0 && wait++ < 12000) cycle(false, true, false);
   report.require(cov.steps_passed > 0 && model.hold_ready(),
-                 "rate change: a settled fit accepted before the change");
+                 "rate change: a settled fit taken before the change");
 
   // the change and the restart it causes
   rate = change.to;
-  const long gaps = cov.gap_restarts, steps = cov.step_restarts;
+  long gaps = cov.gap_restarts;
+  const long steps = cov.step_restarts;
   wait = 0;
   while (cov.gap_restarts == gaps && cov.step_restarts == steps && wait++ < 6000) cycle(false, true, false);
   const bool by_gap = cov.gap_restarts > gaps;
@@ -916,10 +963,33 @@ void rate_change_check(Varx_cdr* dut, const bench::Report& report, const RateCha
                  change.by_gap ? "rate change: restart by the gap of F to H"
                                : "rate change: restart by a step of the fit");
   const int restart_after = wait;
+  if (change.by_gap)
+    report.require(valid_before && !model.rate_valid, "rate change: a valid H dropped at the gap restart");
+  else
+    report.require(valid_before && model.rate_valid && model.rate == rate_before,
+                   "rate change: a valid H kept at the step restart");
 
-  // a quiet run in the young estimate, then the wait for a settled fit
-  for (int t = 0; t < 100; ++t) cycle(false, true, true);
-  report.require(!model.hold_ready(), "rate change: a young estimate through the first quiet run");
+  long kept = 0, by_freq = 0;
+  young_run(kept, by_freq);
+  if (change.by_gap)
+    report.require(by_freq == 100, "rate change: the quiet run after a gap restart held by F");
+  else
+    report.require(kept == 100, "rate change: the quiet run after a step restart held by the kept H, off F");
+
+  // a gap in the young estimate drops the H that the step restart kept
+  int second_after = -1;
+  if (change.then != 0.0) {
+    rate += change.then;
+    gaps = cov.gap_restarts;
+    wait = 0;
+    while (cov.gap_restarts == gaps && wait++ < 6000) cycle(false, true, false);
+    second_after = wait;
+    report.require(cov.gap_restarts > gaps && young_before && valid_before && !model.rate_valid,
+                   "rate change: the H kept by a step restart dropped by a gap in the young estimate");
+    young_run(kept, by_freq);
+    report.require(by_freq == 100, "rate change: the quiet run after the second restart held by F");
+  }
+
   wait = 0;
   while (!model.hold_ready() && wait++ < 12000) cycle(false, true, false);
   report.require(model.hold_ready(), "rate change: m_hold_ready rises again");
@@ -930,11 +1000,17 @@ void rate_change_check(Varx_cdr* dut, const bench::Report& report, const RateCha
   const double input_start = input;
   for (int t = 0; t < 400; ++t) cycle(false, true, true);
   const double drift = double(code - code_start) - (input - input_start);
-  std::printf("%s%.3f to %.3f: restart %d words after the change, young for %d words, drift %.2f codes over "
-              "400 words\n",
-              name.c_str(), change.from, change.to, restart_after, young_for, drift);
+  std::printf("%s%.3f to %.3f: restart %d words after the change", name.c_str(), change.from, change.to,
+              restart_after);
+  if (second_after >= 0) std::printf(", gap %d words after a change to %.3f", second_after, rate);
+  std::printf(", young for %d words, drift %.2f codes over 400 words\n", young_for, drift);
   if (std::fabs(drift) > 6.4)
     report.fail(time, name + "drift over 400 words, codes x 100", -1, 640, long(std::lround(100 * drift)));
+
+  total.rates_kept += cov.rates_kept;
+  total.rates_dropped += cov.rates_dropped;
+  total.kept_holds += cov.kept_holds;
+  total.young_holds += cov.young_holds;
 }
 
 int main(int argc, char** argv) {
@@ -971,10 +1047,17 @@ int main(int argc, char** argv) {
   // steps of the rate in tracking, beyond the gap limit and below it
   const double gap_step = 0.5 * kLanes / 72;
   const double small_step = 0.03 * kLanes / 72;
-  rate_change_check(dut.get(), report, RateChange{hold_rate, hold_rate - gap_step, true}, slew_time);
-  rate_change_check(dut.get(), report, RateChange{-hold_rate, -hold_rate + gap_step, true}, slew_time);
-  rate_change_check(dut.get(), report, RateChange{hold_rate, hold_rate - small_step, false}, slew_time);
-  rate_change_check(dut.get(), report, RateChange{-hold_rate, -hold_rate + small_step, false}, slew_time);
+  const std::vector<RateChange> changes = {
+      {hold_rate, hold_rate - gap_step, true, 0.0},
+      {-hold_rate, -hold_rate + gap_step, true, 0.0},
+      {hold_rate, hold_rate - small_step, false, 0.0},
+      {-hold_rate, -hold_rate + small_step, false, 0.0},
+      // the second change crosses zero, so F finds the gap well before the estimate settles
+      {hold_rate, hold_rate - small_step, false, -2 * gap_step},
+      {-hold_rate, -hold_rate + small_step, false, 2 * gap_step},
+  };
+  Coverage directed;
+  for (const RateChange& change : changes) rate_change_check(dut.get(), report, change, directed, slew_time);
 
   Cdr model;
   Config cfg;
@@ -1177,8 +1260,15 @@ int main(int argc, char** argv) {
                  "restarts in tracking by a step of the fit and by the gap of F to H, and settled fits accepted");
   report.require(cov.gaps_dropped >= 3 && cov.gaps_cleared >= 5,
                  "registered gaps dropped by track falling and gaps cleared by a restart");
-  report.require(cov.young_ends >= 5 && cov.young_holds >= 20,
-                 "young estimates ended by a settled fit, and held words advanced by F while young");
+  // random detector sums move F far and fast, so most restarts in tracking of the random run are gaps,
+  // and the step restarts that keep a valid H come from the rate-step phases
+  report.require(directed.rates_kept >= 4 && directed.kept_holds >= 400,
+                 "step restarts that keep a valid H, and quiet words held by it, in the rate-step phases");
+  report.require(directed.rates_dropped >= 4 && cov.rates_dropped >= 20,
+                 "gap restarts that drop a valid H, in the rate-step phases and in the random run");
+  report.require(cov.young_ends >= 5 && cov.young_fits >= 20,
+                 "young estimates ended by a settled fit, and unsettled fits taken in a young estimate");
+  report.require(cov.young_holds >= 20, "held words advanced by F while young without H");
   for (int c = 0; c < 9; ++c) {
     report.require(cov.gain_choices[c] >= 10, "every two-term form of the loop gain");
     report.require(cov.detector_choices[c] >= 1, "every two-term form of the detector scale");
@@ -1187,12 +1277,14 @@ int main(int argc, char** argv) {
       "PASS arx_cdr lanes=%d seed=%u cycles=%d clamped=%ld wraps=%ld phase_sat=%ld freq_sat=%ld "
       "unqualified=%ld detector_terms=%ld lock_rises=%ld lock_falls=%ld held_runs=%ld restarts=%ld resets=%d "
       "rate_advances=%ld rates=%ld growths=%ld wide=%ld spans=%ld short=%ld clears=%ld keeps=%ld overloaded=%ld "
-      "restarts_in_tracking=%ld/%ld passed=%ld young=%ld/%ld gaps=%ld/%ld\n",
+      "restarts_in_tracking=%ld/%ld kept=%ld/%ld dropped=%ld/%ld passed=%ld young=%ld/%ld holds=%ld/%ld "
+      "gaps=%ld/%ld\n",
       kLanes, options.seed, cycles, cov.clamped_steps, cov.wraps, cov.phase_saturations, cov.freq_saturations,
       cov.unqualified, cov.detector_terms, cov.lock_rises, cov.lock_falls, cov.lock_held_runs, cov.restarts, resets,
       cov.rate_advances, cov.rate_blocks, cov.growths, cov.wide_blocks, cov.full_spans, cov.short_blocks,
       cov.acquiring_clears, cov.tracking_keeps, cov.overloaded, cov.step_restarts, cov.gap_restarts,
-      cov.steps_passed, cov.young_ends, cov.young_holds, cov.gaps_dropped, cov.gaps_cleared);
+      cov.rates_kept, directed.rates_kept, cov.rates_dropped, directed.rates_dropped, cov.steps_passed,
+      cov.young_ends, cov.young_fits, cov.kept_holds, cov.young_holds, cov.gaps_dropped, cov.gaps_cleared);
   dut->final();
   return 0;
 }
