@@ -205,19 +205,19 @@ The clock-loop testbench computes the detector sums, the loop filter, the freque
 frequency-lock detector from the formulas of the clock loop and compares ``m_ted``, ``m_slice_ted``,
 ``m_pi_code``, ``m_freq``, ``m_freq_lock``, ``m_ted_update`` and ``m_hold_ready`` after every edge,
 the detector sums from the second edge on. It also keeps the rate estimate of the frequency hold and
-compares R, H, b, k, E, Z, E0 and Z0 in the unit's registers after every edge, because an error of H
-reaches the code only slowly. The valid flag of H is compared as valid and not young. D of the word
-presented at edge k is added to F at edge k + 3 whatever ``enable`` was in between. The increment of
-an enabled cycle joins the estimate at the next edge. A window that clears the estimate drops the
-increment of its own cycle, so the estimate starts with the word after that edge. A restart cycle has
-no increment. ``enable`` low stops only the accumulation of a lock window, so ``m_freq_lock`` always
-changes two edges after the last cycle of its window. Reset pulses last three to six cycles, which
-flushes the two detector stages.
+compares R, H and its valid flag, the flag of G, b, k, E, Z, E0 and Z0 in the unit's registers after
+every edge, and G itself while there is one, because an error of H reaches the code only slowly. D
+of the word presented at edge k is added to F at edge k + 3 whatever ``enable`` was in between. The
+increment of an enabled cycle joins the estimate at the next edge. A window that clears the estimate
+drops the increment of its own cycle, so the estimate starts with the word after that edge. A
+restart cycle has no increment. ``enable`` low stops only the accumulation of a lock window, so
+``m_freq_lock`` always changes two edges after the last cycle of its window. Reset pulses last three
+to six cycles, which flushes the two detector stages.
 
 The restarts of the estimate in tracking follow the microarchitecture specification (Frequency hold,
 Restarts in tracking). A registered gap of F to H restarts the estimate only if ``track`` is still
 high in the cycle before the restart edge, and a restart drops both the gap that its own edge would
-register and a fit waiting to replace H. The random phases that draw ``track`` in every cycle give
+register and a fit waiting to be taken. The random phases that draw ``track`` in every cycle give
 registered gaps that meet a low ``track``.
 
 Before the random run, a slew phase holds the demand at exactly the slew limit L, beyond it and at
@@ -239,14 +239,19 @@ the input phase within one code plus 0.01, 0.002 and 0.00064 code per word, the 
 specification's 0.1 UI over 10,000 words. ``m_freq`` and ``m_pi_code`` are compared with the model in
 these phases.
 
-Four rate-step phases close the loop in the same way at 0.61 x ``LANES`` / 72 codes per cycle of
+Six rate-step phases close the loop in the same way at 0.61 x ``LANES`` / 72 codes per cycle of
 either sign. After 1,200 cycles of acquisition the loop tracks until a settled fit has passed the step
 check. The input rate then moves toward zero by 0.5 x ``LANES`` / 72 codes per cycle, which must
 restart the estimate through the gap check within 6,000 cycles, or by 0.03 x ``LANES`` / 72, which
-must restart it through the step check and not the gap check. Each size runs once in each direction.
-A run of 100 words without transitions starts at the restart and must leave ``m_hold_ready`` low,
-and ``m_hold_ready`` must rise again within 12,000 cycles. After 100 more tracking words the code
-must follow the input within 0.1 UI (6.4 codes) over a run of 400 words without transitions.
+must restart it through the step check and not the gap check. A run of 100 words without
+transitions starts at the restart and must leave ``m_hold_ready`` low. After a gap restart H must be
+invalid and every word of the run must be advanced by F. After a step restart H must keep its value
+and valid flag, and every word of the run must be advanced by that H, which must differ from F. Each
+size runs once in each direction. The last two phases repeat the smaller size, and after the run the
+rate moves by a further 1.0 x ``LANES`` / 72 codes per cycle across zero. This must restart the young
+estimate through the gap check and drop the kept H, and a second run of 100 words must be advanced
+by F. ``m_hold_ready`` must then rise again within 12,000 cycles. After 100 more tracking words the
+code must follow the input within 0.1 UI (6.4 codes) over a run of 400 words without transitions.
 ``m_freq``, ``m_pi_code``, ``m_hold_ready``, R and the registers of the estimate are compared after
 every edge.
 
@@ -573,10 +578,13 @@ moved, and commit_data_fields changes ``PRECODE`` and ``BIT_SWAP`` (Top-level te
        2^8 words and five that reach the span of a ``cfg_hold_shift`` of 6 or more, 20 values of H
        formed at a ``cfg_hold_shift`` of 5 or less, 20 words with enough transitions held back by a
        saturation burst, two runs without detector updates over two lock windows, three step and five
-       gap restarts in tracking, ten settled fits accepted by the step check, three registered gaps
-       dropped by a low ``track`` and five dropped by a restart, five young estimates ended by a
-       settled fit, 20 held words advanced by F while young, ten updates in every two-term form of the
-       loop gain and one D in every two-term form of the detector scale
+       gap restarts in tracking, 20 gap restarts that drop a valid H, ten settled fits that pass the
+       step check, three registered gaps dropped by a low ``track`` and five dropped by a restart, five
+       young estimates ended by a settled fit, 20 unsettled fits taken in a young estimate, 20 held
+       words advanced by F while young without H, ten updates in every two-term form of the loop gain
+       and one D in every two-term form of the detector scale. The rate-step phases together need
+       four step restarts that keep a valid H, 400 words held by it and four gap restarts that drop
+       a valid H
    * - ``arx_mlse``
      - every word from the second compared, a quarter of the words valid, 20 version changes, 4 bank
        rewrites, a word on the capped table, 10 enable changes with words in both modes, 20 threshold
