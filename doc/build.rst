@@ -1854,12 +1854,12 @@ the detector. The sweeps were stopped once the points on both sides of 2e-4 had 
 ``make jitter`` compares the SER with 0.2 UIpp of sinusoidal jitter at 1/20,000 of the symbol rate
 and 150 ppm against the SER without jitter, over 3 million symbols with at least 526 errors per
 point. ``make jitter BUILD=small`` and ``BUILD=large`` run the flat channel, and the same runs with
-``--channel`` and ``--snr 19.0`` give the other two channels. The runs below were made on revision
-b9495cd, with the options of ``make jitter`` on the simulators of its CI run, and gave the same ratios as on revision 61e3a77, whose RTL
-is that of the release. On revision 3fd2891, before the one-sided branch metric, the ratios were 1.09, 1.15 and
+``--channel`` and ``--snr 19.0`` give the other two channels. The runs below were made on the
+simulators of revision b370b74 with the options of ``make jitter``, and gave the same ratios as on
+revisions b9495cd and 61e3a77, whose RTL is that of the release. On revision 3fd2891, before the one-sided branch metric, the ratios were 1.09, 1.15 and
 0.80 in the small build and 1.15, 1.11 and 0.99 in the large build, in the order of the table.
 
-.. list-table:: SER with jitter against SER without, ``make jitter``, revision b9495cd
+.. list-table:: SER with jitter against SER without, ``make jitter``, revision b370b74
    :header-rows: 1
 
    * - channel
@@ -2051,9 +2051,9 @@ Calibration window
 
 The ``cal_window_*`` cases start the link with calibration windows below the reset (verification
 plan, Top-level tests). They were run with ``dv/harness/run_top.sh``, as ``make test`` runs them, on
-the simulators of revision 606ec56 in each build, whose RTL is logically the present one
-(Synthesis, Results). Every case passed with one stay in ADC calibration,
-which ended without a timeout.
+the simulators of revision 606ec56 in each build. Every case passed with one stay in ADC
+calibration, which ended without a timeout. ``make test`` of the present RTL (revision b370b74)
+gave the same data-valid cycles in the small and large builds.
 
 .. list-table:: ``cal_window_*``, revision 606ec56, data valid and the stay in ADC calibration, cycles
    :header-rows: 1
@@ -2092,6 +2092,66 @@ ce7e331) the same 48 runs failed at every window of 256 samples of a slice or fe
 512 and more, and the ``cal_window_*`` cases failed in both builds at 256 samples and fewer, but for
 one of the four 256-sample starts of the small build. In the 200G build five of the six cases that
 it then ran failed on that RTL (all but ``cal_window_512``), with ADC calibration past its timeout.
+
+Data valid after a gain write, a late pull-in and a loop shift of 0
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three groups of cases run the link with the short stages (verification plan, Top-level tests): a
+gain write of 0.25 (``lock_gain_write_quarter_*``, 19 dB, ``ADAPT_MIN`` 12,288) or 0.5
+(``lock_gain_write_half``, 30 dB, ``ADAPT_MIN`` 128) about 1,050 cycles after data valid, a
+single-level run of 400 words 320 cycles after data valid or a burst of 50 words at -128 1,500
+cycles after it on the strong-postcursor channel at +150 ppm, where the frequency loop often locks
+at a steady wrong rate and adaptation pulls it in late (``cdr_hold_pullin_*``), and a cold start
+with ``CAL_GAIN.OFFSET_SHIFT`` or ``GAIN_SHIFT`` 0 (``cal_offset_shift_zero_*``,
+``cal_gain_shift_zero_*``). They were run with ``dv/harness/run_top.sh`` on the simulators of the
+RTL before the three changes (revision 04580d5, with the harness of revision 8437bdf) and of the
+present RTL (revision b370b74).
+
+.. list-table:: Cases of the three groups, RTL before the changes and present RTL
+   :header-rows: 1
+
+   * - cases
+     - build
+     - revision 04580d5
+     - revision b370b74
+   * - ``lock_gain_write_quarter_*``
+     - small, large, 200G
+     - 4 of 4 fail in each build, ``m_rx_valid`` falls 76 to 80 cycles after the command with one
+       relock
+     - 4 of 4 pass in each build, no relock
+   * - ``lock_gain_write_half``
+     - small, large, 200G
+     - fails in the large build (``m_rx_valid`` falls 15 cycles after the command), passes in the
+       others
+     - passes in each build
+   * - ``cdr_hold_pullin_plus_*``
+     - small, large
+     - 4 of 4 fail in each build, drift 6.6 to 8.3 UI (small) and 7.6 to 9.0 UI (large)
+     - 4 of 4 pass, drift at most 0.024 UI (small) and 0.016 UI (large)
+   * - ``cdr_hold_pullin_plus_*``
+     - 200G (five seeds)
+     - 3 of 5 fail, drift 6.1 to 7.5 UI, two drift 0.001 UI
+     - @@P200@@
+   * - ``cdr_hold_pullin_burst_*``
+     - small, large, 200G
+     - 2 of 2 fail in each build, 46 to 1,310 wrong symbols outside words b - 2 to e + 3 and a slip
+     - @@B200@@
+   * - ``cal_offset_shift_zero_*``
+     - small, large
+     - 4 of 4 fail in each build: no data valid in 60,000 cycles (small), one to five calibration
+       timeouts or no data valid (large)
+     - 4 of 4 pass in each build, data valid at 22,283 to 22,287 cycles, no timeout
+   * - ``cal_offset_shift_zero_*``, ``cal_gain_shift_zero_*``
+     - 200G, and ``cal_gain_shift_zero_*`` in every build
+     - pass, no timeout
+     - pass, no timeout
+
+The wider runs behind the choice of the hold rule are in the microarchitecture document (Restarts in
+tracking). In the small build the wait for the hold delayed data valid by up to 1,800 cycles in the
+starts that lock at a steady wrong rate, and by none in the other small-build cases of ``make test`` but
+``cold_gain_double_postcursor`` (516 cycles). With the options of the ``cdr_hold_pullin_*`` cases
+at -150 ppm and without their run, 11 of 24 small-build starts time out in FFE adaptation on both
+RTLs, with the same data-valid cycle in every start (known issues).
 
 Input range and gain
 ~~~~~~~~~~~~~~~~~~~~
@@ -2194,11 +2254,12 @@ flight. Five snapshots in traffic were compared in each build, and every one and
 end of the run were exact (revision 94be129). The counts are also exact in every case run with the
 model.
 
-``single_level_long`` (``make test-top-long``, revision b9495cd) runs 60,000 cycles of a single
-level on the flat channel at +150 ppm with the case's own seed. The phase drifted by -0.0313 UI in
-the small build and by +0.0156 UI in the large build, with no error or slip. The other three cases of
-``make test-top-long`` (``trim_centre_long``, ``skew_alternate_long``, ``rho_postcursor``) passed in
-both builds on the same revision.
+``single_level_long`` (``make test-top-long``) runs 60,000 cycles of a single level on the flat
+channel at +150 ppm with the case's own seed. On revision b370b74, run alone with the options of its
+line, the phase drifted by -0.0313 UI in the small build and by +0.0156 UI in the large build, with
+no error or slip, as on revision b9495cd. The other three cases of ``make test-top-long``
+(``trim_centre_long``, ``skew_alternate_long``, ``rho_postcursor``) passed in both builds on
+revision b9495cd and were not repeated.
 
 Reliability grades
 ------------------

@@ -38,10 +38,11 @@ Targets and tests
 
    * - item
      - reason and state
-   * - SNR sweeps of the present RTL
-     - ``make sweep`` of the small and large builds ran on the release RTL (revision 61e3a77) and not
-       on the present one. The jitter runs, which use the same link near the same SNR, gave the same
-       ratios on revision b9495cd as on the release.
+   * - SNR sweeps and reliability grades of the present RTL
+     - ``make sweep`` of the small and large builds ran on the release RTL (revision 61e3a77) and
+       ``make grades`` on revision b9495cd, and neither on the present one, whose clock-loop hold and
+       lock monitor change some figures of the directed cases. The jitter runs, which use the same
+       link near the same SNR, were repeated on the present RTL (build document, SER).
    * - model of the tail gains at a gain write
      - The bit-exact model forms the gain of the last four ingress lanes of the word before a gain
        switch from the slice gain and the change of the common gain, while the RTL adds C' and the

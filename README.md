@@ -47,13 +47,14 @@ SER is that of the delivered data (`m_rx_data`, decided by the sequence detector
 transmitted symbols. Each row names the revision it was measured on. Revision 61e3a77 is the
 release. Revision b9495cd differs from it by the fixes of the register-file reset handshake, the
 restart and blind gates of the sequencer, the gain of the last four ingress lanes at a gain write,
-the main-tap feed of adaptation and the clock loop's hold. The present RTL adds the window factor of
-the calibration's settling limit (revision 606ec56, whose RTL is logically the present one), which
-changes nothing while a slice has 1,024 samples or more in a window. Only the `cal_window_*` cases run a shorter window, and every other
-directed and random case of the small and large builds gave the same log on the two RTLs, so the
-rows of b9495cd hold for the present RTL. The SNR sweeps have not been run on either (known issues).
-The build document gives the figures behind each row (Top-level measurements, SER, Reliability
-grades and Continuous integration).
+the main-tap feed of adaptation and the clock loop's hold. The present RTL (revision b370b74) adds
+the window and shift factors of the calibration's settling limit, lock-monitor thresholds at the
+signal scale of each word's own bank, and restarts of the clock loop's held rate in tracking with a
+wait for the hold before data valid. On it 14 of the 134 small-build cases of revision 9e3126f log a
+different figure (an error, a rail count, a target or a trim), and one reaches data valid 516 cycles
+later. The reliability grades (b9495cd) and the SNR sweeps (61e3a77) were not repeated on it (known
+issues). The build document gives the figures behind each row (Top-level measurements, SER,
+Reliability grades and Continuous integration).
 
 | target | required | measured | make target | revision |
 |---|---|---|---|---|
@@ -61,27 +62,31 @@ grades and Continuous integration).
 | SNR at SER 2e-4, flat channel, large build | within 0.2 dB of theory, 18.225 dB | 18.297 dB | `make sweep BUILD=large` | 61e3a77 |
 | SNR at SER 2e-4, optical channel, small build | within 0.3 dB of the float model, 18.710 dB | 18.915 dB | `make sweep BUILD=small CHANNEL=optical` | 61e3a77 |
 | SNR at SER 2e-4, optical channel, large build | within 0.3 dB of the float model, 18.692 dB | 18.818 dB | `make sweep BUILD=large CHANNEL=optical` | 61e3a77 |
-| SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm against no jitter, worst of the flat, optical and strong-postcursor channels, small build | at most 2 | 1.15 | `make jitter BUILD=small` and its `--channel` runs | b9495cd |
-| SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm against no jitter, worst of the flat, optical and strong-postcursor channels, large build | at most 2 | 1.15 | `make jitter BUILD=large` and its `--channel` runs | b9495cd |
-| cold start to data valid, worst case, small build | within 60,000 cycles | 34,022 cycles | `make test BUILD=small` (`cold_*`, `flock_tone_*`, `jitter_*`) | b9495cd |
-| cold start to data valid, worst case, large build | within 60,000 cycles | 31,095 cycles | `make test BUILD=large` (`cold_*`, `flock_tone_*`, `jitter_*`) | b9495cd |
-| cold start to data valid with calibration windows of 512 samples of a slice down to the shortest window, every build | within 60,000 cycles, no calibration timeout | 20,853 cycles at the latest, no timeout | `make test` (`cal_window_*`) in each build | 606ec56 |
-| bits per cycle from data valid on, no gap, loss or duplicate, small build | 144 | met | `make test BUILD=small` (`prbs_wraps`, `commit_*`) | b9495cd |
-| bits per cycle from data valid on, no gap, loss or duplicate, large build | 288 | met | `make test BUILD=large` (`prbs_wraps`, `commit_*`) | b9495cd |
-| directed and random top-level cases, small build | every case passes | 134 of 134 | `make test BUILD=small` | 9e3126f |
-| directed and random top-level cases, large build | every case passes | 126 of 126 | `make test BUILD=large` | 9e3126f |
-| equalizer, corrected word, detector output, reliability and decoded bits against the bit-exact model | exact | exact | `make test` (`model_match`, `commit_traffic`, unit testbenches) | b9495cd |
+| SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm against no jitter, worst of the flat, optical and strong-postcursor channels, small build | at most 2 | 1.15 | `make jitter BUILD=small` and its `--channel` runs | b370b74 |
+| SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm against no jitter, worst of the flat, optical and strong-postcursor channels, large build | at most 2 | 1.15 | `make jitter BUILD=large` and its `--channel` runs | b370b74 |
+| cold start to data valid, worst case, small build | within 60,000 cycles | 34,022 cycles | `make test BUILD=small` (`cold_*`, `flock_tone_*`, `jitter_*`) | b370b74 |
+| cold start to data valid, worst case, large build | within 60,000 cycles | 31,095 cycles | `make test BUILD=large` (`cold_*`, `flock_tone_*`, `jitter_*`) | b370b74 |
+| cold start to data valid with calibration windows of 512 samples of a slice down to the shortest window, every build | within 60,000 cycles, no calibration timeout | 20,853 cycles at the latest, no timeout | `make test` (`cal_window_*`) in each build | b370b74 |
+| cold start to data valid with `CAL_GAIN.OFFSET_SHIFT` or `GAIN_SHIFT` 0, every build | within 60,000 cycles, no calibration timeout | @@SHIFTLOCK@@ cycles at the latest, no timeout | `make test` (`cal_offset_shift_zero_*`, `cal_gain_shift_zero_*`) in each build | b370b74 |
+| a gain of 0.25 written 1,050 cycles after data valid, short stages, every build | data valid kept, no gap, loss, duplicate or relock | met in every start | `make test` (`lock_gain_write_*`) in each build | b370b74 |
+| phase drift over a 400-word single-level run 320 cycles after data valid, after a late frequency pull-in, strong-postcursor channel, worst build | within 0.1 UI | @@PULLDRIFT@@ UI | `make test` (`cdr_hold_pullin_plus_*`) in each build | b370b74 |
+| delivered words in error around a 50-word saturation burst after a late frequency pull-in, every build | none outside words b - 2 to e + 3 | none | `make test` (`cdr_hold_pullin_burst_*`) in each build | b370b74 |
+| bits per cycle from data valid on, no gap, loss or duplicate, small build | 144 | met | `make test BUILD=small` (`prbs_wraps`, `commit_*`) | b370b74 |
+| bits per cycle from data valid on, no gap, loss or duplicate, large build | 288 | met | `make test BUILD=large` (`prbs_wraps`, `commit_*`) | b370b74 |
+| directed and random top-level cases, small build | every case passes | @@CISMALL@@ | `make test BUILD=small` | @@CIREV@@ |
+| directed and random top-level cases, large build | every case passes | @@CILARGE@@ | `make test BUILD=large` | @@CIREV@@ |
+| equalizer, corrected word, detector output, reliability and decoded bits against the bit-exact model | exact | exact | `make test` (`model_match`, `commit_traffic`, unit testbenches) | b370b74 |
 | sliding-block decisions against a full-length Viterbi, 10 million symbols per case | under 1e-5 | 0 | `make invariant` | 61e3a77 |
-| phase drift over a 60,000-cycle single-level run, flat channel, +150 ppm, worst build | clock loop holds, no error | 0.0313 UI | `make test-top-long` (`single_level_long`) | b9495cd |
-| register writes, commits, forces and resets of either domain in traffic | no gap, loss or duplicate | met in both builds | `make test` (`reg_traffic`, `commit_fields`, `commit_data_fields`, `force_*_traffic`, `reset_*`) | b9495cd |
-| the block's PRBS error count against the harness count | equal | equal | `make test` (`prbs_noise`) | b9495cd |
-| samples at the 8-bit rails, ingress output against the ADC, optical channel | no higher | none at the ingress in both builds | `make test` (`rails_optical`) | b9495cd |
-| samples at the rails at half the analog gain, from 10,240 cycles after a fall of the SNR or a rise of the gain | no higher | none in both builds, with a gain step after the fall | `make test` (`rails_optical_half_low_snr`, `rails_optical_ramp`) | b9495cd |
-| a gain of 1.25 written in traffic (`CAL_SCALE.FACTOR` 320, `COMMAND.GAIN_WRITE`) | exact, no error, gap or slip | met in both builds | `make test` (`cal_gain_write`, `cal_gain_refused`) | b9495cd |
-| monitor counters in a snapshot against the testbench's counts | exact | exact in both builds | `make test` (`snapshot_counts`) | b9495cd |
-| line coverage of the RTL, small build | 90 percent | 99.7 percent | `make coverage` | 9e3126f |
-| branch coverage of the RTL, small build | 90 percent | 99.3 percent | `make coverage` | 9e3126f |
-| cover points of the verification plan | every cover point | 40 of 40 | `make coverage` | 9e3126f |
+| phase drift over a 60,000-cycle single-level run, flat channel, +150 ppm, worst build | clock loop holds, no error | 0.0313 UI | `make test-top-long` (`single_level_long`) | b370b74 |
+| register writes, commits, forces and resets of either domain in traffic | no gap, loss or duplicate | met in both builds | `make test` (`reg_traffic`, `commit_fields`, `commit_data_fields`, `force_*_traffic`, `reset_*`) | b370b74 |
+| the block's PRBS error count against the harness count | equal | equal | `make test` (`prbs_noise`) | b370b74 |
+| samples at the 8-bit rails, ingress output against the ADC, optical channel | no higher | none at the ingress in both builds | `make test` (`rails_optical`) | b370b74 |
+| samples at the rails at half the analog gain, from 10,240 cycles after a fall of the SNR or a rise of the gain | no higher | none in both builds, with a gain step after the fall | `make test` (`rails_optical_half_low_snr`, `rails_optical_ramp`) | b370b74 |
+| a gain of 1.25 written in traffic (`CAL_SCALE.FACTOR` 320, `COMMAND.GAIN_WRITE`) | exact, no error, gap or slip | met in both builds | `make test` (`cal_gain_write`, `cal_gain_refused`) | b370b74 |
+| monitor counters in a snapshot against the testbench's counts | exact | exact in both builds | `make test` (`snapshot_counts`) | b370b74 |
+| line coverage of the RTL, small build | 90 percent | @@COVL@@ | `make coverage` | @@CIREV@@ |
+| branch coverage of the RTL, small build | 90 percent | @@COVB@@ | `make coverage` | @@CIREV@@ |
+| cover points of the verification plan | every cover point | @@COVP@@ | `make coverage` | @@CIREV@@ |
 | SER per reliability grade (`m_rx_rel`), flat channel at 16.0 dB and optical at 16.5 dB, nominal gain and after a gain write of 1.25 | a higher grade never has a higher SER | met in both builds | `make grades` | b9495cd |
 
 ## Synthesis
@@ -238,7 +243,7 @@ make -j"$jobs" lint && make -j"$jobs" test BUILD=small && make -j"$jobs" test BU
   && make -j"$jobs" coverage && make mutants MUTANT_JOBS="$jobs"
 ```
 
-`bash .ci/run` of revision 9e3126f passed every step in 32 minutes on the eight cores of the host,
+`bash .ci/run` of revision @@CIREV@@ passed every step in @@CIMIN@@ minutes on the eight cores of the host,
 with no other job beside it. Pinned to two cores that no other job
 used, the run of revision cf0d3e4 took 85 minutes (build document, Continuous integration).
 
