@@ -1310,10 +1310,11 @@ flow settings of each row. The units were not run in one ``make pnr`` call, beca
 memory holds two large routers beside other work but not sixteen.
 
 The rows of ``arx_seq``, ``arx_cdr``, ``arx_tical_slice`` and ``arx_tical_common`` are of the
-present RTL. ``arx_seq`` and ``arx_cdr`` (revision fcb5759) ran side by side beside ``make synth``
-and the top-level suites, the two calibration units (revision 390603d) side by side before them.
-The worst setup path of ``arx_cdr`` at WC runs from ``track`` through the loop filter to ``m_freq``
-(+213.1 ps), that of ``arx_seq`` from ``cfg_adapt_min`` through the exit of FFE adaptation to
+present RTL. ``arx_cdr`` (revision b370b74) ran beside ``make synth``, the top-level suites and a CI
+run, ``arx_seq`` (revision fcb5759, whose ``arx_seq`` is the present one) beside an earlier run of
+the clock loop, and the two calibration units (revision 390603d, the present RTL of both) side by
+side before them. The worst setup path of ``arx_cdr`` at WC runs from ``track`` through the loop
+filter to ``m_freq`` (+164.9 ps), that of ``arx_seq`` from ``cfg_adapt_min`` through the exit of FFE adaptation to
 ``restart_next`` (+730.8 ps), and that of ``arx_tical_common`` from ``cfg_settle_step_next``
 through the settling limit, its window factor and the factor of the match loop's shift to a group
 copy of the match limit (+461.1 ps). The rows of ``arx_csr`` and ``arx_adapt`` are of revisions
@@ -1448,16 +1449,16 @@ includes them.
      - e509dd0
    * - ``arx_cdr``
      - whole
-     - 34,152
-     - 4,052.8
-     - +213.1
-     - +62.2
-     - +1,234.2
-     - +39.7
-     - 34,894, 0, 0
-     - 57 min
-     - 9.5 GB
-     - fcb5759
+     - 33,548
+     - 4,016.0
+     - +164.9
+     - +58.3
+     - +1,210.3
+     - +45.4
+     - 34,290, 0, 0
+     - 42 min
+     - 9.4 GB
+     - b370b74
    * - ``arx_retime``
      - ``LANES 8``
      - 22,459

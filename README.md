@@ -143,7 +143,7 @@ issues). No ECO or metal patch was used, so the tree holds no ECO scripts.
 | arx_mon | whole | 14,496 | 3,180.9 | +1,203.3 | +46.8 | +1,813.8 | +17.3 | every net, 0 | 3fd2891 | `make pnr-arx_mon` |
 | arx_adapt | whole | 23,907 | 2,956.8 | +657.6 | +32.1 | +1,250.3 | +33.7 | every net, 0 | 48bde0e | `make pnr-arx_adapt` |
 | arx_csr | whole | 18,530 | 2,517.9 | +845.8 | +31.8 | +1,197.3 | +34.9 | every net, 0 | e509dd0 | `make pnr-arx_csr` |
-| arx_cdr | whole | 34,152 | 4,052.8 | +213.1 | +62.2 | +1,234.2 | +39.7 | every net, 0 | fcb5759 | `make pnr-arx_cdr` |
+| arx_cdr | whole | 33,548 | 4,016.0 | +164.9 | +58.3 | +1,210.3 | +45.4 | every net, 0 | b370b74 | `make pnr-arx_cdr` |
 | arx_retime | `LANES 8` | 22,459 | 2,882.3 | +880.2 | +28.7 | +1,586.1 | +22.4 | every net, 0 | 5e249d8 | `make pnr-arx_retime` |
 | arx_tical_slice | `PER_SLICE 2 PER_LOG 1 TAIL 1` | 3,459 | 441.5 | +909.7 | +28.1 | +1,264.2 | +51.4 | every net, 0 | 390603d | `make pnr-arx_tical_slice` |
 | arx_tical_common | `LANES 72 PER_LOG 1` | 11,870 | 1,606.0 | +461.1 | +29.0 | +1,356.2 | +25.4 | every net, 0 | 390603d | `make pnr-arx_tical_common` |
