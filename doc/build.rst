@@ -1669,19 +1669,21 @@ not been synthesized again with it (known issues).
 200G top-level measurements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The suite was run with ``build/200g/arx_sim`` built from revision 606ec56, whose RTL is logically
-the present one (Synthesis, Results) and whose harness is the present one, with
-``dv/harness/run_top.sh`` on the case list that ``make test BUILD=200g`` writes at revision ac4387a,
-three jobs at a time. The simulator took about 20 minutes to build with two jobs (about 7 minutes to
-verilate, at a peak of 6.1 GB).
+The suite was run with ``build/200g/arx_sim`` built from revision b370b74, the present RTL, with
+``dv/harness/run_top.sh`` as ``make test-top BUILD=200g`` runs it, three jobs at a time beside a
+layout, ``make synth`` and a CI run. The simulator took about 20 minutes to build with two jobs.
 
-Every one of the 74 cases passed: 58 directed (``top_200g.txt`` with the cases it takes from
+Every one of the 94 cases passed: 78 directed (``top_200g.txt`` with the cases it takes from
 ``top_tests.txt``) and 16 random. Every case delivered 576 bits per cycle from data valid on, except
 where data valid falls by design (signal loss, and the resets and signal losses that some random
 cases draw), and the model comparisons (``model_match``, ``model_match_frozen``,
 ``model_match_slope``, ``commit_traffic`` and ``main_force_commit``) found no difference. The
 slowest cold start to data valid is ``flock_tone_postcursor_minus_det_on`` at cycle 58,083, after
-one timeout of FFE adaptation (known issues), and every other case reaches it by cycle 22,902.
+one timeout of FFE adaptation (known issues). Of the other cases, four ``cdr_hold_pullin_*`` cases
+with the short stages reach data valid at 33,186 to 47,585 cycles after one or two timeouts of FFE
+adaptation, and every other case by cycle 22,902. On the RTL before the hold changes
+``cdr_hold_pullin_plus_632`` had no timeout (its run then drifted 7.5 UI) and now has two (known
+issues), and the other three timed out as often as now.
 ``commit_traffic``, ``reg_traffic``, ``commit_fields`` and ``commit_data_fields`` run twice the
 symbols of the other builds, because they count events per valid cycle and a word holds twice the
 symbols. In the hold cases data valid stayed high throughout, and the phase moved by at most
@@ -2132,11 +2134,11 @@ present RTL (revision b370b74).
    * - ``cdr_hold_pullin_plus_*``
      - 200G (five seeds)
      - 3 of 5 fail, drift 6.1 to 7.5 UI, two drift 0.001 UI
-     - @@P200@@
+     - 5 of 5 pass, drift at most 0.017 UI
    * - ``cdr_hold_pullin_burst_*``
      - small, large, 200G
      - 2 of 2 fail in each build, 46 to 1,310 wrong symbols outside words b - 2 to e + 3 and a slip
-     - @@B200@@
+     - 2 of 2 pass in each build, no wrong word outside words b - 2 to e + 3
    * - ``cal_offset_shift_zero_*``
      - small, large
      - 4 of 4 fail in each build: no data valid in 60,000 cycles (small), one to five calibration

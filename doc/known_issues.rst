@@ -97,7 +97,7 @@ Targets and tests
        loop's hold, the settling limit's window factor and shift factor, the per-word thresholds
        of the lock monitor and the restarts of the held rate in tracking, and have not been
        repeated. The suite of ``make test BUILD=200g`` passed on the present RTL (revision
-       REV200G).
+       b370b74).
    * - relock around a burst in the hold cases
      - The harness excuses a fall of data valid and a relock within about 2,400 cycles of a
        saturation burst, so a ``cdr_hold`` case would not fail if the link relocked there instead
@@ -151,7 +151,10 @@ Targets and tests
        cycles 49,112 and 52,698) and 2 not within 60,000 cycles. The RTL before the lock-monitor
        and hold changes gave the same cycle in every start. In the 200G build 3 of 12 starts at
        +150 ppm had no data valid within 60,000 cycles on that RTL. The cause has not been
-       examined, and no case of ``make test`` runs these starts to data valid.
+       examined, and no case of ``make test`` runs these starts to data valid. In the 200G build
+       ``cdr_hold_pullin_plus_632`` (+150 ppm) now reaches data valid at cycle 45,945 after two
+       timeouts of FFE adaptation, where the RTL before the wait for the clock loop's hold had none.
+       Whether the wait or the error level held the stage has not been examined.
    * - equivalent mutants outside CI
      - M38 and M44 survive their testbenches and are proved equivalent by ``make formal-equiv``
        (about six minutes at one job each), which is outside CI.

@@ -67,9 +67,9 @@ Reliability grades and Continuous integration).
 | cold start to data valid, worst case, small build | within 60,000 cycles | 34,022 cycles | `make test BUILD=small` (`cold_*`, `flock_tone_*`, `jitter_*`) | b370b74 |
 | cold start to data valid, worst case, large build | within 60,000 cycles | 31,095 cycles | `make test BUILD=large` (`cold_*`, `flock_tone_*`, `jitter_*`) | b370b74 |
 | cold start to data valid with calibration windows of 512 samples of a slice down to the shortest window, every build | within 60,000 cycles, no calibration timeout | 20,853 cycles at the latest, no timeout | `make test` (`cal_window_*`) in each build | b370b74 |
-| cold start to data valid with `CAL_GAIN.OFFSET_SHIFT` or `GAIN_SHIFT` 0, every build | within 60,000 cycles, no calibration timeout | @@SHIFTLOCK@@ cycles at the latest, no timeout | `make test` (`cal_offset_shift_zero_*`, `cal_gain_shift_zero_*`) in each build | b370b74 |
+| cold start to data valid with `CAL_GAIN.OFFSET_SHIFT` or `GAIN_SHIFT` 0, every build | within 60,000 cycles, no calibration timeout | 22,318 cycles at the latest, no timeout | `make test` (`cal_offset_shift_zero_*`, `cal_gain_shift_zero_*`) in each build | b370b74 |
 | a gain of 0.25 written 1,050 cycles after data valid, short stages, every build | data valid kept, no gap, loss, duplicate or relock | met in every start | `make test` (`lock_gain_write_*`) in each build | b370b74 |
-| phase drift over a 400-word single-level run 320 cycles after data valid, after a late frequency pull-in, strong-postcursor channel, worst build | within 0.1 UI | @@PULLDRIFT@@ UI | `make test` (`cdr_hold_pullin_plus_*`) in each build | b370b74 |
+| phase drift over a 400-word single-level run 320 cycles after data valid, after a late frequency pull-in, strong-postcursor channel, worst build | within 0.1 UI | 0.024 UI | `make test` (`cdr_hold_pullin_plus_*`) in each build | b370b74 |
 | delivered words in error around a 50-word saturation burst after a late frequency pull-in, every build | none outside words b - 2 to e + 3 | none | `make test` (`cdr_hold_pullin_burst_*`) in each build | b370b74 |
 | bits per cycle from data valid on, no gap, loss or duplicate, small build | 144 | met | `make test BUILD=small` (`prbs_wraps`, `commit_*`) | b370b74 |
 | bits per cycle from data valid on, no gap, loss or duplicate, large build | 288 | met | `make test BUILD=large` (`prbs_wraps`, `commit_*`) | b370b74 |
@@ -191,18 +191,19 @@ lane draw, the 200G resets of the register map and the timing correction's slope
 programmed weights over the decisions at offsets -3 to +3 and one more cycle of latency at 288 lanes.
 Every unit changed for the build was proved equivalent to the earlier RTL at 72 and 144 lanes with
 Yosys's equivalence flow or eqy (build document, 200G build). The top-level rows are of a simulator
-of the present RTL (revision ac4387a). The sweeps, jitter runs and synthesis are of earlier RTL, before the
+of the present RTL (revision b370b74). The sweeps, jitter runs and synthesis are of earlier RTL, before the
 fixes of the register file, the sequencer, the gain write, adaptation's main-tap feed, the clock
-loop's hold and the settling limit's window factor (known issues).
+loop's hold and the settling limit, and before the per-word thresholds of the lock monitor and the
+restarts of the held rate in tracking (known issues).
 
 | target | required | measured | make target | revision |
 |---|---|---|---|---|
 | SNR at SER 2e-4, flat channel | within 0.2 dB of theory, 18.225 dB | 18.317 dB | `make sweep BUILD=200g`, 17.5 to 19.5 dB | 25453a6 |
 | SNR at SER 2e-4, optical channel | within 0.3 dB of the float model, 18.737 dB | 18.907 dB | `make sweep BUILD=200g CHANNEL=optical`, 17.5 to 19.5 dB | 25453a6 |
 | SER with 0.2 UIpp jitter at 1/20,000 of the symbol rate and 150 ppm against no jitter, flat, optical and strong postcursor | at most 2 | 1.49, 1.57 and 2.42 (missed) | `make jitter BUILD=200g` and its `--channel` runs | 25453a6 |
-| cold start to data valid, worst case | within 60,000 cycles | 58,083 cycles | `make test BUILD=200g` (`cold_*`, `flock_tone_*`, `jitter_*`) | ac4387a |
-| bits per cycle from data valid on, no gap, loss or duplicate | 576 | met | `make test BUILD=200g` (`prbs_wraps`, `commit_*`) | ac4387a |
-| directed and random top-level cases | every case passes | 74 of 74 | `make test BUILD=200g` | ac4387a |
+| cold start to data valid, worst case | within 60,000 cycles | 58,083 cycles | `make test BUILD=200g` (`cold_*`, `flock_tone_*`, `jitter_*`) | b370b74 |
+| bits per cycle from data valid on, no gap, loss or duplicate | 576 | met | `make test BUILD=200g` (`prbs_wraps`, `commit_*`) | b370b74 |
+| directed and random top-level cases | every case passes | 94 of 94 | `make test BUILD=200g` | b370b74 |
 | unit testbenches at 288 lanes, the retime testbench included | every run passes | 18 of 18 | `make test-unit BUILD=200g` | 9e3126f |
 | whole-block synthesis at the slow corner | no negative slack | +527 ps, 6,104,974 cells | `make synth BUILD=200g` | cf0d3e4 |
 | `.ci/run` on two cores | under 100 minutes | 85 minutes | `bash .ci/run` under `taskset -c 0,1` | cf0d3e4 |
