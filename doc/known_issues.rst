@@ -150,7 +150,7 @@ Targets and tests
        to 624) time out in FFE adaptation: 7 reach data valid after one timeout, 2 after two (at
        cycles 49,112 and 52,698) and 2 not within 60,000 cycles. The RTL before the lock-monitor
        and hold changes gave the same cycle in every start. In the 200G build 3 of 12 starts at
-       +150 ppm had no data valid within 60,000 cycles on that RTL. The cause has not been
+       +150 ppm (seeds 607, 611 and 638) have no data valid within 60,000 cycles on both RTLs. The cause has not been
        examined, and no case of ``make test`` runs these starts to data valid. In the 200G build
        ``cdr_hold_pullin_plus_632`` (+150 ppm) now reaches data valid at cycle 45,945 after two
        timeouts of FFE adaptation, where the RTL before the wait for the clock loop's hold had none.
