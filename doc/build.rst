@@ -377,10 +377,10 @@ it changed. Every path from pclk to rx_clk is therefore bounded by one rx_clk pe
 across the domains, because the handshake and not a clock edge keeps the data stable at the receiving
 register.
 
-``make synth`` of the large build on revision 606ec56 timed every crossing. The worst path from pclk
+``make synth`` of the large build on revision b370b74 timed every crossing. The worst path from pclk
 to rx_clk, from the command payload register of ``arx_csr_apb`` through the settling limit of
-``arx_tical_common`` to its group copy ``settle_copy``, has +850.4 ps of slack against the bound of
-2,711 ps. Layout
+``arx_tical_common`` to its group copy of the match limit ``gain_settle_copy``, has +709.8 ps of
+slack against the bound of 2,711 ps. Layout
 times the crossings in parts at both corners. The layout of ``arx_csr`` times each path from a pclk
 register to an rx_clk output port against the bound less the port's output delay, and every unit
 behind it times the rest from its input ports as an rx_clk path within the input delay. A whole
@@ -494,25 +494,24 @@ limits, for example), so it times paths that the flat run drops.
 Results
 -------
 
-``make synth`` on revision 606ec56 signs off the large build with a worst setup slack of +440 ps at
-the slow corner (``u_cdr``) and 3,196,609 cells. Its per-unit figures are in the README (Synthesis).
-The RTL of that revision is logically the present one. The present ``arx_tical_common`` only writes
-out the operand widths of the settling limit, and Yosys proved the two forms equivalent at 72, 144
-and 288 lanes (``equiv_make``, ``equiv_simple -seq 2`` and ``equiv_induct -seq 2`` on the flattened
-unit after ``proc``, every ``$equiv`` cell proven). The run took 44 minutes to the netlist at a peak
-resident set of 3.0 GB and 19 minutes of hierarchical timing at 4.0 GB, beside a layout and the
-simulator runs of the top-level suites.
+``make synth`` on revision b370b74, the present RTL, signs off the large build with a worst setup
+slack of +322 ps at the slow corner and 3,193,595 cells. The worst path runs from the sequencer's
+stage register (``u_seq/m_state[0]``) through the clock loop's ``track`` input into its phase
+increment register (``u_cdr/increment_reg``), which the rate estimate takes a cycle later. Its
+per-unit figures are in the README (Synthesis). The run took 44 minutes to the netlist at a peak
+resident set of 3.1 GB and about 20 minutes of hierarchical timing at 4.0 GB, beside a layout of the
+clock loop, the top-level suites of the three builds and a CI run.
 
 Its slew check finds no model pin over the libraries' 320 ps limit and no driver over its
 capacitance limit outside the reset nets. On the reset nets, which layout buffers, 53 model pins
-are over the slew limit (443.9 ps at the worst, on ``u_adapt/rst_n`` and the synchronized rx_clk
-reset), and one driver is over its capacitance limit (123.1 against 92.2, the synchronizer stage
+are over the slew limit (522.1 ps at the worst, on ``u_adapt/rst_n`` and the synchronized rx_clk
+reset), and one driver is over its capacitance limit (145.1 against 92.2, the synchronizer stage
 that drives ``u_adapt/rst_n``). The worst path from pclk to rx_clk, from the command payload of the
-register file through the calibration's settling limit to its group copy, has +850.4 ps against its
-bound of 2,711 ps (Synthesis). The worst path of ``u_tical.u_common`` inside rx_clk takes the same
-route from the handshake's acknowledge toggle (+751 ps).
+register file through the calibration's settling limit to a group copy of the match limit, has
++709.8 ps against its bound of 2,711 ps (Synthesis). The worst path of ``u_tical.u_common`` inside
+rx_clk takes the same route from the handshake's acknowledge toggle (+610 ps).
 
-.. list-table:: Repeated blocks of the large build, ``make synth``, revision 606ec56
+.. list-table:: Repeated blocks of the large build, ``make synth``, revision b370b74
    :header-rows: 1
 
    * - block
@@ -525,13 +524,13 @@ route from the handshake's acknowledge toggle (+751 ps).
    * - ``arx_adapt_integrator`` (free taps)
      - 15
      - 1,020
-     - 443.9
+     - 522.2
      - +1,630
-     - 900
+     - 1,020
      - 897
    * - ``arx_ffe_group``
      - 16
-     - 38,861
+     - 38,872
      - 127.1
      - +1,879
      - 181
@@ -546,26 +545,26 @@ route from the handshake's acknowledge toggle (+751 ps).
    * - ``arx_slicer``
      - 2
      - 170,696
-     - 443.9
+     - 522.2
      - +852
      - 114
-     - 2,162
+     - 2,139
    * - ``arx_tical_slice``
      - 32
-     - 4,086
-     - 443.9
-     - +1,683
-     - 211
-     - 1,543
+     - 3,924
+     - 522.2
+     - +1,677
+     - 219
+     - 1,542
    * - ``arx_tical_slice`` (tail slices)
      - 4
-     - 3,814
-     - 443.9
-     - +1,590
-     - 314
+     - 4,021
+     - 522.2
+     - +1,671
+     - 315
      - 1,507
 
-The input slews of 443.9 ps are those of the reset pins. The net ``u_adapt/load_group[0]``, which
+The input slews of 522.2 ps are those of the reset pins. The net ``u_adapt/load_group[0]``, which
 once drove the ``load`` input of all 15 free tap integrators, reached 437.7 ps at the model pins. The
 load now reaches each group of three integrators from its own registered copy (microarchitecture,
 Adaptation), and ``make synth-hier UNIT=arx_adapt UNIT_LANES=144`` measured the ``load`` pins at
@@ -1761,14 +1760,14 @@ FFE adaptation stage timed out and data valid came at cycle 58,083.
 Top-level measurements
 ----------------------
 
-The figures of ``make test`` below were taken by ``bash .ci/run`` of revision 9e3126f in a clean
+The figures of ``make test`` below were taken by ``bash .ci/run`` of revision @@CIREV@@ in a clean
 clone with an empty ``HOME`` (Continuous integration). ``make test`` runs the directed cases and the
 random seeds of ``dv/tests/cases/random_<build>.txt`` together, and every delivered word is
 PRBS-checked. A random case draws its link and its events in traffic from the seed (signal loss,
 saturation bursts, resets of either domain, register writes and commits, freeze, force and
 snapshots).
 
-.. list-table:: ``make test``, revision 9e3126f
+.. list-table:: ``make test``, revision @@CIREV@@
    :header-rows: 1
 
    * - build
@@ -1777,22 +1776,24 @@ snapshots).
      - passed
      - known-failing
    * - small
-     - 118
+     - 137
      - 16
-     - 134 of 134
+     - @@CISMALL@@
      - none
    * - large
-     - 118
+     - 137
      - 8
-     - 126 of 126
+     - @@CILARGE@@
      - none
 
-The settling limit's window factor changes the RTL only where a slice has fewer than 1,024 samples in
-a calibration window, which only the ``cal_window_*`` cases set up. Every other directed case (110)
-and every random case (16 small, 8 large) was run with ``dv/harness/run_top.sh`` on the simulators
-of revisions ce7e331 (the RTL before the window factor, which is that of b9495cd) and 606ec56 in both
-builds, and each case's log was the same on the two but for the run time. The figures below and in
-the README that were measured on b9495cd therefore hold for the present RTL.
+The lock monitor's per-word thresholds and the restarts of the clock loop's held rate change the
+logs of some cases that neither a gain write of less than one nor a late pull-in reaches. Every
+small-build case of revision 9e3126f was run with ``dv/harness/run_top.sh`` on the simulators of
+revisions 04580d5 (before the three changes) and b370b74. 121 of the 134 logs were the same but for
+the run time and the wording of the harness's gain-write note. In the other 13 a figure after data
+valid differs by a few errors, rail samples, a target code or skew trims, and ``cold_gain_double_postcursor`` reaches data valid at cycle 24,498
+against 23,982. Every case passed on both. The jitter runs and the long single-level run were
+therefore repeated on the present RTL (SER), and the reliability grades were not (known issues).
 
 SER
 ~~~

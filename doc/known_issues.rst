@@ -164,19 +164,19 @@ Targets and tests
        255, and the coverage of the small build does not hold the full-adder row of the 200G
        build's seven-weight slope (verification plan, Code coverage).
    * - detector area
-     - 1,688,060 cells at 144 lanes (``make synth``, revision 606ec56), above the plan's 0.6 to
+     - 1,687,673 cells at 144 lanes (``make synth``, revision b370b74), above the plan's 0.6 to
        1.5 M, mostly because the hierarchical flow keeps the add-compare-select steps as modules
        (build document, Detector area). The run of revision 5e249d8 counted 1,780,376 cells for the
        same detector RTL; the spread between runs has not been looked into. A flow that keeps only
        the decoder would need its own timing run, which has not been made.
    * - equalizer area
-     - 625,602 cells at 144 lanes (``make synth``, revision 606ec56), about 175,600 above the plan's
+     - 625,778 cells at 144 lanes (``make synth``, revision b370b74), about 175,800 above the plan's
        0.25 to 0.45 M, because a full adder maps to three cells with the flow's adder map off (build
        document, Equalizer area).
    * - calibration area
-     - ``arx_tical`` is 181,588 cells at 144 lanes (``make synth``, revision 606ec56), with the
+     - ``arx_tical`` is 176,566 cells at 144 lanes (``make synth``, revision b370b74), with the
        peak-target common gain and the copies of its settings per group of slices. The units other
-       than the detector and the equalizer come to 882,947 cells against the plan's 0.2 M, the two
+       than the detector and the equalizer come to 880,144 cells against the plan's 0.2 M, the two
        slicers (2 x 170,696) and the ingress (137,961) being the largest.
    * - 144-lane detector testbench
      - Not in CI, because it takes about half an hour to compile. The detector testbench runs at 72
@@ -190,7 +190,7 @@ Targets and tests
      - The proof covers the step at two states, as the requirements ask. The four-state step was
        undecided after ten minutes and is not in the target.
    * - slew and capacitance limits at block inputs
-     - ``make synth`` (revision 606ec56) finds no pin over the 320 ps slew limit and no driver over
+     - ``make synth`` (revision b370b74) finds no pin over the 320 ps slew limit and no driver over
        its capacitance limit except on the reset nets, which are waived from both limits because
        synthesis leaves them unbuffered and layout buffers them (build document, Results).
    * - pessimism of hierarchical timing

@@ -50,7 +50,7 @@ restart and blind gates of the sequencer, the gain of the last four ingress lane
 the main-tap feed of adaptation and the clock loop's hold. The present RTL (revision b370b74) adds
 the window and shift factors of the calibration's settling limit, lock-monitor thresholds at the
 signal scale of each word's own bank, and restarts of the clock loop's held rate in tracking with a
-wait for the hold before data valid. On it 14 of the 134 small-build cases of revision 9e3126f log a
+wait for the hold before data valid. On it 13 of the 134 small-build cases of revision 9e3126f log a
 different figure (an error, a rail count, a target or a trim), and one reaches data valid 516 cycles
 later. The reliability grades (b9495cd) and the SNR sweeps (61e3a77) were not repeated on it (known
 issues). The build document gives the figures behind each row (Top-level measurements, SER,
@@ -93,28 +93,28 @@ Reliability grades and Continuous integration).
 
 | unit of arx_top, large build, slow corner (ASAP7 WC, 2,711 ps) | cells | worst setup slack, ps | make target |
 |---|---|---|---|
-| arx_top, whole block, hierarchical timing | 3,196,609 | +440 | `make synth` |
-| u_adapt (arx_adapt) | 38,308 | +1,045 | `make synth` |
-| u_cdr (arx_cdr) | 52,713 | +440 | `make synth` |
-| u_csr.u_apb (arx_csr_apb) | 12,784 | +7,450 | `make synth` |
-| u_csr.u_rx (arx_csr_rx) | 11,690 | +2,122 | `make synth` |
-| u_decode (arx_decode) | 3,171 | +2,345 | `make synth` |
-| u_ffe (arx_ffe) | 625,602 | +1,321 | `make synth` |
-| u_ingress (arx_ingress) | 137,961 | +1,061 | `make synth` |
-| u_mlse (arx_mlse) | 1,688,060 | +961 | `make synth` |
+| arx_top, whole block, hierarchical timing | 3,193,595 | +322 | `make synth` |
+| u_adapt (arx_adapt) | 38,344 | +933 | `make synth` |
+| u_cdr (arx_cdr) | 53,443 | +322 | `make synth` |
+| u_csr.u_apb (arx_csr_apb) | 12,760 | +7,445 | `make synth` |
+| u_csr.u_rx (arx_csr_rx) | 11,690 | +2,047 | `make synth` |
+| u_decode (arx_decode) | 3,171 | +2,211 | `make synth` |
+| u_ffe (arx_ffe) | 625,778 | +1,321 | `make synth` |
+| u_ingress (arx_ingress) | 137,961 | +1,064 | `make synth` |
+| u_mlse (arx_mlse) | 1,687,673 | +961 | `make synth` |
 | u_mon (arx_mon) | 20,927 | +1,465 | `make synth` |
 | u_retime (arx_retime) | 67,912 | +1,156 | `make synth` |
-| u_seq (arx_seq) | 4,841 | +1,123 | `make synth` |
+| u_seq (arx_seq) | 6,111 | +1,062 | `make synth` |
 | u_slicer (arx_slicer) | 170,696 | +852 | `make synth` |
 | u_slicer_final (arx_slicer) | 170,696 | +852 | `make synth` |
-| u_table (arx_table) | 9,393 | +1,414 | `make synth` |
-| u_tical (arx_tical) | 181,588 | +751 | `make synth` |
+| u_table (arx_table) | 9,600 | +1,398 | `make synth` |
+| u_tical (arx_tical) | 176,566 | +610 | `make synth` |
 
-Every row comes from one run of `make synth` on revision 606ec56, whose RTL is logically the present
-one (the present `arx_tical_common` writes out operand widths, proved equivalent). The crossings
-between pclk and rx_clk are bounded (build document, Synthesis), and the worst of them, from the
-command payload of the register file to the calibration's settling limit, has +850 ps against its
-bound of 2,711 ps.
+Every row comes from one run of `make synth` on revision b370b74, the present RTL. The worst path,
++322 ps, runs from the sequencer's stage register into the rate estimate of the clock loop. The
+crossings between pclk and rx_clk are bounded (build document, Synthesis), and the worst of them,
+from the command payload of the register file to the calibration's match limit, has +710 ps against
+its bound of 2,711 ps.
 `make synth` checks setup only, and times every
 repeated block alone against its timing model at the top. The slack of a unit is the worse of its
 paths at the top and inside its repeated blocks. `u_ffe` counts its 16 lane groups and its word
