@@ -1760,14 +1760,14 @@ FFE adaptation stage timed out and data valid came at cycle 58,083.
 Top-level measurements
 ----------------------
 
-The figures of ``make test`` below were taken by ``bash .ci/run`` of revision @@CIREV@@ in a clean
+The figures of ``make test`` below were taken by ``bash .ci/run`` of revision 5965a50 in a clean
 clone with an empty ``HOME`` (Continuous integration). ``make test`` runs the directed cases and the
 random seeds of ``dv/tests/cases/random_<build>.txt`` together, and every delivered word is
 PRBS-checked. A random case draws its link and its events in traffic from the seed (signal loss,
 saturation bursts, resets of either domain, register writes and commits, freeze, force and
 snapshots).
 
-.. list-table:: ``make test``, revision @@CIREV@@
+.. list-table:: ``make test``, revision 5965a50
    :header-rows: 1
 
    * - build
@@ -1778,12 +1778,12 @@ snapshots).
    * - small
      - 137
      - 16
-     - @@CISMALL@@
+     - 153 of 153
      - none
    * - large
      - 137
      - 8
-     - @@CILARGE@@
+     - 145 of 145
      - none
 
 The lock monitor's per-word thresholds and the restarts of the clock loop's held rate change the
@@ -2612,13 +2612,15 @@ testbenches at 288 lanes 8 s (built during lint), elab 372 s, formal 46 s, model
 coverage-build 711 s, coverage 584 s and mutants 1,219 s. The retime testbench at 288 lanes, added
 later, adds the compile and three runs of one testbench, which have not been timed on two cores.
 
-A run of revision 9e3126f in a clean clone with an empty ``HOME`` and no standard input, on the eight
-cores of the host (``nproc`` gave 8) with no other job, passed every step in 1,892 s: lint 499 s
-(three builds), with ``make test-build-all`` beside it ending with it, test of the small build 143 s
-(134 of 134 cases), test of the large build 269 s (126 of 126), the unit testbenches at 288 lanes
-4 s (18 of 18 runs), elab 262 s, formal 25 s, model-checks 11 s, coverage-build 298 s, coverage
-184 s (99.7 percent of lines, 99.3 percent of branches, 40 of 40 cover points) and mutants 495 s
-(34 of 35 rows killed, M22 waived as equivalent). The mutant rows of the clock loop run its
-testbench for 20,000 cycles, because 10,000 no longer reach the stimulus goals of its rate estimate.
-The lines that coverage misses are the full-adder row of the seven-weight timing correction, which
+A run of revision 5965a50 in a clean clone with an empty ``HOME`` and no standard input, on the eight
+cores of the host (``nproc`` gave 8) beside the 200G suite, ``make synth`` and the gate-level runs,
+passed every step in 3,013 s: lint 1,245 s (three builds), with ``make test-build-all`` beside it
+ending with it, test of the small build 262 s (153 of 153 cases), test of the large build 369 s
+(145 of 145), the unit testbenches at 288 lanes 4 s (18 of 18 runs), elab 254 s, formal 31 s,
+model-checks 11 s, coverage-build 296 s, coverage 234 s (99.7 percent of lines, 99.3 percent of
+branches, 40 of 40 cover points) and mutants 603 s (34 of 34 rows killed). The same steps took
+1,892 s on the idle host for revision 9e3126f. The mutant rows of the clock loop run its testbench
+for 20,000 cycles, because 10,000 no longer reach the stimulus goals of its rate estimate. M22, once
+waived as equivalent, is killed by the sequencer's bound checker of the window results, so no row
+is waived. The lines that coverage misses are the full-adder row of the seven-weight timing correction, which
 only the 288-lane form uses, and the saturations listed in the verification plan (Code coverage).

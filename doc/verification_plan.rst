@@ -2181,7 +2181,7 @@ exclusion with its reason.
 The coverage data holds no cover point of the test plan, because the checkers have no ``cover
 property`` and no covergroup, so the cover points are checked from the logs as described above.
 
-.. list-table:: ``make coverage`` of revision 9e3126f, 39 unit testbench runs and the 134 top-level cases of the small build
+.. list-table:: ``make coverage`` of revision 5965a50, 39 unit testbench runs and the 153 top-level cases of the small build
    :header-rows: 1
    :widths: 20 40 40
 
@@ -2198,14 +2198,14 @@ property`` and no covergroup, so the cover points are checked from the logs as d
      - 42 of 47
      - 14 of 14
    * - ``tical``
-     - 351 of 351
-     - 177 of 178
+     - 353 of 353
+     - 179 of 180
    * - every other unit
      - all
      - all
    * - whole design
-     - 1,738 of 1,743 (99.7 percent)
-     - 729 of 734 (99.3 percent)
+     - 1,770 of 1,775 (99.7 percent)
+     - 752 of 757 (99.3 percent)
 
 All 40 cover point rows are hit.
 
@@ -2221,7 +2221,7 @@ All 40 cover point rows are hit.
    * - ``arx_adapt_gain.v`` line 122
      - The background gain step's window count since the last step, held at 65,535. No case runs
        that many calibration windows after a step.
-   * - ``arx_tical_common.v`` line 481
+   * - ``arx_tical_common.v`` line 493
      - The calibration's mean magnitude saturated at 255. No case has a mean ingress magnitude of
        256 or more, which the 8-bit samples cannot reach.
    * - ``arx_retime.v`` lines 200 to 207

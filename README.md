@@ -73,8 +73,8 @@ Reliability grades and Continuous integration).
 | delivered words in error around a 50-word saturation burst after a late frequency pull-in, every build | none outside words b - 2 to e + 3 | none | `make test` (`cdr_hold_pullin_burst_*`) in each build | b370b74 |
 | bits per cycle from data valid on, no gap, loss or duplicate, small build | 144 | met | `make test BUILD=small` (`prbs_wraps`, `commit_*`) | b370b74 |
 | bits per cycle from data valid on, no gap, loss or duplicate, large build | 288 | met | `make test BUILD=large` (`prbs_wraps`, `commit_*`) | b370b74 |
-| directed and random top-level cases, small build | every case passes | @@CISMALL@@ | `make test BUILD=small` | @@CIREV@@ |
-| directed and random top-level cases, large build | every case passes | @@CILARGE@@ | `make test BUILD=large` | @@CIREV@@ |
+| directed and random top-level cases, small build | every case passes | 153 of 153 | `make test BUILD=small` | 5965a50 |
+| directed and random top-level cases, large build | every case passes | 145 of 145 | `make test BUILD=large` | 5965a50 |
 | equalizer, corrected word, detector output, reliability and decoded bits against the bit-exact model | exact | exact | `make test` (`model_match`, `commit_traffic`, unit testbenches) | b370b74 |
 | sliding-block decisions against a full-length Viterbi, 10 million symbols per case | under 1e-5 | 0 | `make invariant` | 61e3a77 |
 | phase drift over a 60,000-cycle single-level run, flat channel, +150 ppm, worst build | clock loop holds, no error | 0.0313 UI | `make test-top-long` (`single_level_long`) | b370b74 |
@@ -84,9 +84,9 @@ Reliability grades and Continuous integration).
 | samples at the rails at half the analog gain, from 10,240 cycles after a fall of the SNR or a rise of the gain | no higher | none in both builds, with a gain step after the fall | `make test` (`rails_optical_half_low_snr`, `rails_optical_ramp`) | b370b74 |
 | a gain of 1.25 written in traffic (`CAL_SCALE.FACTOR` 320, `COMMAND.GAIN_WRITE`) | exact, no error, gap or slip | met in both builds | `make test` (`cal_gain_write`, `cal_gain_refused`) | b370b74 |
 | monitor counters in a snapshot against the testbench's counts | exact | exact in both builds | `make test` (`snapshot_counts`) | b370b74 |
-| line coverage of the RTL, small build | 90 percent | @@COVL@@ | `make coverage` | @@CIREV@@ |
-| branch coverage of the RTL, small build | 90 percent | @@COVB@@ | `make coverage` | @@CIREV@@ |
-| cover points of the verification plan | every cover point | @@COVP@@ | `make coverage` | @@CIREV@@ |
+| line coverage of the RTL, small build | 90 percent | 99.7 percent | `make coverage` | 5965a50 |
+| branch coverage of the RTL, small build | 90 percent | 99.3 percent | `make coverage` | 5965a50 |
+| cover points of the verification plan | every cover point | 40 of 40 | `make coverage` | 5965a50 |
 | SER per reliability grade (`m_rx_rel`), flat channel at 16.0 dB and optical at 16.5 dB, nominal gain and after a gain write of 1.25 | a higher grade never has a higher SER | met in both builds | `make grades` | b9495cd |
 
 ## Synthesis
@@ -244,8 +244,9 @@ make -j"$jobs" lint && make -j"$jobs" test BUILD=small && make -j"$jobs" test BU
   && make -j"$jobs" coverage && make mutants MUTANT_JOBS="$jobs"
 ```
 
-`bash .ci/run` of revision @@CIREV@@ passed every step in @@CIMIN@@ minutes on the eight cores of the host,
-with no other job beside it. Pinned to two cores that no other job
+`bash .ci/run` of revision 5965a50 passed every step in 50 minutes on the eight cores of the host,
+beside the 200G suite, `make synth` and gate-level runs (32 minutes on an idle host for revision
+9e3126f). Pinned to two cores that no other job
 used, the run of revision cf0d3e4 took 85 minutes (build document, Continuous integration).
 
 `make test BUILD=200g` builds the 288-lane simulator and runs the 200G suite outside CI.
