@@ -1056,6 +1056,14 @@ every bit of ``m_rx_valid``, ``irq``, ``m_pi_code``, ``m_skew_trim``, ``s_apb_pr
 ``s_apb_pslverr`` known after reset. On the netlist of revision 1e04409 ``make gate-reset-logic``
 was started and stopped while Icarus compiled the netlist (4.8 GB at that point).
 
+On revision b370b74, the present RTL, ``make gate-synth GATE_LANES=36`` wrote the netlist in 19 min
+at a peak of 1.4 GB, beside the whole-block synthesis, the 200G suite and a CI run. ``make
+gate-reset`` passed on it with every bit of ``m_rx_valid``, ``irq``, ``m_pi_code``, ``m_skew_trim``,
+``s_apb_pready`` and ``s_apb_pslverr`` known (all 0) after reset. ``make gate-sim`` passed on the
+same netlist: data valid came at cycle 21,365, and the 349,236 symbols after it had no slicer,
+tentative or detector error, with 72 bits delivered in every one of the 8,005 cycles, 53 phase wraps
+while valid, ``CNT_PRBS_ERR`` 0 with the PRBS checker locked, and no interrupt.
+
 On revision 5e249d8, whose RTL is that of the release, ``make gate-synth GATE_LANES=36`` wrote the
 netlist in 25 min at a peak of 1.4 GB, and ``make gate-reset`` passed on it in about 3 min with
 every bit of ``m_rx_valid``, ``irq``, ``m_pi_code``, ``m_skew_trim``, ``s_apb_pready`` and

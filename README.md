@@ -121,7 +121,9 @@ paths at the top and inside its repeated blocks. `u_ffe` counts its 16 lane grou
 module, and `u_tical` its 36 slices, its common logic and its skew estimator. No model pin is over
 the slew limit and no driver over its capacitance limit, except on the reset nets, which are left to
 layout (known issues). The build document (Synthesis) gives the method, the run's conditions and
-the figures of earlier runs.
+the figures of earlier runs. The 36-lane netlist of revision b370b74 (`make gate-synth`) passed
+`make gate-reset` with every control output known after reset and `make gate-sim` with data valid
+at cycle 21,365 and no error (build document, Gate-level runs).
 
 ## Layout
 
