@@ -758,6 +758,48 @@ void slew_check(Varx_cdr* dut, const bench::Report& report, bench::Random& rando
               exact_up, exact_down, beyond_up, beyond_down, longest_run, turn_rises, turn_falls);
 }
 
+// Settings and inputs of a closed loop at a steady rate with a slow tracking loop. One more shift
+// per doubling of the lanes keeps the gains of every build.
+Config slow_tracking_config() {
+  const int extra = kLanes > 144 ? 2 : kLanes > 72 ? 1 : 0;
+  Config cfg;
+  cfg.kp_acq = 12 + extra;
+  cfg.ki_acq = 21 + extra;
+  cfg.kp_trk = 11 + extra;
+  cfg.ki_trk = 21 + extra;
+  cfg.kf_acq = 0;
+  cfg.flock_win = 0;
+  cfg.hold_shift = 12;
+  return cfg;
+}
+
+Inputs steady_inputs() {
+  Inputs in;
+  for (int n = 0; n < kLanes; ++n) in.dec[n] = uint8_t(n % 4);
+  in.err_sum = 0;
+  in.recip = 64;
+  in.enable = true;
+  return in;
+}
+
+// errors of the input phase against the code, or a quiet word without transitions
+void drive_errors(Inputs& in, double input, long code, bool quiet) {
+  const double error =
+      quiet ? 0.0 : std::min(127.0, std::max(-127.0, std::round(4.0 * (input - double(code)))));
+  for (int n = 0; n < kLanes; ++n) {
+    const int before = (n + 3) % 4;
+    const int after = (n + 1) % 4;
+    in.err[n] = (before > after ? 1 : -1) * int(error);
+  }
+  in.trans = quiet ? 0 : kLanes;
+}
+
+// the code unwrapped from the 6-bit interpolator code
+void follow_code(Varx_cdr* dut, long& code, int& previous) {
+  code += bench::to_signed((dut->m_pi_code - previous) & 63, 6);
+  previous = dut->m_pi_code;
+}
+
 // A closed loop at a steady rate r: the errors follow the distance of the input phase from the
 // code, so the detector sum is about 8 x kLanes per code. The integral shifts are those of a slow
 // tracking loop, so F is still well off the rate when tracking starts, and the runs of words without
@@ -771,23 +813,10 @@ struct HoldRun {
 };
 
 void hold_check(Varx_cdr* dut, const bench::Report& report, double rate, long& time) {
-  // one more shift per doubling of the lanes keeps the gains of every build
-  const int extra = kLanes > 144 ? 2 : kLanes > 72 ? 1 : 0;
-  Config cfg;
-  cfg.kp_acq = 12 + extra;
-  cfg.ki_acq = 21 + extra;
-  cfg.kp_trk = 11 + extra;
-  cfg.ki_trk = 21 + extra;
-  cfg.kf_acq = 0;
-  cfg.flock_win = 0;
-  cfg.hold_shift = 12;
-  Inputs in;
+  const Config cfg = slow_tracking_config();
+  Inputs in = steady_inputs();
   Coverage cov;
   Cdr model;
-  for (int n = 0; n < kLanes; ++n) in.dec[n] = uint8_t(n % 4);
-  in.err_sum = 0;
-  in.recip = 64;
-  in.enable = true;
 
   const int acquisition = 1200, tracking = 136;
   const std::vector<HoldRun> runs = {{100, 181, 0.01}, {1000, 1500, 0.002}, {3000, 10000, 0.00064}};
@@ -799,14 +828,7 @@ void hold_check(Varx_cdr* dut, const bench::Report& report, double rate, long& t
   long mismatch_time = -1, expected = 0, seen = 0;
 
   auto cycle = [&](bool rst, bool track, bool quiet) {
-    const double error =
-        quiet ? 0.0 : std::min(127.0, std::max(-127.0, std::round(4.0 * (input - double(code)))));
-    for (int n = 0; n < kLanes; ++n) {
-      const int before = (n + 3) % 4;
-      const int after = (n + 1) % 4;
-      in.err[n] = (before > after ? 1 : -1) * int(error);
-    }
-    in.trans = quiet ? 0 : kLanes;
+    drive_errors(in, input, code, quiet);
     in.track = track;
     dut->rst_n = !rst;
     present(dut, in, cfg);
@@ -820,8 +842,7 @@ void hold_check(Varx_cdr* dut, const bench::Report& report, double rate, long& t
       expected = freq != model.freq ? long(model.freq) : long(model.code);
       seen = freq != model.freq ? freq : long(dut->m_pi_code);
     }
-    code += bench::to_signed((dut->m_pi_code - previous) & 63, 6);
-    previous = dut->m_pi_code;
+    follow_code(dut, code, previous);
     if (!rst) input += rate;
     dut->clk = 0;
     dut->eval();
@@ -872,22 +893,10 @@ struct RateChange {
 
 void rate_change_check(Varx_cdr* dut, const bench::Report& report, const RateChange& change, Coverage& total,
                        long& time) {
-  const int extra = kLanes > 144 ? 2 : kLanes > 72 ? 1 : 0;
-  Config cfg;
-  cfg.kp_acq = 12 + extra;
-  cfg.ki_acq = 21 + extra;
-  cfg.kp_trk = 11 + extra;
-  cfg.ki_trk = 21 + extra;
-  cfg.kf_acq = 0;
-  cfg.flock_win = 0;
-  cfg.hold_shift = 12;
-  Inputs in;
+  const Config cfg = slow_tracking_config();
+  Inputs in = steady_inputs();
   Coverage cov;
   Cdr model;
-  for (int n = 0; n < kLanes; ++n) in.dec[n] = uint8_t(n % 4);
-  in.err_sum = 0;
-  in.recip = 64;
-  in.enable = true;
 
   double rate = change.from;
   double input = 0.0;
@@ -901,14 +910,7 @@ void rate_change_check(Varx_cdr* dut, const bench::Report& report, const RateCha
   bool valid_before = false, young_before = false;
 
   auto cycle = [&](bool rst, bool track, bool quiet) {
-    const double error =
-        quiet ? 0.0 : std::min(127.0, std::max(-127.0, std::round(4.0 * (input - double(code)))));
-    for (int n = 0; n < kLanes; ++n) {
-      const int before = (n + 3) % 4;
-      const int after = (n + 1) % 4;
-      in.err[n] = (before > after ? 1 : -1) * int(error);
-    }
-    in.trans = quiet ? 0 : kLanes;
+    drive_errors(in, input, code, quiet);
     in.track = track;
     rate_before = model.rate;
     valid_before = model.rate_valid;
@@ -922,8 +924,7 @@ void rate_change_check(Varx_cdr* dut, const bench::Report& report, const RateCha
     if (freq != model.freq) report.fail(time, name + "m_freq", -1, long(model.freq), freq);
     if (dut->m_pi_code != model.code) report.fail(time, name + "m_pi_code", -1, model.code, dut->m_pi_code);
     compare_state(dut, model, report, time, name);
-    code += bench::to_signed((dut->m_pi_code - previous) & 63, 6);
-    previous = dut->m_pi_code;
+    follow_code(dut, code, previous);
     if (!rst) input += rate;
     dut->clk = 0;
     dut->eval();
