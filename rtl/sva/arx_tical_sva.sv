@@ -231,6 +231,13 @@ module arx_tical_sva #(
   assign settings_in_step = cfg_window == prev_window_next_reg &&
       cfg_settle_step == prev_settle_next_reg;
 
+  // a limit doubled for each code of its loop shift below the reference, rounded and saturated
+  function automatic logic [7:0] settle_limit(longint wide, int shift);
+    automatic int widen = shift < `ARX_TICAL_SETTLE_SHIFT ? `ARX_TICAL_SETTLE_SHIFT - shift : 0;
+    automatic longint rounded = ((wide << widen) + 32768) / 65536;
+    return rounded > 255 ? 8'hff : 8'(rounded);
+  endfunction
+
   always_comb begin
     automatic logic [SHIFT_W-1:0] track = prev_cal_done_reg ? `ARX_TICAL_TRACK_SHIFT : '0;
     automatic logic [6:0] window_log = 7'(prev_window_next_reg) + 7'(`ARX_TICAL_WINDOW_BASE) +
@@ -240,12 +247,6 @@ module arx_tical_sva #(
     automatic logic [6:0] gain_exponent = window_log + 7'(prev_gain_shift_next_reg) + 7'(track) +
         7'd2;
     automatic int settle_gap = `ARX_TICAL_SETTLE_LOG - int'(window_log);
-    automatic int offset_widen = int'(prev_offset_shift_next_reg) + int'(track) <
-        `ARX_TICAL_SETTLE_SHIFT ? `ARX_TICAL_SETTLE_SHIFT - int'(prev_offset_shift_next_reg) -
-        int'(track) : 0;
-    automatic int gain_widen = int'(prev_gain_shift_next_reg) + int'(track) <
-        `ARX_TICAL_SETTLE_SHIFT ? `ARX_TICAL_SETTLE_SHIFT - int'(prev_gain_shift_next_reg) -
-        int'(track) : 0;
     automatic longint settle_wide;
     automatic logic [7:0] offset_limit;
     automatic logic [7:0] gain_limit;
@@ -255,10 +256,8 @@ module arx_tical_sva #(
     settle_wide = longint'(prev_settle_next_reg) * longint'(prev_common_reg) *
         (settle_gap % 2 == 1 ? longint'(`ARX_TICAL_ROOT_TWO) : 128) *
         (longint'(1) << (settle_gap / 2));
-    offset_limit = ((settle_wide << offset_widen) + 32768) / 65536 > 255 ? 8'hff :
-        8'(((settle_wide << offset_widen) + 32768) / 65536);
-    gain_limit = ((settle_wide << gain_widen) + 32768) / 65536 > 255 ? 8'hff :
-        8'(((settle_wide << gain_widen) + 32768) / 65536);
+    offset_limit = settle_limit(settle_wide, int'(prev_offset_shift_next_reg) + int'(track));
+    gain_limit = settle_limit(settle_wide, int'(prev_gain_shift_next_reg) + int'(track));
     copies_in_step = 1'b1;
     for (int g = 0; g < GROUPS; g++) begin
       if (level_min_copy[g*TIMER_W+:TIMER_W] != prev_level_min_next_reg) copies_in_step = 1'b0;
